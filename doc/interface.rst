@@ -341,8 +341,15 @@ Requests that can meet on one register or resource resolve as follows.
      - the pop frees a slot and the new record is kept, nothing is dropped
    * - host set or step in the cycle of a servo step or set
      - the host request is applied, the servo request is dropped and logged
-   * - host set that would move valid time backwards
-     - refused. Write ``CTRL.TIME_INVALIDATE`` first
+   * - host set and host step written in the same ``TOD_CMD`` write
+     - the set is applied and the step is refused
+   * - host set that would move valid time backwards, or a backward host
+       step while time is valid
+     - refused, and ``IRQ_STATUS.TIME_REFUSED`` is set. Write
+       ``CTRL.TIME_INVALIDATE`` first
+   * - host set or step while an earlier set or step has not yet landed
+       (at most 33 + R cycles, see the time of day description)
+     - refused, and ``IRQ_STATUS.TIME_REFUSED`` is set
    * - reading ``TOD_NS``
      - latches the time of day of the setup cycle of the read (the cycle
        with ``s_apb_psel`` high and ``s_apb_penable`` low) into the snapshot
