@@ -1,0 +1,26 @@
+"""Further top-level tests of the ordinary clock build."""
+
+import sys
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "top"))
+
+from runner import ROOT, TB, ARGS, checker_lists  # noqa: E402
+
+BUILD_LIST = "rtl/sq_ptp_oc_test.f"
+HERE = Path(__file__).resolve().parent
+
+
+def entry(name, module, testcase):
+    return dict(name=name, toplevel="sq_tb_top", sources=TB, test_module=module,
+                filelists=[BUILD_LIST] + checker_lists(BUILD_LIST), extra_args=ARGS,
+                testcase=testcase, seed=20262, test_dir=str(HERE),
+                extra_env={"SQ_BUILD_DIR": str(ROOT / "build" / name),
+                           "SQ_BUILD_LIST": BUILD_LIST})
+
+
+TESTS = [
+    entry("top_oc_events", "test_oc_events",
+          ["test_oc_ext_events", "test_oc_irq_classes", "test_oc_irq_w1c_same_cycle",
+           "test_oc_time_refused"]),
+]
