@@ -23,5 +23,6 @@ TESTS = [
     entry("top_oc_events", "test_oc_events",
           ["test_oc_ext_events", "test_oc_irq_classes", "test_oc_irq_w1c_same_cycle",
            "test_oc_time_refused"]),
+    entry("top_oc_cold_start", "test_oc_cold_start", None),
     entry("top_oc_relink", "test_oc_relink", ["test_oc_relink_stale_delay"]),
 ]
