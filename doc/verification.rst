@@ -164,6 +164,97 @@ of white phase noise.
      - the boundary clock recovers from master A on port 0 and serves port 1, which also sees master B (priority2 129, so B loses to A and beats the block's own dataset). Port 1 must be MASTER. When A stops, the recovery moves to port 1 and the sequencer must reach LOCKED on it within 36 Sync intervals (master loss and the re-lock budget). The mean phase of the ``clk_ref`` edges against the masters' 16 ns grid, and the mean PPS error, each over 16 Sync intervals before and after, must not move by more than one DDMTD LSB (62.5 ps). The PPS catches a whole-cycle step of the time of day, which the clock phase cannot show
      - DR-1, R2-3
 
+The tests in ``dv/tests/top_oc_extra`` use the same OC build, one simulation
+per group. Where they need the block's own time, they take it from the
+harness: the time of day of a cycle comes from a ``TOD_NS`` snapshot and the
+count of ``clk_ref`` edges, and the time of an ``ext_event_in`` edge is the
+simulation time at which the testbench drove it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it checks
+     - review findings
+   * - ``test_oc_ext_events`` (build ``top_oc_events``)
+     - five single events placed from 1 ps to 15.999 ns after a ``clk_ref``
+       edge, then four events every other cycle across a second (3 and 1
+       cycles before, 1 and 3 after) and a fifth that must be lost, then
+       three around the edge that reads the second itself. Every stamp
+       (``EXT_TS_*``) must equal the time of day of the first edge that
+       sampled the input high, to the last bit, with the nanoseconds below
+       10^9. ``EXT_STATUS.OVERFLOW`` must be set by the fifth event and log
+       0x42, the four held stamps must be the first four, popping must not
+       clear the flag, a later event must still be stamped, and
+       ``CTRL.EXT_OVF_CLEAR`` must clear it. ``IRQ_STATUS.EXT_EVENT`` must be
+       set by each event
+     - none
+   * - ``test_oc_irq_classes`` (build ``top_oc_events``)
+     - ``IRQ_MASK`` resets to 0 with ``irq`` low. For PPS, EXT_EVENT,
+       EVENT (link-up record 0x80), FAULT (0x42) and LOG_OVERFLOW (40 fault
+       records into the 32-entry log), the bit must be set by its condition,
+       ``irq`` must be high with only that bit in the mask and low with every
+       other bit in the mask, and a W1C must clear the bit and the line. The
+       full log must read ``LEVEL`` 32 with ``EVT_STATUS.OVERFLOW`` set and
+       ``CNT_EVT_DROP`` counting, until ``CTRL.CNT_CLEAR``
+     - none
+   * - ``test_oc_irq_w1c_same_cycle`` (build ``top_oc_events``)
+     - a W1C of ``IRQ_STATUS.PPS`` with its APB access phase swept from 10
+       cycles before to 10 cycles after a PPS tick, and the same for
+       ``EXT_EVENT`` around an ``ext_event_in`` edge. The delays from the
+       write to the clear and from the event to the bit are not specified,
+       so they are measured on ``irq`` in the trials far from the event. The
+       trial whose clear falls in the event's own cycle, and every later
+       event, must leave the bit set, and every earlier event must be
+       cleared
+     - none
+   * - ``test_oc_time_refused`` (build ``top_oc_events``)
+     - host sets and steps with ``IRQ_MASK.TIME_REFUSED``: a set while time is
+       not valid, a forward step and a forward set are accepted. A backward
+       set and a backward step while valid, set and step in one ``TOD_CMD``
+       write, a step or set while a step is in flight and a step while a set
+       is in flight are refused and must set ``IRQ_STATUS.TIME_REFUSED`` with
+       ``irq`` high until the W1C. After ``CTRL.TIME_INVALIDATE`` a backward
+       step and a backward set are accepted. Masked out, a refusal sets the
+       bit with ``irq`` low. After each request a snapshot must show the time
+       exactly as the running count plus any accepted step, or the set value
+       run on from the request (0 to 2 cycles after the access), and the
+       epoch must move once per accepted jump
+     - none
+   * - ``test_oc_cold_start_*`` (build ``top_oc_cold_start``)
+     - seven cold starts from reset on the lock link, with the word divider at
+       0, 5, 9, 13, 17, 2 and 11 and the master's grid 0 to 13.3 ns past the
+       block's ``clk_ref`` edges at link-up, the last one with 10 us of fiber.
+       The grid phase at the start of TIME_ACQUIRE is measured from the edge
+       times. STATUS.STAGE, polled every 1,024 cycles, must only move forward
+       from FREE_RUN to LOCKED, no stage timeout (0x78) may be logged, LOCKED
+       and SLAVE must come within the sum of the stage timeouts from the start
+       of acquisition, ``clk_ref`` must then sit within ``TIME_LOCK_THR`` of
+       the master's grid and ``BITSLIDE`` must equal the divider.
+       ``IRQ_STATUS.STAGE_CHANGE`` must raise ``irq`` at the first stage change
+       and be set again after a W1C by the later ones.
+       ``test_oc_cold_start_sequencer_log`` then requires that no cold start
+       logged 0x78 or 0x79, so each went through the stages once
+     - none
+   * - ``test_oc_relink_stale_delay`` (build ``top_oc_relink``)
+     - a master whose Follow_Up timestamp is t1 rounded up by 7 ns, with a Sync
+       correctionField of +2.5 ns and a negative Follow_Up correctionField
+       (-9.18 ns) that brings the sum back to t1. After a cold lock the PPS
+       mean error over 8 intervals must be within +/-150 ps and ``DELAY``
+       within 200 ps. Then the link drops and comes back with the divider
+       moved by 11 bits, and a second time moved by 6 more with 200 ns less
+       fiber. In both, ``DELAY_VALID`` must be low while the link is down and
+       stay low until a Delay_Req of the new link has reached the master,
+       ``OFFSET`` must not take a new value before that, at least one Sync
+       must reach the port in UNCALIBRATED or SLAVE first, the epoch must not
+       move and no forward set (0x90) may be logged, time must never decrease,
+       every PPS edge from the drop on and the ``clk_ref`` grid phase at every
+       poll must stay within ``TIME_LOCK_THR`` of the master, and after the
+       re-lock (within 48 intervals) ``BITSLIDE`` must equal the divider, the
+       PPS mean error over 16 intervals must be within +/-150 ps and ``DELAY``
+       within 200 ps of the new link
+     - R2-1
+
 Monitors
 --------
 
@@ -186,6 +277,80 @@ These run throughout every top-level test.
      - successive ``TOD_NS`` snapshots while ``TIME_VALID``, PPS edges never closer than half a period
    * - SerDes use
      - bit-slip pulses at least 32 cycles apart, the SFD in lane 1, clean 8B/10B on the TX port
+
+Requirements
+------------
+
+The corner cases and invariants below are required at the top level. Each
+row names the test that covers it and the assertion that fails when it is
+broken.
+
+.. list-table::
+   :header-rows: 1
+
+   * - requirement
+     - test (build)
+     - assertion
+   * - corner case: nanosecond rollover during a capture
+     - ``test_oc_ext_events`` (``top_oc_events``), ``test_oc_slave_lock``
+       and ``test_oc_relock_faults`` (``top_oc_slave``)
+     - external event stamps taken 3 and 1 cycles before and after a second,
+       and on the second, equal the time of day of their sampling edge with
+       the seconds carried. In the slave tests the master's seconds roll
+       over during the run, and the PPS error and ``DELAY`` bounds hold
+       across it
+   * - corner case: sequenceId wrap
+     - ``test_oc_slave_lock`` (``top_oc_slave``)
+     - the master's Sync sequenceId wraps from 65535 to 0 during the accuracy
+       run, ``CNT_SEQ_GAP`` stays 0 and the block is LOCKED at all 64 polls.
+       The block's own sequenceId counters do not wrap in any run (65,536
+       Syncs are 268 million cycles)
+   * - corner case: a negative correctionField
+     - ``test_oc_relink_stale_delay`` (``top_oc_relink``), ``test_oc_master_l2``,
+       ``test_oc_master_udp`` (``top_oc_master``)
+     - with a Follow_Up correctionField of -9.18 ns the PPS mean error stays
+       within +/-150 ps and ``DELAY`` within 200 ps. As master, every t4
+       read back through the Delay_Resp correctionField, which carries the
+       Delay_Req's -3,000, is within 1 ns of the arrival. Every Delay_Resp of
+       the model master also carries a negative correctionField
+   * - corner case: a master switch with a different UTC offset (OC)
+     - ``test_oc_relock_faults`` (``top_oc_slave``)
+     - the block follows the new master (``PARENT_ID``), is LOCKED within 48
+       Sync intervals, logs 0xB1 and stays within 1 us of the master
+   * - corner case: a master switch with a different UTC offset (BC)
+     - to be filled with the boundary clock tests
+     -
+   * - corner case: a bit-slide change that goes unnoticed until the next
+       delay exchange
+     - ``test_oc_relink_stale_delay`` (``top_oc_relink``)
+     - ``DELAY_VALID`` low and ``OFFSET`` unchanged until a Delay_Req of the
+       new link reaches the master, no step or set of the time of day, every
+       PPS edge within ``TIME_LOCK_THR`` of the master, ``DELAY`` within 200 ps
+       of the new link after the re-lock
+   * - invariant: the nanosecond field stays below 10^9
+     - every top-level test
+     - the monitor on every timestamp of every PTP message the block sends,
+       every ``TOD_NS`` read, every event log record and every ``EXT_TS_NS``
+       read
+   * - invariant: each timestamp is bound to exactly one frame
+     - ``test_oc_master_l2``, ``test_oc_master_udp``,
+       ``test_oc_master_l2_an_off``, ``test_oc_domain_resets``
+       (``top_oc_master``), ``test_oc_ext_events`` (``top_oc_events``)
+     - t1 equal to its own Sync's SFD edge, t4 within 1 ns of its own
+       Delay_Req's arrival with the matching sequenceId and requesting port.
+       Each external event gives exactly one stamp, that of its own sampling
+       edge, and the FIFO is empty after the last pop
+   * - invariant: DAC codes stay within range
+     - every top-level test
+     - both decoded DAC codes within the programmed ranges at every PPS edge,
+       and no SPI framing or timing violation
+   * - invariant: the re-lock sequencer reaches lock or holdover within a
+       bound
+     - ``test_oc_slave_lock``, ``test_oc_relock_faults`` (``top_oc_slave``),
+       ``test_oc_cold_start_*`` (``top_oc_cold_start``)
+     - every acquisition ends in LOCKED, HOLDOVER or FREE_RUN within the sum
+       of the stage timeouts. A cold start must reach LOCKED in one pass with
+       no stage timeout
 
 Model self-tests
 ----------------
@@ -221,9 +386,11 @@ Results
 
 These figures come from ``make test`` (``python3 dv/run_tests.py``, here run
 as ``-k top_o``, ``-k top_bc`` and ``-k model_``) against the RTL as
-integrated at the time of writing. Every top-level and model test passes, and
-the open failure list (``dv/tests/top/CASES.md``) is empty. A run of a build
-writes its figures to ``build/<build>/results.json``.
+integrated at the time of writing. Every top-level and model test passes
+except ``test_oc_time_refused``, the cold starts of ``top_oc_cold_start`` with
+a grid phase of 3.5 ns or more, and ``test_oc_cold_start_sequencer_log``. Their
+cases are open in ``dv/tests/top/CASES.md``. A run of a build writes its
+figures to ``build/<build>/results.json``.
 
 .. list-table::
    :header-rows: 1
@@ -280,6 +447,43 @@ writes its figures to ``build/<build>/results.json``.
      - at most one DDMTD LSB (62.5 ps)
      - -6.7 ps and -6.7 ps, port 1 MASTER before the failover
      - ``test_bc_failover`` (``top_bc``)
+   * - external event stamps against the sampling edge (12 events, one lost)
+     - exact, nanoseconds below 10^9
+     - all exact, from 1,700,000,123.999999952 s to 1,700,000,124.000000048 s
+       across one second and 1,700,000,129.000000000 s on another
+     - ``test_oc_ext_events`` (``top_oc_events``)
+   * - W1C in the cycle a new event sets the bit
+     - the bit stays set
+     - set in the same-cycle trial for PPS (clear 1 cycle after the access,
+       bit 1 cycle after the tick) and EXT_EVENT (bit 2 cycles after the
+       sampling edge), 15 trials each
+     - ``test_oc_irq_w1c_same_cycle`` (``top_oc_events``)
+   * - ``IRQ_STATUS.TIME_REFUSED`` on a refused host set or step
+     - set by each of 8 refusals, clear after 4 accepted requests
+     - never set. The time of day is exact after all 12 requests, and a set
+       request follows its ``TOD_CMD`` access by 1 cycle
+     - ``test_oc_time_refused`` (``top_oc_events``)
+   * - cold start over sub-cycle offsets
+     - one pass to LOCKED within 114,880 cycles of acquisition, no stage
+       timeout
+     - 2 of 7. Grid phase -0.84 ns at TIME_ACQUIRE locked 30,420 cycles after
+       acquisition began and +1.33 ns 41,949 cycles. TIME_ACQUIRE timed out
+       (0x78) at +3.90, +7.10, -6.18, -3.54 and +4.72 ns (the last with 10 us
+       of fiber). Every acquisition began with 0x79 for the master change of
+       the port's first parent
+     - ``test_oc_cold_start_*`` (``top_oc_cold_start``)
+   * - re-link before the next delay exchange, bit-slide 8 to 19, then 19 to 5
+       with 200 ns less fiber
+     - no step, PPS within ``TIME_LOCK_THR`` (1 ns), LOCKED within 48
+       intervals, ``DELAY`` within 200 ps, PPS mean within +/-150 ps
+     - no step and ``DELAY_VALID`` low until the first new exchange, worst PPS
+       edge 94.6 ps and 26.3 ps, LOCKED after 14.1 and 10.0 intervals,
+       ``DELAY`` 21 ps and 43 ps from the link, PPS mean -17.3 ps and -11.5 ps
+     - ``test_oc_relink_stale_delay`` (``top_oc_relink``)
+   * - lock with a Follow_Up correctionField of -9.18 ns
+     - PPS mean within +/-150 ps, ``DELAY`` within 200 ps
+     - 54.8 ps over 8 intervals, ``DELAY`` 19 ps from the link
+     - ``test_oc_relink_stale_delay`` (``top_oc_relink``)
    * - simulation speed
      - several thousand cycles per second
      - plant alone 20,500, one port 5,300 to 8,100, two ports 3,000 cycles per second
@@ -300,6 +504,5 @@ Not yet covered
 ---------------
 
 The top level has no test yet for a master switch with a different UTC
-offset on the boundary clock, the external event input or the interrupt
-line. DR-12 is covered by the DDMTD unit
+offset on the boundary clock. DR-12 is covered by the DDMTD unit
 test only.
