@@ -180,9 +180,11 @@ simulation time at which the testbench drove it.
      - five single events placed from 1 ps to 15.999 ns after a ``clk_ref``
        edge, then four events every other cycle across a second (3 and 1
        cycles before, 1 and 3 after) and a fifth that must be lost, then
-       three around the edge that reads the second itself. Every stamp
+       three around the edge that reads the second itself, and last three
+       with a rate trim of 4,660 (2^-16 ns per cycle), so that every edge
+       carries a fraction. Every stamp
        (``EXT_TS_*``) must equal the time of day of the first edge that
-       sampled the input high, to the last bit, with the nanoseconds below
+       sampled the input high, fraction included, with the nanoseconds below
        10^9. ``EXT_STATUS.OVERFLOW`` must be set by the fifth event and log
        0x42, the four held stamps must be the first four, popping must not
        clear the flag, a later event must still be stamped, and
@@ -208,7 +210,7 @@ simulation time at which the testbench drove it.
        event, must leave the bit set, and every earlier event must be
        cleared
      - none
-   * - ``test_oc_time_refused`` (build ``top_oc_events``)
+   * - ``test_oc_time_refused`` (build ``top_oc_time_refused``)
      - host sets and steps with ``IRQ_MASK.TIME_REFUSED``: a set while time is
        not valid, a forward step and a forward set are accepted. A backward
        set and a backward step while valid, set and step in one ``TOD_CMD``
@@ -233,8 +235,9 @@ simulation time at which the testbench drove it.
        the master's grid and ``BITSLIDE`` must equal the divider.
        ``IRQ_STATUS.STAGE_CHANGE`` must raise ``irq`` at the first stage change
        and be set again after a W1C by the later ones.
-       ``test_oc_cold_start_sequencer_log`` then requires that no cold start
-       logged 0x78 or 0x79, so each went through the stages once
+       ``test_oc_cold_start_one_pass`` (build ``top_oc_acquire_log``) repeats
+       the first case and also fails on a lock-lost record (0x79), so the
+       sequencer must go through the stages exactly once
      - none
    * - ``test_oc_relink_stale_delay`` (build ``top_oc_relink``)
      - a master whose Follow_Up timestamp is t1 rounded up by 7 ns, with a Sync
@@ -347,10 +350,11 @@ broken.
    * - invariant: the re-lock sequencer reaches lock or holdover within a
        bound
      - ``test_oc_slave_lock``, ``test_oc_relock_faults`` (``top_oc_slave``),
-       ``test_oc_cold_start_*`` (``top_oc_cold_start``)
+       ``test_oc_cold_start_*`` (``top_oc_cold_start``),
+       ``test_oc_cold_start_one_pass`` (``top_oc_acquire_log``)
      - every acquisition ends in LOCKED, HOLDOVER or FREE_RUN within the sum
-       of the stage timeouts. A cold start must reach LOCKED in one pass with
-       no stage timeout
+       of the stage timeouts. A cold start must reach LOCKED in one pass,
+       with no stage timeout and no lock-lost record
 
 Model self-tests
 ----------------
@@ -388,7 +392,7 @@ These figures come from ``make test`` (``python3 dv/run_tests.py``, here run
 as ``-k top_o``, ``-k top_bc`` and ``-k model_``) against the RTL as
 integrated at the time of writing. Every top-level and model test passes
 except ``test_oc_time_refused``, the cold starts of ``top_oc_cold_start`` with
-a grid phase of 3.5 ns or more, and ``test_oc_cold_start_sequencer_log``. Their
+a grid phase of 3.5 ns or more, and ``test_oc_cold_start_one_pass``. Their
 cases are open in ``dv/tests/top/CASES.md``. A run of a build writes its
 figures to ``build/<build>/results.json``.
 
@@ -447,10 +451,11 @@ figures to ``build/<build>/results.json``.
      - at most one DDMTD LSB (62.5 ps)
      - -6.7 ps and -6.7 ps, port 1 MASTER before the failover
      - ``test_bc_failover`` (``top_bc``)
-   * - external event stamps against the sampling edge (12 events, one lost)
+   * - external event stamps against the sampling edge (15 events, one lost)
      - exact, nanoseconds below 10^9
      - all exact, from 1,700,000,123.999999952 s to 1,700,000,124.000000048 s
-       across one second and 1,700,000,129.000000000 s on another
+       across one second, 1,700,000,129.000000000 s on another, and the
+       fraction with a trim
      - ``test_oc_ext_events`` (``top_oc_events``)
    * - W1C in the cycle a new event sets the bit
      - the bit stays set
@@ -462,7 +467,7 @@ figures to ``build/<build>/results.json``.
      - set by each of 8 refusals, clear after 4 accepted requests
      - never set. The time of day is exact after all 12 requests, and a set
        request follows its ``TOD_CMD`` access by 1 cycle
-     - ``test_oc_time_refused`` (``top_oc_events``)
+     - ``test_oc_time_refused`` (``top_oc_time_refused``)
    * - cold start over sub-cycle offsets
      - one pass to LOCKED within 114,880 cycles of acquisition, no stage
        timeout

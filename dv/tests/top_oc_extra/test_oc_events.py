@@ -9,9 +9,9 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "top"))
 
 from env import Env  # noqa: E402
-from sqmodel.timefmt import NS_PER_SEC  # noqa: E402
+from sqmodel.timefmt import NS_PER_SEC, Timestamp  # noqa: E402
 from test_top import anchor_clock, drain_events, lock_link, write_results  # noqa: E402
-from cycles import apb_write_at, ext_pulse, reach_cycle, sample_irq, sampling_cycle  # noqa: E402
+from cycles import apb_write_at, ext_pulse, sample_irq, sampling_cycle  # noqa: E402
 
 IRQ_BITS = ("EVENT", "FAULT", "LOG_OVERFLOW", "STAGE_CHANGE", "EXT_EVENT", "PPS", "TIME_REFUSED")
 EXT_OVERFLOW_CODE = 0x42
@@ -170,6 +170,27 @@ async def test_oc_ext_events(dut):
     _, overflow, _, _, _ = await read_ext(env)
     if overflow:
         env.fail("EXT_STATUS.OVERFLOW set by three events")
+
+    # with a rate trim every edge carries a fraction, and the stamp must keep it
+    trim = 4_660
+    await regs.write("TRIM", trim)
+    await env.commit()
+    cycle, ts, _ = await env.read_tod()
+    base = ts.to_subns()
+    plan = [(cycle + 200 + 40 * k, delay) for k, delay in enumerate((1, 6_500, 15_999))]
+    rises = [await ext_pulse(env, c, d) for c, d in plan]
+    await env.wait_cycles(64)
+    trimmed = []
+    for rise in rises:
+        edge = sampling_cycle(env, rise)
+        want = Timestamp.from_subns(base + (edge - cycle) * ((16 << 16) + trim))
+        valid, _, sec, ns, frac = await read_ext(env)
+        trimmed.append(f"{sec}.{ns:09d}+{frac}")
+        if not valid or (sec, ns, frac) != (want.sec, want.ns, want.frac):
+            env.fail(f"with TRIM {trim}: stamp {sec}.{ns:09d}+{frac}/65536, the sampling edge "
+                     f"was at {want}")
+        await regs.update("CTRL", EXT_POP=1)
+    results["trimmed"] = trimmed
     write_results("oc_ext_events", results)
     assert not env.failures, "; ".join(env.failures[:10])
 

@@ -13,7 +13,7 @@ when it was used. CI runs without it.
 | --- | --- | --- | --- | --- |
 | TOP-8 | host set 1 s back and step of -1 ms while time is valid, set and step in one `TOD_CMD` write, a second request while the first is in flight, with `IRQ_MASK` = 0x40 | each refusal sets `IRQ_STATUS.TIME_REFUSED` and raises `irq` (interface specification, requests that meet) | the time of day is right in every case, the bit is never set and `irq` stays low | `test_oc_time_refused` |
 | TOP-9 | cold start with the master's grid 3.5 to 7.1 ns from the block's `clk_ref` edges when TIME_ACQUIRE begins | LOCKED in one pass, no stage timeout (fault manager, Re-lock sequencer) | TIME_ACQUIRE times out (0x78, data 3) in 5 of 7 cold starts, because 0.2 ns per Sync interval cannot slew that much within `TIME_TIMEOUT` | `test_oc_cold_start_d9_p5300`, `_d13_p8000`, `_d17_p10700`, `_d2_p13300`, `_d11_p6100_long_fiber` |
-| TOP-10 | any cold start, or a re-link from HOLDOVER | the master change that makes the port a recovery port is not a loss of the reference, and a clean run logs no code below 0x80 (fault manager, Event codes) | every acquisition logs 0xB0 and then 0x79 with data 0x104 (lost from HELPER_ACQUIRE, cause master change) and starts again | `test_oc_cold_start_sequencer_log` |
+| TOP-10 | any cold start, or a re-link from HOLDOVER | the master change that makes the port a recovery port is not a loss of the reference, and a clean run logs no code below 0x80 (fault manager, Event codes) | every acquisition logs 0xB0 and then 0x79 with data 0x104 (lost from HELPER_ACQUIRE, cause master change) and starts again | `test_oc_cold_start_one_pass` |
 
 ## Closed
 
