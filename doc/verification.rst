@@ -210,6 +210,14 @@ simulation time at which the testbench drove it.
        event, must leave the bit set, and every earlier event must be
        cleared
      - none
+   * - ``test_oc_master_negative_correction`` (build ``top_oc_events``)
+     - as master, with the slave peer's Delay_Req correctionField at
+       -689,362 (about -10.52 ns). The master-side checks of
+       ``test_oc_master_l2`` apply, so every t4 read back through the
+       Delay_Resp correctionField must be within 1 ns of the arrival, and
+       each Delay_Resp correctionField must be the request's minus a fraction
+       from 0 to 65,535
+     - none
    * - ``test_oc_time_refused`` (build ``top_oc_time_refused``)
      - host sets and steps with ``IRQ_MASK.TIME_REFUSED``: a set while time is
        not valid, a forward step and a forward set are accepted. A backward
@@ -309,13 +317,14 @@ broken.
        The block's own sequenceId counters do not wrap in any run (65,536
        Syncs are 268 million cycles)
    * - corner case: a negative correctionField
-     - ``test_oc_relink_stale_delay`` (``top_oc_relink``), ``test_oc_master_l2``,
-       ``test_oc_master_udp`` (``top_oc_master``)
+     - ``test_oc_relink_stale_delay`` (``top_oc_relink``),
+       ``test_oc_master_negative_correction`` (``top_oc_events``)
      - with a Follow_Up correctionField of -9.18 ns the PPS mean error stays
-       within +/-150 ps and ``DELAY`` within 200 ps. As master, every t4
-       read back through the Delay_Resp correctionField, which carries the
-       Delay_Req's -3,000, is within 1 ns of the arrival. Every Delay_Resp of
-       the model master also carries a negative correctionField
+       within +/-150 ps and ``DELAY`` within 200 ps. As master, with a
+       Delay_Req correctionField of -10.52 ns every t4 read back through the
+       Delay_Resp is within 1 ns of the arrival, and the Delay_Resp
+       correctionField is the request's minus the fraction of t4. Every
+       Delay_Resp of the model master also carries a negative correctionField
    * - corner case: a master switch with a different UTC offset (OC)
      - ``test_oc_relock_faults`` (``top_oc_slave``)
      - the block follows the new master (``PARENT_ID``), is LOCKED within 48

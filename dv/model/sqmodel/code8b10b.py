@@ -110,6 +110,13 @@ class Decoder:
         if self.rd in entry:
             octet, k, self.rd = entry[self.rd]
             return octet, k, False, False
+        if self.rd is None:
+            # a receiver that has just started learns the running disparity from the
+            # first group that is valid for one disparity only
+            octet, k, rd = next(iter(entry.values()))
+            if len(entry) == 1:
+                self.rd = rd
+            return octet, k, False, False
         other = POS if self.rd == NEG else NEG
         octet, k, self.rd = entry[other]
         return octet, k, False, True

@@ -101,6 +101,8 @@ class FarEnd:
         self.next_word = None
         self.words = {}
         self.an.restart()
+        # we start listening to the block's TX mid-stream
+        self.rx.decoder.rd = None
         return self.rx_phase_fs
 
     def disconnect(self):

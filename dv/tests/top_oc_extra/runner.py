@@ -28,7 +28,8 @@ COLD_STARTS = ["test_oc_cold_start_d0_p0", "test_oc_cold_start_d5_p2700",
 # that fail for different reasons are kept apart.
 TESTS = [
     entry("top_oc_events", "test_oc_events",
-          ["test_oc_ext_events", "test_oc_irq_classes", "test_oc_irq_w1c_same_cycle"]),
+          ["test_oc_ext_events", "test_oc_irq_classes", "test_oc_irq_w1c_same_cycle",
+           "test_oc_master_negative_correction"]),
     entry("top_oc_time_refused", "test_oc_events", ["test_oc_time_refused"]),
     entry("top_oc_cold_start", "test_oc_cold_start", COLD_STARTS),
     entry("top_oc_acquire_log", "test_oc_cold_start", ["test_oc_cold_start_one_pass"]),

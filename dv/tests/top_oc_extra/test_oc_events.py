@@ -1,4 +1,4 @@
-"""External event stamps, the interrupt line and refused host jumps of the time of day."""
+"""The ordinary clock as master or alone: external events, interrupts, host jumps, correctionField."""
 
 import sys
 from pathlib import Path
@@ -9,8 +9,9 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "top"))
 
 from env import Env  # noqa: E402
-from sqmodel.timefmt import NS_PER_SEC, Timestamp  # noqa: E402
-from test_top import anchor_clock, drain_events, lock_link, write_results  # noqa: E402
+from sqmodel.timefmt import FRAC, NS_PER_SEC, Timestamp  # noqa: E402
+from test_top import (anchor_clock, check_master_messages, drain_events, lock_link,  # noqa: E402
+                      program_port, write_results)
 from cycles import apb_write_at, ext_pulse, sample_irq, sampling_cycle  # noqa: E402
 
 IRQ_BITS = ("EVENT", "FAULT", "LOG_OVERFLOW", "STAGE_CHANGE", "EXT_EVENT", "PPS", "TIME_REFUSED")
@@ -570,3 +571,37 @@ async def test_oc_time_refused(dut):
 
     write_results("oc_time_refused", dict(cases=jumps.log, set_latency=sorted(jumps.latencies)))
     assert not env.failures, "; ".join(env.failures[:12])
+
+
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def test_oc_master_negative_correction(dut):
+    """Delay_Req correctionFields of about -10.5 ns must come back in the Delay_Resp."""
+    env = Env(dut, role="master", seed=55, link=lock_link())
+    peer = env.far[0]
+    peer.req_correction = -round(10.5 * FRAC) - 1_234
+    await env.start()
+    await program_port(env)
+    await env.commit()
+    await anchor_clock(env)
+    env.connect(0)
+    start = env.cycles()
+    while len(peer.responses) < 8 or len(peer.follow_ups) < 4:
+        if env.cycles() - start > 200_000:
+            raise AssertionError(f"{len(peer.responses)} Delay_Resp messages in 200,000 cycles")
+        await env.wait_cycles(2048)
+    worst = check_master_messages(env, peer, "l2")
+    fractions = []
+    for entry in peer.responses:
+        msg, request = entry["msg"], entry["request"]
+        if request is None:
+            continue
+        # the Delay_Resp carries the request's correctionField minus the fraction of t4
+        fraction = request["correction"] - msg.correction
+        fractions.append(fraction)
+        if not 0 <= fraction < FRAC:
+            env.fail(f"Delay_Resp seq {msg.sequence_id}: correctionField {msg.correction}, the "
+                     f"Delay_Req carried {request['correction']}")
+    write_results("oc_master_negative_correction",
+                  dict(request_correction=peer.req_correction, responses=len(peer.responses),
+                       t4_fractions=fractions, t4_worst_ps=worst))
+    assert not env.failures, "; ".join(env.failures[:8])

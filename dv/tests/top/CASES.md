@@ -26,3 +26,4 @@ when it was used. CI runs without it.
 | TOP-5 | `BITSLIDE` read (9 + 16) mod 20 = 5 after a re-link that needed 16 slips from no slip | the SerDes now keeps its slip count across a loss of signal and a link-up, so after the re-link the block needs only 7 more pulses and 16 is the right count. The model was changed to that rule and the RTL was right | `test_oc_relock_faults` (`BITSLIDE` 16, PPS mean -2.0 ps after the re-link) |
 | TOP-6 | an rx-domain reset restarted the block's count while the SerDes kept 17 slips, so every later t4 was 13.6 ns late | the SerDes now restarts its count and returns to no slip while `rst_rx` is high, so the block aligns again from zero. The model was changed and the RTL was right | `test_oc_domain_resets` (`BITSLIDE` 17 before and after, t4 within 1 ns) |
 | TOP-7 | in the BC build both DAC codes ran to a rail and the sequencer alternated HELPER_ACQUIRE and MAIN_ACQUIRE for the whole run | a testbench fault: `Env.connect()` read `rx_locked` back to set a port's bit, and a cocotb write is only seen after the next write phase, so connecting port 1 right after port 0 left port 0's recovered clock free-running 50 ppm fast, beyond the DAC range. The lock mask is now kept in Python. The test's second master also lost to the block's own dataset on priority1 (IEEE 1588-2019, 9.3.4) and now differs from the first on priority2. The RTL was right | `test_bc_failover` (LOCKED on port 0 208,527 cycles after link-up, port 1 MASTER, failover step -6.7 ps) |
+| TOP-11 | the model's receiver of the block's TX flagged an invalid code group at the first word after a link-up whenever the block's running disparity was positive, so `test_oc_master_negative_correction` failed when run after other tests | the receiver starts a link without a running disparity and takes it from the first code group that is valid for one disparity only, as a Clause 36 receiver does. The RTL was right | `test_oc_master_negative_correction` |
