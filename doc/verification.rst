@@ -303,13 +303,13 @@ broken.
      - test (build)
      - assertion
    * - corner case: nanosecond rollover during a capture
-     - ``test_oc_ext_events`` (``top_oc_events``), ``test_oc_slave_lock``
-       and ``test_oc_relock_faults`` (``top_oc_slave``)
+     - ``test_oc_ext_events`` (``top_oc_events``), ``test_oc_relink_stale_delay``
+       (``top_oc_relink``), ``test_oc_relock_faults`` (``top_oc_slave``)
      - external event stamps taken 3 and 1 cycles before and after a second,
        and on the second, equal the time of day of their sampling edge with
-       the seconds carried. In the slave tests the master's seconds roll
-       over during the run, and the PPS error and ``DELAY`` bounds hold
-       across it
+       the seconds carried. The master's seconds roll over 3 ms into the
+       re-link test, during the first re-link, and 20 ms into the re-lock
+       test, and the lock, PPS and ``DELAY`` checks hold across it
    * - corner case: sequenceId wrap
      - ``test_oc_slave_lock`` (``top_oc_slave``)
      - the master's Sync sequenceId wraps from 65535 to 0 during the accuracy
@@ -491,12 +491,16 @@ figures to ``build/<build>/results.json``.
      - no step, PPS within ``TIME_LOCK_THR`` (1 ns), LOCKED within 48
        intervals, ``DELAY`` within 200 ps, PPS mean within +/-150 ps
      - no step and ``DELAY_VALID`` low until the first new exchange, worst PPS
-       edge 94.6 ps and 26.3 ps, LOCKED after 14.1 and 10.0 intervals,
-       ``DELAY`` 21 ps and 43 ps from the link, PPS mean -17.3 ps and -11.5 ps
+       edge 94.0 ps and 29.9 ps, LOCKED after 14.1 and 10.0 intervals,
+       ``DELAY`` 21 ps and 43 ps from the link, PPS mean -18.6 ps and -12.6 ps
      - ``test_oc_relink_stale_delay`` (``top_oc_relink``)
+   * - Delay_Req correctionField of -10.52 ns carried into the Delay_Resp
+     - t4 within 1 ns, correctionField the request's minus the fraction of t4
+     - worst t4 84.0 ps, 8 of 8 Delay_Resp correctionFields right
+     - ``test_oc_master_negative_correction`` (``top_oc_events``)
    * - lock with a Follow_Up correctionField of -9.18 ns
      - PPS mean within +/-150 ps, ``DELAY`` within 200 ps
-     - 54.8 ps over 8 intervals, ``DELAY`` 19 ps from the link
+     - 53.4 ps over 8 intervals, ``DELAY`` 19 ps from the link
      - ``test_oc_relink_stale_delay`` (``top_oc_relink``)
    * - simulation speed
      - several thousand cycles per second
@@ -506,6 +510,15 @@ figures to ``build/<build>/results.json``.
      - about 5 minutes together
      - 5 min 49 s for all three built from scratch at once (``top_oc_slave`` 348 s, ``top_oc_master`` 247 s, ``top_bc`` 303 s), of which the simulations take 195 s, 101 s and 131 s. The 8-core machine was shared with other jobs (load about 10), and a lone build takes about 100 s
      - ``python3 dv/run_tests.py -k top_o`` and ``-k top_bc``
+   * - wall-clock time of the ``dv/tests/top_oc_extra`` simulations, build
+       cached
+     - under 6 minutes each
+     - ``top_oc_events`` 42 s, ``top_oc_cold_start`` 64 s (five cases stop at
+       their stage timeout), ``top_oc_relink`` 31 s (11,700 cycles per
+       second) on a quiet machine and 104 s (3,560) at load 36.
+       ``top_oc_time_refused`` and ``top_oc_acquire_log`` took 3 min each
+       with their builds at load 36
+     - ``python3 dv/run_tests.py -k top_oc_events`` and the others by name
 
 Diagnostic switch
 -----------------

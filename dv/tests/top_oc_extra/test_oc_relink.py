@@ -51,7 +51,8 @@ class SplitCorrectionMaster(MasterEnd):
 
 async def setup(dut, seed):
     link = lock_link()
-    env = Env(dut, role="slave", seed=seed, link=link, epoch_fs=near_second(20))
+    # the master's seconds roll over during the first re-link
+    env = Env(dut, role="slave", seed=seed, link=link, epoch_fs=near_second(3))
     old = env.far[0]
     master = SplitCorrectionMaster(0, link, random.Random(seed * 7), env.master_epoch_fs,
                                     transport="l2", link_timer=env.parameters["LINK_TIMER_CYCLES"],
