@@ -515,7 +515,7 @@ figures to ``build/<build>/results.json``.
      - under 6 minutes each
      - ``top_oc_events`` 42 s, ``top_oc_cold_start`` 64 s (five cases stop at
        their stage timeout), ``top_oc_relink`` 31 s (11,700 cycles per
-       second) on a quiet machine and 104 s (3,560) at load 36.
+       second) and 104 s (3,560) in two runs on the shared machine.
        ``top_oc_time_refused`` and ``top_oc_acquire_log`` took 3 min each
        with their builds at load 36
      - ``python3 dv/run_tests.py -k top_oc_events`` and the others by name
