@@ -212,11 +212,12 @@ simulation time at which the testbench drove it.
      - none
    * - ``test_oc_master_negative_correction`` (build ``top_oc_events``)
      - as master, with the slave peer's Delay_Req correctionField at
-       -689,362 (about -10.52 ns). The master-side checks of
+       -689,362 (about -10.52 ns) and its sequenceId starting at 65532, so it
+       wraps to 0 after four requests. The master-side checks of
        ``test_oc_master_l2`` apply, so every t4 read back through the
        Delay_Resp correctionField must be within 1 ns of the arrival, and
        each Delay_Resp correctionField must be the request's minus a fraction
-       from 0 to 65,535
+       from 0 to 65,535. The answered sequenceIds must include 65535 and 0
      - none
    * - ``test_oc_time_refused`` (build ``top_oc_time_refused``)
      - host sets and steps with ``IRQ_MASK.TIME_REFUSED``: a set while time is
@@ -311,11 +312,13 @@ broken.
        re-link test, during the first re-link, and 20 ms into the re-lock
        test, and the lock, PPS and ``DELAY`` checks hold across it
    * - corner case: sequenceId wrap
-     - ``test_oc_slave_lock`` (``top_oc_slave``)
+     - ``test_oc_slave_lock`` (``top_oc_slave``),
+       ``test_oc_master_negative_correction`` (``top_oc_events``)
      - the master's Sync sequenceId wraps from 65535 to 0 during the accuracy
        run, ``CNT_SEQ_GAP`` stays 0 and the block is LOCKED at all 64 polls.
-       The block's own sequenceId counters do not wrap in any run (65,536
-       Syncs are 268 million cycles)
+       As master, the peer's Delay_Req sequenceId wraps and every Delay_Resp
+       names its own request (65532 to 3). The block's own sequenceId
+       counters do not wrap in any run (65,536 Syncs are 268 million cycles)
    * - corner case: a negative correctionField
      - ``test_oc_relink_stale_delay`` (``top_oc_relink``),
        ``test_oc_master_negative_correction`` (``top_oc_events``)
@@ -496,7 +499,8 @@ figures to ``build/<build>/results.json``.
      - ``test_oc_relink_stale_delay`` (``top_oc_relink``)
    * - Delay_Req correctionField of -10.52 ns carried into the Delay_Resp
      - t4 within 1 ns, correctionField the request's minus the fraction of t4
-     - worst t4 84.0 ps, 8 of 8 Delay_Resp correctionFields right
+     - worst t4 74.0 ps, 8 of 8 Delay_Resp correctionFields right, requests
+       65532 to 3 answered
      - ``test_oc_master_negative_correction`` (``top_oc_events``)
    * - lock with a Follow_Up correctionField of -9.18 ns
      - PPS mean within +/-150 ps, ``DELAY`` within 200 ps
@@ -513,7 +517,7 @@ figures to ``build/<build>/results.json``.
    * - wall-clock time of the ``dv/tests/top_oc_extra`` simulations, build
        cached
      - under 6 minutes each
-     - ``top_oc_events`` 42 s, ``top_oc_cold_start`` 64 s (five cases stop at
+     - ``top_oc_events`` 18 to 42 s, ``top_oc_cold_start`` 64 s (five cases stop at
        their stage timeout), ``top_oc_relink`` 31 s (11,700 cycles per
        second) and 104 s (3,560) in two runs on the shared machine.
        ``top_oc_time_refused`` and ``top_oc_acquire_log`` took 3 min each

@@ -575,10 +575,12 @@ async def test_oc_time_refused(dut):
 
 @cocotb.test(timeout_time=10, timeout_unit="ms")
 async def test_oc_master_negative_correction(dut):
-    """Delay_Req correctionFields of about -10.5 ns must come back in the Delay_Resp."""
+    """Delay_Req correctionFields of about -10.5 ns come back in the Delay_Resp, across a
+    wrap of the requests' sequenceId."""
     env = Env(dut, role="master", seed=55, link=lock_link())
     peer = env.far[0]
     peer.req_correction = -round(10.5 * FRAC) - 1_234
+    peer.req_seq = 0xFFFC
     await env.start()
     await program_port(env)
     await env.commit()
@@ -601,7 +603,10 @@ async def test_oc_master_negative_correction(dut):
         if not 0 <= fraction < FRAC:
             env.fail(f"Delay_Resp seq {msg.sequence_id}: correctionField {msg.correction}, the "
                      f"Delay_Req carried {request['correction']}")
+    answered = [entry["msg"].sequence_id for entry in peer.responses]
+    if not {0xFFFF, 0} <= set(answered):
+        env.fail(f"Delay_Resp sequenceIds {answered} do not cross the wrap")
     write_results("oc_master_negative_correction",
                   dict(request_correction=peer.req_correction, responses=len(peer.responses),
-                       t4_fractions=fractions, t4_worst_ps=worst))
+                       sequence_ids=answered, t4_fractions=fractions, t4_worst_ps=worst))
     assert not env.failures, "; ".join(env.failures[:8])
