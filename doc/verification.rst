@@ -499,7 +499,7 @@ figures to ``build/<build>/results.json``.
      - ``test_oc_relink_stale_delay`` (``top_oc_relink``)
    * - Delay_Req correctionField of -10.52 ns carried into the Delay_Resp
      - t4 within 1 ns, correctionField the request's minus the fraction of t4
-     - worst t4 74.0 ps, 8 of 8 Delay_Resp correctionFields right, requests
+     - worst t4 84.0 ps, 8 of 8 Delay_Resp correctionFields right, requests
        65532 to 3 answered
      - ``test_oc_master_negative_correction`` (``top_oc_events``)
    * - lock with a Follow_Up correctionField of -9.18 ns
