@@ -235,8 +235,9 @@ simulation time at which the testbench drove it.
    * - ``test_oc_cold_start_*`` (build ``top_oc_cold_start``)
      - seven cold starts from reset on the lock link, with the word divider at
        0, 5, 9, 13, 17, 2 and 11 and the master's grid 0 to 13.3 ns past the
-       block's ``clk_ref`` edges at link-up, the last one with 10 us of fiber.
-       The grid phase at the start of TIME_ACQUIRE is measured from the edge
+       block's ``clk_ref`` edges at link-up, the last one with 10 us of fiber,
+       whose coarse set must leave the first valid time more than 5 us behind
+       the master for the servo to step out. The grid phase at the start of TIME_ACQUIRE is measured from the edge
        times. STATUS.STAGE, polled every 1,024 cycles, must only move forward
        from FREE_RUN to LOCKED, no stage timeout (0x78) may be logged, LOCKED
        and SLAVE must come within the sum of the stage timeouts from the start
@@ -486,7 +487,8 @@ figures to ``build/<build>/results.json``.
      - 2 of 7. Grid phase -0.84 ns at TIME_ACQUIRE locked 30,420 cycles after
        acquisition began and +1.33 ns 41,949 cycles. TIME_ACQUIRE timed out
        (0x78) at +3.90, +7.10, -6.18, -3.54 and +4.72 ns (the last with 10 us
-       of fiber). Every acquisition began with 0x79 for the master change of
+       of fiber, first valid time 10,240 ns behind the master, the others
+       512 ns). Every acquisition began with 0x79 for the master change of
        the port's first parent
      - ``test_oc_cold_start_*`` (``top_oc_cold_start``)
    * - re-link before the next delay exchange, bit-slide 8 to 19, then 19 to 5
@@ -517,8 +519,8 @@ figures to ``build/<build>/results.json``.
    * - wall-clock time of the ``dv/tests/top_oc_extra`` simulations, build
        cached
      - under 6 minutes each
-     - ``top_oc_events`` 18 to 42 s, ``top_oc_cold_start`` 64 s (five cases stop at
-       their stage timeout), ``top_oc_relink`` 31 s (11,700 cycles per
+     - ``top_oc_events`` 18 to 42 s, ``top_oc_cold_start`` 64 to 162 s (five
+       cases stop at their stage timeout), ``top_oc_relink`` 31 s (11,700 cycles per
        second) and 104 s (3,560) in two runs on the shared machine.
        ``top_oc_time_refused`` and ``top_oc_acquire_log`` took 3 min each
        with their builds at load 36

@@ -9,8 +9,8 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "top"))
 
 from env import Env, EPOCH_FS, PS_SLAVE, STAGES, STAGE_HOLDOVER, STAGE_LOCKED  # noqa: E402
-from sqmodel.link import CYCLE_FS  # noqa: E402
-from sqmodel.timefmt import FRAC  # noqa: E402
+from sqmodel.link import CYCLE_FS, FS_PER_NS  # noqa: E402
+from sqmodel.timefmt import FRAC, NS_PER_SEC  # noqa: E402
 from test_top import drain_events, lock_link, program_port, write_results  # noqa: E402
 
 STAGE_FREE_RUN = 0
@@ -70,12 +70,16 @@ async def cold_start(dut, divider, phase_ps, fiber_ns, seed, one_pass=False):
     time_acquire_phase = None
     stage_irq = dict(seen=None, cleared=False)
     failure = None
+    first_error_ns = None
     while env.cycles() - start < 60_000 + bound:
         await env.wait_cycles(POLL)
         status = await env.status()
         stage = status["STAGE"]
         state = await env.port_state(0)
-        await env.read_tod()
+        read_cycle, tod, _ = await env.read_tod()
+        if env.tod_reads[-1][2] and first_error_ns is None:
+            master_ns = (env.master_epoch_fs + await env.edge_time(read_cycle)) / FS_PER_NS
+            first_error_ns = tod.sec * NS_PER_SEC + tod.ns - master_ns
         records += await drain_events(env)
         cycle = env.cycles()
         if not history or history[-1][1] != stage:
@@ -112,11 +116,16 @@ async def cold_start(dut, divider, phase_ps, fiber_ns, seed, one_pass=False):
     results = dict(divider=divider, phase_ps=phase_ps, fiber_ns=fiber_ns, timeouts=timeouts,
                    stage_history=[(c - start, STAGES.get(s, s)) for c, s in history],
                    events=[(hex(r["code"]), hex(r["data"])) for r in records],
+                   first_valid_error_ns=first_error_ns,
                    grid_phase_at_time_acquire_ps=time_acquire_phase,
                    lock_from_link_up=None if locked_at is None else locked_at - start,
                    lock_from_acquisition=None if locked_at is None or acquire_from is None
                    else locked_at - acquire_from,
                    cycles_per_second=env.cycles_per_second())
+    # the long fiber must leave microseconds for the servo to step out
+    if fiber_ns > 1000 and (first_error_ns is None or first_error_ns > -fiber_ns / 2):
+        env.fail(f"first valid time {first_error_ns} ns from the master, the coarse set should "
+                 f"leave about the {fiber_ns} ns of fiber")
     if failure:
         timeouts_logged = [r["data"] for r in records if r["code"] == STAGE_TIMEOUT]
         env.fail(f"{failure}: stages {stages}, stage timeouts in stages "
