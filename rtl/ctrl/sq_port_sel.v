@@ -1,10 +1,9 @@
 // Port and master selection: the 1588 port state machines, one foreign-master
-// table per port, and the dataset comparison and state decision of
-// IEEE 1588-2019, 9.3, in a pipelined comparator tree. A run freezes the
-// tables for RUN_STEPS cycles, finds Erbest per port, then Ebest, then the
-// decision per port, and applies it in its last cycle. Master loss (announce
-// or sync receipt timeout, link down) and the other timed transitions act
-// between runs.
+// table per port, and the state decision of IEEE 1588-2019, 9.3.3, on the
+// results of a comparison run. The run holds the tables still and the
+// decision is applied in its last cycle. Master loss (announce or sync
+// receipt timeout, link down) and the other timed transitions act between
+// runs.
 module sq_port_sel #(
     parameter integer NUM_PORTS = 1,
     parameter [15:0] GM_FLAGS = 16'h000C
@@ -59,43 +58,19 @@ module sq_port_sel #(
   `include "sq_defs.vh"
 
   localparam integer ANN_W = SQ_ANN_W;
-  localparam [3:0] RUN_STEPS = 4'd11;
   localparam integer PRIORITY_LSB = 136;
   localparam integer STEPS_LSB = 120;
   localparam integer SENDER_LSB = 40;
   localparam integer UTC_LSB = 24;
   localparam integer SOURCE_LSB = 16;
   localparam [7:0] CLASS_MASTER_ONLY_MAX = 8'd127;
-  localparam [2:0] RESULT_A_TOPOLOGY = 3'd1;
-  localparam [2:0] RESULT_B_BETTER = 3'd2;
-  localparam [2:0] RESULT_B_TOPOLOGY = 3'd3;
 
   localparam [31:0] LOSS_ANNOUNCE_TIMEOUT = 32'd1;
   localparam [31:0] LOSS_SYNC_TIMEOUT = 32'd2;
   localparam [31:0] LOSS_LINK_DOWN = 32'd3;
   localparam [31:0] LOSS_DISABLED = 32'd4;
 
-  // An error result (equal identities) keeps A.
-  function a_wins;
-    input [2:0] result;
-    begin
-      a_wins = (result != RESULT_B_BETTER) && (result != RESULT_B_TOPOLOGY);
-    end
-  endfunction
-
-  // run control
-  reg [3:0] run_step_reg;
-  reg dirty_reg;
-  reg [31:0] tick_cycles_reg;
-  wire busy = run_step_reg != 4'd0;
-  wire apply = run_step_reg == RUN_STEPS;
-  wire interval_tick = tick_cycles_reg + 32'd1 >= cfg_announce_interval;
-
-  wire [NUM_PORTS-1:0] table_changed;
-  wire [NUM_PORTS-1:0] state_changed;
-  wire [NUM_PORTS-1:0] listen_expired_rise;
-
-  // default dataset, frozen for a run
+  // default dataset
   wire [111:0] d0_live = {
     cfg_priority1,
     cfg_clock_class,
@@ -104,66 +79,25 @@ module sq_port_sel #(
     cfg_priority2,
     cfg_clock_identity
   };
-  reg [111:0] d0_priority_reg;
-  wire [63:0] d0_identity = d0_priority_reg[63:0];
-  wire [79:0] d0_port_identity = {d0_identity, 16'd0};
-  wire d0_class_low = d0_priority_reg[103:96] <= CLASS_MASTER_ONLY_MAX;
-  wire d0_changed = d0_live != d0_priority_reg;
+  wire [111:0] d0_priority;
+  wire d0_class_low = d0_priority[103:96] <= CLASS_MASTER_ONLY_MAX;
 
-  wire trigger = d0_changed || (table_changed != 0) || (state_changed != 0) ||
-      (listen_expired_rise != 0) || interval_tick;
+  wire [NUM_PORTS-1:0] table_changed;
+  wire [NUM_PORTS-1:0] state_changed;
+  wire [NUM_PORTS-1:0] listen_expired_rise;
 
-  // A run never starts in the cycle a port changes state, because a table
-  // flush follows that change by one cycle and would land inside the run.
-  wire start = !busy && dirty_reg && (state_changed == 0);
-
-  always @(posedge clk) begin
-    if (rst) begin
-      run_step_reg    <= 4'd0;
-      dirty_reg       <= 1'b1;
-      tick_cycles_reg <= 32'd0;
-      d0_priority_reg <= 112'd0;
-    end else begin
-      tick_cycles_reg <= interval_tick ? 32'd0 : tick_cycles_reg + 32'd1;
-      dirty_reg       <= trigger || (dirty_reg && !start);
-
-      if (start) begin
-        run_step_reg    <= 4'd1;
-        d0_priority_reg <= d0_live;
-      end else if (apply) begin
-        run_step_reg <= 4'd0;
-      end else if (busy) begin
-        run_step_reg <= run_step_reg + 4'd1;
-      end
-    end
-  end
-
-  // per-port tables and Erbest
-  wire [      NUM_PORTS*4-1:0] entry_valid;
-  wire [      NUM_PORTS*4-1:0] entry_usable;
-  wire [        NUM_PORTS-1:0] table_flush;
+  // per-port tables
+  wire [NUM_PORTS*4-1:0] entry_valid;
+  wire [NUM_PORTS*4-1:0] entry_usable;
+  wire [NUM_PORTS-1:0] table_flush;
   wire [NUM_PORTS*4*ANN_W-1:0] entry_record;
-  wire [      NUM_PORTS*2-1:0] erbest_index;
-  wire [        NUM_PORTS-1:0] erbest_valid;
-  wire [  NUM_PORTS*ANN_W-1:0] erbest_record;
-  wire [      NUM_PORTS*2-1:0] exclude_index;
-  wire [        NUM_PORTS-1:0] exclude_valid;
+  wire [NUM_PORTS*2-1:0] exclude_index;
+  wire [NUM_PORTS-1:0] exclude_valid;
+  wire busy;
 
   genvar port;
   generate
     for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_table
-      localparam [15:0] PORT_NUMBER = port + 1;
-      wire [4*ANN_W-1:0] records = entry_record[port*4*ANN_W+:4*ANN_W];
-      wire [        3:0] usable = entry_usable[port*4+:4];
-      wire [       79:0] receiver = {d0_identity, PORT_NUMBER};
-      wire [        2:0] low_result;
-      wire [        2:0] high_result;
-      wire [        2:0] best_result;
-      wire               low_wins = a_wins(low_result);
-      wire               high_wins = a_wins(high_result);
-      wire               best_wins = a_wins(best_result);
-      reg  [        1:0] erbest_index_reg;
-
       sq_port_sel_table #(
           .ANN_W(ANN_W)
       ) u_table (
@@ -188,147 +122,63 @@ module sq_port_sel #(
           .entry_record         (entry_record[port*4*ANN_W+:4*ANN_W]),
           .changed              (table_changed[port])
       );
-
-      // entries 0 against 1 and 2 against 3
-      sq_port_sel_compare u_compare_low (
-          .clk       (clk),
-          .rst       (rst),
-          .a_valid   (usable[0]),
-          .a_priority(records[0*ANN_W+PRIORITY_LSB+:112]),
-          .a_steps   (records[0*ANN_W+STEPS_LSB+:16]),
-          .a_sender  (records[0*ANN_W+SENDER_LSB+:80]),
-          .a_receiver(receiver),
-          .b_valid   (usable[1]),
-          .b_priority(records[1*ANN_W+PRIORITY_LSB+:112]),
-          .b_steps   (records[1*ANN_W+STEPS_LSB+:16]),
-          .b_sender  (records[1*ANN_W+SENDER_LSB+:80]),
-          .b_receiver(receiver),
-          .result    (low_result)
-      );
-
-      sq_port_sel_compare u_compare_high (
-          .clk       (clk),
-          .rst       (rst),
-          .a_valid   (usable[2]),
-          .a_priority(records[2*ANN_W+PRIORITY_LSB+:112]),
-          .a_steps   (records[2*ANN_W+STEPS_LSB+:16]),
-          .a_sender  (records[2*ANN_W+SENDER_LSB+:80]),
-          .a_receiver(receiver),
-          .b_valid   (usable[3]),
-          .b_priority(records[3*ANN_W+PRIORITY_LSB+:112]),
-          .b_steps   (records[3*ANN_W+STEPS_LSB+:16]),
-          .b_sender  (records[3*ANN_W+SENDER_LSB+:80]),
-          .b_receiver(receiver),
-          .result    (high_result)
-      );
-
-      // winners of the first level against each other
-      wire [      1:0] low_index = low_wins ? 2'd0 : 2'd1;
-      wire [      1:0] high_index = high_wins ? 2'd2 : 2'd3;
-      // only the comparison fields of these records are used
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire [ANN_W-1:0] low_record = records[low_index*ANN_W+:ANN_W];
-      wire [ANN_W-1:0] high_record = records[high_index*ANN_W+:ANN_W];
-      /* verilator lint_on UNUSEDSIGNAL */
-
-      sq_port_sel_compare u_compare_best (
-          .clk       (clk),
-          .rst       (rst),
-          .a_valid   (usable[low_index]),
-          .a_priority(low_record[PRIORITY_LSB+:112]),
-          .a_steps   (low_record[STEPS_LSB+:16]),
-          .a_sender  (low_record[SENDER_LSB+:80]),
-          .a_receiver(receiver),
-          .b_valid   (usable[high_index]),
-          .b_priority(high_record[PRIORITY_LSB+:112]),
-          .b_steps   (high_record[STEPS_LSB+:16]),
-          .b_sender  (high_record[SENDER_LSB+:80]),
-          .b_receiver(receiver),
-          .result    (best_result)
-      );
-
-      // the indices are stable while the table is frozen
-      always @(posedge clk) begin
-        if (rst) begin
-          erbest_index_reg <= 2'd0;
-        end else begin
-          erbest_index_reg <= best_wins ? low_index : high_index;
-        end
-      end
-
-      assign erbest_index[port*2+:2] = erbest_index_reg;
-      assign erbest_valid[port] = usable[erbest_index_reg];
-      assign erbest_record[port*ANN_W+:ANN_W] = records[erbest_index_reg*ANN_W+:ANN_W];
     end
   endgenerate
 
-  // Ebest over the ports
-  reg              ebest_port_reg;
-  wire             ebest_valid;
-  wire [ANN_W-1:0] ebest_record;
-  wire [     79:0] ebest_receiver = {d0_identity, ebest_port_reg ? 16'd2 : 16'd1};
+  // comparison run
+  wire apply;
+  wire [NUM_PORTS*2-1:0] erbest_index;
+  wire [NUM_PORTS-1:0] d0_wins_erbest;
+  wire ebest_port;
+  wire ebest_topology;
+  wire run_change = (table_changed != 0) || (state_changed != 0) || (listen_expired_rise != 0);
+
+  // A run never starts in the cycle a port changes state, because a table
+  // flush follows that change by one cycle and would land inside the run.
+  wire run_blocked = state_changed != 0;
+
+  sq_port_sel_run #(
+      .NUM_PORTS(NUM_PORTS),
+      .ANN_W    (ANN_W)
+  ) u_run (
+      .clk                  (clk),
+      .rst                  (rst),
+      .d0_live              (d0_live),
+      .cfg_announce_interval(cfg_announce_interval),
+      .change               (run_change),
+      .start_blocked        (run_blocked),
+      .entry_usable         (entry_usable),
+      .entry_record         (entry_record),
+      .busy                 (busy),
+      .apply                (apply),
+      .d0_priority          (d0_priority),
+      .erbest_index         (erbest_index),
+      .d0_wins_erbest       (d0_wins_erbest),
+      .ebest_port           (ebest_port),
+      .ebest_topology       (ebest_topology)
+  );
+
+  // Erbest and Ebest records
+  wire [NUM_PORTS*ANN_W-1:0] erbest_record;
+  wire [          ANN_W-1:0] ebest_record;
+  wire                       d0_wins_ebest;
+
+  generate
+    for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_erbest
+      wire [4*ANN_W-1:0] records = entry_record[port*4*ANN_W+:4*ANN_W];
+      assign erbest_record[port*ANN_W+:ANN_W] = records[erbest_index[port*2+:2]*ANN_W+:ANN_W];
+    end
+  endgenerate
 
   generate
     if (NUM_PORTS > 1) begin : g_ebest_two
-      wire [2:0] ports_result;
-      wire       port0_wins = a_wins(ports_result);
-
-      sq_port_sel_compare u_compare_ports (
-          .clk       (clk),
-          .rst       (rst),
-          .a_valid   (erbest_valid[0]),
-          .a_priority(erbest_record[PRIORITY_LSB+:112]),
-          .a_steps   (erbest_record[STEPS_LSB+:16]),
-          .a_sender  (erbest_record[SENDER_LSB+:80]),
-          .a_receiver({d0_identity, 16'd1}),
-          .b_valid   (erbest_valid[1]),
-          .b_priority(erbest_record[ANN_W+PRIORITY_LSB+:112]),
-          .b_steps   (erbest_record[ANN_W+STEPS_LSB+:16]),
-          .b_sender  (erbest_record[ANN_W+SENDER_LSB+:80]),
-          .b_receiver({d0_identity, 16'd2}),
-          .result    (ports_result)
-      );
-
-      always @(posedge clk) begin
-        if (rst) begin
-          ebest_port_reg <= 1'b0;
-        end else begin
-          ebest_port_reg <= !port0_wins;
-        end
-      end
+      assign ebest_record  = ebest_port ? erbest_record[ANN_W+:ANN_W] : erbest_record[0+:ANN_W];
+      assign d0_wins_ebest = ebest_port ? d0_wins_erbest[1] : d0_wins_erbest[0];
     end else begin : g_ebest_one
-      always @(posedge clk) begin
-        if (rst) begin
-          ebest_port_reg <= 1'b0;
-        end else begin
-          ebest_port_reg <= 1'b0;
-        end
-      end
+      assign ebest_record  = erbest_record;
+      assign d0_wins_ebest = d0_wins_erbest;
     end
   endgenerate
-
-  assign ebest_valid  = erbest_valid[ebest_port_reg];
-  assign ebest_record = erbest_record[ebest_port_reg*ANN_W+:ANN_W];
-
-  // D0 against Ebest
-  wire [2:0] d0_ebest_result;
-  wire       d0_wins_ebest = a_wins(d0_ebest_result);
-
-  sq_port_sel_compare u_compare_d0_ebest (
-      .clk       (clk),
-      .rst       (rst),
-      .a_valid   (1'b1),
-      .a_priority(d0_priority_reg),
-      .a_steps   (16'd0),
-      .a_sender  (d0_port_identity),
-      .a_receiver(d0_port_identity),
-      .b_valid   (ebest_valid),
-      .b_priority(ebest_record[PRIORITY_LSB+:112]),
-      .b_steps   (ebest_record[STEPS_LSB+:16]),
-      .b_sender  (ebest_record[SENDER_LSB+:80]),
-      .b_receiver(ebest_receiver),
-      .result    (d0_ebest_result)
-  );
 
   wire                         slave_decided = !d0_class_low && !d0_wins_ebest;
   wire [                 79:0] ebest_sender = ebest_record[SENDER_LSB+:80];
@@ -354,47 +204,6 @@ module sq_port_sel #(
 
   generate
     for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_port
-      localparam [15:0] PORT_NUMBER = port + 1;
-      wire [     79:0] receiver = {d0_identity, PORT_NUMBER};
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire [ANN_W-1:0] own_best = erbest_record[port*ANN_W+:ANN_W];
-      /* verilator lint_on UNUSEDSIGNAL */
-      wire [      2:0] d0_erbest_result;
-      wire             d0_wins_erbest = a_wins(d0_erbest_result);
-      wire [      2:0] ebest_vs_erbest;
-
-      sq_port_sel_compare u_compare_d0_erbest (
-          .clk       (clk),
-          .rst       (rst),
-          .a_valid   (1'b1),
-          .a_priority(d0_priority_reg),
-          .a_steps   (16'd0),
-          .a_sender  (d0_port_identity),
-          .a_receiver(d0_port_identity),
-          .b_valid   (erbest_valid[port]),
-          .b_priority(own_best[PRIORITY_LSB+:112]),
-          .b_steps   (own_best[STEPS_LSB+:16]),
-          .b_sender  (own_best[SENDER_LSB+:80]),
-          .b_receiver(receiver),
-          .result    (d0_erbest_result)
-      );
-
-      sq_port_sel_compare u_compare_ebest_erbest (
-          .clk       (clk),
-          .rst       (rst),
-          .a_valid   (ebest_valid),
-          .a_priority(ebest_record[PRIORITY_LSB+:112]),
-          .a_steps   (ebest_record[STEPS_LSB+:16]),
-          .a_sender  (ebest_record[SENDER_LSB+:80]),
-          .a_receiver(ebest_receiver),
-          .b_valid   (erbest_valid[port]),
-          .b_priority(own_best[PRIORITY_LSB+:112]),
-          .b_steps   (own_best[STEPS_LSB+:16]),
-          .b_sender  (own_best[SENDER_LSB+:80]),
-          .b_receiver(receiver),
-          .result    (ebest_vs_erbest)
-      );
-
       // state decision, 9.3.3
       reg decide_passive;
       reg decide_slave;
@@ -405,13 +214,13 @@ module sq_port_sel #(
         decide_slave   = 1'b0;
         decide_m3      = 1'b0;
         // M1, M2 and master-only ports leave every flag low
-        if (cfg_master_only[port] || (d0_class_low ? d0_wins_erbest : d0_wins_ebest)) begin
+        if (cfg_master_only[port] || (d0_class_low ? d0_wins_erbest[port] : d0_wins_ebest)) begin
           decide_m3 = 1'b0;
         end else if (d0_class_low) begin
           decide_passive = 1'b1;
-        end else if (ebest_port_reg == port) begin
+        end else if (ebest_port == port) begin
           decide_slave = 1'b1;
-        end else if (ebest_vs_erbest == RESULT_A_TOPOLOGY) begin
+        end else if (ebest_topology) begin
           decide_passive = 1'b1;
         end else begin
           decide_m3 = 1'b1;
@@ -636,7 +445,7 @@ module sq_port_sel #(
           ds_flags_reg <= ebest_record[15:0];
         end else begin
           {ds_priority1_reg, ds_clock_class_reg, ds_clock_accuracy_reg, ds_variance_reg,
-           ds_priority2_reg, ds_gm_identity_reg} <= d0_priority_reg;
+           ds_priority2_reg, ds_gm_identity_reg} <= d0_priority;
           steps_removed_reg <= 16'd0;
           ds_time_source_reg <= cfg_time_source;
           ds_flags_reg <= GM_FLAGS;

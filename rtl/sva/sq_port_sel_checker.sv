@@ -8,14 +8,12 @@ module sq_port_sel_checker #(
     input wire                   recovery_valid,
     input wire                   recovery_port,
     input wire [  NUM_PORTS-1:0] ann_valid,
-    input wire [  NUM_PORTS-1:0] evt_master_loss,
-    input wire [            3:0] run_step_reg
+    input wire [  NUM_PORTS-1:0] evt_master_loss
 );
 
   localparam [3:0] INITIALIZING = 4'd1;
   localparam [3:0] SLAVE = 4'd9;
   localparam [3:0] UNCALIBRATED = 4'd8;
-  localparam [3:0] RUN_STEPS = 4'd11;
   localparam integer ANNOUNCE_SPACING = 16;
 
   function automatic integer tracking_ports(input [NUM_PORTS*4-1:0] states);
@@ -42,9 +40,6 @@ module sq_port_sel_checker #(
   assert property (@(posedge clk) disable iff (rst)
       recovery_valid |-> port_state[recovery_port*4+:4] == UNCALIBRATED ||
       port_state[recovery_port*4+:4] == SLAVE);
-
-  run_length :
-  assert property (@(posedge clk) disable iff (rst) run_step_reg <= RUN_STEPS);
 
   genvar port;
   generate
@@ -86,6 +81,5 @@ bind sq_port_sel sq_port_sel_checker #(
     .recovery_valid (recovery_valid),
     .recovery_port  (recovery_port),
     .ann_valid      (ann_valid),
-    .evt_master_loss(evt_master_loss),
-    .run_step_reg   (run_step_reg)
+    .evt_master_loss(evt_master_loss)
 );

@@ -3,8 +3,11 @@
 PORT_SEL = [
     "rtl/ctrl/sq_port_sel_compare.v",
     "rtl/ctrl/sq_port_sel_table.v",
+    "rtl/ctrl/sq_port_sel_run.v",
     "rtl/ctrl/sq_port_sel.v",
     "rtl/sva/sq_port_sel_checker.sv",
+    "rtl/sva/sq_port_sel_run_checker.sv",
+    "rtl/sva/sq_port_sel_table_checker.sv",
 ]
 
 TESTS = [
