@@ -20,3 +20,9 @@ TESTS += [
     dict(name="portsel_oc", toplevel="sq_port_sel", sources=PORT_SEL, test_module="test_portsel",
          parameters={"NUM_PORTS": 1}),
 ]
+TESTS += [
+    dict(name="portsel_run_bc", toplevel="sq_port_sel", sources=PORT_SEL, test_module="test_run",
+         parameters={"NUM_PORTS": 2}),
+    dict(name="portsel_run_oc", toplevel="sq_port_sel", sources=PORT_SEL, test_module="test_run",
+         parameters={"NUM_PORTS": 1}),
+]

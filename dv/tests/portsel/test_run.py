@@ -1,0 +1,243 @@
+"""Table and default dataset changes that land while a comparison run is in progress."""
+
+import random
+
+import cocotb
+from cocotb.triggers import FallingEdge
+
+from bmca_model import Dataset, a_wins, compare, own_dataset, state_decision
+from test_portsel import (ANNOUNCE_INTERVAL, ANNOUNCE_TIMEOUT, MASTER, OWN_ID, PASSIVE, PRE_MASTER,
+                          STATE_NAMES, UNCALIBRATED, Bench, Master, master_ds, unique_best)
+
+# spacing the testbench keeps between Announces of one port, above the 16 the unit needs
+SPACING = 20
+
+
+def best_of(datasets):
+    winner = None
+    for ds in datasets:
+        if winner is None or not a_wins(compare(winner, ds)):
+            winner = ds
+    return winner
+
+
+def erbest_of(masters):
+    return [best_of([m.ds for m in port_masters]) for port_masters in masters]
+
+
+def decidable(masters):
+    """True when no best depends on the order in which entries are compared."""
+    for port_masters in masters:
+        if port_masters and not unique_best([m.ds for m in port_masters]):
+            return False
+    erbest = [e for e in erbest_of(masters) if e is not None]
+    return len(erbest) < 2 or unique_best(erbest)
+
+
+def expected(own, masters):
+    """Observable outcome of a run on these tables: states, parents and datasets."""
+    decisions, ebest, ebest_port = state_decision(own, erbest_of(masters))
+    states = []
+    parents = []
+    for p, decision in enumerate(decisions):
+        if decision == "S1":
+            states.append((UNCALIBRATED,))
+            parents.append(ebest.sender)
+        elif decision in ("P1", "P2"):
+            states.append((PASSIVE,))
+            parents.append(0)
+        else:
+            states.append((PRE_MASTER, MASTER))
+            parents.append(0)
+    if "S1" in decisions:
+        datasets = (ebest.gm_identity, ebest.priority1, ebest.steps_removed + 1)
+    else:
+        datasets = (own.gm_identity, own.priority1, 0)
+    return decisions, states, parents, datasets
+
+
+def observed(bench):
+    dut = bench.dut
+    return (bench.states(), [bench.parent(p) for p in range(bench.ports)],
+            (int(dut.ds_gm_identity.value), int(dut.ds_priority1.value), int(dut.ds_steps_removed.value)))
+
+
+def matches(seen, want):
+    states, parents, datasets = seen
+    _, want_states, want_parents, want_datasets = want
+    return (all(s in w for s, w in zip(states, want_states)) and parents == want_parents
+            and datasets == want_datasets)
+
+
+def describe(seen):
+    states, parents, datasets = seen
+    return f"states {[STATE_NAMES[s] for s in states]}, parents {[hex(p) for p in parents]}, " \
+           f"datasets {[hex(d) for d in datasets]}"
+
+
+class RunWatch:
+    """Counts the cycles in which a held Announce or a new default dataset waits on a run."""
+
+    def __init__(self, dut, ports):
+        self.dut = dut
+        self.ports = ports
+        self.waiting = 0
+        cocotb.start_soon(self.watch())
+
+    async def watch(self):
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.clk)
+            if not int(dut.u_run.busy.value):
+                continue
+            held = any(int(dut.g_table[p].u_table.ann_pending_reg.value) for p in range(self.ports))
+            if held or int(dut.u_run.d0_changed.value):
+                self.waiting += 1
+
+
+async def announce(bench, port, master):
+    """Send one Announce of a master, apart from the last one on its port."""
+    while bench.ann_queue[port] or bench.cycle - bench.last_announce[port] < SPACING:
+        await FallingEdge(bench.dut.clk)
+    bench.ann_queue[port].append(master.record())
+    while bench.ann_queue[port]:
+        await FallingEdge(bench.dut.clk)
+
+
+async def run_step(bench, step):
+    """Wait for a falling edge inside a run at the given step."""
+    for _ in range(4 * ANNOUNCE_INTERVAL):
+        await FallingEdge(bench.dut.clk)
+        if int(bench.dut.u_run.run_step_reg.value) == step:
+            return
+    assert False, f"no run reached step {step}"
+
+
+def new_master(rng, port, gm_pool, used):
+    clock = rng.randrange(1, 1 << 20)
+    while clock in used:
+        clock = rng.randrange(1, 1 << 20)
+    used.add(clock)
+    return Master(master_ds(rng, port, gm_pool, clock + (port << 24)))
+
+
+@cocotb.test()
+async def changes_during_run(dut):
+    """Announces and default dataset changes land mid-run; both runs must match the model."""
+    rng = random.Random(1588)
+    ports = int(dut.NUM_PORTS.value)
+    run_steps = 14 if ports > 1 else 11
+    limit = 2 * run_steps + 8
+    bench = Bench(dut, ports)
+    await bench.start()
+    watch = RunWatch(dut, ports)
+    cases = 0
+    moved = 0
+    kinds_seen = set()
+    while cases < 16:
+        gm_pool = [rng.getrandbits(64) for _ in range(2)]
+        own = own_dataset(OWN_ID, rng.choice([127, 128]), rng.choice([6, 248, 248]), rng.choice([0x21, 0xFE]),
+                          rng.choice([0x4E5D, 0xFFFF]), 128)
+        used = set()
+        masters = []
+        for p in range(ports):
+            count = rng.choice([0, 1, 2, 3]) if ports > 1 else rng.choice([1, 2, 3])
+            masters.append([new_master(rng, p, gm_pool, used) for _ in range(count)])
+        if not decidable(masters):
+            continue
+
+        # the changes of this case, all landing in the same run
+        changes = []
+        kinds = ["default", "newcomer"] + (["update"] if any(masters) else [])
+        for p in (range(ports) if ports > 1 and rng.random() < 0.4 else [rng.randrange(ports)]):
+            kind = rng.choice(kinds)
+            if kind == "update" and not masters[p]:
+                kind = "newcomer"
+            changes.append((kind, p))
+        if sum(kind == "default" for kind, _ in changes) > 1:
+            changes = changes[:1]
+
+        after_own = own
+        after = [list(port_masters) for port_masters in masters]
+        plan = []
+        newcomers = []
+        for kind, p in changes:
+            if kind == "default":
+                while after_own == own:
+                    after_own = own_dataset(OWN_ID, rng.choice([100, 127, 128, 200]), rng.choice([6, 248]),
+                                            own.clock_accuracy, own.variance, own.priority2)
+            elif kind == "newcomer":
+                master = new_master(rng, p, gm_pool, used)
+                after[p].append(master)
+                plan.append((p, master))
+                newcomers.append((p, master))
+            else:
+                old = rng.choice(masters[p])
+                ds = master_ds(rng, p, gm_pool, old.ds.sender >> 16)
+                master = Master(Dataset(**dict(ds.__dict__, sender=old.ds.sender)))
+                after[p][after[p].index(old)] = master
+                plan.append((p, master))
+        if not decidable(after):
+            continue
+        cases += 1
+        kinds_seen |= {kind for kind, _ in changes}
+
+        # clean tables, the masters of the case, and time to settle
+        bench.masters = [[] for _ in range(ports)]
+        bench.link = [0] * ports
+        await bench.wait(8)
+        bench.set_own(own)
+        bench.link = [1] * ports
+        bench.masters = masters
+        before = expected(own, masters)
+        steps = max([m.ds.steps_removed for pm in masters for m in pm], default=0)
+        await bench.wait(ANNOUNCE_INTERVAL * (ANNOUNCE_TIMEOUT + steps + 4))
+        seen = observed(bench)
+        assert matches(seen, before), f"case {cases}: settled on {describe(seen)}, want {before}"
+
+        # announcing stops, so the test alone places Announces from here on
+        for pm in masters:
+            for m in pm:
+                m.announcing = False
+        for p in range(ports):
+            for m in masters[p]:
+                await announce(bench, p, m)
+        # a newcomer's first Announce leaves its entry unqualified
+        for p, master in newcomers:
+            await announce(bench, p, master)
+        await bench.wait(limit)
+        assert matches(observed(bench), before)
+
+        step = rng.randrange(1, run_steps - 2)
+        waiting = watch.waiting
+        await run_step(bench, step)
+        for p, master in plan:
+            bench.ann_queue[p].append(master.record())
+        if after_own is not own:
+            bench.set_own(after_own)
+        landed_at = bench.cycle
+
+        # the run in progress decides on the tables it started with
+        for _ in range(run_steps):
+            if int(dut.u_run.apply.value):
+                break
+            await FallingEdge(dut.clk)
+        assert int(dut.u_run.apply.value), "the run did not reach its apply cycle"
+        await FallingEdge(dut.clk)
+        seen = observed(bench)
+        assert matches(seen, before), f"case {cases}: the run in progress gave {describe(seen)}, want {before}"
+        assert watch.waiting > waiting, f"case {cases}: nothing waited on the run"
+
+        # the next run sees the change
+        want = expected(after_own, after)
+        while not matches(observed(bench), want):
+            assert bench.cycle - landed_at <= limit, \
+                f"case {cases} {changes}: {describe(observed(bench))} after {limit} cycles, want {want}"
+            await FallingEdge(dut.clk)
+        if want[1:] != before[1:]:
+            moved += 1
+        dut._log.info(f"case {cases}: {changes} at step {step}, decisions {before[0]} to {want[0]}, "
+                      f"settled {bench.cycle - landed_at} cycles after landing")
+    dut._log.info(f"{cases} cases, {moved} changed the outcome, kinds {sorted(kinds_seen)}")
+    assert moved >= cases // 3, f"only {moved} of {cases} changes moved the outcome"
+    assert kinds_seen == {"default", "newcomer", "update"}, kinds_seen
