@@ -316,10 +316,13 @@ Port selection and failover
 Each port runs the IEEE 1588-2019 port state machine. Announce messages fill
 a four-entry foreign-master table per port, qualified by the foreign-master
 threshold and aged by the announce interval. The dataset comparison and state
-decision run in a pipelined comparator tree whenever a table or the default
-dataset changes and once per announce interval. The recovery port is the port
-in UNCALIBRATED or SLAVE, and the slave exchanges run in both states.
-UNCALIBRATED becomes SLAVE when the sequencer reports LOCKED.
+decision run whenever a table, the default dataset or a port state changes
+and once per announce interval. One comparator is shared by all comparisons
+of a run, which takes 14 cycles in the BC and 11 in the OC. The tables hold
+still during a run, and a change that arrives meanwhile waits and starts the
+next run. The decision is applied in the last cycle. The recovery port is
+the port in UNCALIBRATED or SLAVE, and the slave exchanges run in both
+states. UNCALIBRATED becomes SLAVE when the sequencer reports LOCKED.
 
 Master loss is the announce receipt timeout, the sync receipt timeout or link
 down, whichever comes first. The sync receipt timeout is 2.5 Sync intervals,

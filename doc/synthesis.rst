@@ -307,13 +307,36 @@ timing step.
      - 4.86
      - ``evt_rt_outlier[0]`` to ``u_event_log.cnt_evt_coalesced[23]`` (45)
    * - ``port_sel``
-     - 75,994
+     - 31,483
      - 0
      - ``clk_ref``
+     - 5.04
+     - 9.00
+     - ``cfg_announce_interval[0]`` to
+       ``g_table[1].u_table.age_cycles_reg[2][29]`` (32)
+
+Port selection shrank when its tree of comparators gave way to one
+time-shared comparator. Both rows below come from
+``NUM_CORES=2 syn/synth.sh port_sel``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``port_sel``
+     - cells
+     - area, um2
+     - slack, all
+     - slack, internal
+   * - comparator tree
+     - 75,994
+     - 889,680
      - 5.55
      - 8.29
-     - ``cfg_announce_interval[7]`` to
-       ``g_table[0].u_table.age_cycles_reg[3][19]`` (32)
+   * - one time-shared comparator
+     - 31,483
+     - 529,619
+     - 5.04
+     - 9.00
 
 The DDMTD's ``clk_rx0`` and ``clk_rx1`` only drive samplers, so they have no
 path of their own. Every unit meets setup at the slow corner with this

@@ -9,10 +9,10 @@ time from with the dataset comparison and state decision of IEEE 1588-2019,
 the recovery port, and give the datasets that our own Announce messages
 carry. Everything runs in ``clk_ref``.
 
-The module is split in three files. ``sq_port_sel_table`` holds one port's
-table, ``sq_port_sel_compare`` is one pipelined comparator, and
-``sq_port_sel`` has the state machines, the comparator tree and the
-datasets.
+The unit is split in four files. ``sq_port_sel_table`` holds one port's
+table, ``sq_port_sel_compare`` is the dataset comparator, ``sq_port_sel_run``
+steps that one comparator through a comparison run, and ``sq_port_sel`` has
+the state machines, the state decision and the datasets.
 
 Foreign-master table
 --------------------
@@ -40,8 +40,8 @@ Only entries that are valid, qualified and not excluded take part in the
 comparison. The table is flushed while the port is INITIALIZING, FAULTY,
 DISABLED or master only.
 
-Comparison pipeline
--------------------
+Comparison run
+--------------
 
 A run compares the tables and decides a state for every port. It starts
 one cycle after anything it depends on changed (an entry, the default
@@ -49,37 +49,77 @@ dataset, a port state, a listening timeout) and once per announce interval.
 A run is never started in the cycle a port changes state, because the table
 flush that goes with the change lands one cycle later.
 
-While a run is in progress (11 cycles) both tables are frozen. Announces,
-Sync reports and pair reports that arrive in that time wait in one-deep
-buffers and are applied after the run, so Announces on one port must be at
-least 16 cycles apart. Frames are much further apart than that.
-
-Every comparator takes two cycles. The first registers the magnitude
-compares (the 48-bit attribute group ``priority1`` to ``priority2``, the
-64-bit grandmaster identity, the stepsRemoved differences and the port
-identities), and the second walks Figures 34 and 35. The tree is:
+Every comparison of a run goes through one comparator, ``sq_port_sel_compare``.
+It takes two cycles. The first registers the magnitude compares (the 48-bit
+attribute group ``priority1`` to ``priority2``, the 64-bit grandmaster
+identity, the stepsRemoved differences and the port identities), and the
+second walks Figures 34 and 35. A new pair can go in every cycle, so we
+interleave the two ports and only wait where a step needs an earlier result.
+The run takes 14 cycles in the BC and 11 in the OC, where the port 1 steps
+are left out.
 
 .. list-table::
    :header-rows: 1
 
-   * - cycles
-     - step
-   * - 1 to 2
-     - entries 0 against 1 and 2 against 3, per port
-   * - 3 to 4
-     - the two winners, giving Erbest per port (index registered in cycle 5)
-   * - 6 to 7
-     - Erbest of port 0 against Erbest of port 1, giving Ebest (BC only,
-       registered in cycle 8)
-   * - 9 to 10
-     - D0 against Ebest, D0 against Erbest and Ebest against Erbest per port
+   * - cycle
+     - comparison
+     - result taken in cycle
+   * - 1
+     - port 0, entry 0 against entry 1
+     - 3
+   * - 2
+     - port 0, entry 2 against entry 3
+     - 4
+   * - 3
+     - port 1, entry 0 against entry 1 (BC)
+     - 5
+   * - 4
+     - port 1, entry 2 against entry 3 (BC)
+     - 6
+   * - 5
+     - port 0, the two winners, giving Erbest of port 0
+     - 7
+   * - 7
+     - port 1, the two winners, giving Erbest of port 1 (BC)
+     - 9
+   * - 8
+     - D0 against Erbest of port 0
+     - 10
+   * - 10
+     - Erbest of port 0 against Erbest of port 1, giving Ebest (BC)
+     - 12
    * - 11
+     - D0 against Erbest of port 1 (BC)
+     - 13
+   * - 14 (OC 11)
      - state decision applied, datasets updated
+     -
+
+D0 against Ebest is the D0 comparison of the Ebest port. The decision also
+needs Ebest against the Erbest of the other port, which is the port
+comparison read from the other side. The comparison is symmetric, so the
+losing port is P2 exactly when the port comparison gave a topology result.
 
 The receiver identity of an entry is our clockIdentity with the portNumber
 of its port (port ``p`` is portNumber ``p + 1``). D0 uses portNumber 0 as
 both sender and receiver and stepsRemoved 0. An invalid side always loses,
 and an error result of Figure 35 (equal identities) keeps side A.
+
+Frozen tables
+~~~~~~~~~~~~~
+
+A run sees the tables as they were when it started. Both tables hold still
+from the first cycle of the run to the last, and the default dataset is
+copied into the run when it starts. Announces, Sync reports and pair reports
+that arrive during a run wait in one-deep buffers and are applied in the
+cycle after it. Such a change then starts another run, and so does a new
+default dataset, so a run that missed a change is always followed by one
+that sees it.
+
+A held Announce waits at most 15 cycles, so Announces on one port must be
+at least 16 cycles apart. Frames are much further apart than that, since an
+Announce frame with its preamble and gap takes 51 cycles at 1 Gb/s. The
+decision of a run is applied in one cycle, its last.
 
 State decision
 --------------
@@ -293,6 +333,33 @@ bits.
 After reset every port is INITIALIZING for one cycle, all tables are empty,
 and the datasets read zero until the first run ends, a few cycles later.
 
+Synthesis
+---------
+
+In its two-port form the unit meets 16 ns at the slow corner with room to
+spare. The worst path runs from ``cfg_announce_interval`` into the age counter
+of a table entry. Sharing one comparator took the unit from 75,994 cells to
+31,483. Both figures were measured with ``NUM_CORES=2 syn/synth.sh port_sel``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - comparison
+     - cells
+     - area, um2
+     - slack, all, ns
+     - slack, internal, ns
+   * - tree of comparators
+     - 75,994
+     - 889,680
+     - 5.55
+     - 8.29
+   * - one time-shared comparator
+     - 31,483
+     - 529,619
+     - 5.04
+     - 9.00
+
 Verification
 ------------
 
@@ -353,8 +420,22 @@ written from 9.3.3 and 9.3.4 of the standard. Intervals are shortened
        change of the recovery port within 4 cycles, and every such change
        gives one
 
-All pass. The bound checker ``sq_port_sel_checker`` (one recovery port,
-state codes, Announce spacing, run length) is compiled into every run.
+   * - ``changes_during_run``
+     - BC and OC
+     - 16 cases each. An updated dataset from a qualified master, the
+       qualifying second Announce of a new master or a new default dataset
+       lands at a random cycle inside a run, on one port or on both. The run
+       in progress must decide on the old tables and the next run on the new
+       ones, within 2 runs and 8 cycles of the landing, against the model.
+       At least a third of the cases must change the outcome
+
+The first nine rows run as ``portsel_bc`` and ``portsel_oc``, the last as
+``portsel_run_bc`` and ``portsel_run_oc``. All pass. Three bound checkers are
+compiled into every run. ``sq_port_sel_checker`` covers the single recovery
+port, the state codes and the Announce spacing. ``sq_port_sel_run_checker``
+covers the run length, the frozen tables, and a run that starts after every
+change within the run length plus 8 cycles. ``sq_port_sel_table_checker``
+checks that a held Announce is never overwritten.
 Error results of Figure 35 are reached in the comparator test only, because
 the table never holds two entries with the same sender. The frame engine and
 the sequencer are replaced by the testbench, which sends Announces, Syncs

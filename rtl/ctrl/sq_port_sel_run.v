@@ -51,6 +51,9 @@ module sq_port_sel_run #(
   localparam [3:0] STEP_D0_0 = 4'd8;
   localparam [3:0] STEP_PORTS = 4'd10;
   localparam [3:0] STEP_D0_1 = 4'd11;
+
+  // A run must not grow past 14 steps. Each table buffers one Announce while
+  // the run holds it, and Announces may come 16 cycles apart.
   localparam [3:0] RUN_STEPS = (NUM_PORTS > 1) ? STEP_D0_1 + LATENCY + 4'd1 : STEP_D0_0 + LATENCY + 4'd1;
 
   // An error result (equal identities) keeps A.
