@@ -54,8 +54,9 @@ It takes two cycles. The first registers the magnitude compares (the 48-bit
 attribute group ``priority1`` to ``priority2``, the 64-bit grandmaster
 identity, the stepsRemoved differences and the port identities), and the
 second walks Figures 34 and 35. A new pair can go in every cycle, so we
-interleave the two ports and only wait where a step needs an earlier result.
-The run takes 14 cycles in the BC and 11 in the OC, where the port 1 steps
+interleave the two ports. A comparison that needs an earlier result goes in
+the cycle after that result is taken, which leaves cycles 6, 9, 12 and 13
+without a new comparison. The run takes 14 cycles in the BC and 11 in the OC, where the port 1 steps
 are left out.
 
 .. list-table::
