@@ -294,7 +294,9 @@ interval, so the main loop never sees a setpoint jump. Larger offsets are
 removed faster by whole-cycle steps of the time of day,
 forward at any time and backward only while time is not valid. While time is
 valid it never decreases, and a backward offset above the step threshold is
-slewed out and logged. After a change of recovery port with valid time the
+slewed out and logged. During time acquisition every offset beyond 9 ns is
+stepped where its direction allows, whatever the step threshold, so a cold
+start has at most about half a cycle left to slew. After a change of recovery port with valid time the
 sequencer forbids steps until lock is regained, so a failover moves the time
 of day by slewing only.
 
@@ -307,8 +309,12 @@ are FREE_RUN, HELPER_ACQUIRE, MAIN_ACQUIRE, TIME_ACQUIRE, LOCKED and HOLDOVER.
 Each acquiring stage has a timeout register. A timeout or a loss of reference
 (link down, master loss, phase jump, servo saturation, a DDMTD channel lost)
 goes to HOLDOVER when the frequency memory is valid and to FREE_RUN otherwise,
-logs the cause and restarts acquisition when the reference returns. The sum
-of the stage timeouts bounds the time to LOCKED or HOLDOVER.
+logs the cause and restarts acquisition when the reference returns. A slew
+at the slew limit can outlast the time acquisition timeout, so the time loop
+reports every update that shrinks the offset at the limit and the sequencer
+restarts that timeout on it. The time to LOCKED, HOLDOVER or FREE_RUN is
+then bounded by the sum of the stage timeouts plus the slewing time, which
+is about the offset divided by the slew limit, in Sync intervals.
 
 Port selection and failover
 ---------------------------

@@ -102,10 +102,35 @@ Each acquiring stage has its own timeout register (``cfg_helper_timeout``,
 ``cfg_main_timeout``, ``cfg_time_timeout``, in cycles). A stage that is not
 finished after its timeout falls back. The fall-back stage is HOLDOVER when
 ``freq_mem_valid`` is high and FREE_RUN otherwise, and acquisition starts
-again in the next cycle if the reference is still usable. Every stage that
-does not time out ends in one cycle, so from the start of an acquisition
-LOCKED, HOLDOVER or FREE_RUN is reached within the sum of the three
-timeouts plus three cycles. ``sq_sequencer_checker`` asserts that bound.
+again in the next cycle if the reference is still usable.
+
+In TIME_ACQUIRE the count also restarts at every ``slew_progress`` pulse of
+the servo, so the stage does not time out while the time loop is slewing at
+its limit and the offset keeps shrinking. A slew takes as long as the offset
+needs, about ``|offset| / slew_limit`` Sync intervals, and a cold start or a
+holdover that ends ahead of the master locks in one pass. A slew that stalls
+stops the pulses, and the stage times out ``cfg_time_timeout`` cycles after
+the last one. Pulses in other stages are ignored.
+
+Every stage that does not time out ends in one cycle. From the start of an
+acquisition, LOCKED, HOLDOVER or FREE_RUN is therefore reached within the sum
+of the three timeouts plus three cycles, plus the TIME_ACQUIRE cycles up to
+its last ``slew_progress`` pulse. The servo gives at most ``1 + 2 O / S``
+pulses for an offset of magnitude ``O`` at the first clamped update and a
+slew limit ``S``, and each comes within ``cfg_time_timeout`` of the one
+before, so the whole bound is
+
+``cfg_helper_timeout + cfg_main_timeout + (2 + 2 O / S) cfg_time_timeout + 3``
+
+cycles. This worst case assumes that the pulses are as far apart as the
+timeout allows. In a normal slew they come once per Sync interval. With the
+test-build reset values (64 and 128 beats of 257 cycles, 16 Sync intervals
+of 4,096 cycles, 0.2 ns per interval) a holdover that ends 20 ns ahead slews
+for about 100 Sync intervals and then locks within the time timeout, where
+the worst-case bound above allows about 3,240 intervals. ``sq_sequencer_checker``
+asserts both forms: the whole bound with the credited slewing cycles, and
+that TIME_ACQUIRE never lasts longer than ``cfg_time_timeout`` past its
+entry or its last pulse.
 
 Re-engagement is bumpless. The servo loads the main loop's setpoint base
 from the measured phase on ``main_engage`` and clears the time loop's
@@ -356,7 +381,8 @@ ones are single pulses, and DDMTD events are ``evt_dmtd_glitch`` and
      - P + 1
      - DDMTD ``lost`` levels
    * - ``helper_err_valid``, ``helper_err``, ``main_err_valid``,
-       ``main_err``, ``helper_sat``, ``main_sat``, ``freq_mem_valid``
+       ``main_err``, ``helper_sat``, ``main_sat``, ``freq_mem_valid``,
+       ``slew_progress``
      - in
      -
      - from the servo

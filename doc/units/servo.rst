@@ -175,28 +175,39 @@ An offset is taken when ``off_valid`` is high, ``off_port`` equals
 ``time_run`` and ``main_engaged`` are high, ``holdover`` is low and the base
 is loaded. The offset is then handled in one of two ways.
 
-When ``|offset| > cfg_step_threshold`` ns, ``step_allow`` is high, the
-offset is negative (slave behind) or ``time_valid`` is low, and
-``k = round(offset / 16 ns)`` is not zero, ``srv_step_ns = -16 k`` is sent
-and the time integrator is cleared. The remainder of at most half a cycle is
-not put on the setpoint. It shows up in the next offsets and is slewed by
-the PI path like any small offset, because half a cycle in one Sync interval
-would need far more frequency than the main DAC range holds. The loop takes
-no offset until ``tod_epoch`` changes or ``srv_step_refused`` or
-``srv_step_dropped`` pulses. For example, an offset of -1,000.3 ns gives a
-forward step of 1,008 ns, and the following offsets start near +7.7 ns.
+A step is sent when ``k = round(offset / 16 ns)`` is not zero,
+``step_allow`` is high, the offset is negative (slave behind) or
+``time_valid`` is low, and ``|offset|`` is above the step limit. The step
+limit is ``cfg_step_threshold`` ns, and while ``stage`` is TIME_ACQUIRE it is
+the lower of that and 9 ns. The servo then sends ``srv_step_ns = -16 k`` and
+clears the time integrator. The remainder of at most half a cycle is not put
+on the setpoint. It shows up in the next offsets and is slewed by the PI path
+like any small offset, because half a cycle in one Sync interval would need
+far more frequency than the main DAC range holds. The loop takes no offset
+until ``tod_epoch`` changes or ``srv_step_refused`` or ``srv_step_dropped``
+pulses. For example, an offset of -1,000.3 ns gives a forward step of
+1,008 ns, and the following offsets start near +7.7 ns.
+
+The lower limit during time acquisition keeps the slew of a cold start below
+about half a cycle. The coarse set rounds the time of day down to the edge
+grid, so we start up to one cycle behind the master. At 12 ns behind we step
+forward by 16 ns and slew 4 ns back, where the step threshold alone would
+have us slew all 12 ns. The limit is 1 ns above half a cycle, so that noise
+on an offset near half a cycle cannot step one way and then the other while
+time is not valid. In LOCKED only ``cfg_step_threshold`` applies, and small
+offsets are always slewed.
 
 Every other offset goes through the PI engine, and its output, clamped to
 +/-``cfg_slew_limit``, is subtracted from the correction and ramped into the
 setpoint as described above. With ``step_allow`` low (after a change of
 recovery port while time is valid) this applies to offsets of every size and
-sign. A positive offset above the
-threshold while ``time_valid`` is high is slewed in the same way and pulses
-``evt_backward_slew`` once, at the first offset of such a run. The
-correction is a 32-bit register that wraps, and only its low 20 bits reach
-the main loop, so the setpoint can be slewed through any number of cycles.
-``clk_ref`` then slips whole cycles against the recovered clock while the
-time of day keeps counting every edge, and time never runs backwards.
+sign. A positive offset above ``cfg_step_threshold`` while ``time_valid`` is
+high is slewed in the same way and pulses ``evt_backward_slew`` once, at the
+first offset of such a run. The correction is a 32-bit register that wraps,
+and only its low 20 bits reach the main loop, so the setpoint can be slewed
+through any number of cycles. ``clk_ref`` then slips whole cycles against
+the recovered clock while the time of day keeps counting every edge, and
+time never runs backwards.
 
 ``cfg_slew_limit`` is cut to 2^19 - 1 (just under half a cycle) inside the
 servo, because the main loop sees its error modulo one cycle. The limit is
@@ -204,6 +215,33 @@ also a frequency. Slewing at the limit needs ``slew_limit / sync_interval``
 of extra VCXO frequency, and that must fit in the DAC range next to the
 VCXO's own offset and the code noise. The reset value of the test build,
 13,107 (0.2 ns per 65.5 us), needs 3.05 ppm.
+
+Slew progress
+-------------
+
+A slew at the limit can take far longer than the time acquisition timeout.
+At 0.2 ns per Sync interval a remainder of 8 ns needs 40 intervals, and a
+holdover that ends 20 ns ahead needs 100, against a timeout of 16. The time
+loop therefore reports each update that shows the slew is working, and the
+sequencer restarts its TIME_ACQUIRE timeout on it (see the fault manager).
+
+The loop keeps a mark, the offset magnitude of the last reported update,
+saturated to 32 bits. The mark is set to 2^32 - 1 at every engagement and is
+not touched by steps. A PI update pulses ``slew_progress`` and moves the mark
+to its own magnitude when its output was clamped at the slew limit and its
+magnitude is more than half the slew limit below the mark. The first clamped
+update after an engagement therefore always pulses, and after it every pulse
+lowers the mark by more than half the limit. An offset of magnitude ``O`` at
+the first clamped update gives at most ``1 + 2 O / slew_limit`` pulses,
+which is what bounds the time acquisition. While the slew runs normally the
+offset shrinks by the full limit each interval, so a pulse comes about once
+per Sync interval. For example, a remainder of 6.0 ns in the test build
+pulses at about 6.0, 5.8, 5.6 ns and so on, and the last pulse comes near
+0.67 ns, below which the proportional term no longer reaches the limit.
+
+Unclamped updates never pulse. A loop that is clamped but whose offset does
+not shrink, because the main loop cannot follow or the reference moves,
+stops pulsing, and the sequencer times out as before.
 
 Frequency memory and holdover
 -----------------------------
@@ -413,7 +451,8 @@ reset ``rst``. ``ref_port`` and ``off_port`` are one bit and are ignored when
    * - ``stage``
      - in
      - 3
-     - sequencer stage, frequency memory runs in LOCKED
+     - sequencer stage, the frequency memory runs in LOCKED and the lower
+       step limit applies in TIME_ACQUIRE
    * - ``helper_ref_rx``, ``ref_port``
      - in
      - 1, 1
@@ -470,6 +509,11 @@ reset ``rst``. ``ref_port`` and ``off_port`` are one bit and are ignored when
      - out
      - 1
      - pulse, a backward offset above the threshold is being slewed
+   * - ``slew_progress``
+     - out
+     - 1
+     - pulse, a time update clamped at the slew limit lowered the mark by
+       more than half the limit
    * - ``main_dac_sclk``, ``main_dac_mosi``, ``main_dac_cs_n``
      - out
      - 1 each
@@ -512,7 +556,7 @@ reset ``rst``. ``ref_port`` and ``off_port`` are one bit and are ignored when
      - largest correction change per time update, 2^-16 ns
    * - ``cfg_step_threshold``
      - 32
-     - 1,024
+     - 64
      - offsets above this many ns are stepped where allowed
    * - ``sts_helper_dac``, ``sts_main_dac``
      - 16 each
