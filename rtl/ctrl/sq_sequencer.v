@@ -2,8 +2,8 @@
 // acquisition to LOCKED, each acquiring stage under its own timeout, and on a
 // loss of reference or a timeout falls back to HOLDOVER when the frequency
 // memory is valid and to FREE_RUN otherwise. Acquisition restarts as soon as
-// the reference is usable again, so from any start of acquisition LOCKED,
-// HOLDOVER or FREE_RUN is reached within the sum of the three timeouts.
+// the reference is usable again. The time timeout restarts on every slew
+// progress pulse of the servo, so a long slew at the limit ends in one pass.
 module sq_sequencer #(
     parameter integer NUM_PORTS = 1
 ) (
@@ -24,6 +24,7 @@ module sq_sequencer #(
     input  wire                 main_err_valid,
     input  wire [         31:0] main_err,
     input  wire                 freq_mem_valid,
+    input  wire                 slew_progress,
     input  wire                 helper_locked,
     input  wire                 main_locked,
     input  wire                 time_locked,
@@ -129,6 +130,7 @@ module sq_sequencer #(
     endcase
   end
   wire timeout = acquiring && !lost && (stage_cycles_reg >= timeout_limit);
+  wire time_progress = slew_progress && (stage_reg == SQ_STAGE_TIME_ACQUIRE);
   wire fall_back = lost || timeout;
   wire engage_main = (stage_reg == SQ_STAGE_MAIN_ACQUIRE) && !main_engaged_reg && on_grid && !fall_back;
 
@@ -186,7 +188,7 @@ module sq_sequencer #(
     end else begin
       stage_reg <= stage_next;
 
-      if (stage_next != stage_reg) begin
+      if (stage_next != stage_reg || time_progress) begin
         stage_cycles_reg <= 32'd0;
       end else if (stage_cycles_reg != 32'hFFFF_FFFF) begin
         stage_cycles_reg <= stage_cycles_reg + 32'd1;

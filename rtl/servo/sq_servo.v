@@ -77,6 +77,7 @@ module sq_servo #(
     output wire        evt_saturation,
     output wire [31:0] evt_saturation_data,
     output wire        evt_backward_slew,
+    output wire        slew_progress,
 
     // DACs
     output wire main_dac_sclk,
@@ -273,12 +274,15 @@ module sq_servo #(
       .enable            (time_run && !holdover && main_engaged_reg && !base_pending_reg),
       .engage            (engage_any),
       .step_allow        (step_allow),
+      .acquiring         (stage == SQ_STAGE_TIME_ACQUIRE),
       .cfg_step_threshold(cfg_step_threshold),
+      .slew_half         ({1'b0, slew[31:1]}),
       .pi_req_valid      (time_req_valid),
       .pi_req_ready      (pi_req_ready && grant_time),
       .pi_req_error      (time_req_error),
       .pi_rsp_valid      (time_rsp),
       .pi_rsp_value      (pi_rsp_value),
+      .pi_rsp_clamped    (pi_rsp_clamped),
       .acc_clear         (time_acc_clear),
       .srv_step_valid    (srv_step_valid),
       .srv_step_ns       (srv_step_ns),
@@ -286,7 +290,8 @@ module sq_servo #(
       .srv_step_dropped  (srv_step_dropped),
       .correction        (correction),
       .correction_update (correction_update),
-      .evt_backward_slew (evt_backward_slew)
+      .evt_backward_slew (evt_backward_slew),
+      .slew_progress     (slew_progress)
   );
 
   // helper loop

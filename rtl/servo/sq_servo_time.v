@@ -1,9 +1,10 @@
 // Time loop of the servo, once per accepted PTP offset.
 // The loop owns the correction that is added to the main loop's setpoint base.
-// An offset within the step threshold goes through the shared PI engine, and
-// its slew-limited output is subtracted from the correction. A larger offset,
-// when a step is allowed in its direction, becomes a whole-cycle step of the
-// time of day, and the sub-cycle remainder is left for the PI path to slew.
+// An offset within the step limit goes through the shared PI engine, and its
+// slew-limited output is subtracted from the correction. A larger offset, when
+// a step is allowed in its direction, becomes a whole-cycle step of the time
+// of day, and the sub-cycle remainder is left for the PI path to slew. Clamped
+// updates that keep shrinking the offset are reported as slew progress.
 module sq_servo_time (
     input wire clk,
     input wire rst,
@@ -20,14 +21,17 @@ module sq_servo_time (
     input wire enable,
     input wire engage,
     input wire step_allow,
+    input wire acquiring,
 
     input wire [31:0] cfg_step_threshold,
+    input wire [31:0] slew_half,
 
     output wire        pi_req_valid,
     input  wire        pi_req_ready,
     output wire [31:0] pi_req_error,
     input  wire        pi_rsp_valid,
     input  wire [31:0] pi_rsp_value,
+    input  wire        pi_rsp_clamped,
     output wire        acc_clear,
 
     output wire        srv_step_valid,
@@ -37,7 +41,8 @@ module sq_servo_time (
 
     output wire [31:0] correction,
     output wire        correction_update,
-    output wire        evt_backward_slew
+    output wire        evt_backward_slew,
+    output wire        slew_progress
 );
 
   localparam integer STATE_W = 3;
@@ -53,6 +58,9 @@ module sq_servo_time (
   // one cycle is 2^20 in units of 2^-16 ns
   localparam integer CYCLE_LOG2 = 20;
   localparam [63:0] HALF_CYCLE = 64'd1 << (CYCLE_LOG2 - 1);
+  // 9 ns, 1 ns above half a cycle so that noise cannot step back and forth
+  localparam [63:0] ACQUIRE_STEP_LIMIT = 64'd9 << 16;
+  localparam [31:0] MARK_TOP = 32'hffff_ffff;
 
   reg [STATE_W-1:0] state_reg;
   reg [63:0] offset_reg;
@@ -63,6 +71,11 @@ module sq_servo_time (
   /* verilator lint_on UNUSEDSIGNAL */
   reg backward_reg;
   reg big_reg;
+  reg step_big_reg;
+  reg [31:0] magnitude_short_reg;
+  reg [32:0] progress_target_reg;
+  reg [31:0] mark_reg;
+  reg progress_reg;
   reg [63:0] cycles_reg;
   reg [31:0] error_reg;
   reg [31:0] correction_reg;
@@ -83,6 +96,10 @@ module sq_servo_time (
       (offset_reg[63] ? 32'h8000_0000 : 32'h7fff_ffff);
 
   wire [63:0] threshold_units = {16'h0, cfg_step_threshold, 16'h0};
+  wire above_threshold = magnitude_reg > threshold_units;
+  wire above_acquire_limit = acquiring && (magnitude_reg > ACQUIRE_STEP_LIMIT);
+  wire magnitude_fits = magnitude_reg[63:32] == 32'h0;
+  wire progress = pi_rsp_clamped && (progress_target_reg < {1'b0, mark_reg});
   wire [59:0] cycles_negated = ~cycles_reg[59:0] + 1'b1;
   wire step_permitted = step_allow && (!backward_reg || !time_valid);
   wire backward_slew = big_reg && backward_reg && time_valid;
@@ -90,27 +107,33 @@ module sq_servo_time (
 
   always @(posedge clk) begin
     if (rst) begin
-      state_reg          <= STATE_IDLE;
-      offset_reg         <= 64'h0;
-      magnitude_reg      <= 64'h0;
-      rounded_reg        <= 64'h0;
-      backward_reg       <= 1'b0;
-      big_reg            <= 1'b0;
-      cycles_reg         <= 64'h0;
-      error_reg          <= 32'h0;
-      correction_reg     <= 32'h0;
-      episode_reg        <= 1'b0;
-      backward_event_reg <= 1'b0;
-      acc_clear_reg      <= 1'b0;
-      update_reg         <= 1'b0;
-      step_valid_reg     <= 1'b0;
-      step_ns_reg        <= 64'h0;
-      step_epoch_reg     <= 4'h0;
+      state_reg           <= STATE_IDLE;
+      offset_reg          <= 64'h0;
+      magnitude_reg       <= 64'h0;
+      rounded_reg         <= 64'h0;
+      backward_reg        <= 1'b0;
+      big_reg             <= 1'b0;
+      step_big_reg        <= 1'b0;
+      magnitude_short_reg <= 32'h0;
+      progress_target_reg <= 33'h0;
+      mark_reg            <= MARK_TOP;
+      progress_reg        <= 1'b0;
+      cycles_reg          <= 64'h0;
+      error_reg           <= 32'h0;
+      correction_reg      <= 32'h0;
+      episode_reg         <= 1'b0;
+      backward_event_reg  <= 1'b0;
+      acc_clear_reg       <= 1'b0;
+      update_reg          <= 1'b0;
+      step_valid_reg      <= 1'b0;
+      step_ns_reg         <= 64'h0;
+      step_epoch_reg      <= 4'h0;
     end else begin
       backward_event_reg <= 1'b0;
       acc_clear_reg      <= 1'b0;
       update_reg         <= 1'b0;
       step_valid_reg     <= 1'b0;
+      progress_reg       <= 1'b0;
 
       case (state_reg)
         STATE_IDLE: begin
@@ -129,16 +152,19 @@ module sq_servo_time (
         end
 
         STATE_CLASSIFY: begin
-          big_reg    <= magnitude_reg > threshold_units;
-          cycles_reg <= {{CYCLE_LOG2{rounded_reg[63]}}, rounded_reg[63:CYCLE_LOG2]};
-          state_reg  <= STATE_DECIDE;
+          big_reg             <= above_threshold;
+          step_big_reg        <= above_threshold || above_acquire_limit;
+          magnitude_short_reg <= magnitude_fits ? magnitude_reg[31:0] : MARK_TOP;
+          cycles_reg          <= {{CYCLE_LOG2{rounded_reg[63]}}, rounded_reg[63:CYCLE_LOG2]};
+          state_reg           <= STATE_DECIDE;
         end
 
         // The remainder of a step stays in the offset and is slewed by the
         // next updates. Put on the setpoint at once it would be up to half a
         // cycle, far more than the main loop can follow inside its DAC range.
         STATE_DECIDE: begin
-          if (big_reg && step_permitted && (|cycles_reg)) begin
+          progress_target_reg <= {1'b0, magnitude_short_reg} + {1'b0, slew_half};
+          if (step_big_reg && step_permitted && (|cycles_reg)) begin
             acc_clear_reg  <= 1'b1;
             episode_reg    <= 1'b0;
             step_valid_reg <= 1'b1;
@@ -163,6 +189,10 @@ module sq_servo_time (
             correction_reg <= correction_reg - pi_rsp_value;
             update_reg     <= 1'b1;
             state_reg      <= STATE_IDLE;
+            if (progress) begin
+              mark_reg     <= magnitude_short_reg;
+              progress_reg <= 1'b1;
+            end
           end
         end
 
@@ -190,6 +220,8 @@ module sq_servo_time (
         acc_clear_reg      <= 1'b1;
         episode_reg        <= 1'b0;
         backward_event_reg <= 1'b0;
+        mark_reg           <= MARK_TOP;
+        progress_reg       <= 1'b0;
         case (state_reg)
           STATE_REQUEST:   state_reg <= pi_req_ready ? STATE_DISCARD : STATE_IDLE;
           STATE_RESPONSE:  state_reg <= pi_rsp_valid ? STATE_IDLE : STATE_DISCARD;
@@ -212,5 +244,6 @@ module sq_servo_time (
   assign correction        = correction_reg;
   assign correction_update = update_reg;
   assign evt_backward_slew = backward_event_reg;
+  assign slew_progress     = progress_reg;
 
 endmodule

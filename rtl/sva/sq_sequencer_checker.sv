@@ -6,6 +6,7 @@ module sq_sequencer_checker (
     input wire [31:0] cfg_helper_timeout,
     input wire [31:0] cfg_main_timeout,
     input wire [31:0] cfg_time_timeout,
+    input wire        slew_progress,
     input wire        on_grid,
     input wire        main_engage,
     input wire        main_run,
@@ -15,24 +16,47 @@ module sq_sequencer_checker (
 );
 
   localparam [2:0] FREE_RUN = 3'd0;
+  localparam [2:0] TIME_ACQUIRE = 3'd3;
   localparam [2:0] LOCKED = 3'd4;
   localparam [2:0] HOLDOVER = 3'd5;
 
   wire settled = (stage_reg == FREE_RUN) || (stage_reg == LOCKED) || (stage_reg == HOLDOVER);
   wire [33:0] bound = {2'b00, cfg_helper_timeout} + {2'b00, cfg_main_timeout} + {2'b00, cfg_time_timeout} + 34'd3;
-  reg [33:0] acquire_cycles;
+  reg [47:0] acquire_cycles;
+  reg [47:0] time_cycles;
+  reg [47:0] slew_credit;
+  reg [33:0] since_progress;
+  wire in_time = stage_reg == TIME_ACQUIRE;
 
+  // The time stage cycles up to its last progress pulse are credited to the
+  // slew and come on top of the timeouts.
   always @(posedge clk) begin
     if (rst || settled) begin
-      acquire_cycles <= 34'd0;
+      acquire_cycles <= 48'd0;
+      time_cycles    <= 48'd0;
+      slew_credit    <= 48'd0;
+      since_progress <= 34'd0;
     end else begin
-      acquire_cycles <= acquire_cycles + 34'd1;
+      acquire_cycles <= acquire_cycles + 48'd1;
+      if (in_time) begin
+        time_cycles <= time_cycles + 48'd1;
+        if (slew_progress) begin
+          slew_credit    <= time_cycles + 48'd1;
+          since_progress <= 34'd0;
+        end else begin
+          since_progress <= since_progress + 34'd1;
+        end
+      end
     end
   end
 
-  // LOCKED, HOLDOVER or FREE_RUN within the sum of the stage timeouts
+  // LOCKED, HOLDOVER or FREE_RUN within the stage timeouts plus the slew
   relock_bound :
-  assert property (@(posedge clk) disable iff (rst) acquire_cycles <= bound);
+  assert property (@(posedge clk) disable iff (rst) acquire_cycles <= {14'd0, bound} + slew_credit);
+
+  time_stage_bound :
+  assert property (@(posedge clk) disable iff (rst)
+      in_time |-> since_progress <= {2'b00, cfg_time_timeout} + 34'd1);
 
   stage_code_valid :
   assert property (@(posedge clk) disable iff (rst) stage_reg <= HOLDOVER);
@@ -58,6 +82,7 @@ bind sq_sequencer sq_sequencer_checker checker_inst (
     .cfg_helper_timeout(cfg_helper_timeout),
     .cfg_main_timeout  (cfg_main_timeout),
     .cfg_time_timeout  (cfg_time_timeout),
+    .slew_progress     (slew_progress),
     .on_grid           (on_grid),
     .main_engage       (main_engage),
     .main_run          (main_run),

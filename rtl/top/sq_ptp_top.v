@@ -239,6 +239,7 @@ module sq_ptp_top #(
   wire evt_saturation;
   wire [31:0] evt_saturation_data;
   wire evt_backward_slew;
+  wire slew_progress;
 
   wire [2:0] stage;
   wire helper_ref_rx;
@@ -884,6 +885,7 @@ module sq_ptp_top #(
       .evt_saturation     (evt_saturation),
       .evt_saturation_data(evt_saturation_data),
       .evt_backward_slew  (evt_backward_slew),
+      .slew_progress      (slew_progress),
       .main_dac_sclk      (main_dac_sclk),
       .main_dac_mosi      (main_dac_mosi),
       .main_dac_cs_n      (main_dac_cs_n),
@@ -974,6 +976,7 @@ module sq_ptp_top #(
       .helper_sat                (helper_sat),
       .main_sat                  (main_sat),
       .freq_mem_valid            (freq_mem_valid),
+      .slew_progress             (slew_progress),
       .off_valid                 (off_valid),
       .off_port                  (off_port),
       .off_value                 (off_value),
