@@ -22,4 +22,15 @@ TESTS = [
         testcase="saturation_sustained",
         extra_env={"SQ_SAT_COUNT": "1"},
     ),
+    # servo and fault manager in a closed loop on a beat-level plant
+    dict(
+        name="servo_loop",
+        toplevel="sq_servo_loop_harness",
+        sources=["dv/tests/servo/sq_servo_loop_harness.v"],
+        filelists=["rtl/common/files.f", "rtl/common/sva.f", "rtl/servo/files.f",
+                   "rtl/servo/sva.f", "rtl/ctrl/files.f", "rtl/ctrl/sva.f"],
+        test_module="test_servo_loop",
+        parameters={"DMTD_LOG2N": 8, "FREQ_MEM_LOG2": 6},
+        seed=3303,
+    ),
 ]

@@ -11,6 +11,9 @@ S32_MIN, S32_MAX = -(1 << 31), (1 << 31) - 1
 HELPER, MAIN, TIME = 0, 1, 2
 STAGE_LOCKED = 4
 SAT_COUNT = 16
+# step limit while the sequencer is in TIME_ACQUIRE, 9 ns
+ACQUIRE_STEP_LIMIT = 9 << 16
+MARK_TOP = (1 << 32) - 1
 
 
 def signed(value, bits):
@@ -69,6 +72,8 @@ class ServoModel:
         self.ramp_left = 0
         self.beat_count = 0
         self.episode = False
+        self.mark = MARK_TOP
+        self.progress = False
         self.fm = 0
         self.fm_count = 0
         self.fm_valid = False
@@ -121,6 +126,8 @@ class ServoModel:
         self.beat_count = 0
         self.acc[TIME] = 0
         self.episode = False
+        self.mark = MARK_TOP
+        self.progress = False
 
     def ramp_step(self):
         """Move the applied correction by pending / beats left, rounded toward zero."""
@@ -177,13 +184,16 @@ class ServoModel:
 
     # time loop
 
-    def offset_update(self, offset, step_allow, time_valid):
-        """One accepted offset. Returns (step_ns or None, backward_event)."""
+    def offset_update(self, offset, step_allow, time_valid, acquiring=False):
+        """One accepted offset. Returns (step_ns or None, backward_event), and
+        leaves the slew progress pulse of the update in self.progress."""
         c = self.cfg
         backward = offset > 0
         big = abs(offset) > (c["step_threshold"] << 16)
+        step_big = big or (acquiring and abs(offset) > ACQUIRE_STEP_LIMIT)
         cycles = (offset + (CYCLE >> 1)) >> 20
-        if big and cycles and step_allow and (not backward or not time_valid):
+        self.progress = False
+        if step_big and cycles and step_allow and (not backward or not time_valid):
             self.acc[TIME] = 0
             self.episode = False
             return -cycles * 16, False
@@ -191,8 +201,12 @@ class ServoModel:
         event = backward_slew and not self.episode
         self.episode = backward_slew
         slew = min(c["slew_limit"], (CYCLE >> 1) - 1)
-        self.acc[TIME], value, _ = pi_update(
+        self.acc[TIME], value, clamped = pi_update(
             self.acc[TIME], sat32(offset), c["time_kp"], c["time_ki"], 0, -slew, slew, False)
+        magnitude = min(abs(offset), MARK_TOP)
+        if clamped and magnitude + (slew >> 1) < self.mark:
+            self.mark = magnitude
+            self.progress = True
         self.correction = (self.correction - value) % (1 << 32)
         self.ramp_left = self.beat_count
         self.beat_count = 0

@@ -18,7 +18,7 @@ BEAT = N + 1
 FREQ_MEM_LOG2 = 6
 SAT_COUNT = int(os.environ.get("SQ_SAT_COUNT", "16"))
 SAT_HELPER, SAT_MAIN = 1, 2
-STAGE_FREE_RUN, STAGE_MAIN_ACQUIRE, STAGE_HOLDOVER = 0, 2, 5
+STAGE_FREE_RUN, STAGE_MAIN_ACQUIRE, STAGE_TIME_ACQUIRE, STAGE_HOLDOVER = 0, 2, 3, 5
 # one loop update is 21 cycles in the PI engine and a frame about 100, so
 # updates this far apart never meet
 GAP = 130
@@ -122,6 +122,7 @@ class Bench:
         self.main_errs = []
         self.steps = []
         self.backward_events = []
+        self.progress = []
         self.sat_events = []
         self.last_clamped = False
         self.main_dac = DacMonitor(dut, "main", self)
@@ -168,6 +169,8 @@ class Bench:
                 self.steps.append((self.cycle, signed(int(dut.srv_step_ns.value), 64)))
             if int(dut.evt_backward_slew.value):
                 self.backward_events.append(self.cycle)
+            if int(dut.slew_progress.value):
+                self.progress.append(self.cycle)
             if int(dut.evt_saturation.value):
                 self.sat_events.append((self.cycle, int(dut.evt_saturation_data.value)))
 
@@ -256,10 +259,13 @@ class Bench:
         return err, code
 
     async def offset_step(self, value, step_allow=1, time_valid=1):
-        steps, events = len(self.steps), len(self.backward_events)
+        steps, events, progress = len(self.steps), len(self.backward_events), len(self.progress)
         await self.offset(value)
         await self.idle(GAP)
-        step, event = self.model.offset_update(value, step_allow, time_valid)
+        acquiring = int(self.dut.stage.value) == STAGE_TIME_ACQUIRE
+        step, event = self.model.offset_update(value, step_allow, time_valid, acquiring)
+        assert len(self.progress) - progress == int(self.model.progress), \
+            f"slew progress {len(self.progress) - progress}, model {int(self.model.progress)}"
         new_steps = self.steps[steps:]
         if step is None:
             assert not new_steps, f"unexpected step {new_steps}"
@@ -741,6 +747,82 @@ async def setpoint_ramp(dut):
     err, _ = await bench.main_step(70)
     assert err == 0 and bench.model.applied == 0
     await bench.main_step(70)
+    bench.check_frames()
+
+
+@cocotb.test()
+async def acquire_step_limit(dut):
+    """In TIME_ACQUIRE an offset beyond 9 ns is stepped in an allowed direction
+    although it is below the step threshold. Slightly less is slewed, LOCKED
+    uses the threshold alone, and a backward offset with time valid is slewed
+    without the backward-slew event, which belongs to the threshold."""
+    bench = Bench(dut, dict(BASE_CFG, step_threshold=64))
+    await bench.start()
+    await run_engaged(bench, phase=33)
+    ns = 1 << 16
+    dut.stage.value = STAGE_TIME_ACQUIRE
+    # 12 ns behind: forward step of 16 ns
+    assert await bench.offset_step(-12 * ns) == 16
+    dut.tod_epoch.value = 1
+    # 9 ns is not beyond the limit, 9 ns and one unit is
+    assert await bench.offset_step(-9 * ns) is None
+    assert await bench.offset_step(-9 * ns - 1) == 16
+    dut.tod_epoch.value = 2
+    # ahead with time valid: slewed, no event below the threshold
+    assert await bench.offset_step(12 * ns) is None
+    assert not bench.backward_events
+    # ahead with time not valid: backward step
+    dut.time_valid.value = 0
+    assert await bench.offset_step(12 * ns, time_valid=0) == -16
+    dut.tod_epoch.value = 3
+    dut.time_valid.value = 1
+    # step_allow low: slewed at every size
+    dut.step_allow.value = 0
+    assert await bench.offset_step(-40 * ns, step_allow=0) is None
+    dut.step_allow.value = 1
+    # LOCKED: only the threshold counts
+    dut.stage.value = STAGE_LOCKED
+    assert await bench.offset_step(-12 * ns) is None
+    assert await bench.offset_step(-65 * ns) == 64
+    assert len(bench.steps) == 4
+    bench.check_frames()
+
+
+@cocotb.test()
+async def slew_progress_pulses(dut):
+    """slew_progress pulses for clamped updates that lower the mark by more
+    than half the slew limit, the first clamped update after an engagement
+    always pulses, and steps and unclamped updates never do."""
+    cfg = dict(BASE_CFG, time_kp=q824(0.25), slew_limit=8192, step_threshold=64)
+    bench = Bench(dut, cfg)
+    await bench.start()
+    await run_engaged(bench, phase=5)
+    dut.stage.value = STAGE_TIME_ACQUIRE
+    half = 8192 // 2
+    start = 5 * (1 << 16)
+    # the first clamped update pulses, then the same size, exactly half the
+    # limit lower and one unit more than half the limit lower
+    for value, pulse in ((start, True), (start, False), (start - half, False),
+                         (start - half - 1, True), (start - half - 1 - 2 * half, True)):
+        before = len(bench.progress)
+        await bench.offset_step(value)
+        assert (len(bench.progress) - before == 1) == pulse, f"offset {value}"
+    # a larger offset of the other sign does not lower the mark
+    await bench.offset_step(-start)
+    # unclamped: 0.25 x 0.1 ns is below the limit
+    await bench.offset_step(6554)
+    # a step does not pulse and leaves the mark alone
+    before = len(bench.progress)
+    assert await bench.offset_step(-12 * (1 << 16)) == 16
+    dut.tod_epoch.value = 1
+    await bench.offset_step(start - 5 * half)
+    await bench.offset_step(start - 2 * half - 10)
+    # an engagement sets the mark back to the top
+    await bench.engage(main=False, time=True)
+    await bench.main_step(5)
+    await bench.offset_step(start)
+    assert len(bench.progress) - before == 2
+    assert len(bench.progress) == 5
     bench.check_frames()
 
 
