@@ -314,7 +314,8 @@ at the slew limit can outlast the time acquisition timeout, so the time loop
 reports every update that shrinks the offset at the limit and the sequencer
 restarts that timeout on it. The time to LOCKED, HOLDOVER or FREE_RUN is
 then bounded by the sum of the stage timeouts plus the slewing time, which
-is about the offset divided by the slew limit, in Sync intervals.
+is about the offset divided by the slew limit, in Sync intervals. The reset
+value of the time timeout already covers the slew of a cold start.
 
 Port selection and failover
 ---------------------------

@@ -98,6 +98,13 @@ and the stage timeouts cover a loop that never settles.
    * - 7
      - stage timeout
 
+A port that becomes a recovery port also reports a master change for its
+new parent, one cycle later than ``recovery_valid`` rises. That is the first
+cycle of the acquisition it starts, so a master change on ``ref_port`` in
+the cycle after the start of an acquisition belongs to that start and is
+not a loss. Without this rule every cold start and every re-link would log
+a lock loss (0x79 with cause bit 2) from HELPER_ACQUIRE and begin again.
+
 Each acquiring stage has its own timeout register (``cfg_helper_timeout``,
 ``cfg_main_timeout``, ``cfg_time_timeout``, in cycles). A stage that is not
 finished after its timeout falls back. The fall-back stage is HOLDOVER when
@@ -123,14 +130,22 @@ before, so the whole bound is
 ``cfg_helper_timeout + cfg_main_timeout + (2 + 2 O / S) cfg_time_timeout + 3``
 
 cycles. This worst case assumes that the pulses are as far apart as the
-timeout allows. In a normal slew they come once per Sync interval. With the
-test-build reset values (64 and 128 beats of 257 cycles, 16 Sync intervals
-of 4,096 cycles, 0.2 ns per interval) a holdover that ends 20 ns ahead slews
-for about 100 Sync intervals and then locks within the time timeout, where
-the worst-case bound above allows about 3,240 intervals. ``sq_sequencer_checker``
-asserts both forms: the whole bound with the credited slewing cycles, and
-that TIME_ACQUIRE never lasts longer than ``cfg_time_timeout`` past its
-entry or its last pulse.
+timeout allows. In a normal slew they come once per Sync interval, and the
+time stage lasts about ``O / S`` Sync intervals plus the few it takes to
+lock. ``sq_sequencer_checker`` asserts both forms: the whole bound with the
+credited slewing cycles, and that TIME_ACQUIRE never lasts longer than
+``cfg_time_timeout`` past its entry or its last pulse.
+
+The reset value of ``cfg_time_timeout`` is chosen so that a cold start does
+not need the credit. It is ``16 + ceil(9 ns / SLEW_LIMIT_RESET)`` Sync
+intervals, which covers a slew of 9 ns, the largest a cold start leaves
+after its steps, and 16 intervals to lock. With the reset values a cold
+start therefore reaches LOCKED within the sum of the three timeouts. The test
+build has 62 intervals (253,952 cycles) and the product 18. The credit
+matters for longer slews, such as a holdover that ends ahead of the master
+or a slew limit set below its reset value. A holdover that ends 20 ns ahead
+slews for about 100 Sync intervals in the test build and locks in one pass,
+where the bound above allows 202 time timeouts.
 
 Re-engagement is bumpless. The servo loads the main loop's setpoint base
 from the measured phase on ``main_engage`` and clears the time loop's
@@ -466,6 +481,19 @@ The tests are in ``dv/tests/fault`` and run with
    * - ``recovery_port_change``
      - BC
      - ``step_allow`` stays low from the port change to LOCKED
+   * - ``time_timeout_slew_progress``
+     - BC and OC
+     - ``slew_progress`` pulses in HELPER_ACQUIRE and MAIN_ACQUIRE change
+       nothing, six pulses just inside the time timeout keep TIME_ACQUIRE
+       for more than five timeouts, the stage times out
+       ``cfg_time_timeout`` (plus at most two) cycles after the last pulse
+       and within the bound with the slewing cycles credited, and the next
+       pass locks
+   * - ``first_parent_not_a_loss``
+     - BC and OC
+     - a master change one cycle after the recovery port appears starts one
+       acquisition with no lock loss or holdover entry, and one cycle later
+       it is a loss with cause bit 2
    * - ``lock_detectors``
      - BC and OC
      - 300 random updates at and around the threshold against a counting

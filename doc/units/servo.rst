@@ -220,10 +220,12 @@ Slew progress
 -------------
 
 A slew at the limit can take far longer than the time acquisition timeout.
-At 0.2 ns per Sync interval a remainder of 8 ns needs 40 intervals, and a
-holdover that ends 20 ns ahead needs 100, against a timeout of 16. The time
-loop therefore reports each update that shows the slew is working, and the
-sequencer restarts its TIME_ACQUIRE timeout on it (see the fault manager).
+The reset value of that timeout covers the 9 ns a cold start can leave, but
+at 0.2 ns per Sync interval a holdover that ends 20 ns ahead needs 100
+intervals, and a slew limit below its reset value stretches every slew. The
+time loop therefore reports each update that shows the slew is working, and
+the sequencer restarts its TIME_ACQUIRE timeout on it (see the fault
+manager).
 
 The loop keeps a mark, the offset magnitude of the last reported update,
 saturated to 32 bits. The mark is set to 2^32 - 1 at every engagement and is
@@ -375,16 +377,19 @@ and re-links with the recovered clock moved by 4 ns (five bit times).
      - test build, 20 to 50 ps, 18 runs
      - product, 20 ps, 4 runs
    * - first LOCKED, Sync intervals from link-up
-     - 11 to 45
+     - 11 to 44, each in one pass
      - 12 to 20
+   * - stage timeouts
+     - none
+     - not run again
    * - PPS error mean over 64 intervals
-     - -32 to +11 ps
+     - -32 to +15 ps
      - -10 to +10 ps
    * - PPS error RMS over 64 intervals
-     - 27 to 57 ps
+     - 27 to 58 ps
      - 25 to 42 ps
    * - main codes after LOCKED
-     - 19,085 to 48,846
+     - 18,136 to 48,846
      - within +/-450 of the VCXO's own code
    * - helper codes after LOCKED
      - 22,560 to 42,944
@@ -396,7 +401,7 @@ and re-links with the recovered clock moved by 4 ns (five bit times).
      - 5 intervals
      - 5 to 6 intervals
    * - inside +/-150 ps for 8 intervals after the re-link
-     - 1 to 6 intervals
+     - 1 to 7 intervals
      - 7 to 8 intervals
 
 In the test build every code after LOCKED stayed at least 8,498 codes
@@ -407,12 +412,14 @@ In eight runs with 20 and 50 ps the main code stayed between 10,275 and
 with 50 ps of noise it came within 200 codes of 0xE000. At 0.3 ns per
 interval both clamps were reached.
 
-A cold start whose remaining offset is several nanoseconds needs more than
-one pass of TIME_ACQUIRE. Slewing 8 ns at 0.2 ns per interval takes 40
-intervals, longer than the 16-interval time timeout, and the sequencer
-starts again from HELPER_ACQUIRE. The slewed phase is kept across the retry
-because the main loop re-engages on the measured phase, so the second or
-third pass locks. The runs above needed up to two retries.
+Every run of the test build locked in its first pass. The runs that start
+6.3 ns ahead or 7.1 ns behind slew for about 30 Sync intervals at 0.2 ns per
+interval, inside the reset time timeout of 62 intervals. The same runs with
+the time timeout at 16 intervals also locked in one pass, carried by the
+slew progress pulses. With a 16-interval timeout and no progress rule they
+needed up to two retries of the whole acquisition. The product column comes from the
+runs made before the rule. Its slew limit of 8 ns per update removes any
+remainder in one update, so the rule does not change those runs.
 
 These are simulation results of the loops alone and not a measurement of the
 block. At the top level, ``test_oc_slave_lock`` and ``test_oc_relock_faults``
@@ -587,9 +594,24 @@ the saturation events with the model. ``sq_servo_checker``,
 ``sq_servo_pi_checker``, ``sq_servo_ramp_checker`` and
 ``sq_servo_spi_checker`` are bound in every run, and ``sq_servo_checker``
 keeps its own count of clamped responses to check both levels and events.
-``servo_unit`` builds the default ``SAT_COUNT`` of 16 and runs every test
-below. ``servo_sat_single`` builds ``SAT_COUNT`` = 1 and runs
-``saturation_sustained`` alone. Run both with
+Every model-checked offset also compares ``slew_progress``, and
+``sq_servo_time_checker`` asserts that each pulse follows a clamped update
+and lowers the mark by more than half the limit. ``servo_unit`` builds the
+default ``SAT_COUNT`` of 16 and runs every test of the first table.
+``servo_sat_single`` builds ``SAT_COUNT`` = 1 and runs
+``saturation_sustained`` alone.
+
+``servo_loop`` closes the loops. It builds ``sq_servo`` and ``sq_fault_mgr``
+wired as in the top level (one port) and runs them on a plant in Python that
+advances once per beat. The VCXO (+2 ppm) and the helper (-1.5 ppm) follow
+the codes the servo sends, the tags and the phase come from the edge
+positions with 35 ps RMS of noise on the recovered clock, and an offset with
+the noise of two measurements arrives once per Sync interval of 16 beats.
+A requested step lands on the time error and advances the epoch, and offsets
+resume two intervals later. The registers hold the test-build reset values,
+with ``cfg_step_threshold`` at 64 ns and the DAC range 0x2000 to 0xE000,
+except that the time timeout is kept at 16 Sync intervals, so every slew
+longer than that relies on the progress restart. Run all three with
 ``python3 dv/run_tests.py -k servo_``.
 
 .. list-table::
@@ -651,6 +673,42 @@ below. ``servo_sat_single`` builds ``SAT_COUNT`` = 1 and runs
        2 ppm off with 50 ps RMS noise and the range 0x2000 to 0xE000, no
        clamp and codes inside 0x3000 to 0xD000 over 16 locked intervals
      - pass
+   * - ``acquire_step_limit``
+     - in TIME_ACQUIRE 12 ns behind steps 16 ns, 9 ns is slewed and one unit
+       more is stepped, ahead with time valid is slewed without an event,
+       ahead with time not valid steps back, ``step_allow`` low slews 40 ns,
+       and in LOCKED only the threshold counts
+     - pass
+   * - ``slew_progress_pulses``
+     - the first clamped update pulses, the same offset and one exactly half
+       the limit lower do not, one unit lower does, the other sign, an
+       unclamped update and a step do not, and an engagement resets the mark
+     - pass
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``servo_loop`` test
+     - what it checks
+     - result
+   * - ``cold_start_one_pass``
+     - cold starts 0, 4, 8, 12 and 15 ns behind with time valid (as the
+       coarse set leaves them), 545.7 ns behind, and 9.5 and 300.2 ns ahead
+       with time not valid, each from reset with its own recovered clock
+       phase. Each must pass HELPER_ACQUIRE, MAIN_ACQUIRE and TIME_ACQUIRE
+       once, log no stage timeout or lock loss, reach LOCKED within the
+       acquisition bound with the slewing cycles credited, step only whole
+       cycles forward while time is valid and leave at most 9.5 ns, and
+       stay LOCKED with a mean error below 150 ps for 8 intervals
+     - pass, LOCKED 5.8 to 39.8 Sync intervals after link-up (8 ns behind
+       is the slowest, 37.8 intervals in TIME_ACQUIRE)
+   * - ``holdover_ahead_one_pass``
+     - after a first lock and 4 intervals of holdover the time error is
+       moved 20 ns ahead and the link returns. The offset must be slewed
+       with no step, and LOCKED reached in one pass with no stage timeout
+       and within the credited bound
+     - pass, LOCKED 101.9 Sync intervals after the re-link with 94 progress
+       pulses
 
 ``setpoint_ramp`` fails on the servo without the ramp (the first main error
 after the output is the whole 19,661 units), and ``locked_on_plant`` fails
