@@ -75,6 +75,7 @@ module sq_sequencer #(
   reg step_allow_reg;
   reg last_port_valid_reg;
   reg last_port_reg;
+  reg started_reg;
 
   wire                  acquiring = (stage_reg == SQ_STAGE_HELPER_ACQUIRE) ||
       (stage_reg == SQ_STAGE_MAIN_ACQUIRE) || (stage_reg == SQ_STAGE_TIME_ACQUIRE);
@@ -107,13 +108,16 @@ module sq_sequencer #(
   wire                 reference_ok = recovery_valid && ((link_up & start_mask) != 0) &&
       !dmtd_lost[0] && ((dmtd_lost[NUM_PORTS:1] & start_mask) == 0);
 
+  // Port selection reports the new parent of a port one cycle after the port
+  // becomes a recovery port, so that master change belongs to the start of the
+  // acquisition and is ignored in its first cycle.
   reg [7:0] cause;
   always @(*) begin
     cause = 8'd0;
     cause[CAUSE_LINK_DOWN] = recovery_valid && !link_ok;
     cause[CAUSE_MASTER_LOSS] = !recovery_valid || ((master_loss & port_mask) != 0);
     cause[CAUSE_MASTER_CHANGE]   = (recovery_valid && (recovery_port != ref_port_reg)) ||
-        ((master_change & port_mask) != 0);
+        (((master_change & port_mask) != 0) && !started_reg);
     cause[CAUSE_PHASE_JUMP] = (stage_reg == SQ_STAGE_LOCKED) && phase_jump_reg;
     cause[CAUSE_SATURATION] = (stage_reg == SQ_STAGE_LOCKED) && (helper_sat || main_sat);
     cause[CAUSE_REF_CHANNEL] = (dmtd_lost[NUM_PORTS:1] & port_mask) != 0;
@@ -185,8 +189,10 @@ module sq_sequencer #(
       step_allow_reg      <= 1'b1;
       last_port_valid_reg <= 1'b0;
       last_port_reg       <= 1'b0;
+      started_reg         <= 1'b0;
     end else begin
-      stage_reg <= stage_next;
+      stage_reg   <= stage_next;
+      started_reg <= start_acquire;
 
       if (stage_next != stage_reg || time_progress) begin
         stage_cycles_reg <= 32'd0;

@@ -81,7 +81,13 @@ module sq_ptp_top #(
   localparam integer BEAT_CYCLES = (1 << DMTD_LOG2N) + 1;
   localparam [31:0] HELPER_TIMEOUT_RESET = 64 * BEAT_CYCLES;
   localparam [31:0] MAIN_TIMEOUT_RESET = 128 * BEAT_CYCLES;
-  localparam [31:0] TIME_TIMEOUT_RESET = 16 * SYNC_INTERVAL_RESET;
+  // The time timeout covers a slew of 9 ns (the step limit of time acquisition)
+  // at the reset slew limit and 16 Sync intervals more, so a cold start with the
+  // reset values ends within the sum of the stage timeouts.
+  localparam integer SLEW_UNITS_RESET = (SLEW_LIMIT_RESET > 32'd524287) ? 524287 :
+      (SLEW_LIMIT_RESET == 32'd0) ? 1 : SLEW_LIMIT_RESET;
+  localparam integer COLD_SLEW_SYNCS = (9 * 65536 + SLEW_UNITS_RESET - 1) / SLEW_UNITS_RESET;
+  localparam [31:0] TIME_TIMEOUT_RESET = (16 + COLD_SLEW_SYNCS) * SYNC_INTERVAL_RESET;
   localparam integer PORT_COUNTERS = 24;
 
   // ---------------------------------------------------------------------
