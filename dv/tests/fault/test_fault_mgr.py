@@ -75,7 +75,8 @@ class Bench:
         for name in ("recovery_valid", "recovery_port", "dmtd_lost", "helper_err_valid", "helper_err",
                      "main_err_valid", "main_err", "helper_sat", "main_sat", "freq_mem_valid", "off_valid",
                      "off_port", "off_value", "off_outlier", "time_valid", "on_grid", "pps_tick",
-                     "cnt_clear", "sts_w1c_value", "sts_w1c_strobe", "evt_pop", "tod"):
+                     "cnt_clear", "sts_w1c_value", "sts_w1c_strobe", "evt_pop", "tod",
+                     "slew_progress"):
             getattr(dut, name).value = 0
         dut.link_up.value = (1 << self.ports) - 1
         dut.rst.value = 1
@@ -461,3 +462,99 @@ async def event_codes_and_irq(dut):
     dut.cfg_irq_mask.value = 0b100000
     await bench.wait(1)
     assert int(dut.irq.value) == 1
+
+
+@cocotb.test()
+async def time_timeout_slew_progress(dut):
+    """A slew_progress pulse restarts the TIME_ACQUIRE timeout, so the stage
+    lasts as long as the pulses keep coming and times out TIME_TIMEOUT cycles
+    after the last one. Pulses in the other acquiring stages change nothing,
+    and the acquisition ends within the timeouts plus the credited cycles."""
+    bench = Bench(dut)
+    await bench.start()
+    dut.freq_mem_valid.value = 1
+
+    async def pulse():
+        dut.slew_progress.value = 1
+        await bench.wait(1)
+        dut.slew_progress.value = 0
+
+    # pulses in HELPER_ACQUIRE and MAIN_ACQUIRE do not extend them
+    for stuck, timeout in ((HELPER_ACQUIRE, HELPER_TIMEOUT), (MAIN_ACQUIRE, MAIN_TIMEOUT)):
+        bench.helper_good = stuck != HELPER_ACQUIRE
+        bench.main_good = stuck != MAIN_ACQUIRE
+        dut.recovery_valid.value = 0
+        await bench.wait(8)
+        dut.recovery_valid.value = 1
+        entered = await bench.wait_stage(stuck, BOUND)
+        while bench.stage() == stuck:
+            if (bench.cycle - entered) % 50 == 0:
+                await pulse()
+            else:
+                await bench.wait(1)
+        assert timeout <= bench.cycle - entered <= timeout + 2, \
+            f"{STAGES[stuck]} lasted {bench.cycle - entered} with pulses"
+
+    # in TIME_ACQUIRE every pulse restarts the count
+    bench.helper_good = bench.main_good = True
+    bench.time_good = False
+    dut.recovery_valid.value = 0
+    await bench.wait(8)
+    since = bench.cycle
+    dut.recovery_valid.value = 1
+    start = await bench.wait_stage(HELPER_ACQUIRE, 8)
+    entered = await bench.wait_stage(TIME_ACQUIRE, BOUND)
+    gap = TIME_TIMEOUT - 20
+    last = entered
+    for _ in range(6):
+        await bench.wait(gap)
+        assert bench.stage() == TIME_ACQUIRE, f"timed out {bench.cycle - last} cycles after a pulse"
+        await pulse()
+        last = bench.cycle - 1
+    while bench.stage() == TIME_ACQUIRE:
+        await bench.wait(1)
+    left = bench.cycle
+    assert bench.stage() == HOLDOVER
+    assert TIME_TIMEOUT <= left - last <= TIME_TIMEOUT + 2, f"{left - last} cycles after the last pulse"
+    assert left - entered > 5 * TIME_TIMEOUT
+    credit = last - entered + 1
+    assert left - start <= BOUND + credit, f"{left - start} cycles, bound {BOUND} + {credit}"
+    await bench.wait(6)
+    timeouts = bench.events("stage_timeout", since)
+    assert [e["data"] for e in timeouts] == [TIME_ACQUIRE], timeouts
+
+    # once the offset is good, it locks in the same pass
+    bench.time_good = True
+    await lock_up(bench)
+
+
+@cocotb.test()
+async def first_parent_not_a_loss(dut):
+    """Port selection reports the new parent of a port one cycle after the
+    port becomes a recovery port. That master change belongs to the start of
+    the acquisition and is not a loss, one a cycle later still is."""
+    bench = Bench(dut)
+    await bench.start()
+    dut.freq_mem_valid.value = 1
+    port = bench.ports - 1
+    for delay, lost in ((1, False), (2, True)):
+        dut.recovery_valid.value = 0
+        await bench.wait(8)
+        since = bench.cycle
+        dut.recovery_port.value = port
+        dut.recovery_valid.value = 1
+        await bench.wait(delay)
+        dut.evt_master_change.value = 1 << port
+        dut.evt_master_change_data.value = 0x1234 << (32 * port)
+        await bench.wait(1)
+        dut.evt_master_change.value = 0
+        await bench.wait_stage(LOCKED, BOUND + 64)
+        await bench.wait(8)
+        losses = bench.events("lock_lost", since)
+        if lost:
+            assert [e["data"] & 0xFF for e in losses] == [CAUSE_CHANGE], losses
+        else:
+            assert not losses, f"the first parent was taken for a loss: {losses}"
+            assert not bench.events("holdover_entry", since)
+            starts = [c for c, s in bench.stages if c >= since and s == HELPER_ACQUIRE]
+            assert len(starts) == 1, bench.history()

@@ -199,7 +199,10 @@ def simulate(build_name, vcxo_ppm, helper_ppm, sigma_ps, seed, initial_offset_ns
     model = ServoModel(plant.log2n, cfg, freq_mem_log2=build["freq_mem_log2"])
     beat = (plant.n + 1) * REF_PERIOD
     sync = build["sync_cycles"] * REF_PERIOD
-    timeouts = {STAGE_HELPER: 64 * beat, STAGE_MAIN: 128 * beat, STAGE_TIME: 16 * sync}
+    # the time timeout resets to 16 intervals plus a 9 ns slew at the reset slew limit
+    slew_reset = min(max(build["slew_limit"], 1), (1 << 19) - 1)
+    time_syncs = 16 - (-(9 << 16) // slew_reset)
+    timeouts = {STAGE_HELPER: 64 * beat, STAGE_MAIN: 128 * beat, STAGE_TIME: time_syncs * sync}
     offset_sigma = math.sqrt(2.0) * math.hypot(plant.sigma, plant.lsb / math.sqrt(12))
     # the time of day starts this far from the master, as after a coarse set
     tod_base = initial_offset_ns * 1e-9 - plant.main.cycles(0.0) * REF_PERIOD
@@ -225,7 +228,8 @@ def simulate(build_name, vcxo_ppm, helper_ppm, sigma_ps, seed, initial_offset_ns
     link_up = False
     offsets_from = None
     ref_tag = 0
-    stats = dict(lock=None, relink=None, relock=None, losses=[], timeouts=[], steps=0)
+    stats = dict(lock=None, relink=None, relock=None, losses=[], timeouts=[], steps=0,
+                 progress=0)
     window = dict(errors=[], main=[], helper=[], clamped=0)
     relock_errors = []
     sync_index = 0
@@ -366,7 +370,12 @@ def simulate(build_name, vcxo_ppm, helper_ppm, sigma_ps, seed, initial_offset_ns
                         stats["lock"] = sync_index
                     elif stats["relink"] is not None and stats["relock"] is None:
                         stats["relock"] = sync_index - stats["relink"]
-                step, _ = model.offset_update(measured, step_allow=True, time_valid=True)
+                step, _ = model.offset_update(measured, step_allow=True, time_valid=True,
+                                              acquiring=seq.stage == STAGE_TIME)
+                # slew progress restarts the time acquisition timeout
+                if model.progress and seq.stage == STAGE_TIME:
+                    seq.since = t
+                    stats["progress"] += 1
                 if step is not None:
                     tod_base += step * 1e-9
                     stats["steps"] += 1
@@ -410,7 +419,8 @@ def passed(r):
     relock = r.get("relock_bound")
     losses = [cause for _, cause in r["losses"] if cause != "link down"]
     return (abs(r["mean_ps"]) < 150 and r["rms_ps"] < 100 and not losses and
-            r["clamped"] == 0 and inside and relock is not None and relock <= 32)
+            not r["timeouts"] and r["clamped"] == 0 and inside and relock is not None and
+            relock <= 32)
 
 
 def main():

@@ -32,7 +32,9 @@ FREE_RUN, HELPER_ACQUIRE, MAIN_ACQUIRE, TIME_ACQUIRE, LOCKED, HOLDOVER = range(6
 STAGES = ["FREE_RUN", "HELPER_ACQUIRE", "MAIN_ACQUIRE", "TIME_ACQUIRE", "LOCKED", "HOLDOVER"]
 EVT_STAGE_TIMEOUT, EVT_LOCK_LOST, EVT_SATURATION = 0x78, 0x79, 0x60
 
-# reset values of the fault manager registers and of sq_ptp_top in the test build
+# Reset values of the fault manager registers in the test build, except the
+# time timeout, which is kept at 16 Sync intervals so that every slew longer
+# than that depends on the progress restart.
 HELPER_TIMEOUT = 64 * BEAT
 MAIN_TIMEOUT = 128 * BEAT
 TIME_TIMEOUT = 16 * 4096
