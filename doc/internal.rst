@@ -289,7 +289,9 @@ The sequencer (``sq_sequencer``) drives the loop modes. The servo block
 
 The servo reports ``helper_err_valid``/``helper_err``, ``main_err_valid``/
 ``main_err`` (signed, 2^-16 ns), ``helper_sat``, ``main_sat``,
-``freq_mem_valid`` and ``main_engaged``.
+``freq_mem_valid`` and ``main_engaged``. ``slew_progress`` pulses for each
+time update that shrinks the offset at the slew limit, and restarts the
+sequencer's TIME_ACQUIRE timeout.
 
 Events
 ------
