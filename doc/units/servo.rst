@@ -710,6 +710,11 @@ longer than that relies on the progress restart. Run all three with
      - pass, LOCKED 101.9 Sync intervals after the re-link with 94 progress
        pulses
 
+Both ``servo_loop`` tests fail when the sequencer ignores
+``slew_progress``. The cold start 4 ns behind then times out once in
+TIME_ACQUIRE and locks in its second pass, and the holdover 20 ns ahead
+times out again and again.
+
 ``setpoint_ramp`` fails on the servo without the ramp (the first main error
 after the output is the whole 19,661 units), and ``locked_on_plant`` fails
 with the earlier gains (both clamps reached, 49 clamped updates).
