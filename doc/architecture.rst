@@ -296,9 +296,9 @@ forward at any time and backward only while time is not valid. While time is
 valid it never decreases, and a backward offset above the step threshold is
 slewed out and logged. During time acquisition every offset beyond 9 ns is
 stepped where its direction allows, whatever the step threshold, so a cold
-start has at most about half a cycle left to slew. After a change of recovery port with valid time the
-sequencer forbids steps until lock is regained, so a failover moves the time
-of day by slewing only.
+start has at most about half a cycle left to slew. After a change of
+recovery port with valid time the sequencer forbids steps until lock is
+regained, so a failover moves the time of day by slewing only.
 
 The frequency memory is a running average of the main DAC code while locked.
 In holdover the main DAC holds it, the helper follows ``clk_ref`` and the time

@@ -381,7 +381,7 @@ and re-links with the recovered clock moved by 4 ns (five bit times).
      - 12 to 20
    * - stage timeouts
      - none
-     - not run again
+     - not counted
    * - PPS error mean over 64 intervals
      - -32 to +15 ps
      - -10 to +10 ps
@@ -417,8 +417,8 @@ Every run of the test build locked in its first pass. The runs that start
 interval, inside the reset time timeout of 62 intervals. The same runs with
 the time timeout at 16 intervals also locked in one pass, carried by the
 slew progress pulses. With a 16-interval timeout and no progress rule they
-needed up to two retries of the whole acquisition. The product column comes from the
-runs made before the rule. Its slew limit of 8 ns per update removes any
+needed up to two retries of the whole acquisition. The product column comes
+from runs made before the rule. Its slew limit of 8 ns per update removes any
 remainder in one update, so the rule does not change those runs.
 
 These are simulation results of the loops alone and not a measurement of the
