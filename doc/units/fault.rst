@@ -145,8 +145,8 @@ build has 62 intervals (253,952 cycles) and the product 18. The credit
 matters for longer slews, such as a holdover that ends ahead of the master
 or a slew limit set below its reset value. A holdover that ends 20 ns ahead
 slews for about 100 Sync intervals in the test build and locks in one pass
-(104.3 intervals from the re-link in ``test_oc_relock_faults``, ``make
-test``), where the bound above allows 202 time timeouts.
+(104.3 intervals after the master returned, ``test_oc_relock_faults`` in
+``make test``), where the bound above allows 202 time timeouts.
 
 Re-engagement is bumpless. The servo loads the main loop's setpoint base
 from the measured phase on ``main_engage`` and clears the time loop's
