@@ -378,22 +378,22 @@ and re-links with the recovered clock moved by 4 ns (five bit times).
      - product, 20 ps, 4 runs
    * - first LOCKED, Sync intervals from link-up
      - 11 to 44, each in one pass
-     - 12 to 20
+     - 10 to 17, each in one pass
    * - stage timeouts
      - none
-     - not counted
+     - none
    * - PPS error mean over 64 intervals
      - -32 to +15 ps
-     - -10 to +10 ps
+     - -13 to +15 ps
    * - PPS error RMS over 64 intervals
      - 27 to 58 ps
-     - 25 to 42 ps
+     - 35 to 48 ps
    * - main codes after LOCKED
      - 18,136 to 48,846
      - within +/-450 of the VCXO's own code
    * - helper codes after LOCKED
      - 22,560 to 42,944
-     - within +/-430 of the helper's own code
+     - within +/-440 of the helper's own code
    * - clamped updates and lock losses while LOCKED
      - none
      - none
@@ -417,9 +417,19 @@ Every run of the test build locked in its first pass. The runs that start
 interval, inside the reset time timeout of 62 intervals. The same runs with
 the time timeout at 16 intervals also locked in one pass, carried by the
 slew progress pulses. With a 16-interval timeout and no progress rule they
-needed up to two retries of the whole acquisition. The product column comes
-from runs made before the rule. Its slew limit of 8 ns per update removes any
-remainder in one update, so the rule does not change those runs.
+needed up to two retries of the whole acquisition.
+
+In the product the main loop engages while the VCXO is still 2 ppm off, and
+the phase it gathers while it pulls in (about 42 ns over the first Sync
+interval of 1 s) stays in the offset, because the engagement is bumpless.
+The first offsets of the runs that start 6.3 ns ahead are therefore near
+48 ns ahead, which is below the step threshold and may not be stepped back.
+They are slewed at 8 ns per update for three updates and then decay at
+30 % per update, and LOCKED comes 17 intervals after link-up. One of those
+runs timed out and locked in its second pass (20 intervals) before the
+progress rule. The mean and RMS over the 64 intervals after LOCKED include
+the last 0.3 ns of that decay, which is why they are higher than in the
+runs that lock later.
 
 These are simulation results of the loops alone and not a measurement of the
 block. At the top level, ``test_oc_slave_lock`` and ``test_oc_relock_faults``
