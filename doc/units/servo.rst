@@ -422,14 +422,14 @@ needed up to two retries of the whole acquisition.
 In the product the main loop engages while the VCXO is still 2 ppm off, and
 the phase it gathers while it pulls in (about 42 ns over the first Sync
 interval of 1 s) stays in the offset, because the engagement is bumpless.
-The first offsets of the runs that start 6.3 ns ahead are therefore near
-48 ns ahead, which is below the step threshold and may not be stepped back.
-They are slewed at 8 ns per update for three updates and then decay at
-30 % per update, and LOCKED comes 17 intervals after link-up. One of those
-runs timed out and locked in its second pass (20 intervals) before the
-progress rule. The mean and RMS over the 64 intervals after LOCKED include
-the last 0.3 ns of that decay, which is why they are higher than in the
-runs that lock later.
+With the VCXO 2 ppm fast, the run that starts 6.3 ns ahead therefore sees
+its first offsets near 48 ns ahead, which is below the step threshold and
+may not be stepped back. They are slewed at 8 ns per update for three
+updates and then decay by 30 % per update, and LOCKED comes 17 intervals
+after link-up. Before the progress rule that run timed out once and locked
+in its second pass, 20 intervals after link-up. With the VCXO 2 ppm slow the
+same pull-in leaves us behind, the offset is stepped, and the run locks
+after 10 intervals.
 
 These are simulation results of the loops alone and not a measurement of the
 block. At the top level, ``test_oc_slave_lock`` and ``test_oc_relock_faults``
