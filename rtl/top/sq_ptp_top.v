@@ -81,7 +81,13 @@ module sq_ptp_top #(
   localparam integer BEAT_CYCLES = (1 << DMTD_LOG2N) + 1;
   localparam [31:0] HELPER_TIMEOUT_RESET = 64 * BEAT_CYCLES;
   localparam [31:0] MAIN_TIMEOUT_RESET = 128 * BEAT_CYCLES;
-  localparam [31:0] TIME_TIMEOUT_RESET = 16 * SYNC_INTERVAL_RESET;
+  // The time timeout covers a slew of 9 ns (the step limit of time acquisition)
+  // at the reset slew limit and 16 Sync intervals more, so a cold start with the
+  // reset values ends within the sum of the stage timeouts.
+  localparam integer SLEW_UNITS_RESET = (SLEW_LIMIT_RESET > 32'd524287) ? 524287 :
+      (SLEW_LIMIT_RESET == 32'd0) ? 1 : SLEW_LIMIT_RESET;
+  localparam integer COLD_SLEW_SYNCS = (9 * 65536 + SLEW_UNITS_RESET - 1) / SLEW_UNITS_RESET;
+  localparam [31:0] TIME_TIMEOUT_RESET = (16 + COLD_SLEW_SYNCS) * SYNC_INTERVAL_RESET;
   localparam integer PORT_COUNTERS = 24;
 
   // ---------------------------------------------------------------------
@@ -239,6 +245,7 @@ module sq_ptp_top #(
   wire evt_saturation;
   wire [31:0] evt_saturation_data;
   wire evt_backward_slew;
+  wire slew_progress;
 
   wire [2:0] stage;
   wire helper_ref_rx;
@@ -884,6 +891,7 @@ module sq_ptp_top #(
       .evt_saturation     (evt_saturation),
       .evt_saturation_data(evt_saturation_data),
       .evt_backward_slew  (evt_backward_slew),
+      .slew_progress      (slew_progress),
       .main_dac_sclk      (main_dac_sclk),
       .main_dac_mosi      (main_dac_mosi),
       .main_dac_cs_n      (main_dac_cs_n),
@@ -974,6 +982,7 @@ module sq_ptp_top #(
       .helper_sat                (helper_sat),
       .main_sat                  (main_sat),
       .freq_mem_valid            (freq_mem_valid),
+      .slew_progress             (slew_progress),
       .off_valid                 (off_valid),
       .off_port                  (off_port),
       .off_value                 (off_value),
