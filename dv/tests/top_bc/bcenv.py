@@ -1,0 +1,328 @@
+"""Boundary clock set-up, the checks of a port's service as master and the time error monitor."""
+
+import random
+import sys
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "top"))
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+
+from env import Env, PS_MASTER, PS_SLAVE, STAGES, STAGE_LOCKED, now_fs  # noqa: E402
+from sqmodel import eth, ptp  # noqa: E402
+from sqmodel.link import LinkConfig, FS_PER_NS, LANE_FS  # noqa: E402
+from sqmodel.timefmt import FRAC, NS_PER_SEC  # noqa: E402
+from test_top import (BLOCK_CLOCK_ID, BUILD, SYNC_CYCLES, check_pcap, cold_lock,  # noqa: E402
+                      drain_events, lock_link, program_port, write_results)
+from neighbour import Neighbour  # noqa: E402
+
+MASTER_FLAGS = ptp.FLAG_PTP_TIMESCALE | ptp.FLAG_UTC_OFFSET_VALID
+# The change between two edges carries the noise of both, so the allowance is
+# three sigma of a difference of two independent samples.
+NOISE_ALLOWANCE = 3 * 2 ** 0.5
+
+
+def second_link():
+    return LinkConfig(tx_local=round(18.25 * FRAC), rx_local=round(29.5 * FRAC),
+                      tx_peer=round(14.5 * FRAC), rx_peer=round(15.75 * FRAC),
+                      fiber_sm_subns=round(301.9 * FRAC), asymmetry=-round(0.003 * (1 << 30)),
+                      noise_sigma_fs=20_000)
+
+
+def make_env(dut, seed, masters=(True, True)):
+    """Two ports, each with a neighbour. A neighbour that is not a master only takes service."""
+    env = Env(dut, role=["slave", "slave"], num_ports=2, seed=seed,
+              link=[lock_link(), second_link()])
+    for port in range(2):
+        far = Neighbour(port, env.links[port], random.Random(seed * 7 + port), env.master_epoch_fs,
+                        transport="l2", link_timer=env.parameters["LINK_TIMER_CYCLES"],
+                        clock_identity=0x001122FFFE334455 + (port << 8),
+                        sync_interval=env.parameters["SYNC_INTERVAL_RESET"],
+                        announce_interval=env.parameters["ANNOUNCE_INTERVAL_RESET"])
+        far.running = masters[port]
+        far.an.enabled = env.an
+        far.an.restart()
+        env.far[port] = far
+    return env
+
+
+async def bring_up(env, name):
+    """Program both ports, connect both links and lock on port 0."""
+    for port in range(2):
+        await program_port(env, port, link=env.links[port])
+    await env.commit()
+    bound = sum([await env.regs.read(reg) for reg in
+                 ("HELPER_TIMEOUT", "MAIN_TIMEOUT", "TIME_TIMEOUT")])
+    divider = env.connect(0)
+    env.connect(1)
+    results = await cold_lock(env, bound, divider, name=name)
+    return results, bound, divider
+
+
+def own_dataset(env):
+    """Our default dataset from the register reset values, sent while we are grandmaster."""
+    regs = env.regs.map
+    return dict(priority1=regs.reset_value("DS_PRIORITY", "PRIORITY1"),
+                priority2=regs.reset_value("DS_PRIORITY", "PRIORITY2"),
+                clock_class=regs.reset_value("DS_PRIORITY", "CLOCK_CLASS"),
+                accuracy=regs.reset_value("DS_PRIORITY", "CLOCK_ACCURACY"),
+                variance=regs.reset_value("DS_VARIANCE", "VARIANCE"),
+                gm_identity=BLOCK_CLOCK_ID, steps_removed=0,
+                time_source=regs.reset_value("TIME_PROPS", "TIME_SOURCE"),
+                utc_offset=regs.reset_value("TIME_PROPS", "UTC_OFFSET"))
+
+
+def parent_dataset(master):
+    """What a port serves while we recover from `master`: its dataset one step further."""
+    data = dict(master.dataset())
+    data["steps_removed"] += 1
+    return data
+
+
+# time of day against the edge count
+
+async def anchor(env):
+    """Tie edge numbers to the time of day with a TOD_NS read, checked at the next PPS edge.
+
+    Returns the index of the anchoring read in env.tod_reads.
+    """
+    cycle, tod, _ = await env.read_tod()
+    first = len(env.tod_reads) - 1
+    env.clock.anchor_tod(cycle, tod.sec * NS_PER_SEC + tod.ns)
+    if tod.frac or tod.ns % 16:
+        env.fail(f"time of day {tod} off the 16 ns edge grid while locked")
+    start = len(env.pps_times)
+    while len(env.pps_times) == start:
+        await env.wait_cycles(256)
+    pps_cycle = await edge_cycle(env, env.pps_times[-1])
+    residual = env.clock.tod_at_cycle(pps_cycle) % env.parameters["PPS_PERIOD_NS"]
+    if residual:
+        env.fail(f"PPS edge {residual} ns past a multiple of the period from the TOD_NS anchor")
+    return first
+
+
+async def edge_cycle(env, t_fs):
+    while not env.clock.edges or env.clock.edges[-1] < t_fs:
+        await env.wait_cycles(16)
+    return env.clock.cycle_of(t_fs)
+
+
+def tod_steps(env, first_read):
+    """Snapshots since first_read that are off the anchored count: (cycle, ns off)."""
+    off = []
+    for cycle, ts, valid in env.tod_reads[first_read:]:
+        delta = ts.sec * NS_PER_SEC + ts.ns - env.clock.tod_at_cycle(cycle)
+        if delta or ts.frac:
+            off.append((cycle, delta + ts.frac / FRAC))
+    return off
+
+
+def time_errors(env, first_cycle, last_cycle):
+    """Master time minus the block's counted time of day at every clk_ref edge, in fs."""
+    clock = env.clock
+    base = clock.base()
+    edges = clock.edges
+    epoch = env.master_epoch_fs
+    cycle0, tod0 = clock.anchor
+    errors = []
+    for cycle in range(first_cycle, min(last_cycle, base + len(edges))):
+        tod_fs = (tod0 + 16 * (cycle - cycle0)) * FS_PER_NS
+        errors.append(epoch + edges[cycle - base] - tod_fs)
+    return errors
+
+
+def error_changes(env, first_cycle, last_cycle, first_read):
+    """Largest edge-to-edge and PPS-to-PPS change of the time error over a window.
+
+    A snapshot off the anchored count is a step of the time of day and counts as a
+    change of that size at the edge where it appeared.
+    """
+    errors = time_errors(env, first_cycle, last_cycle)
+    edge_worst = max((abs(b - a) for a, b in zip(errors, errors[1:])), default=0)
+    edge_at = None
+    if errors:
+        changes = [abs(b - a) for a, b in zip(errors, errors[1:])]
+        if changes:
+            edge_at = first_cycle + 1 + changes.index(edge_worst)
+    period = env.parameters["PPS_PERIOD_NS"]
+    pps = []
+    off_grid = []
+    for t in env.pps_times:
+        try:
+            cycle = env.clock.cycle_of(t)
+        except KeyError:
+            continue
+        if first_cycle <= cycle < first_cycle + len(errors):
+            if env.clock.tod_at_cycle(cycle) % period:
+                off_grid.append(cycle)
+            pps.append((cycle, errors[cycle - first_cycle]))
+    pps_changes = [(b[0], b[1] - a[1]) for a, b in zip(pps, pps[1:])]
+    pps_worst = max(pps_changes, key=lambda c: abs(c[1]), default=(None, 0))
+    steps = [(c, d) for c, d in tod_steps(env, first_read) if first_cycle <= c < last_cycle]
+    step_worst = max((abs(d) * FS_PER_NS for _, d in steps), default=0)
+    return dict(edges=len(errors), edge_worst_ps=edge_worst / 1000, edge_worst_cycle=edge_at,
+                pps_edges=len(pps), pps_worst_ps=pps_worst[1] / 1000, pps_worst_cycle=pps_worst[0],
+                pps_off_count=off_grid[:4], tod_steps=steps[:4], step_worst_ps=step_worst / 1000,
+                pps_errors_ps=[round(e / 1000, 1) for _, e in pps])
+
+
+def check_error_changes(env, figures, what):
+    lsb_fs = 16 * FS_PER_NS >> env.parameters["DMTD_LOG2N"]
+    noise_fs = max(link.noise_sigma_fs for link in env.links)
+    bound_ps = (lsb_fs + NOISE_ALLOWANCE * noise_fs) / 1000
+    figures["bound_ps"] = bound_ps
+    if figures["tod_steps"]:
+        env.fail(f"{what}: time of day off the edge count (cycle, ns): {figures['tod_steps']}")
+    if figures["pps_off_count"]:
+        env.fail(f"{what}: PPS edges at cycles {figures['pps_off_count']} off a multiple of the period")
+    if max(figures["edge_worst_ps"], figures["step_worst_ps"]) > bound_ps:
+        env.fail(f"{what}: time error changed by {figures['edge_worst_ps']:.1f} ps from one "
+                 f"clk_ref edge to the next at cycle {figures['edge_worst_cycle']}, bound "
+                 f"{bound_ps:.1f} ps")
+    if abs(figures["pps_worst_ps"]) > bound_ps:
+        env.fail(f"{what}: PPS time error changed by {figures['pps_worst_ps']:.1f} ps from one "
+                 f"PPS edge to the next at cycle {figures['pps_worst_cycle']}, bound {bound_ps:.1f} ps")
+
+
+# service of one port as master
+
+def count(far, kind, since_fs):
+    return sum(1 for t, m in far.messages if t >= since_fs and m.msg_type == kind)
+
+
+async def take_service(env, far, follow_ups=4, responses=3, announces=1, limit=24):
+    """Wait for fresh traffic from the block to `far`. Returns the start of the window."""
+    since = now_fs()
+    start = env.cycles()
+    while env.cycles() - start < limit * SYNC_CYCLES:
+        await env.wait_cycles(SYNC_CYCLES // 2)
+        await env.read_tod()
+        if count(far, ptp.FOLLOW_UP, since) >= follow_ups and \
+                count(far, ptp.DELAY_RESP, since) >= responses and \
+                count(far, ptp.ANNOUNCE, since) >= announces:
+            return since
+    env.fail(f"port {far.port} did not serve within {limit} Sync intervals: "
+             f"{count(far, ptp.FOLLOW_UP, since)} Follow_Up, {count(far, ptp.DELAY_RESP, since)} "
+             f"Delay_Resp, {count(far, ptp.ANNOUNCE, since)} Announce")
+    return since
+
+
+def check_service(env, far, port, dataset, what, since_fs=0, until_fs=None, steady=True):
+    """Every message the block sent to `far` as master between since_fs and until_fs.
+
+    t1 must equal the counted time of day at the Sync's SFD edge, so the anchor must
+    hold over the window. With `steady` the port was MASTER throughout, so Syncs are
+    exactly one interval apart. A dataset of None leaves the Announce body unchecked.
+    """
+    clock = env.clock
+    params = env.parameters
+    log_sync = params["LOG_SYNC_INTERVAL_RESET"]
+    log_announce = params["LOG_ANNOUNCE_INTERVAL_RESET"]
+    until_fs = until_fs if until_fs is not None else 1 << 80
+    found = dict(syncs=0, follow_ups=0, responses=0, announces=0, t4_worst_ps=0.0)
+    last_sync = {}
+    syncs = []
+    followed = set()
+    for t, msg in far.messages:
+        inside = since_fs <= t < until_fs
+        if msg.msg_type == ptp.SYNC:
+            last_sync[msg.sequence_id] = t
+        elif msg.msg_type == ptp.FOLLOW_UP:
+            followed.add((msg.sequence_id, last_sync.get(msg.sequence_id)))
+        if not inside:
+            continue
+        if (msg.clock_identity, msg.port_number, msg.domain) != (BLOCK_CLOCK_ID, port + 1, 0):
+            env.fail(f"{what}: message type {msg.msg_type} from {msg.clock_identity:#x}/"
+                     f"{msg.port_number} domain {msg.domain}")
+            break
+        if msg.timestamp[1] >= NS_PER_SEC:
+            env.fail(f"{what}: nanoseconds {msg.timestamp[1]} not below 10^9")
+        if msg.msg_type == ptp.SYNC:
+            syncs.append((t, msg))
+            if not msg.flags & ptp.FLAG_TWO_STEP or msg.log_interval != log_sync or \
+                    msg.timestamp != (0, 0):
+                env.fail(f"{what}: Sync seq {msg.sequence_id} flags {msg.flags:#06x}, log "
+                         f"interval {msg.log_interval}, originTimestamp {msg.timestamp}")
+        elif msg.msg_type == ptp.FOLLOW_UP:
+            found["follow_ups"] += 1
+            sync_fs = last_sync.get(msg.sequence_id)
+            if sync_fs is None:
+                env.fail(f"{what}: Follow_Up seq {msg.sequence_id} without its Sync")
+                continue
+            expected_ns = clock.tod_at_cycle(clock.cycle_of(sync_fs - LANE_FS)) + 8
+            t1_subns = (msg.timestamp[0] * NS_PER_SEC + msg.timestamp[1]) * FRAC + msg.correction
+            if t1_subns != expected_ns * FRAC:
+                env.fail(f"{what}: Follow_Up seq {msg.sequence_id} t1 {t1_subns / FRAC:.4f} ns, "
+                         f"the Sync SFD left at {expected_ns} ns")
+            if msg.log_interval != log_sync:
+                env.fail(f"{what}: Follow_Up seq {msg.sequence_id} log interval {msg.log_interval}")
+        elif msg.msg_type == ptp.DELAY_RESP:
+            found["responses"] += 1
+            request = far.requests.get(msg.sequence_id)
+            if request is None or request["arrival_fs"] > t:
+                env.fail(f"{what}: Delay_Resp seq {msg.sequence_id} for no Delay_Req")
+                continue
+            if (msg.requesting_identity, msg.requesting_port) != (far.clock_identity, 1) or \
+                    msg.log_interval != log_sync:
+                env.fail(f"{what}: Delay_Resp seq {msg.sequence_id} names "
+                         f"{msg.requesting_identity:#x}/{msg.requesting_port}, log interval "
+                         f"{msg.log_interval}")
+            t4_subns = (msg.timestamp[0] * NS_PER_SEC + msg.timestamp[1]) * FRAC - msg.correction \
+                + request["correction"]
+            error_ps = (t4_subns * FS_PER_NS // FRAC - clock.tod_at(request["arrival_fs"])) / 1000
+            found["t4_worst_ps"] = max(found["t4_worst_ps"], abs(error_ps))
+            if abs(error_ps) > 1000:
+                env.fail(f"{what}: Delay_Resp seq {msg.sequence_id} t4 {error_ps:.0f} ps off the "
+                         f"Delay_Req arrival")
+        elif msg.msg_type == ptp.ANNOUNCE:
+            found["announces"] += 1
+            wrong = {k: (msg.announce[k], v) for k, v in (dataset or {}).items()
+                     if msg.announce[k] != v}
+            if wrong or msg.flags != MASTER_FLAGS or msg.log_interval != log_announce or \
+                    msg.timestamp != (0, 0):
+                env.fail(f"{what}: Announce seq {msg.sequence_id} (got, expected) {wrong}, flags "
+                         f"{msg.flags:#06x}, log interval {msg.log_interval}, originTimestamp "
+                         f"{msg.timestamp}")
+    found["syncs"] = len(syncs)
+    seqs = [m.sequence_id for _, m in syncs]
+    for a, b in zip(seqs, seqs[1:]):
+        if b != (a + 1) & 0xFFFF:
+            env.fail(f"{what}: Sync sequenceId {a} followed by {b}")
+            break
+    if steady:
+        cycles = [clock.cycle_of(t - LANE_FS) for t, _ in syncs]
+        for a, b in zip(cycles, cycles[1:]):
+            if b - a != params["SYNC_INTERVAL_RESET"]:
+                env.fail(f"{what}: Syncs {b - a} cycles apart")
+                break
+    for t, msg in syncs[:-1]:
+        if (msg.sequence_id, t) not in followed:
+            env.fail(f"{what}: Sync seq {msg.sequence_id} without a Follow_Up")
+            break
+    for when, error in far.errors[:5]:
+        env.fail(f"{what}: link from the block: {error}")
+    far.errors.clear()
+    return found
+
+
+def open_pcap(far, name):
+    path = BUILD / f"{name}.pcap"
+    BUILD.mkdir(parents=True, exist_ok=True)
+    far.pcap = eth.PcapWriter(path)
+    return path
+
+
+def close_and_decode(env, far, path):
+    far.pcap.close()
+    far.pcap = None
+    return check_pcap(env, far, path, far.transport)
+
+
+async def state_of(env):
+    status = await env.status()
+    return dict(stage=status["STAGE"], recovery=status["RECOVERY_PORT"],
+                recovery_valid=status["RECOVERY_VALID"],
+                ports=[await env.port_state(p) for p in range(2)])
+
+
+__all__ = ["Env", "PS_MASTER", "PS_SLAVE", "STAGES", "STAGE_LOCKED", "SYNC_CYCLES", "cold_lock",
+           "count", "drain_events", "ptp", "program_port", "write_results", "FS_PER_NS", "NS_PER_SEC", "FRAC"]
