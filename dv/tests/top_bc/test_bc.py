@@ -9,7 +9,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 from bcenv import (PS_MASTER, PS_SLAVE, STAGES, STAGE_LOCKED, SYNC_CYCLES, FS_PER_NS,  # noqa: E402
                    NS_PER_SEC, anchor, bring_up, check_error_changes, check_service,
-                   close_and_decode, error_changes, make_env,
+                   close_and_decode, drain_events, error_changes, make_env,
                    open_pcap, parent_dataset, state_of, take_service, count, ptp,
                    write_results)
 from env import now_fs  # noqa: E402
@@ -177,3 +177,73 @@ async def test_bc_failover(dut):
     write_results("bc_failover", results)
     assert not env.failures, "; ".join(env.failures[:10])
 
+
+def has_event(records, code, port=None, data=None):
+    return any(r["code"] == code and (port is None or r["port"] == port) and
+               (data is None or r["data"] == data) for r in records)
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def test_bc_utc_switch(dut):
+    env = make_env(dut, 61, masters=(True, False))
+    first, peer = env.far
+    pcap = open_pcap(peer, "bc_utc_port1")
+    await env.start()
+    results, bound, divider = await bring_up(env, "bc_utc_switch")
+    await env.wait_cycles(4 * SYNC_CYCLES)
+    first_read = await anchor(env)
+    since = await take_service(env, peer)
+    results["service_before"] = check_service(env, peer, 1, parent_dataset(first),
+                                              "port 1 before the master switch", since_fs=since)
+    await drain_events(env)
+
+    # another master with a UTC offset of 36 takes over the link of port 0
+    window_first = env.clock.base() + len(env.clock.edges)
+    old_offset = first.utc_offset
+    first.running = False
+    await env.wait_cycles(4 * SYNC_CYCLES)
+    first.clock_identity = 0x00AABBFFFECCDD01
+    first.utc_offset = 36
+    first.running = True
+    first.next_announce = None
+    start = env.cycles()
+    switched = None
+    trace = []
+    while env.cycles() - start < 48 * SYNC_CYCLES:
+        await env.wait_cycles(2 * SYNC_CYCLES)
+        cycle, tod, _ = await env.read_tod()
+        master_ns = (env.master_epoch_fs + await env.edge_time(cycle)) // FS_PER_NS
+        if abs(tod.sec * NS_PER_SEC + tod.ns - master_ns) > 1000:
+            env.fail(f"time of day {tod} moved away from the master after the switch")
+            break
+        state = await state_of(env)
+        trace.append((STAGES.get(state["stage"]), state["ports"]))
+        if recovering_on(0)(state) and await parent_of(env, 0) == first.clock_identity:
+            switched = env.cycles() - start
+            break
+    results.update(switch_cycles=switched, switch_trace=trace)
+    if switched is None:
+        env.fail(f"no lock on the new master within 48 Sync intervals: {trace[-6:]}")
+    records = await drain_events(env)
+    results["switch_events"] = [(hex(r["code"]), r["port"], hex(r["data"])) for r in records]
+    change = (old_offset << 16) | first.utc_offset
+    if not has_event(records, 0xB1, data=change):
+        env.fail(f"no UTC offset change (0xB1, data {change:#x}) logged: {results['switch_events']}")
+    if not has_event(records, 0xB0, port=0, data=first.clock_identity & 0xFFFFFFFF):
+        env.fail(f"no master change (0xB0) for the new master on port 0: {results['switch_events']}")
+
+    # port 1 serves the new parent dataset, and the time of day was never stepped
+    since = await take_service(env, peer)
+    results["service_after"] = check_service(env, peer, 1, parent_dataset(first),
+                                             "port 1 after the master switch", since_fs=since)
+    await env.read_tod()
+    figures = error_changes(env, window_first, env.clock.base() + len(env.clock.edges), first_read)
+    results["switch_edges"] = {k: v for k, v in figures.items() if k != "pps_errors_ps"}
+    if figures["tod_steps"]:
+        env.fail(f"time of day stepped across the master switch (cycle, ns): {figures['tod_steps']}")
+    if figures["pps_off_count"]:
+        env.fail(f"PPS edges at cycles {figures['pps_off_count']} off the counted time of day")
+    results["packets"] = close_and_decode(env, peer, pcap)
+    results["cycles_per_second"] = env.cycles_per_second()
+    write_results("bc_utc_switch", results)
+    assert not env.failures, "; ".join(env.failures[:10])
