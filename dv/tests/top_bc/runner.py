@@ -23,4 +23,5 @@ def entry(name, testcase):
 TESTS = [
     entry("top_bc_failover", ["test_bc_failover"]),
     entry("top_bc_utc", ["test_bc_utc_switch"]),
+    entry("top_bc_relink", ["test_bc_relink"]),
 ]

@@ -9,7 +9,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 from bcenv import (PS_MASTER, PS_SLAVE, STAGES, STAGE_LOCKED, SYNC_CYCLES, FS_PER_NS,  # noqa: E402
                    NS_PER_SEC, anchor, bring_up, check_error_changes, check_service,
-                   close_and_decode, drain_events, error_changes, make_env,
+                   close_and_decode, cold_lock, drain_events, error_changes, make_env,
                    open_pcap, parent_dataset, state_of, take_service, count, ptp,
                    write_results)
 from env import now_fs  # noqa: E402
@@ -247,3 +247,51 @@ async def test_bc_utc_switch(dut):
     results["cycles_per_second"] = env.cycles_per_second()
     write_results("bc_utc_switch", results)
     assert not env.failures, "; ".join(env.failures[:10])
+
+
+@cocotb.test(timeout_time=30, timeout_unit="ms")
+async def test_bc_relink(dut):
+    env = make_env(dut, 71, masters=(True, False))
+    first, peer = env.far
+    await env.start()
+    results, bound, divider = await bring_up(env, "bc_relink")
+    await env.wait_cycles(4 * SYNC_CYCLES)
+    await anchor(env)
+    since = await take_service(env, peer)
+    results["service_before"] = check_service(env, peer, 1, parent_dataset(first),
+                                              "port 1 before the re-link", since_fs=since)
+
+    # the recovery port's link drops and comes back with the word divider 7 bits later
+    env.disconnect(0)
+    await env.wait_cycles(2000)
+    first.next_announce = None
+    new_divider = (divider + 7) % 20
+    env.connect(0, new_divider)
+    relink = env.cycles()
+    relock = await cold_lock_bc(env, bound, new_divider)
+    relock_cycles = env.cycles() - relink
+    results.update(divider=divider, new_divider=new_divider, relock_bitslide=relock["bitslide"],
+                   relock_cycles=relock_cycles, relock_intervals=relock_cycles / SYNC_CYCLES)
+    since = now_fs()
+    await env.wait_cycles(16 * SYNC_CYCLES)
+    errors = env.pps_errors_ps(since)
+    results["relock_pps_mean_ps"] = mean(errors)
+    results["relock_pps_edges"] = len(errors)
+    if not errors or abs(mean(errors)) > 150:
+        env.fail(f"PPS mean error {mean(errors)} ps over {len(errors)} edges after the re-link")
+
+    # port 1 still serves, with the parent dataset of port 0
+    await anchor(env)
+    if await env.port_state(1) != PS_MASTER:
+        env.fail("port 1 not serving after the re-link of port 0")
+    since = await take_service(env, peer)
+    results["service_after"] = check_service(env, peer, 1, parent_dataset(first),
+                                             "port 1 after the re-link", since_fs=since)
+    results["cycles_per_second"] = env.cycles_per_second()
+    write_results("bc_relink", results)
+    assert not env.failures, "; ".join(env.failures[:10])
+
+
+async def cold_lock_bc(env, bound, divider, intervals=32):
+    """Back to LOCKED on port 0 within `intervals` Sync intervals, time never decreasing."""
+    return await cold_lock(env, bound, divider, limit=intervals * SYNC_CYCLES, name="bc_relock")
