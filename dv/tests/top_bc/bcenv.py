@@ -174,7 +174,10 @@ def check_error_changes(env, figures, what):
         env.fail(f"{what}: time of day off the edge count (cycle, ns): {figures['tod_steps']}")
     if figures["pps_off_count"]:
         env.fail(f"{what}: PPS edges at cycles {figures['pps_off_count']} off a multiple of the period")
-    if max(figures["edge_worst_ps"], figures["step_worst_ps"]) > bound_ps:
+    if figures["step_worst_ps"] > bound_ps:
+        env.fail(f"{what}: time error changed by {figures['step_worst_ps']:.1f} ps at a step of "
+                 f"the time of day, bound {bound_ps:.1f} ps")
+    if figures["edge_worst_ps"] > bound_ps:
         env.fail(f"{what}: time error changed by {figures['edge_worst_ps']:.1f} ps from one "
                  f"clk_ref edge to the next at cycle {figures['edge_worst_cycle']}, bound "
                  f"{bound_ps:.1f} ps")
