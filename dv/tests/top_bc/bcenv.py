@@ -7,9 +7,9 @@ from pathlib import Path
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "top"))
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
-from env import Env, PS_MASTER, PS_SLAVE, STAGES, STAGE_LOCKED, now_fs  # noqa: E402
+from env import Env, PS_MASTER, PS_SLAVE, PS_UNCALIBRATED, STAGES, STAGE_LOCKED, now_fs  # noqa: E402
 from sqmodel import eth, ptp  # noqa: E402
-from sqmodel.link import LinkConfig, FS_PER_NS, LANE_FS  # noqa: E402
+from sqmodel.link import LinkConfig, CYCLE_FS, FS_PER_NS, LANE_FS  # noqa: E402
 from sqmodel.timefmt import FRAC, NS_PER_SEC  # noqa: E402
 from test_top import (BLOCK_CLOCK_ID, BUILD, SYNC_CYCLES, check_pcap, cold_lock,  # noqa: E402
                       drain_events, lock_link, program_port, write_results)
@@ -327,5 +327,5 @@ async def state_of(env):
                 ports=[await env.port_state(p) for p in range(2)])
 
 
-__all__ = ["Env", "PS_MASTER", "PS_SLAVE", "STAGES", "STAGE_LOCKED", "SYNC_CYCLES", "cold_lock",
+__all__ = ["Env", "CYCLE_FS", "PS_MASTER", "PS_SLAVE", "PS_UNCALIBRATED", "STAGES", "STAGE_LOCKED", "SYNC_CYCLES", "cold_lock",
            "count", "drain_events", "ptp", "program_port", "write_results", "FS_PER_NS", "NS_PER_SEC", "FRAC"]

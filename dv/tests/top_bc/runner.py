@@ -24,4 +24,5 @@ TESTS = [
     entry("top_bc_failover", ["test_bc_failover"]),
     entry("top_bc_utc", ["test_bc_utc_switch"]),
     entry("top_bc_relink", ["test_bc_relink"]),
+    entry("top_bc_resets", ["test_bc_domain_resets"]),
 ]

@@ -1,18 +1,21 @@
 """Boundary clock: recovery on one port, service on the other, failover, re-link and resets."""
 
+import random
 import sys
 from pathlib import Path
 
 import cocotb
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
-from bcenv import (PS_MASTER, PS_SLAVE, STAGES, STAGE_LOCKED, SYNC_CYCLES, FS_PER_NS,  # noqa: E402
+from bcenv import (PS_MASTER, PS_SLAVE, PS_UNCALIBRATED, CYCLE_FS, STAGES, STAGE_LOCKED, SYNC_CYCLES, FS_PER_NS,  # noqa: E402
                    NS_PER_SEC, anchor, bring_up, check_error_changes, check_service,
                    close_and_decode, cold_lock, drain_events, error_changes, make_env,
-                   open_pcap, parent_dataset, state_of, take_service, count, ptp,
+                   open_pcap, parent_dataset, program_port, state_of, take_service, count, ptp,
                    write_results)
 from env import now_fs  # noqa: E402
+from hoststreams import HostStreams  # noqa: E402
 
 DDMTD_LSB_PS = 16_000 / 256
 
@@ -295,3 +298,234 @@ async def test_bc_relink(dut):
 async def cold_lock_bc(env, bound, divider, intervals=32):
     """Back to LOCKED on port 0 within `intervals` Sync intervals, time never decreasing."""
     return await cold_lock(env, bound, divider, limit=intervals * SYNC_CYCLES, name="bc_relock")
+
+
+# resets of one domain alone
+
+RX_STATISTICS = ("CNT_RX_FRAMES", "CNT_TX_FRAMES", "CNT_RX_PTP", "CNT_TX_PTP")
+
+
+async def frame_arriving(env, far, limit=2 * SYNC_CYCLES):
+    """Wait for the far end's next event frame and return once its SFD has reached the block.
+
+    Returns the frame's kind and sequenceId. A reset that starts now cuts the frame.
+    """
+    sent = far.sent_syncs if far.running else far.requests
+    known = set(sent)
+    start = env.cycles()
+    while env.cycles() - start < limit:
+        await RisingEdge(env.dut.clk_ref)
+        new = set(sent) - known
+        if new:
+            seq = new.pop()
+            if far.running:
+                arrival_fs = sent[seq][0] + far.to_block_fs()
+            else:
+                arrival_fs = sent[seq]["arrival_fs"]
+            await Timer(max(1, arrival_fs + 2 * CYCLE_FS - now_fs()), "fs")
+            return ("Sync" if far.running else "Delay_Req"), seq
+    return None, None
+
+
+async def pulse(env, signal, clock, value, cycles=16):
+    await RisingEdge(clock)
+    signal.value = value
+    for _ in range(cycles):
+        await RisingEdge(clock)
+    await FallingEdge(clock)
+    signal.value = 0
+
+
+async def reset_rx(env, port, results):
+    """rst_rx of one port, then a PORT_STATUS read in the first clk_ref cycle after it."""
+    dut = env.dut
+    far = env.far[port]
+    regs = env.regs
+    before = {name: await regs.read(name, port) for name in RX_STATISTICS}
+    losses = await regs.read("CNT_LOSS_OF_SYNC", port)
+    mismatches = await regs.read("CNT_TS_MISMATCH", port)
+    resets = len(far.serdes.resets)
+    kind, seq = await frame_arriving(env, far)
+    if kind is None:
+        env.fail(f"no frame on the line of port {port} to cut")
+    cut_fs = now_fs()
+    await pulse(env, dut.rst_rx, dut.g_port[port].clk, 1 << port)
+    word = await env.apb.read(regs.map.address("PORT_STATUS", port))
+    link = regs.map.extract("PORT_STATUS", "LINK_UP", word, port)
+    errors = list(env.apb.errors)
+    await env.wait_cycles(64)
+    link_later = await regs.field("PORT_STATUS", "LINK_UP", port)
+    phase = dict(first_read=hex(word), link_up_after_64=link_later, cut=(kind, seq, cut_fs),
+                 serdes_reset=len(far.serdes.resets) > resets)
+    if errors:
+        env.fail(f"rst_rx[{port}]: APB error on the read right after the reset: {errors}")
+    if link and link_later:
+        env.fail(f"rst_rx[{port}]: LINK_UP still high after the reset")
+    if len(far.serdes.resets) == resets:
+        env.fail(f"rst_rx[{port}]: the SerDes model never saw the reset")
+    after = {name: await regs.read(name, port) for name in RX_STATISTICS}
+    kept = {name: (before[name], after[name]) for name in RX_STATISTICS if after[name] < before[name]}
+    if kept:
+        env.fail(f"rst_rx[{port}]: ref-side statistics not kept (before, after): {kept}")
+    phase["losses"] = (losses, await regs.read("CNT_LOSS_OF_SYNC", port))
+    if phase["losses"][1] <= losses:
+        env.fail(f"rst_rx[{port}]: CNT_LOSS_OF_SYNC stayed at {losses}")
+    results[f"rx{port}"] = phase
+    return mismatches
+
+
+@cocotb.test(timeout_time=50, timeout_unit="ms")
+async def test_bc_domain_resets(dut):
+    env = make_env(dut, 81, masters=(True, False))
+    first, peer = env.far
+    await env.start()
+    results, bound, divider = await bring_up(env, "bc_domain_resets")
+    await env.wait_cycles(4 * SYNC_CYCLES)
+    first_read = await anchor(env)
+    since = await take_service(env, peer)
+    check_service(env, peer, 1, parent_dataset(first), "port 1 before the resets", since_fs=since)
+    await drain_events(env)
+    divider1 = peer.serdes.divider
+    phases = {}
+
+    # rx of the serving port alone, while the peer's Delay_Req is on the line
+    window_first = env.clock.base() + len(env.clock.edges)
+    mismatches = await reset_rx(env, 1, phases)
+    served, trace = await wait_for(env, lambda s: s["ports"][1] == PS_MASTER, 40, step=1)
+    stages = {t[0] for t in trace}
+    if stages != {"LOCKED"}:
+        env.fail(f"recovery on port 0 left LOCKED during a reset of port 1: {sorted(stages)}")
+    if served is None:
+        env.fail(f"port 1 not MASTER within 40 intervals after its rx reset: {trace[-4:]}")
+    since = await take_service(env, peer)
+    phases["rx1"]["service"] = check_service(env, peer, 1, parent_dataset(first),
+                                             "port 1 after its rx reset", since_fs=since)
+    phases["rx1"]["master_cycles"] = served
+    kind, seq, cut_fs = phases["rx1"]["cut"]
+    if any(m.msg_type == ptp.DELAY_RESP and m.sequence_id == seq and t > cut_fs
+           for t, m in peer.messages):
+        env.fail(f"the Delay_Req seq {seq} cut by rst_rx[1] was answered")
+    slide = await env.regs.field("PORT_STATUS", "BITSLIDE", 1)
+    phases["rx1"]["bitslide"] = (divider1, slide)
+    if slide != divider1:
+        env.fail(f"BITSLIDE of port 1 reads {slide} after its rx reset, the link needs {divider1}")
+    # the recovery was not touched, so the time of day still runs on the anchored count
+    figures = error_changes(env, window_first, env.clock.base() + len(env.clock.edges), first_read)
+    if figures["tod_steps"]:
+        env.fail(f"time of day stepped during the rx reset of port 1: {figures['tod_steps']}")
+    if await env.regs.read("CNT_TS_MISMATCH", 1) != mismatches:
+        env.fail("rst_rx[1] left an RX timestamp unbound (CNT_TS_MISMATCH counted)")
+    records = await drain_events(env)
+    phases["rx1"]["events"] = sorted({hex(r["code"]) for r in records})
+    if has_event(records, 0x11):
+        env.fail("rst_rx[1] logged an RX timestamp mismatch (0x11)")
+
+    # rx of the recovery port alone, while the master's frame is on the line
+    mismatches = await reset_rx(env, 0, phases)
+    start = env.cycles()
+    relock = await cold_lock_bc(env, bound, divider)
+    phases["rx0"]["relock_intervals"] = (env.cycles() - start) / SYNC_CYCLES
+    phases["rx0"]["bitslide"] = (divider, relock["bitslide"])
+    records = await drain_events(env)
+    phases["rx0"]["events"] = sorted({hex(r["code"]) for r in records})
+    if not has_event(records, 0x70, port=0, data=3):
+        env.fail(f"rst_rx[0] logged no master loss by link down (0x70, cause 3): {phases['rx0']['events']}")
+    if has_event(records, 0x11) or await env.regs.read("CNT_TS_MISMATCH", 0) != mismatches:
+        env.fail("rst_rx[0] left an RX timestamp unbound")
+    await anchor(env)
+    since = await take_service(env, peer)
+    phases["rx0"]["service"] = check_service(env, peer, 1, parent_dataset(first),
+                                             "port 1 after the rx reset of port 0", since_fs=since, steady=False)
+
+    # dmtd alone
+    await pulse(env, dut.rst_dmtd, dut.clk_dmtd, 1)
+    word = await env.apb.read(env.regs.map.address("STATUS"))
+    if env.apb.errors:
+        env.fail(f"APB error on the read right after rst_dmtd: {env.apb.errors}")
+    start = env.cycles()
+    await env.wait_cycles(2 * SYNC_CYCLES)
+    relock = await cold_lock_bc(env, bound, divider)
+    records = await drain_events(env)
+    lost = sorted({r["port"] for r in records if r["code"] == 0x51})
+    phases["dmtd"] = dict(first_status=hex(word), relock_intervals=(env.cycles() - start) / SYNC_CYCLES,
+                          channels_lost=lost, events=sorted({hex(r["code"]) for r in records}))
+    if lost != [0, 1, 2]:
+        env.fail(f"rst_dmtd: channels {lost} logged as lost (0x51), expected 0, 1 and 2")
+    if not any(r["code"] in (0x79, 0xC0) and r["data"] & 0x60 for r in records):
+        env.fail(f"rst_dmtd: the sequencer logged no lost reference (0x79 or 0xC0 with cause bit "
+                 f"5 or 6): {phases['dmtd']['events']}")
+    await anchor(env)
+    since = await take_service(env, peer)
+    phases["dmtd"]["service"] = check_service(env, peer, 1, parent_dataset(first),
+                                              "port 1 after the dmtd reset", since_fs=since, steady=False)
+
+    # ref alone, with a host frame for port 1 in flight, then an access in the first cycle after it
+    sender = cocotb.start_soon(HostStreams(env, random.Random(8)).send(bytes(range(200)), 1))
+    await env.wait_cycles(10)
+    await RisingEdge(dut.clk_ref)
+    dut.rst_ref.value = 1
+    held = []
+    for _ in range(20):
+        await RisingEdge(dut.clk_ref)
+        await ReadOnly()
+        held.append((int(dut.s_axis_tready.value), int(dut.m_axis_tvalid.value),
+                     int(dut.s_apb_pready.value)))
+    sender.cancel()
+    env.spi_base = int(dut.u_plant.spi_violations.value)
+    await FallingEdge(dut.clk_ref)
+    dut.rst_ref.value = 0
+    dut.s_axis_tvalid.value = 0
+    # the PCS sends no valid code groups while it is in reset, so the far ends' line errors
+    # count from a few cycles after it on
+    settled_fs = now_fs() + 16 * 16 * FS_PER_NS
+    if any(any(h) for h in held[1:]):
+        env.fail(f"tready, tvalid or pready high during rst_ref: {held}")
+    ident = await env.apb.read(env.regs.map.address("ID"))
+    if ident != env.regs.map.reset_value("ID", "ID") or env.apb.errors:
+        env.fail(f"ID read in the first cycle after rst_ref: {ident:#x}, errors {env.apb.errors}")
+    status = await env.status()
+    delays = [await env.regs.read("TX_DELAY_LOCAL", port) for port in range(2)]
+    sent = [await env.regs.read("CNT_TX_PTP", port) for port in range(2)]
+    states = [await env.port_state(port) for port in range(2)]
+    phases["ref"] = dict(status_after=dict(stage=status["STAGE"], time_valid=status["TIME_VALID"]),
+                         tx_delay_local=delays, tx_ptp=sent, port_states=states)
+    if status["TIME_VALID"] or status["STAGE"] != 0 or any(delays) or any(sent):
+        env.fail(f"after rst_ref: TIME_VALID {status['TIME_VALID']}, stage "
+                 f"{STAGES.get(status['STAGE'])}, TX_DELAY_LOCAL {delays}, CNT_TX_PTP {sent}, "
+                 f"not the reset state")
+    if any(state in (PS_MASTER, PS_SLAVE, PS_UNCALIBRATED) for state in states):
+        env.fail(f"port states {states} right after rst_ref")
+    env.tod_reads.clear()
+    if not env.an:
+        for port in range(2):
+            await env.regs.update("PORT_CTRL", port, AN_ENABLE=0)
+    relock, bound, _ = await bring_up_again(env)
+    phases["ref"]["lock_cycle"] = relock["lock_cycle"]
+    for far in env.far:
+        phases["ref"][f"line_errors_in_reset_port{far.port}"] = sum(t <= settled_fs for t, _ in far.errors)
+        far.errors[:] = [(t, e) for t, e in far.errors if t > settled_fs]
+    await anchor(env)
+    served, trace = await wait_for(env, lambda s: s["ports"][1] == PS_MASTER, 32, step=1)
+    if served is None:
+        env.fail(f"port 1 not MASTER within 32 intervals after the ref reset: {trace[-4:]}")
+    since = await take_service(env, peer)
+    phases["ref"]["service"] = check_service(env, peer, 1, parent_dataset(first),
+                                             "port 1 after the ref reset", since_fs=since, steady=False)
+    for when, error in first.errors[:5]:
+        env.fail(f"port 0 link from the block: {error}")
+    results.update(phases=phases, cycles_per_second=env.cycles_per_second(),
+                   simulated_cycles=env.cycles() - env.sim_start)
+    write_results("bc_domain_resets", results)
+    assert not env.failures, "; ".join(env.failures[:10])
+
+
+async def bring_up_again(env):
+    """After rst_ref: program both ports again and lock on port 0 with the links still up."""
+    for port in range(2):
+        await program_port(env, port, link=env.links[port])
+    await env.commit()
+    bound = sum([await env.regs.read(reg) for reg in
+                 ("HELPER_TIMEOUT", "MAIN_TIMEOUT", "TIME_TIMEOUT")])
+    divider = env.far[0].serdes.divider
+    results = await cold_lock(env, bound, divider, name="bc_domain_resets")
+    return results, bound, divider
