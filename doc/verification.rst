@@ -160,9 +160,68 @@ of white phase noise.
    * - ``test_oc_domain_resets`` (build ``top_oc_master``)
      - as master with the word divider 17 bits late and exchanges running, a reset of the rx domain alone for 16 cycles while a Delay_Req is on the line, then of the dmtd domain alone, then of the ref domain alone with a host frame in flight. After each one the exchanges must resume with exact t1 and bound t4. The SerDes model must have seen the rx reset, and ``BITSLIDE`` must read 17 before it and again after the block has aligned from no slip. During ``rst_ref`` the signals ``s_axis_tready``, ``m_axis_tvalid`` and ``s_apb_pready`` must stay low, and a read of ``ID`` in the first cycle after it must return the reset value
      - DR-3
-   * - ``test_bc_failover`` (build ``top_bc``)
-     - the boundary clock recovers from master A on port 0 and serves port 1, which also sees master B (priority2 129, so B loses to A and beats the block's own dataset). Port 1 must be MASTER. When A stops, the recovery moves to port 1 and the sequencer must reach LOCKED on it within 36 Sync intervals (master loss and the re-lock budget). The mean phase of the ``clk_ref`` edges against the masters' 16 ns grid, and the mean PPS error, each over 16 Sync intervals before and after, must not move by more than one DDMTD LSB (62.5 ps). The PPS catches a whole-cycle step of the time of day, which the clock phase cannot show
-     - DR-1, R2-3
+
+Boundary clock tests
+--------------------
+
+The boundary clock tests are in ``dv/tests/top_bc`` and use the BC test build
+(``rtl/sq_ptp_bc_test.f``). Each test has its own build, so the four run in
+parallel (``python3 dv/run_tests.py -k top_bc``). Port 0 has the lock link and
+port 1 a second link with own TX 18.25 ns, own RX 29.5 ns, far TX 14.5 ns, far
+RX 15.75 ns, fiber 301.9 ns slave to master, asymmetry coefficient -0.003 and
+20 ps RMS of noise.
+
+The far end of each link is a model neighbour. It can be a master, as in the
+OC slave tests, and at the same time it takes the block's service as a slave.
+It keeps every message the block sends it as master, answers each Follow_Up
+with a Delay_Req and keeps the request for the Delay_Resp check. Both masters
+run on the same timescale, so a change of master should never move the time.
+
+The service of a port is checked message by message with the rules of the OC
+master tests: t1 exact against the counted time of day, t4 within 1 ns of the
+Delay_Req's arrival, consecutive sequenceIds, Syncs exactly 4,096 cycles apart
+while the port stays MASTER, and every Sync followed by its Follow_Up. On top
+of that the sourcePortIdentity must be the block's clockIdentity with
+portNumber p + 1, originTimestamp must be zero in Sync and Announce, and the
+Announce body must be the parent's dataset with stepsRemoved one higher, with
+the flags ptpTimescale and currentUtcOffsetValid. Frames go to a pcap file per
+port that tshark must decode.
+
+We call the time error of a ``clk_ref`` edge the master's time at that edge,
+taken from the harness, minus the block's time of day at the edge, counted at
+16 ns per edge from a ``TOD_NS`` read. The count holds only while the time of
+day is never stepped, so every later ``TOD_NS`` snapshot must match it and
+every PPS edge must fall on a multiple of the period by it. A snapshot off the
+count is a step. Through a failover the change of time error from one edge to
+the next, at every ``clk_ref`` edge and at every PPS edge, must stay within one
+DDMTD LSB plus the modelled link noise. Two edges carry independent noise, so
+the allowance is three standard deviations of a difference of two 20 ps
+samples, and the bound is 62.5 + 84.9 = 147.4 ps. A step of the time of day,
+also one slewed back afterwards, or a phase step during the transition fails
+this check, which a comparison of mean phase before and after cannot promise.
+The model self-tests (``test_bc_checkers.py``) show that the monitor and the
+service checks catch each of these faults.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test (build)
+     - what it checks
+     - measured
+   * - ``test_bc_failover`` (``top_bc_failover``)
+     - the block recovers from master A on port 0 and port 1 must be MASTER, serving neighbour B, which also announces with priority2 129 (B loses to A and beats the block's own dataset). When A stops, port 1 must become the recovery port and the sequencer LOCKED on it within 36 Sync intervals (master loss and the re-lock budget). From 16 intervals before the loss to 16 intervals after the lock, every edge must meet the time error bound above, and the mean ``clk_ref`` phase and mean PPS error before and after must not differ by more than 62.5 ps. Port 0 must then serve A's link as MASTER with B's dataset and port 1 must send Delay_Req to B and no Sync. When A returns, port 0 must be LOCKED again within one announce interval plus 32 Sync intervals under the same time error bound, and port 1 must serve with A's dataset. Every message either port sent as master over the whole run, through both changes, must pass the service checks. Covers DR-1 and R2-3
+     - failover in 8 intervals, mean phase step -4.3 ps, PPS step -3.3 ps, largest change 0.021 ps between ``clk_ref`` edges (163,920 edges) and 26.9 ps between PPS edges (41 edges), no snapshot off the count. Return to port 0 in 10.0 intervals, largest changes 0.025 ps and 24.8 ps. Worst t4 68.7 ps, 117 and 242 frames decoded by tshark
+   * - ``test_bc_utc_switch`` (``top_bc_utc``)
+     - port 1 serves a pure slave while port 0 recovers from A. A stops for four intervals and a master with another clockIdentity and currentUtcOffset 36 takes over the link. Port 0 must follow it and be LOCKED within 48 Sync intervals, the time of day must stay within 1 us of the master at every poll, and 0xB1 (data 37 to 36) and 0xB0 (the new identity) must be logged. Port 1 must then announce the new dataset with UTC offset 36, and every snapshot and PPS edge from the stop to the end must sit on the anchored count, so the time of day was never stepped
+     - LOCKED on the new master after 10.0 intervals, 0xB1 with data 0x00250024, no step over 74,144 edges, 182 frames decoded
+   * - ``test_bc_relink`` (``top_bc_relink``)
+     - the link of the recovery port drops for 2,000 cycles and returns with the word divider 7 bits later. The block must be LOCKED and SLAVE again within 32 Sync intervals, within the sequencer bound, with ``BITSLIDE`` on the new divider phase and time never decreasing, and the PPS mean error over the next 16 intervals must stay within +/-150 ps. Port 1 must still be MASTER and serve with exact t1
+     - LOCKED after 10.1 intervals, ``BITSLIDE`` 8 then 15, PPS mean -8.5 ps (17 edges)
+   * - ``test_bc_domain_resets`` (``top_bc_resets``)
+     - with port 0 locked and port 1 serving, each domain is reset alone in mid-traffic, followed by an APB access in the first ``clk_ref`` cycle after the reset. ``rst_rx[1]`` for 16 cycles cuts a Delay_Req from the peer: ``LINK_UP`` must read 0, ``CNT_LOSS_OF_SYNC`` must count, the ref-side statistics must be kept, the cut Delay_Req must not be answered, no timestamp may go unbound, the recovery on port 0 must stay LOCKED with the time of day on its count, and port 1 must serve again with ``BITSLIDE`` on the divider phase. ``rst_rx[0]`` cuts a Sync from A: master loss by link down (0x70, cause 3) must be logged and the block LOCKED again within 32 intervals with the same ``BITSLIDE``. ``rst_dmtd`` must log every DDMTD channel lost (0x51 for channels 0, 1 and 2) and a lost reference (cause bit 5 or 6), then lock again. ``rst_ref`` for 20 cycles with a host frame for port 1 in flight: ``s_axis_tready``, ``m_axis_tvalid`` and ``s_apb_pready`` must stay low, ``ID`` must read its reset value in the first cycle after, and time, stage, configuration, counters and port states must be back at reset. After programming, the block must lock again and port 1 serve cleanly. Covers DR-3
+     - port 1 MASTER again 86,491 cycles after its reset, ``BITSLIDE`` 3 and 3. Re-lock after ``rst_rx[0]`` 13.2 intervals (``BITSLIDE`` 4 and 4), after ``rst_dmtd`` 5.4 intervals. No answer to the cut Delay_Req, no timestamp mismatch. Worst t4 90.6 ps
+
+A run writes the figures of each test to ``build/<build>/results.json``.
 
 Monitors
 --------
@@ -278,8 +337,20 @@ writes its figures to ``build/<build>/results.json``.
      - ``test_oc_domain_resets`` (``top_oc_master``)
    * - boundary clock failover, ``clk_ref`` phase step and PPS step
      - at most one DDMTD LSB (62.5 ps)
-     - -6.7 ps and -6.7 ps, port 1 MASTER before the failover
-     - ``test_bc_failover`` (``top_bc``)
+     - -4.3 ps and -3.3 ps, port 1 MASTER before the failover
+     - ``test_bc_failover`` (``top_bc_failover``)
+   * - boundary clock failover, change of time error between two edges
+     - one DDMTD LSB plus the modelled link noise (147.4 ps)
+     - 0.021 ps between ``clk_ref`` edges, 26.9 ps between PPS edges, no step of the time of day
+     - ``test_bc_failover`` (``top_bc_failover``)
+   * - boundary clock master switch with a UTC offset of 36
+     - LOCKED within 48 intervals, 0xB1 logged, no step
+     - 10.0 intervals, 0xB1 logged, no step
+     - ``test_bc_utc_switch`` (``top_bc_utc``)
+   * - boundary clock re-link, bit-slide 8 to 15
+     - 32 Sync intervals, time never decreasing
+     - 10.1 intervals, ``BITSLIDE`` 15, PPS mean -8.5 ps over the next 16 intervals
+     - ``test_bc_relink`` (``top_bc_relink``)
    * - simulation speed
      - several thousand cycles per second
      - plant alone 20,500, one port 5,300 to 8,100, two ports 3,000 cycles per second
@@ -299,7 +370,6 @@ not set it, and a result taken with it says so.
 Not yet covered
 ---------------
 
-The top level has no test yet for a master switch with a different UTC
-offset on the boundary clock, the external event input or the interrupt
+The top level has no test yet for the external event input or the interrupt
 line. DR-12 is covered by the DDMTD unit
 test only.
