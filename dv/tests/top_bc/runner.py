@@ -25,4 +25,5 @@ TESTS = [
     entry("top_bc_utc", ["test_bc_utc_switch"]),
     entry("top_bc_relink", ["test_bc_relink"]),
     entry("top_bc_resets", ["test_bc_domain_resets"]),
+    entry("top_bc_ahead", ["test_bc_failover_ahead"]),
 ]

@@ -9,11 +9,11 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
-from bcenv import (PS_MASTER, PS_SLAVE, PS_UNCALIBRATED, CYCLE_FS, STAGES, STAGE_LOCKED, SYNC_CYCLES, FS_PER_NS,  # noqa: E402
-                   NS_PER_SEC, anchor, bring_up, check_error_changes, check_service,
-                   close_and_decode, cold_lock, drain_events, error_changes, make_env,
-                   open_pcap, parent_dataset, program_port, state_of, take_service, count, ptp,
-                   write_results)
+from bcenv import (CYCLE_FS, FRAC, FS_PER_NS, NS_PER_SEC, PS_MASTER, PS_SLAVE,  # noqa: E402
+                   PS_UNCALIBRATED, STAGES, STAGE_LOCKED, SYNC_CYCLES, anchor, bring_up,
+                   check_error_changes, check_service, close_and_decode, cold_lock, count,
+                   drain_events, error_changes, make_env, open_pcap, parent_dataset,
+                   program_port, ptp, state_of, take_service, write_results)
 from env import now_fs  # noqa: E402
 from hoststreams import HostStreams  # noqa: E402
 
@@ -529,3 +529,75 @@ async def bring_up_again(env):
     divider = env.far[0].serdes.divider
     results = await cold_lock(env, bound, divider, name="bc_domain_resets")
     return results, bound, divider
+
+
+@cocotb.test(timeout_time=60, timeout_unit="ms")
+async def test_bc_failover_ahead(dut):
+    env = make_env(dut, 91)
+    first, second = env.far
+    second.clock_identity = 0x001122FFFE990001
+    second.announce_fields = dict(priority2=129)
+    ahead_ns = 20
+    second.epoch_fs = env.master_epoch_fs + ahead_ns * FS_PER_NS
+    # B starts after the lock on A. A B that qualifies first would be recovered from first,
+    # and the change to A would then have to slew the 20 ns as well.
+    second.running = False
+    await env.start()
+    results, bound, divider = await bring_up(env, "bc_failover_ahead")
+
+    # One cycle of step threshold, so the 20 ns to B would be stepped if steps were allowed.
+    await env.regs.write("STEP_THRESHOLD", 16)
+    await env.commit()
+    second.running = True
+    second.next_announce = None
+    qualified, trace = await wait_for(env, lambda s: False, 3 * env.parameters["ANNOUNCE_INTERVAL_RESET"] // SYNC_CYCLES)
+    if {t[0] for t in trace} != {"LOCKED"} or any(t[2] != [PS_SLAVE, PS_MASTER] for t in trace):
+        env.fail(f"lock on A or service of port 1 lost while B qualified: {trace}")
+    first_read = await anchor(env)
+    window_first = env.clock.base() + len(env.clock.edges)
+
+    # B is 20 ns ahead, so the failover is slewed at SLEW_LIMIT per Sync, never stepped
+    first.running = False
+    slew = await env.regs.read("SLEW_LIMIT")
+    lock_thr = await env.regs.read("TIME_LOCK_THR")
+    lock_count = await env.regs.read("TIME_LOCK_COUNT")
+    slew_intervals = -(-(ahead_ns * FRAC - lock_thr) // slew)
+    limit = 3 + slew_intervals + lock_count + 32
+    locked, trace = await wait_for(env, recovering_on(1), limit)
+    results.update(ahead_ns=ahead_ns, limit_intervals=limit,
+                   failover_intervals=None if locked is None else locked / SYNC_CYCLES,
+                   trace=trace[-8:])
+    if locked is None:
+        env.fail(f"no lock on port 1 within {limit} Sync intervals of losing A: {trace[-6:]}")
+
+    await env.read_tod()
+    figures = error_changes(env, window_first, env.clock.base() + len(env.clock.edges), first_read)
+    slew_ps = slew * 1000 / FRAC
+    lsb_ps = 16_000 / (1 << env.parameters["DMTD_LOG2N"])
+    pps_bound = slew_ps + lsb_ps + 3 * 2 ** 0.5 * env.links[1].noise_sigma_fs / 1000
+    results.update(slew_edges={k: v for k, v in figures.items() if k != "pps_errors_ps"},
+                   pps_change_bound_ps=pps_bound)
+    if figures["tod_steps"]:
+        env.fail(f"time of day stepped after the change of recovery port (cycle, ns): "
+                 f"{figures['tod_steps']}")
+    if figures["pps_off_count"]:
+        env.fail(f"PPS edges at cycles {figures['pps_off_count']} off the counted time of day")
+    if abs(figures["pps_worst_ps"]) > pps_bound:
+        env.fail(f"PPS time error changed by {figures['pps_worst_ps']:.1f} ps from one PPS edge to "
+                 f"the next at cycle {figures['pps_worst_cycle']}, over SLEW_LIMIT plus one LSB and "
+                 f"the noise ({pps_bound:.1f} ps)")
+    if figures["edge_worst_ps"] > pps_bound:
+        env.fail(f"time error changed by {figures['edge_worst_ps']:.1f} ps between two clk_ref edges")
+
+    # on B's time once locked
+    env.master_epoch_fs = second.epoch_fs
+    since = now_fs()
+    await env.wait_cycles(8 * SYNC_CYCLES)
+    errors = env.pps_errors_ps(since)
+    results["pps_mean_after_ps"] = mean(errors)
+    if not errors or abs(mean(errors)) > 150:
+        env.fail(f"PPS mean error {mean(errors)} ps against B after the failover")
+    results["cycles_per_second"] = env.cycles_per_second()
+    results["simulated_cycles"] = env.cycles() - env.sim_start
+    write_results("bc_failover_ahead", results)
+    assert not env.failures, "; ".join(env.failures[:10])
