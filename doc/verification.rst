@@ -366,6 +366,10 @@ writes its figures to ``build/<build>/results.json``.
      - about 5 minutes together
      - 5 min 49 s for all three built from scratch at once (``top_oc_slave`` 348 s, ``top_oc_master`` 247 s, ``top_bc`` 303 s), of which the simulations take 195 s, 101 s and 131 s. The 8-core machine was shared with other jobs (load about 10), and a lone build takes about 100 s
      - ``python3 dv/run_tests.py -k top_o`` and ``-k top_bc``
+   * - wall-clock time of each boundary clock test, builds already made
+     - about 8 minutes each
+     - ``top_bc_failover`` 255 s, ``top_bc_utc`` 169 s, ``top_bc_relink`` 208 s, ``top_bc_resets`` 356 s, ``top_bc_ahead`` 344 s, two at a time on the shared 8-core machine at a load of about 34
+     - ``python3 dv/run_tests.py -j 2 -k top_bc``
 
 Diagnostic switch
 -----------------

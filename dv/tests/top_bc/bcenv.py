@@ -58,19 +58,6 @@ async def bring_up(env, name):
     return results, bound, divider
 
 
-def own_dataset(env):
-    """Our default dataset from the register reset values, sent while we are grandmaster."""
-    regs = env.regs.map
-    return dict(priority1=regs.reset_value("DS_PRIORITY", "PRIORITY1"),
-                priority2=regs.reset_value("DS_PRIORITY", "PRIORITY2"),
-                clock_class=regs.reset_value("DS_PRIORITY", "CLOCK_CLASS"),
-                accuracy=regs.reset_value("DS_PRIORITY", "CLOCK_ACCURACY"),
-                variance=regs.reset_value("DS_VARIANCE", "VARIANCE"),
-                gm_identity=BLOCK_CLOCK_ID, steps_removed=0,
-                time_source=regs.reset_value("TIME_PROPS", "TIME_SOURCE"),
-                utc_offset=regs.reset_value("TIME_PROPS", "UTC_OFFSET"))
-
-
 def parent_dataset(master):
     """What a port serves while we recover from `master`: its dataset one step further."""
     data = dict(master.dataset())
@@ -325,7 +312,3 @@ async def state_of(env):
     return dict(stage=status["STAGE"], recovery=status["RECOVERY_PORT"],
                 recovery_valid=status["RECOVERY_VALID"],
                 ports=[await env.port_state(p) for p in range(2)])
-
-
-__all__ = ["Env", "CYCLE_FS", "PS_MASTER", "PS_SLAVE", "PS_UNCALIBRATED", "STAGES", "STAGE_LOCKED", "SYNC_CYCLES", "cold_lock",
-           "count", "drain_events", "ptp", "program_port", "write_results", "FS_PER_NS", "NS_PER_SEC", "FRAC"]
