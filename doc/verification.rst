@@ -210,7 +210,7 @@ service checks catch each of these faults.
      - measured
    * - ``test_bc_failover`` (``top_bc_failover``)
      - the block recovers from master A on port 0 and port 1 must be MASTER, serving neighbour B, which also announces with priority2 129 (B loses to A and beats the block's own dataset). When A stops, port 1 must become the recovery port and the sequencer LOCKED on it within 36 Sync intervals (master loss and the re-lock budget). From 16 intervals before the loss to 16 intervals after the lock, every edge must meet the time error bound above, and the mean ``clk_ref`` phase and mean PPS error before and after must not differ by more than 62.5 ps. Port 0 must then serve A's link as MASTER with B's dataset and port 1 must send Delay_Req to B and no Sync. When A returns, port 0 must be LOCKED again within one announce interval plus 32 Sync intervals under the same time error bound, and port 1 must serve with A's dataset. Every message either port sent as master over the whole run, through both changes, must pass the service checks. Covers DR-1
-     - failover in 8 intervals, mean phase step -4.3 ps, PPS step -3.3 ps, largest change 0.021 ps between ``clk_ref`` edges (163,920 edges) and 26.9 ps between PPS edges (41 edges), no snapshot off the count. Return to port 0 in 10.0 intervals, largest changes 0.025 ps and 24.8 ps. Worst t4 68.7 ps, 117 and 242 frames decoded by tshark
+     - failover in 8 intervals, mean phase step -4.3 ps, PPS step -3.3 ps, largest change 0.021 ps between ``clk_ref`` edges (163,920 edges) and 26.9 ps between PPS edges (41 edges), no snapshot off the count. Return to port 0 in 10.0 intervals, largest changes 0.025 ps and 24.8 ps. Worst t4 68.7 ps, 117 and 246 frames decoded by tshark
    * - ``test_bc_failover_ahead`` (``top_bc_ahead``)
      - the block locks on A, then B starts on port 1 with its time 20 ns ahead of A and qualifies while port 1 stays MASTER. ``STEP_THRESHOLD`` is set to 16 ns, so only the ban on steps after a change of recovery port keeps the 20 ns from being stepped. When A stops, the block must be LOCKED on port 1 within the slew time down to ``TIME_LOCK_THR`` plus ``TIME_LOCK_COUNT`` plus 35 intervals (135 intervals with 13,107 per update). Up to that lock no snapshot may leave the anchored count, and the time error may change between two PPS edges by at most ``SLEW_LIMIT`` plus one LSB and the noise allowance (347.3 ps). The PPS mean error against B over the next 8 intervals must be within +/-150 ps. Covers R2-3
      - LOCKED on port 1 after 116.3 intervals, no step over 476,496 edges, largest change 236.8 ps between PPS edges (119 edges), PPS mean 66.6 ps against B
