@@ -293,7 +293,7 @@ with one port 32.
 Interrupts
 ----------
 
-``sts_irq_status`` holds the six sticky bits of IRQ_STATUS. A bit is set by
+``sts_irq_status`` holds the seven sticky bits of IRQ_STATUS. A bit is set by
 its condition and cleared by ``sts_w1c_strobe`` with a one in
 ``sts_w1c_value``. A condition in the same cycle as the clear leaves the bit
 set. ``irq`` is the OR of the status bits enabled in ``cfg_irq_mask``.
@@ -315,6 +315,9 @@ set. ``irq`` is the OR of the status bits enabled in ``cfg_irq_mask``.
      - ``evt_ext_event`` (an external event was timestamped)
    * - 5
      - ``pps_tick``
+   * - 6
+     - ``evt_time_refused``, the time of day refused a host set or step
+       (``host_refused`` of ``sq_tod``). It writes no log record
 
 Ports
 -----
@@ -345,7 +348,7 @@ ones are single pulses, and DDMTD events are ``evt_dmtd_glitch`` and
      - lock detector thresholds and counts (helper, main, time)
    * - ``cfg_irq_mask``
      - in
-     - 6
+     - 7
      - IRQ_MASK
    * - ``recovery_valid``, ``recovery_port``, ``link_up``
      - in
@@ -370,7 +373,7 @@ ones are single pulses, and DDMTD events are ``evt_dmtd_glitch`` and
      - from the time of day
    * - ``evt_pop``, ``cnt_clear``, ``sts_w1c_value``, ``sts_w1c_strobe``
      - in
-     - 1, 1, 6, 1
+     - 1, 1, 7, 1
      - from the registers
    * - ``stage``, ``helper_ref_rx``, ``ref_port``, ``helper_run``,
        ``main_run``, ``time_run``, ``main_engage``, ``time_engage``,
@@ -396,7 +399,7 @@ ones are single pulses, and DDMTD events are ``evt_dmtd_glitch`` and
      - counters
    * - ``sts_irq_status``, ``irq``
      - out
-     - 6, 1
+     - 7, 1
      - IRQ_STATUS and the interrupt line
    * - ``sts_helper_lock``, ``sts_main_lock``, ``sts_time_lock``
      - out
@@ -448,6 +451,10 @@ The tests are in ``dv/tests/fault`` and run with
      - BC and OC
      - every source once, checking code, port, data and time, then W1C
        against a new event in the same cycle, and the mask
+   * - ``time_refused_irq``
+     - BC and OC
+     - a refusal sets bit 6 without a log record, its mask bit alone
+       raises ``irq``, and a clear in the cycle of a new refusal keeps it
 
 The re-lock bound is checked by the testbench on every acquisition and by
 the bound assertion. All tests pass. The servo, time of day, port selection

@@ -52,7 +52,8 @@ Four requesters share one jump sequencer. In a cycle with several requests
 the order is host set, host step, servo set, servo step. The winner is taken
 and every other request of that cycle is dropped (servo, ``srv_step_dropped``)
 or refused (host, ``host_refused``). While ``sts_busy`` is high every new
-request is dropped or refused the same way. The two servo pulses also cover
+request is dropped or refused the same way. ``host_refused`` sets
+IRQ_STATUS.TIME_REFUSED in the fault manager. The two servo pulses also cover
 ``srv_set``.
 
 .. list-table::
@@ -222,6 +223,10 @@ epoch moves exactly when a jump lands, and a bound on ``sts_busy``.
      - trim ignored while engaged, saturation
    * - ``test_same_cycle_requests``
      - arbitration, drops and refusals while busy
+   * - ``test_host_refusals``
+     - the host refusals of the interface (backward while valid, set and
+       step in one write, a request before the earlier one landed, one
+       exactly when it lands) at their expected cycles
    * - ``test_grid_alignment``
      - alignment, then steps and sets while engaged
    * - ``test_ext_events``

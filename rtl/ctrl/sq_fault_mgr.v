@@ -17,7 +17,7 @@ module sq_fault_mgr #(
     input wire [15:0] cfg_main_lock_count,
     input wire [31:0] cfg_time_lock_thr,
     input wire [15:0] cfg_time_lock_count,
-    input wire [5:0] cfg_irq_mask,
+    input wire [6:0] cfg_irq_mask,
     input wire recovery_valid,
     input wire recovery_port,
     input wire [NUM_PORTS-1:0] link_up,
@@ -80,9 +80,10 @@ module sq_fault_mgr #(
     input wire evt_utc_offset_change,
     input wire [31:0] evt_utc_offset_change_data,
     input wire evt_ext_event,
+    input wire evt_time_refused,
     input wire evt_pop,
     input wire cnt_clear,
-    input wire [5:0] sts_w1c_value,
+    input wire [6:0] sts_w1c_value,
     input wire sts_w1c_strobe,
     output wire [2:0] stage,
     output wire helper_ref_rx,
@@ -102,7 +103,7 @@ module sq_fault_mgr #(
     output wire sts_evt_overflow,
     output wire [31:0] cnt_evt_coalesced,
     output wire [31:0] cnt_evt_drop,
-    output wire [5:0] sts_irq_status,
+    output wire [6:0] sts_irq_status,
     output wire irq,
     output wire sts_helper_lock,
     output wire sts_main_lock,
@@ -125,6 +126,8 @@ module sq_fault_mgr #(
   localparam integer IRQ_STAGE_CHANGE = 3;
   localparam integer IRQ_EXT_EVENT = 4;
   localparam integer IRQ_PPS = 5;
+  localparam integer IRQ_TIME_REFUSED = 6;
+  localparam integer IRQ_BITS = 7;
 
   // lock detectors
   wire helper_restart;
@@ -438,25 +441,26 @@ module sq_fault_mgr #(
   );
 
   // interrupt status, a set in the cycle of a clear wins
-  reg  [2:0] stage_last_reg;
-  reg  [5:0] irq_status_reg;
-  reg  [5:0] irq_set;
-  wire [5:0] irq_clear = sts_w1c_strobe ? sts_w1c_value : 6'd0;
+  reg  [         2:0] stage_last_reg;
+  reg  [IRQ_BITS-1:0] irq_status_reg;
+  reg  [IRQ_BITS-1:0] irq_set;
+  wire [IRQ_BITS-1:0] irq_clear = sts_w1c_strobe ? sts_w1c_value : {IRQ_BITS{1'b0}};
 
   always @(*) begin
-    irq_set                   = 6'd0;
+    irq_set                   = {IRQ_BITS{1'b0}};
     irq_set[IRQ_EVENT]        = written;
     irq_set[IRQ_FAULT]        = written && (written_code < SQ_EVT_FAULT_LIMIT);
     irq_set[IRQ_LOG_OVERFLOW] = dropped;
     irq_set[IRQ_STAGE_CHANGE] = stage != stage_last_reg;
     irq_set[IRQ_EXT_EVENT]    = evt_ext_event;
     irq_set[IRQ_PPS]          = pps_tick;
+    irq_set[IRQ_TIME_REFUSED] = evt_time_refused;
   end
 
   always @(posedge clk) begin
     if (rst) begin
       stage_last_reg <= SQ_STAGE_FREE_RUN;
-      irq_status_reg <= 6'd0;
+      irq_status_reg <= {IRQ_BITS{1'b0}};
     end else begin
       stage_last_reg <= stage;
       irq_status_reg <= (irq_status_reg & ~irq_clear) | irq_set;
@@ -464,7 +468,7 @@ module sq_fault_mgr #(
   end
 
   assign sts_irq_status  = irq_status_reg;
-  assign irq             = (irq_status_reg & cfg_irq_mask) != 6'd0;
+  assign irq             = (irq_status_reg & cfg_irq_mask) != {IRQ_BITS{1'b0}};
   assign sts_helper_lock = helper_locked;
   assign sts_main_lock   = main_locked;
   assign sts_time_lock   = time_locked;

@@ -60,10 +60,10 @@ module sq_regs #(
     output wire [NUM_PORTS-1:0] an_restart,
 
     // interrupt status, kept by the fault manager
-    input  wire [5:0] sts_irq_status,
-    output wire [5:0] irq_w1c_value,
+    input  wire [6:0] sts_irq_status,
+    output wire [6:0] irq_w1c_value,
     output wire       irq_w1c_strobe,
-    output wire [5:0] cfg_irq_mask,
+    output wire [6:0] cfg_irq_mask,
 
     // global configuration
     output wire [31:0] cfg_trim,
@@ -300,7 +300,7 @@ module sq_regs #(
   localparam integer CTRL_EXT_POP = 3;
   localparam integer CTRL_EXT_OVF_CLEAR = 4;
   localparam integer CTRL_EVT_POP = 5;
-  localparam integer IRQ_BITS = 6;
+  localparam integer IRQ_BITS = 7;
 
   // slot decode of a global address
   function integer global_slot;

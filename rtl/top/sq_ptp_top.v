@@ -98,10 +98,10 @@ module sq_ptp_top #(
   wire host_step_valid;
   wire [63:0] host_step_ns;
   wire [NUM_PORTS-1:0] an_restart;
-  wire [5:0] sts_irq_status;
-  wire [5:0] irq_w1c_value;
+  wire [6:0] sts_irq_status;
+  wire [6:0] irq_w1c_value;
   wire irq_w1c_strobe;
-  wire [5:0] cfg_irq_mask;
+  wire [6:0] cfg_irq_mask;
 
   wire [31:0] cfg_trim;
   wire cfg_pps_enable;
@@ -172,6 +172,7 @@ module sq_ptp_top #(
   wire on_grid;
   wire srv_step_refused;
   wire srv_step_dropped;
+  wire host_refused;
   wire ext_valid;
   wire [SQ_TS_W-1:0] ext_ts;
   wire ext_overflow;
@@ -707,7 +708,7 @@ module sq_ptp_top #(
       .sts_busy          (),
       .srv_step_refused  (srv_step_refused),
       .srv_step_dropped  (srv_step_dropped),
-      .host_refused      (),
+      .host_refused      (host_refused),
       .ext_valid         (ext_valid),
       .ext_ts            (ext_ts),
       .ext_overflow      (ext_overflow),
@@ -1022,6 +1023,7 @@ module sq_ptp_top #(
       .evt_utc_offset_change     (evt_utc_offset_change),
       .evt_utc_offset_change_data(evt_utc_offset_change_data),
       .evt_ext_event             (evt_ext_event),
+      .evt_time_refused          (host_refused),
       .evt_pop                   (evt_pop),
       .cnt_clear                 (cnt_clear),
       .sts_w1c_value             (irq_w1c_value),

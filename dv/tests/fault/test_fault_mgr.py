@@ -68,7 +68,7 @@ class Bench:
         dut.cfg_main_lock_count.value = LOCK_COUNT
         dut.cfg_time_lock_count.value = LOCK_COUNT
         dut.cfg_irq_mask.value = 0
-        for name in PORT_EVENTS + GLOBAL_EVENTS + ["dmtd_glitch", "dmtd_lost", "ext_event"]:
+        for name in PORT_EVENTS + GLOBAL_EVENTS + ["dmtd_glitch", "dmtd_lost", "ext_event", "time_refused"]:
             getattr(dut, f"evt_{name}").value = 0
             if name in PORT_EVENTS_WITH_DATA or name in GLOBAL_EVENTS_WITH_DATA:
                 getattr(dut, f"evt_{name}_data").value = 0
@@ -461,3 +461,55 @@ async def event_codes_and_irq(dut):
     dut.cfg_irq_mask.value = 0b100000
     await bench.wait(1)
     assert int(dut.irq.value) == 1
+
+
+@cocotb.test()
+async def time_refused_irq(dut):
+    """A refused host set or step sets IRQ_STATUS.TIME_REFUSED (bit 6), W1C, with no log record."""
+    bench = Bench(dut)
+    await bench.start()
+    await bench.wait(8)
+    bench.log.clear()
+    dut.sts_w1c_value.value = 0b1111111
+    dut.sts_w1c_strobe.value = 1
+    await bench.wait(1)
+    dut.sts_w1c_strobe.value = 0
+    await bench.wait(1)
+    assert int(dut.sts_irq_status.value) >> 6 & 1 == 0
+    dut.evt_time_refused.value = 1
+    await bench.wait(1)
+    dut.evt_time_refused.value = 0
+    await bench.wait(1)
+    assert int(dut.sts_irq_status.value) >> 6 & 1 == 1, bin(int(dut.sts_irq_status.value))
+    assert int(dut.irq.value) == 0, "masked bit raised irq"
+    # the mask bit 6 alone raises the line
+    dut.cfg_irq_mask.value = 1 << 6
+    await bench.wait(1)
+    assert int(dut.irq.value) == 1
+    # clearing another bit leaves it
+    dut.sts_w1c_value.value = 0b0111111
+    dut.sts_w1c_strobe.value = 1
+    await bench.wait(1)
+    dut.sts_w1c_strobe.value = 0
+    await bench.wait(1)
+    assert int(dut.sts_irq_status.value) >> 6 & 1 == 1
+    # a refusal in the cycle of its clear keeps the bit
+    dut.sts_w1c_value.value = 1 << 6
+    dut.sts_w1c_strobe.value = 1
+    dut.evt_time_refused.value = 1
+    await bench.wait(1)
+    dut.sts_w1c_strobe.value = 0
+    dut.evt_time_refused.value = 0
+    await bench.wait(1)
+    assert int(dut.sts_irq_status.value) >> 6 & 1 == 1, "a clear in the cycle of a refusal lost it"
+    assert int(dut.irq.value) == 1
+    # a plain clear drops it and the line
+    dut.sts_w1c_value.value = 1 << 6
+    dut.sts_w1c_strobe.value = 1
+    await bench.wait(1)
+    dut.sts_w1c_strobe.value = 0
+    await bench.wait(1)
+    assert int(dut.sts_irq_status.value) >> 6 & 1 == 0
+    assert int(dut.irq.value) == 0
+    await bench.wait(8)
+    assert bench.log == [], f"a refusal must not write a record: {bench.log}"

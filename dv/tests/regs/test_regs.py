@@ -255,6 +255,41 @@ async def irq_status_and_mask(dut):
 
 
 @cocotb.test()
+async def irq_time_refused_bit(dut):
+    """IRQ_STATUS.TIME_REFUSED is bit 6: it reads, clears by W1C and has its own mask bit."""
+    setup_params(dut)
+    await start(dut)
+    apb = Apb(dut)
+    table = {row["field"]: row for row in load_table("registers.csv")
+             if row["register"] in ("IRQ_STATUS", "IRQ_MASK")}
+    bit = int(table["TIME_REFUSED"]["lsb"])
+    assert bit == 6 and table["TIME_REFUSED"]["access"] == "W1C"
+    mask_width = int(table["IRQ_MASK"]["msb"]) - int(table["IRQ_MASK"]["lsb"]) + 1
+    dut.sts_irq_status.value = 1 << bit
+    rdata, _ = await apb.read(0x010)
+    assert rdata == 1 << bit, hex(rdata)
+    strobes = []
+
+    async def watch():
+        while True:
+            await RisingEdge(dut.clk)
+            if int(dut.irq_w1c_strobe.value):
+                strobes.append(int(dut.irq_w1c_value.value))
+    cocotb.start_soon(watch())
+    await apb.write(0x010, 0xFFFF_FFFF)
+    await apb.write(0x010, 1 << bit)
+    await ClockCycles(dut.clk, 2)
+    assert strobes == [(1 << mask_width) - 1, 1 << bit], strobes
+    await apb.write(0x014, 0xFFFF_FFFF)
+    rdata, _ = await apb.read(0x014)
+    assert rdata == (1 << mask_width) - 1, hex(rdata)
+    assert int(dut.cfg_irq_mask.value) == (1 << mask_width) - 1
+    await apb.write(0x014, 1 << bit)
+    rdata, _ = await apb.read(0x014)
+    assert rdata == 1 << bit and int(dut.cfg_irq_mask.value) == 1 << bit
+
+
+@cocotb.test()
 async def commands_and_snapshot(dut):
     """Command bits pulse once; reading TOD_NS latches the whole time of day."""
     setup_params(dut)

@@ -11,5 +11,5 @@ TESTS = [
     dict(name="tod_product", toplevel="sq_tod", sources=RTL + SVA, test_module="test_tod",
          parameters={"PPS_PERIOD_NS": 1000000000}, seed=202,
          testcase=["test_set_near_second", "test_steps_across_second", "test_random",
-                   "test_same_cycle_requests"]),
+                   "test_same_cycle_requests", "test_host_refusals"]),
 ]

@@ -30,6 +30,7 @@ class Bench:
         self.pps_rises = []
         self.last_pps = 0
         self.tods = {}
+        self.host_refusals = []
 
     async def start(self):
         cocotb.start_soon(Clock(self.dut.clk, 16, unit="ns").start())
@@ -83,6 +84,8 @@ class Bench:
             assert got[key] == want[key], (
                 f"cycle {self.cycle}: {key} is {got[key]:#x}, model {want[key]:#x}"
                 + (f" (dut {split(got[key])}, model {split(want[key])})" if key == "tod" else ""))
+        if got["host_refused"]:
+            self.host_refusals.append(self.cycle)
         if got["pps_tick"]:
             self.ticks.append((self.cycle, got["tod"]))
         if got["pps_out"] and not self.last_pps:
@@ -257,6 +260,26 @@ async def test_same_cycle_requests(dut):
     await b.run(200)
     kinds = [(k, a) for _, k, a in b.model.applied]
     assert len(kinds) == 4 and kinds[1] == ("step", 1600 * FRAC), kinds
+
+
+@cocotb.test()
+async def test_host_refusals(dut):
+    """The host refusals of the interface: backward while valid, set with step, and while busy."""
+    b = await setup(dut)
+    r = b.model.reduce
+    b.at(10, host_step=-1600)                         # backward, time not valid
+    b.at(60, host_set=(5, 0), host_step=1600)         # one TOD_CMD write: set wins
+    b.at(100, host_set=(4, 0))                        # backward set while valid
+    b.at(140, host_step=-16)                          # backward step while valid
+    b.at(180, host_step=16_000)
+    b.at(200, host_step=32)                           # earlier step not landed
+    b.at(180 + 33 + r, host_set=(6, 0))               # landed, so accepted
+    b.at(300, host_invalidate=1)
+    b.at(305, host_step=-160)                         # backward after invalidate
+    await b.run(400)
+    assert b.host_refusals == [61, 102, 141, 201], b.host_refusals
+    kinds = [k for _, k, _ in b.model.applied]
+    assert kinds == ["step", "set", "step", "set", "step"], kinds
 
 
 @cocotb.test()
