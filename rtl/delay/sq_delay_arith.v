@@ -1,8 +1,9 @@
 // Timestamp differences, interval conversion, round trip and delay.
 // A difference is kept in split seconds, nanoseconds and fraction until its
 // seconds are known to be in range, and only then converted to 2^-16 ns
-// with the sequential multiplier. Everything else is one 66-bit add a step,
-// driven by the sequencer state.
+// with the sequential multiplier. Everything else goes through one shared
+// 66-bit adder, one add a step, and one split subtractor for the timestamp
+// pairs, both steered by the sequencer state.
 module sq_delay_arith (
     input wire clk,
     input wire rst,
@@ -75,6 +76,21 @@ module sq_delay_arith (
   wire        [     95:0] mul_product;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  reg         [     47:0] split_sec_a;
+  reg         [     47:0] split_sec_b;
+  reg         [     31:0] split_ns_a;
+  reg         [     31:0] split_ns_b;
+  reg         [     16:0] split_frac_a;
+  reg         [     16:0] split_frac_b;
+  wire        [     47:0] split_sec;
+  wire        [     31:0] split_ns;
+  wire        [     16:0] split_frac;
+
+  reg         [ACC_W-1:0] add_a;
+  reg         [ACC_W-1:0] add_b;
+  reg                     add_subtract;
+  wire        [ACC_W-1:0] add_sum;
+
   wire signed [     47:0] diff_sec_signed;
   wire signed [ACC_W-1:0] acc_signed;
   wire signed [     63:0] sample_signed;
@@ -84,7 +100,6 @@ module sq_delay_arith (
   wire        [ACC_W-1:0] sync_corr_ext;
   wire        [ACC_W-1:0] sync_interval_ext;
   wire        [ACC_W-1:0] delay_ext;
-  wire        [ACC_W-1:0] interval_next;
 
   // operands
   assign diff_sec_signed = diff_sec_reg;
@@ -97,7 +112,6 @@ module sq_delay_arith (
   assign sync_interval_ext = {{(ACC_W - 64) {sync_interval[63]}}, sync_interval};
   assign delay_ext = port_delay_valid ? {{(ACC_W - 64) {port_delay[63]}}, port_delay} :
       {ACC_W{1'b0}};
-  assign interval_next = {acc_reg[ACC_W-17:0], 16'd0} + diff_frac_ext;
 
   // checks
   assign diff_in_range = (diff_sec_signed >= -RANGE_SEC) && (diff_sec_signed <= RANGE_SEC);
@@ -107,6 +121,108 @@ module sq_delay_arith (
   assign within_one_ms = (acc_signed <= ONE_MS_LOW) && (acc_signed >= -ONE_MS_LOW);
   assign rt_positive = (sample_signed > 64'sd0);
   assign rt_limit_ok = sample_reg < {16'd0, cfg_rt_limit, 16'd0};
+
+  // split difference a - b, shared by every timestamp pair
+  always @(*) begin
+    split_sec_a  = rec_slave_sec;
+    split_sec_b  = rec_master_sec;
+    split_ns_a   = {2'b00, rec_slave_ns};
+    split_ns_b   = {2'b00, rec_master_ns};
+    split_frac_a = {1'b0, rec_slave_frac};
+    split_frac_b = 17'd0;
+    case (state)
+      ST_A_PREV: begin
+        split_sec_a  = sync_t2_sec;
+        split_sec_b  = sync_t1_sec;
+        split_ns_a   = {2'b00, sync_t2_ns};
+        split_ns_b   = {2'b00, sync_t1_ns};
+        split_frac_a = {1'b0, sync_t2_frac};
+      end
+      ST_A_DIFF: begin
+        split_sec_a  = prev_sec_reg;
+        split_sec_b  = diff_sec_reg;
+        split_ns_a   = prev_ns_reg;
+        split_ns_b   = diff_ns_reg;
+        split_frac_a = prev_frac_reg;
+        split_frac_b = diff_frac_reg;
+      end
+      ST_D_DIFF: begin
+        split_sec_a  = rec_master_sec;
+        split_sec_b  = rec_slave_sec;
+        split_ns_a   = {2'b00, rec_master_ns};
+        split_ns_b   = {2'b00, rec_slave_ns};
+        split_frac_a = 17'd0;
+        split_frac_b = {1'b0, rec_slave_frac};
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  assign split_sec  = split_sec_a - split_sec_b;
+  assign split_ns   = split_ns_a - split_ns_b;
+  assign split_frac = split_frac_a - split_frac_b;
+
+  // One adder serves every step of a record. The set path relies on a
+  // fraction below 2^16 in ST_SET_SPLIT, which ST_SET_DIFF guarantees.
+  always @(*) begin
+    add_a        = acc_reg;
+    add_b        = {ACC_W{1'b0}};
+    add_subtract = 1'b0;
+    case (state)
+      ST_S_MUL, ST_A_MUL, ST_D_MUL: begin
+        add_a = mul_product[ACC_W-1:0];
+        add_b = diff_ns_ext;
+      end
+      ST_S_INTERVAL, ST_A_INTERVAL, ST_D_INTERVAL: begin
+        add_a = {acc_reg[ACC_W-17:0], 16'd0};
+        add_b = diff_frac_ext;
+      end
+      ST_S_OFF_CORR, ST_D_RT_CDRESP: begin
+        add_b        = corr_ext;
+        add_subtract = 1'b1;
+      end
+      ST_S_OFF_DELAY: begin
+        add_b        = {2'b00, port_delay};
+        add_subtract = 1'b1;
+      end
+      ST_SET_SPLIT: begin
+        add_a        = corr_ext;
+        add_b        = {diff_ns_ext[ACC_W-17:0], diff_frac_reg[15:0]};
+        add_subtract = 1'b1;
+      end
+      ST_SET_SUM: begin
+        add_b = delay_ext;
+      end
+      ST_SET_ABS: begin
+        add_a        = {ACC_W{1'b0}};
+        add_b        = acc_reg;
+        add_subtract = 1'b1;
+      end
+      ST_D_RT_SYNC: begin
+        add_b = sync_interval_ext;
+      end
+      ST_D_RT_CSYNC: begin
+        add_b        = sync_corr_ext;
+        add_subtract = 1'b1;
+      end
+      ST_D_FIBER: begin
+        add_a        = {{2{sample_reg[63]}}, sample_reg};
+        add_b        = {32'd0, fixed_reg};
+        add_subtract = 1'b1;
+      end
+      ST_D_DELAY_PEER: begin
+        add_b = {34'd0, tx_peer};
+      end
+      ST_D_DELAY_LOCAL: begin
+        add_b = {34'd0, rx_local};
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  assign add_sum = add_a + (add_b ^ {ACC_W{add_subtract}}) + {{(ACC_W - 1) {1'b0}}, add_subtract};
 
   // seconds to nanoseconds, or the fiber split by the asymmetry factor
   always @(*) begin
@@ -151,75 +267,57 @@ module sq_delay_arith (
       fixed_reg     <= 34'd0;
     end else begin
       case (state)
-        // t2 - t1
-        ST_S_DIFF, ST_SET_DIFF: begin
-          diff_sec_reg  <= rec_slave_sec - rec_master_sec;
-          diff_ns_reg   <= {2'b00, rec_slave_ns} - {2'b00, rec_master_ns};
-          diff_frac_reg <= {1'b0, rec_slave_frac};
+        // t2 - t1, t4 - t3, and (t2p - t1p) - (t2 - t1)
+        ST_S_DIFF, ST_SET_DIFF, ST_A_DIFF, ST_D_DIFF: begin
+          diff_sec_reg  <= split_sec;
+          diff_ns_reg   <= split_ns;
+          diff_frac_reg <= split_frac;
         end
 
+        ST_A_PREV: begin
+          prev_sec_reg  <= split_sec;
+          prev_ns_reg   <= split_ns;
+          prev_frac_reg <= split_frac;
+        end
+
+        // interval conversion
         ST_S_MUL, ST_A_MUL, ST_D_MUL: begin
           if (mul_done) begin
-            acc_reg <= mul_product[ACC_W-1:0] + diff_ns_ext;
+            acc_reg <= add_sum;
           end
         end
 
         ST_S_INTERVAL, ST_A_INTERVAL, ST_D_INTERVAL: begin
-          acc_reg <= interval_next;
+          acc_reg <= add_sum;
         end
 
         // offset
         ST_S_OFF_CORR: begin
-          acc_reg <= acc_reg - corr_ext;
+          acc_reg <= add_sum;
         end
 
         ST_S_OFF_DELAY: begin
-          sample_reg <= acc_reg[63:0] - port_delay;
+          sample_reg <= add_sum[63:0];
         end
 
-        // (t2p - t1p) - (t2 - t1)
-        ST_A_PREV: begin
-          prev_sec_reg  <= sync_t2_sec - sync_t1_sec;
-          prev_ns_reg   <= {2'b00, sync_t2_ns} - {2'b00, sync_t1_ns};
-          prev_frac_reg <= {1'b0, sync_t2_frac};
-        end
-
-        ST_A_DIFF: begin
-          diff_sec_reg  <= prev_sec_reg - diff_sec_reg;
-          diff_ns_reg   <= prev_ns_reg - diff_ns_reg;
-          diff_frac_reg <= prev_frac_reg - diff_frac_reg;
-        end
-
-        // t1 + c_sync + delay - t2, without the seconds
-        ST_SET_SPLIT: begin
-          acc_reg <= {diff_ns_ext[ACC_W-17:0], 16'd0} + diff_frac_ext;
-        end
-
-        ST_SET_SUM: begin
-          acc_reg <= corr_ext + delay_ext - acc_reg;
+        // c_sync + delay - (t2 - t1), without the seconds
+        ST_SET_SPLIT, ST_SET_SUM: begin
+          acc_reg <= add_sum;
         end
 
         ST_SET_ABS: begin
-          acc_reg <= acc_reg[ACC_W-1] ? (~acc_reg + 1'b1) : acc_reg;
+          if (acc_reg[ACC_W-1]) begin
+            acc_reg <= add_sum;
+          end
         end
 
-        // t4 - t3, then the round trip
-        ST_D_DIFF: begin
-          diff_sec_reg  <= rec_master_sec - rec_slave_sec;
-          diff_ns_reg   <= {2'b00, rec_master_ns} - {2'b00, rec_slave_ns};
-          diff_frac_reg <= 17'd0 - {1'b0, rec_slave_frac};
-        end
-
-        ST_D_RT_SYNC: begin
-          acc_reg <= acc_reg + sync_interval_ext;
-        end
-
-        ST_D_RT_CSYNC: begin
-          acc_reg <= acc_reg - sync_corr_ext;
+        // round trip
+        ST_D_RT_SYNC, ST_D_RT_CSYNC: begin
+          acc_reg <= add_sum;
         end
 
         ST_D_RT_CDRESP: begin
-          sample_reg <= acc_reg[63:0] - rec_correction;
+          sample_reg <= add_sum[63:0];
         end
 
         // delay
@@ -228,7 +326,7 @@ module sq_delay_arith (
         end
 
         ST_D_FIBER: begin
-          acc_reg <= {{2{sample_reg[63]}}, sample_reg} - {32'd0, fixed_reg};
+          acc_reg <= add_sum;
         end
 
         ST_D_FWAIT: begin
@@ -238,7 +336,7 @@ module sq_delay_arith (
         end
 
         ST_D_DELAY_PEER: begin
-          acc_reg <= acc_reg + {34'd0, tx_peer};
+          acc_reg <= add_sum;
         end
 
         default: begin
@@ -250,7 +348,7 @@ module sq_delay_arith (
   assign diff_sec = diff_sec_reg;
   assign acc = acc_reg;
   assign sample = sample_reg;
-  assign interval = interval_next[63:0];
-  assign delay_next = acc_reg[63:0] + {32'd0, rx_local};
+  assign interval = add_sum[63:0];
+  assign delay_next = add_sum[63:0];
 
 endmodule
