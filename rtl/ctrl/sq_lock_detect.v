@@ -12,24 +12,31 @@ module sq_lock_detect #(
     output wire             locked
 );
 
-  // thresholds as signed bounds
-  reg signed [ERR_W:0] upper_reg;
-  reg signed [ERR_W:0] lower_reg;
+  // The window |err| < thr is one compare of the magnitude. For a negative
+  // error we compare ~err, which is |err| - 1, against thr - 1.
+  reg [31:0] thr_reg;
+  reg [32:0] thr_less_one_reg;
 
   always @(posedge clk) begin
     if (rst) begin
-      upper_reg <= {(ERR_W + 1) {1'b0}};
-      lower_reg <= {(ERR_W + 1) {1'b0}};
+      thr_reg          <= 32'd0;
+      thr_less_one_reg <= 33'd0;
     end else begin
-      upper_reg <= $signed({{(ERR_W - 31) {1'b0}}, cfg_lock_thr});
-      lower_reg <= -$signed({{(ERR_W - 31) {1'b0}}, cfg_lock_thr});
+      thr_reg          <= cfg_lock_thr;
+      thr_less_one_reg <= {1'b0, cfg_lock_thr} - 33'd1;
     end
   end
 
+  wire             negative = err[ERR_W-1];
+  wire [ERR_W-1:0] magnitude = err ^ {ERR_W{negative}};
+  wire [     31:0] bound = negative ? thr_less_one_reg[31:0] : thr_reg;
+  wire             bound_ok = !(negative && thr_less_one_reg[32]);
+  wire             fits = (magnitude >> 32) == {ERR_W{1'b0}};
+  wire             in_window = bound_ok && fits && (magnitude[31:0] < bound);
+
   // window compare
-  wire signed [ERR_W:0] err_wide = $signed({err[ERR_W-1], err});
-  reg                   sample_valid_reg;
-  reg                   sample_inside_reg;
+  reg              sample_valid_reg;
+  reg              sample_inside_reg;
 
   always @(posedge clk) begin
     if (rst || restart) begin
@@ -37,7 +44,7 @@ module sq_lock_detect #(
       sample_inside_reg <= 1'b0;
     end else begin
       sample_valid_reg  <= err_valid;
-      sample_inside_reg <= (err_wide < upper_reg) && (err_wide > lower_reg);
+      sample_inside_reg <= in_window;
     end
   end
 

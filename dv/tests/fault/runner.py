@@ -12,3 +12,8 @@ TESTS += [
     dict(name="fault_mgr_oc", toplevel="sq_fault_mgr", sources=[], filelists=FILELISTS,
          test_module="test_fault_mgr", parameters={"NUM_PORTS": 1}),
 ]
+TESTS += [
+    dict(name=f"fault_lock_detect_{width}", toplevel="sq_lock_detect", sources=["rtl/ctrl/sq_lock_detect.v"],
+         test_module="test_lock_detect", parameters={"ERR_W": width})
+    for width in (32, 64)
+]
