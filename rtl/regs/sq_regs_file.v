@@ -1,0 +1,211 @@
+// Shadowed configuration: every slot has a shadow copy that APB writes and
+// reads, and an active copy that drives the block. The whole shadow set is
+// copied into the active set at the first PPS tick after a commit request,
+// so a change spread over several registers takes effect in one cycle.
+module sq_regs_file #(
+    parameter integer NUM_SLOTS = 47,
+    parameter integer PPS_PERIOD_NS = 1000000000,
+    parameter integer SYNC_INTERVAL_RESET = 62500000,
+    parameter integer LOG_SYNC_INTERVAL_RESET = 0,
+    parameter integer ANNOUNCE_INTERVAL_RESET = 125000000,
+    parameter integer LOG_ANNOUNCE_INTERVAL_RESET = 1,
+    parameter integer ANNOUNCE_TIMEOUT_RESET = 3,
+    parameter [31:0] HELPER_KP_RESET = 32'd0,
+    parameter [31:0] HELPER_KI_RESET = 32'd0,
+    parameter [31:0] MAIN_KP_RESET = 32'd0,
+    parameter [31:0] MAIN_KI_RESET = 32'd0,
+    parameter [31:0] TIME_KP_RESET = 32'd0,
+    parameter [31:0] TIME_KI_RESET = 32'd0,
+    parameter [31:0] SLEW_LIMIT_RESET = 32'd0,
+    parameter [31:0] DEGLITCH_THR_RESET = 32'd0,
+    parameter [31:0] HELPER_TIMEOUT_RESET = 32'd0,
+    parameter [31:0] MAIN_TIMEOUT_RESET = 32'd0,
+    parameter [31:0] TIME_TIMEOUT_RESET = 32'd0
+) (
+    input wire clk,
+    input wire rst,
+
+    input  wire        write,
+    input  wire [ 6:0] write_slot,
+    input  wire [31:0] write_data,
+    input  wire [ 6:0] read_slot,
+    output wire [31:0] read_data,
+
+    input  wire commit_request,
+    input  wire pps_tick,
+    output wire commit_pending,
+    output wire commit,
+
+    output wire [NUM_SLOTS*32-1:0] active
+);
+
+  `include "sq_regs_map.vh"
+
+  // writable bits of a slot
+  function [31:0] slot_mask;
+    input integer slot;
+    begin
+      if (slot >= GLOBAL_SLOTS) begin
+        case ((slot - GLOBAL_SLOTS) % PORT_SLOTS)
+          PSLOT_PORT_CTRL: slot_mask = 32'h0000_001F;
+          PSLOT_AN_ABILITY: slot_mask = 32'h0000_FFFF;
+          PSLOT_MAC_HI: slot_mask = 32'h0000_FFFF;
+          default: slot_mask = 32'hFFFF_FFFF;
+        endcase
+      end else begin
+        case (slot)
+          SLOT_PPS_CTRL: slot_mask = 32'h0000_0001;
+          SLOT_HELPER_LOCK_COUNT: slot_mask = 32'h0000_FFFF;
+          SLOT_MAIN_LOCK_COUNT: slot_mask = 32'h0000_FFFF;
+          SLOT_TIME_LOCK_COUNT: slot_mask = 32'h0000_FFFF;
+          SLOT_DEGLITCH_THR: slot_mask = 32'h0000_FFFF;
+          SLOT_DS_VARIANCE: slot_mask = 32'h00FF_FFFF;
+          SLOT_TIME_PROPS: slot_mask = 32'h00FF_FFFF;
+          SLOT_LOG_INTERVALS: slot_mask = 32'h000F_FFFF;
+          SLOT_MAX_FRAME_LEN: slot_mask = 32'h0000_FFFF;
+          default: slot_mask = 32'hFFFF_FFFF;
+        endcase
+      end
+    end
+  endfunction
+
+  // reset value of a slot
+  function [31:0] slot_reset;
+    input integer slot;
+    begin
+      if (slot >= GLOBAL_SLOTS) begin
+        case ((slot - GLOBAL_SLOTS) % PORT_SLOTS)
+          PSLOT_PORT_CTRL: slot_reset = 32'h0000_0011;
+          PSLOT_AN_ABILITY: slot_reset = 32'h0000_0020;
+          PSLOT_MAC_LO: slot_reset = 32'h0000_0001 + (slot - GLOBAL_SLOTS) / PORT_SLOTS;
+          PSLOT_MAC_HI: slot_reset = 32'h0000_0200;
+          PSLOT_IP_ADDR: slot_reset = 32'hC0A8_0001 + (slot - GLOBAL_SLOTS) / PORT_SLOTS;
+          default: slot_reset = 32'd0;
+        endcase
+      end else begin
+        case (slot)
+          SLOT_PPS_CTRL: slot_reset = 32'd1;
+          SLOT_PPS_WIDTH: slot_reset = PPS_PERIOD_NS / 32;
+          SLOT_HELPER_KP: slot_reset = HELPER_KP_RESET;
+          SLOT_HELPER_KI: slot_reset = HELPER_KI_RESET;
+          SLOT_MAIN_KP: slot_reset = MAIN_KP_RESET;
+          SLOT_MAIN_KI: slot_reset = MAIN_KI_RESET;
+          SLOT_TIME_KP: slot_reset = TIME_KP_RESET;
+          SLOT_TIME_KI: slot_reset = TIME_KI_RESET;
+          SLOT_MAIN_DAC_RANGE: slot_reset = 32'hFFFF_0000;
+          SLOT_HELPER_DAC_RANGE: slot_reset = 32'hFFFF_0000;
+          SLOT_STEP_THRESHOLD: slot_reset = 32'd64;
+          SLOT_SLEW_LIMIT: slot_reset = SLEW_LIMIT_RESET;
+          SLOT_HELPER_TIMEOUT: slot_reset = HELPER_TIMEOUT_RESET;
+          SLOT_MAIN_TIMEOUT: slot_reset = MAIN_TIMEOUT_RESET;
+          SLOT_TIME_TIMEOUT: slot_reset = TIME_TIMEOUT_RESET;
+          SLOT_HELPER_LOCK_THR: slot_reset = 32'h0004_0000;
+          SLOT_HELPER_LOCK_COUNT: slot_reset = 32'd16;
+          SLOT_MAIN_LOCK_THR: slot_reset = 32'h0000_4000;
+          SLOT_MAIN_LOCK_COUNT: slot_reset = 32'd16;
+          SLOT_TIME_LOCK_THR: slot_reset = 32'h0001_0000;
+          SLOT_TIME_LOCK_COUNT: slot_reset = 32'd4;
+          SLOT_PHASE_JUMP_THR: slot_reset = 32'h0008_0000;
+          SLOT_DEGLITCH_THR: slot_reset = DEGLITCH_THR_RESET;
+          SLOT_RT_LIMIT: slot_reset = 32'd1000000;
+          SLOT_RT_OUTLIER_THR: slot_reset = 32'h0064_0000;
+          SLOT_OFF_OUTLIER_THR: slot_reset = 32'h0064_0000;
+          SLOT_CLOCK_ID_LO: slot_reset = 32'hFE00_0001;
+          SLOT_CLOCK_ID_HI: slot_reset = 32'h0200_00FF;
+          SLOT_DS_PRIORITY: slot_reset = 32'hFEF8_8080;
+          SLOT_DS_VARIANCE: slot_reset = 32'h0000_FFFF;
+          SLOT_TIME_PROPS: slot_reset = 32'h00A0_0025;
+          SLOT_SYNC_INTERVAL: slot_reset = SYNC_INTERVAL_RESET;
+          SLOT_ANNOUNCE_INTERVAL: slot_reset = ANNOUNCE_INTERVAL_RESET;
+          SLOT_LOG_INTERVALS:
+          slot_reset = {
+            12'd0,
+            ANNOUNCE_TIMEOUT_RESET[3:0],
+            LOG_ANNOUNCE_INTERVAL_RESET[7:0],
+            LOG_SYNC_INTERVAL_RESET[7:0]
+          };
+          SLOT_DELAY_REQ_DELAY: slot_reset = 32'd1024;
+          SLOT_MAX_FRAME_LEN: slot_reset = 32'd1522;
+          default: slot_reset = 32'd0;
+        endcase
+      end
+    end
+  endfunction
+
+  reg commit_pending_reg;
+  reg commit_reg;
+  wire [31:0] shadow_table[0:(1<<SLOT_W)-1];
+
+  // Only the writable bits of a slot are flops. The others are tied to zero
+  // here, so synthesis never sees a register it has to prove constant.
+  genvar slot;
+  genvar bit_index;
+  generate
+    for (slot = 0; slot < NUM_SLOTS; slot = slot + 1) begin : g_slot
+      localparam [31:0] MASK = slot_mask(slot);
+      localparam [31:0] RESET = slot_reset(slot);
+      localparam [SLOT_W-1:0] SLOT_CODE = slot;
+      wire [31:0] shadow;
+      wire [31:0] active_slot;
+
+      for (bit_index = 0; bit_index < 32; bit_index = bit_index + 1) begin : g_bit
+        if (MASK[bit_index]) begin : g_flop
+          reg shadow_reg;
+          reg active_reg;
+
+          always @(posedge clk) begin
+            if (rst) begin
+              shadow_reg <= RESET[bit_index];
+              active_reg <= RESET[bit_index];
+            end else begin
+              // the copy takes the shadow value from before this cycle's write
+              if (commit_pending_reg && pps_tick) begin
+                active_reg <= shadow_reg;
+              end
+              if (write && (write_slot == SLOT_CODE)) begin
+                shadow_reg <= write_data[bit_index];
+              end
+            end
+          end
+
+          assign shadow[bit_index] = shadow_reg;
+          assign active_slot[bit_index] = active_reg;
+        end else begin : g_zero
+          assign shadow[bit_index] = 1'b0;
+          assign active_slot[bit_index] = 1'b0;
+        end
+      end
+
+      assign shadow_table[slot]  = shadow;
+      assign active[slot*32+:32] = active_slot;
+    end
+  endgenerate
+
+  // commit
+  always @(posedge clk) begin
+    if (rst) begin
+      commit_pending_reg <= 1'b0;
+      commit_reg <= 1'b0;
+    end else begin
+      commit_reg <= 1'b0;
+      if (commit_pending_reg && pps_tick) begin
+        commit_pending_reg <= 1'b0;
+        commit_reg <= 1'b1;
+      end else if (commit_request) begin
+        commit_pending_reg <= 1'b1;
+      end
+    end
+  end
+
+  // slots past the last one read as zero
+  generate
+    for (slot = NUM_SLOTS; slot < (1 << SLOT_W); slot = slot + 1) begin : g_unused
+      assign shadow_table[slot] = 32'd0;
+    end
+  endgenerate
+
+  assign read_data = shadow_table[read_slot];
+  assign commit_pending = commit_pending_reg;
+  assign commit = commit_reg;
+
+endmodule
