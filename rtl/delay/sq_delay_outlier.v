@@ -28,25 +28,27 @@ module sq_delay_outlier #(
 
   localparam [2:0] MIN_SAMPLES = 3'd3;
 
-  reg         [              3:0] last_epoch_reg;
-  reg         [             64:0] deviation_reg;
-  reg                             outlier_reg;
+  reg  [              3:0] last_epoch_reg;
+  reg  [             64:0] deviation_reg;
+  reg                      outlier_reg;
 
   // windows, offset windows first
-  wire        [  NUM_PORTS*2-1:0] win_clear;
-  wire        [  NUM_PORTS*2-1:0] win_insert;
-  wire        [NUM_PORTS*640-1:0] win_samples;
-  wire        [  NUM_PORTS*6-1:0] win_count;
-  wire                            epoch_changed;
+  wire [  NUM_PORTS*2-1:0] win_clear;
+  wire [  NUM_PORTS*2-1:0] win_insert;
+  wire [NUM_PORTS*640-1:0] win_samples;
+  wire [  NUM_PORTS*6-1:0] win_count;
+  wire                     epoch_changed;
 
-  wire                            med_start;
-  wire        [            319:0] med_samples;
-  wire        [              2:0] med_count;
-  wire        [             63:0] med_value;
+  wire                     med_start;
+  wire [            319:0] med_samples;
+  wire [              2:0] med_count;
+  wire [             63:0] med_value;
 
-  wire        [             31:0] threshold;
-  wire signed [             64:0] deviation_signed;
-  wire signed [             64:0] threshold_signed;
+  wire [             31:0] threshold;
+  wire                     below;
+  wire [             63:0] magnitude;
+  wire                     magnitude_high;
+  wire                     beyond;
 
   function integer window_slot;
     input kind;
@@ -93,10 +95,15 @@ module sq_delay_outlier #(
       .median (med_value)
   );
 
-  // deviation from the median
+  // Deviation from the median against the threshold in one compare. Below
+  // the median we use ~deviation, which is |deviation| - 1, so the strict
+  // bound becomes magnitude >= threshold there.
   assign threshold = rec_kind ? cfg_rt_outlier_thr : cfg_off_outlier_thr;
-  assign deviation_signed = deviation_reg;
-  assign threshold_signed = {33'd0, threshold};
+  assign below = deviation_reg[64];
+  assign magnitude = deviation_reg[63:0] ^ {64{below}};
+  assign magnitude_high = magnitude[63:32] != 32'd0;
+  assign beyond = magnitude_high || (magnitude[31:0] > threshold) ||
+      (below && (magnitude[31:0] == threshold));
 
   always @(posedge clk) begin
     if (rst) begin
@@ -116,8 +123,7 @@ module sq_delay_outlier #(
         end
 
         ST_OUTLIER: begin
-          outlier_reg <= (deviation_signed > threshold_signed) ||
-              (deviation_signed < -threshold_signed);
+          outlier_reg <= beyond;
         end
 
         default: begin
