@@ -31,12 +31,20 @@ module sq_lock_detect #(
   wire [ERR_W-1:0] magnitude = err ^ {ERR_W{negative}};
   wire [     31:0] bound = negative ? thr_less_one_reg[31:0] : thr_reg;
   wire             bound_ok = !(negative && thr_less_one_reg[32]);
-  wire             fits = (magnitude >> 32) == {ERR_W{1'b0}};
+  wire             fits;
   wire             in_window = bound_ok && fits && (magnitude[31:0] < bound);
 
+  generate
+    if (ERR_W > 32) begin : g_wide
+      assign fits = magnitude[ERR_W-1:32] == {(ERR_W - 32) {1'b0}};
+    end else begin : g_narrow
+      assign fits = 1'b1;
+    end
+  endgenerate
+
   // window compare
-  reg              sample_valid_reg;
-  reg              sample_inside_reg;
+  reg sample_valid_reg;
+  reg sample_inside_reg;
 
   always @(posedge clk) begin
     if (rst || restart) begin
