@@ -1,8 +1,8 @@
 // Top level of the ordinary clock (NUM_PORTS = 1) and the boundary clock
-// (NUM_PORTS = 2). Each port has its PCS, MAC and PTP frame engine; the
-// time of day, delay engine, DDMTD, servos, port selection, fault manager,
-// registers and host streams are shared. The test build differs in the
-// parameters only.
+// (NUM_PORTS = 2). Each port (sq_ptp_port) has its PCS, MAC and PTP frame
+// engine. The time of day, delay engine, DDMTD, servos, port selection, fault
+// manager, registers and host streams are shared. The test build differs in
+// the parameters only.
 module sq_ptp_top #(
     parameter integer NUM_PORTS = 1,
     parameter integer DMTD_LOG2N = 14,
@@ -355,162 +355,23 @@ module sq_ptp_top #(
   genvar port;
   generate
     for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_port
-      wire [1:0] tx_en;
-      wire [1:0] tx_er;
-      wire [15:0] txd;
-      wire [1:0] rx_dv;
-      wire [1:0] rx_er;
-      wire [15:0] rxd;
-      wire [4:0] rx_bitslide;
-      wire rx_sync;
-
-      wire ptp_tx_valid;
-      wire ptp_tx_ready;
-      wire [15:0] ptp_tx_data;
-      wire ptp_tx_first;
-      wire ptp_tx_last;
-      wire [1:0] ptp_tx_keep;
-      wire ptp_tx_tag_valid;
-      wire [SQ_TAG_W-1:0] ptp_tx_tag;
-
-      wire tx_cpl_valid;
-      wire [SQ_TAG_W-1:0] tx_cpl_tag;
-      wire tx_cpl_abort;
-      wire [SQ_TS_W-1:0] tx_cpl_ts;
-      wire [SQ_EPOCH_W-1:0] tx_cpl_epoch;
-
-      wire [SQ_TS_W-1:0] rx_ts;
-      wire [SQ_EPOCH_W-1:0] rx_ts_epoch;
-      wire rx_ts_valid;
-
-      wire [31:0] cnt_code_err;
-      wire [31:0] cnt_disp_err;
-      wire [31:0] cnt_loss_of_sync;
-      wire [31:0] cnt_tx_frames;
-      wire [31:0] cnt_tx_host_drop_link;
-      wire [31:0] cnt_rx_frames;
-      wire [31:0] cnt_rx_crc_err;
-      wire [31:0] cnt_rx_code_err;
-      wire [31:0] cnt_rx_runt;
-      wire [31:0] cnt_rx_long;
-      wire [31:0] cnt_ts_mismatch;
-      wire [31:0] cnt_rx_ptp;
-      wire [31:0] cnt_tx_ptp;
-      wire [31:0] cnt_followup_lost;
-      wire [31:0] cnt_seq_gap;
-      wire [31:0] cnt_dresp_drop;
-      wire [31:0] cnt_tx_abort;
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire [2:0] sts_dresp_level;
-      /* verilator lint_on UNUSEDSIGNAL */
-
-      sq_pcs #(
-          .LINK_TIMER_CYCLES(LINK_TIMER_CYCLES)
-      ) u_pcs (
-          .clk_ref              (clk_ref),
-          .rst_ref              (rst_ref),
-          .clk_rx               (clk_rx[port]),
-          .rst_rx               (rst_rx[port]),
-          .tx_en                (tx_en),
-          .tx_er                (tx_er),
-          .txd                  (txd),
-          .serdes_tx_data       (serdes_tx_data[port*20+:20]),
-          .serdes_rx_data       (serdes_rx_data[port*20+:20]),
-          .serdes_rx_bitslip    (serdes_rx_bitslip[port]),
-          .rx_dv                (rx_dv),
-          .rx_er                (rx_er),
-          .rxd                  (rxd),
-          .rx_bitslide          (rx_bitslide),
-          .rx_sync              (rx_sync),
-          .cfg_an_enable        (cfg_an_enable[port]),
-          .cfg_an_restart       (an_restart[port]),
-          .cfg_an_ability       (cfg_an_ability[port*16+:16]),
-          .cnt_clear            (cnt_clear),
-          .sts_link_up          (link_up[port]),
-          .sts_sync             (sts_sync[port]),
-          .sts_bitslide         (sts_bitslide[port*5+:5]),
-          .sts_an_complete      (sts_an_complete[port]),
-          .sts_an_partner       (sts_an_partner[port*16+:16]),
-          .cnt_code_err         (cnt_code_err),
-          .cnt_disp_err         (cnt_disp_err),
-          .cnt_loss_of_sync     (cnt_loss_of_sync),
-          .evt_link_down        (evt_link_down[port]),
-          .evt_link_up          (evt_link_up[port]),
-          .evt_loss_of_sync     (evt_loss_of_sync[port]),
-          .evt_remote_fault     (evt_remote_fault[port]),
-          .evt_remote_fault_data(evt_remote_fault_data[port*32+:32]),
-          .evt_slide_change     (evt_slide_change[port]),
-          .evt_slide_change_data(evt_slide_change_data[port*32+:32])
-      );
-
-      sq_mac #(
-          .DMTD_LOG2N(DMTD_LOG2N)
-      ) u_mac (
-          .clk_ref              (clk_ref),
-          .rst_ref              (rst_ref),
-          .clk_rx               (clk_rx[port]),
-          .rst_rx               (rst_rx[port]),
-          .s_ptp_valid          (ptp_tx_valid),
-          .s_ptp_ready          (ptp_tx_ready),
-          .s_ptp_data           (ptp_tx_data),
-          .s_ptp_first          (ptp_tx_first),
-          .s_ptp_last           (ptp_tx_last),
-          .s_ptp_keep           (ptp_tx_keep),
-          .s_ptp_tag_valid      (ptp_tx_tag_valid),
-          .s_ptp_tag            (ptp_tx_tag),
-          .s_host_valid         (host_tx_valid[port]),
-          .s_host_ready         (host_tx_ready[port]),
-          .s_host_data          (host_tx_data[port*16+:16]),
-          .s_host_first         (host_tx_first[port]),
-          .s_host_last          (host_tx_last[port]),
-          .s_host_keep          (host_tx_keep[port*2+:2]),
-          .link_up              (link_up[port]),
-          .tod                  (tod),
-          .tod_epoch            (tod_epoch),
-          .tx_en                (tx_en),
-          .tx_er                (tx_er),
-          .txd                  (txd),
-          .tx_cpl_valid         (tx_cpl_valid),
-          .tx_cpl_tag           (tx_cpl_tag),
-          .tx_cpl_abort         (tx_cpl_abort),
-          .tx_cpl_ts            (tx_cpl_ts),
-          .tx_cpl_epoch         (tx_cpl_epoch),
-          .rx_dv                (rx_dv),
-          .rx_er                (rx_er),
-          .rxd                  (rxd),
-          .rx_bitslide          (rx_bitslide),
-          .rx_sync              (rx_sync),
-          .dmtd_phase           (dmtd_phase[port*DMTD_LOG2N+:DMTD_LOG2N]),
-          .dmtd_phase_valid     (dmtd_phase_ok[port]),
-          .cfg_max_frame_len    (cfg_max_frame_len),
-          .m_rx_valid           (rx_valid[port]),
-          .m_rx_first           (rx_first[port]),
-          .m_rx_last            (rx_last[port]),
-          .m_rx_data            (rx_data[port*16+:16]),
-          .m_rx_keep            (rx_keep[port*2+:2]),
-          .m_rx_status          (rx_status[port*SQ_RX_STATUS_W+:SQ_RX_STATUS_W]),
-          .m_rx_ts              (rx_ts),
-          .m_rx_ts_epoch        (rx_ts_epoch),
-          .m_rx_ts_valid        (rx_ts_valid),
-          .cnt_clear            (cnt_clear),
-          .cnt_tx_frames        (cnt_tx_frames),
-          .cnt_tx_host_drop_link(cnt_tx_host_drop_link),
-          .cnt_rx_frames        (cnt_rx_frames),
-          .cnt_rx_crc_err       (cnt_rx_crc_err),
-          .cnt_rx_code_err      (cnt_rx_code_err),
-          .cnt_rx_runt          (cnt_rx_runt),
-          .cnt_rx_long          (cnt_rx_long),
-          .cnt_ts_mismatch      (cnt_ts_mismatch),
-          .evt_crc_error        (evt_crc_error[port]),
-          .evt_ts_mismatch      (evt_ts_mismatch[port])
-      );
-
-      /* verilator lint_off PINCONNECTEMPTY */
-      sq_ptp_engine #(
-          .PORT(port)
-      ) u_engine (
-          .clk                      (clk_ref),
-          .rst                      (rst_ref),
+      sq_ptp_port #(
+          .PORT             (port),
+          .DMTD_LOG2N       (DMTD_LOG2N),
+          .LINK_TIMER_CYCLES(LINK_TIMER_CYCLES),
+          .PORT_COUNTERS    (PORT_COUNTERS)
+      ) u_port (
+          .clk_ref                  (clk_ref),
+          .rst_ref                  (rst_ref),
+          .clk_rx                   (clk_rx[port]),
+          .rst_rx                   (rst_rx[port]),
+          .serdes_tx_data           (serdes_tx_data[port*20+:20]),
+          .serdes_rx_data           (serdes_rx_data[port*20+:20]),
+          .serdes_rx_bitslip        (serdes_rx_bitslip[port]),
+          .cfg_an_enable            (cfg_an_enable[port]),
+          .cfg_an_restart           (an_restart[port]),
+          .cfg_an_ability           (cfg_an_ability[port*16+:16]),
+          .cfg_max_frame_len        (cfg_max_frame_len),
           .cfg_transport            (cfg_transport[port]),
           .cfg_domain               (cfg_domain),
           .cfg_mac_addr             (cfg_mac_addr[port*48+:48]),
@@ -521,6 +382,11 @@ module sq_ptp_top #(
           .cfg_log_sync_interval    (cfg_log_sync_interval),
           .cfg_log_announce_interval(cfg_log_announce_interval),
           .cfg_delay_req_delay      (cfg_delay_req_delay),
+          .cnt_clear                (cnt_clear),
+          .tod                      (tod),
+          .tod_epoch                (tod_epoch),
+          .dmtd_phase               (dmtd_phase[port*DMTD_LOG2N+:DMTD_LOG2N]),
+          .dmtd_phase_valid         (dmtd_phase_ok[port]),
           .port_state               (port_state[port*SQ_PS_W+:SQ_PS_W]),
           .parent_port_id           (parent_port_id[port*SQ_PORT_ID_W+:SQ_PORT_ID_W]),
           .ds_priority1             (ds_priority1),
@@ -539,82 +405,56 @@ module sq_ptp_top #(
           .sync_seen_src            (sync_seen_src[port*SQ_PORT_ID_W+:SQ_PORT_ID_W]),
           .sync_pair_valid          (sync_pair_valid[port]),
           .sync_pair_src            (sync_pair_src[port*SQ_PORT_ID_W+:SQ_PORT_ID_W]),
-          .s_rx_valid               (rx_valid[port]),
-          .s_rx_first               (rx_first[port]),
-          .s_rx_last                (rx_last[port]),
-          .s_rx_data                (rx_data[port*16+:16]),
-          .s_rx_keep                (rx_keep[port*2+:2]),
-          .s_rx_status              (rx_status[port*SQ_RX_STATUS_W+:SQ_RX_STATUS_W]),
-          .s_rx_ts                  (rx_ts),
-          .s_rx_ts_epoch            (rx_ts_epoch),
-          .s_rx_ts_valid            (rx_ts_valid),
+          .s_host_valid             (host_tx_valid[port]),
+          .s_host_ready             (host_tx_ready[port]),
+          .s_host_data              (host_tx_data[port*16+:16]),
+          .s_host_first             (host_tx_first[port]),
+          .s_host_last              (host_tx_last[port]),
+          .s_host_keep              (host_tx_keep[port*2+:2]),
+          .m_rx_valid               (rx_valid[port]),
+          .m_rx_first               (rx_first[port]),
+          .m_rx_last                (rx_last[port]),
+          .m_rx_data                (rx_data[port*16+:16]),
+          .m_rx_keep                (rx_keep[port*2+:2]),
+          .m_rx_status              (rx_status[port*SQ_RX_STATUS_W+:SQ_RX_STATUS_W]),
           .host_fwd_valid           (host_fwd_valid[port]),
           .host_fwd                 (host_fwd[port]),
-          .m_tx_valid               (ptp_tx_valid),
-          .m_tx_ready               (ptp_tx_ready),
-          .m_tx_data                (ptp_tx_data),
-          .m_tx_first               (ptp_tx_first),
-          .m_tx_last                (ptp_tx_last),
-          .m_tx_keep                (ptp_tx_keep),
-          .m_tx_tag_valid           (ptp_tx_tag_valid),
-          .m_tx_tag                 (ptp_tx_tag),
-          .tx_cpl_valid             (tx_cpl_valid),
-          .tx_cpl_tag               (tx_cpl_tag),
-          .tx_cpl_abort             (tx_cpl_abort),
-          .tx_cpl_ts                (tx_cpl_ts),
-          .tx_cpl_epoch             (tx_cpl_epoch),
           .xr_valid                 (port_xr_valid[port]),
-          .xr_port                  (),
           .xr_kind                  (port_xr_kind[port]),
           .xr_master_ts             (port_xr_master_ts[port*78+:78]),
           .xr_slave_ts              (port_xr_slave_ts[port*94+:94]),
           .xr_slave_epoch           (port_xr_slave_epoch[port*4+:4]),
           .xr_correction            (port_xr_correction[port*64+:64]),
           .xr_seq_id                (port_xr_seq_id[port*16+:16]),
+          .sts_link_up              (link_up[port]),
+          .sts_sync                 (sts_sync[port]),
+          .sts_bitslide             (sts_bitslide[port*5+:5]),
+          .sts_an_complete          (sts_an_complete[port]),
+          .sts_an_partner           (sts_an_partner[port*16+:16]),
+          .evt_link_down            (evt_link_down[port]),
+          .evt_link_up              (evt_link_up[port]),
+          .evt_loss_of_sync         (evt_loss_of_sync[port]),
+          .evt_remote_fault         (evt_remote_fault[port]),
+          .evt_remote_fault_data    (evt_remote_fault_data[port*32+:32]),
+          .evt_slide_change         (evt_slide_change[port]),
+          .evt_slide_change_data    (evt_slide_change_data[port*32+:32]),
+          .evt_crc_error            (evt_crc_error[port]),
+          .evt_ts_mismatch          (evt_ts_mismatch[port]),
           .evt_followup_lost        (evt_followup_lost[port]),
           .evt_followup_lost_data   (evt_followup_lost_data[port*32+:32]),
           .evt_seq_gap              (evt_seq_gap[port]),
           .evt_seq_gap_data         (evt_seq_gap_data[port*32+:32]),
           .evt_dresp_queue_full     (evt_dresp_queue_full[port]),
           .evt_delay_resp_lost      (evt_delay_resp_lost[port]),
-          .sts_dresp_level          (sts_dresp_level),
-          .cnt_clear                (cnt_clear),
-          .cnt_rx_ptp               (cnt_rx_ptp),
-          .cnt_tx_ptp               (cnt_tx_ptp),
-          .cnt_followup_lost        (cnt_followup_lost),
-          .cnt_seq_gap              (cnt_seq_gap),
-          .cnt_dresp_drop           (cnt_dresp_drop),
-          .cnt_tx_abort             (cnt_tx_abort)
+          .cnt_host_rx_frames       (cnt_host_rx_frames[port*32+:32]),
+          .cnt_host_rx_drop_crc     (cnt_host_rx_drop_crc[port*32+:32]),
+          .cnt_host_rx_drop_long    (cnt_host_rx_drop_long[port*32+:32]),
+          .cnt_host_rx_drop_overflow(cnt_host_rx_drop_overflow[port*32+:32]),
+          .cnt_host_tx_frames       (cnt_host_tx_frames[port*32+:32]),
+          .cnt_host_tx_drop_len     (cnt_host_tx_drop_len[port*32+:32]),
+          .cnt_host_tx_drop_full    (cnt_host_tx_drop_full[port*32+:32]),
+          .cnt_port                 (cnt_port[port*PORT_COUNTERS*32+:PORT_COUNTERS*32])
       );
-      /* verilator lint_on PINCONNECTEMPTY */
-
-      // counters in the order of the port register table
-      assign cnt_port[port*PORT_COUNTERS*32+:PORT_COUNTERS*32] = {
-        cnt_host_tx_drop_full[port*32+:32],
-        cnt_host_tx_drop_len[port*32+:32],
-        cnt_host_tx_frames[port*32+:32],
-        cnt_host_rx_drop_long[port*32+:32],
-        cnt_host_rx_drop_overflow[port*32+:32],
-        cnt_host_rx_drop_crc[port*32+:32],
-        cnt_host_rx_frames[port*32+:32],
-        cnt_tx_abort,
-        cnt_dresp_drop,
-        cnt_seq_gap,
-        cnt_followup_lost,
-        cnt_tx_ptp,
-        cnt_rx_ptp,
-        cnt_loss_of_sync,
-        cnt_disp_err,
-        cnt_code_err,
-        cnt_tx_host_drop_link,
-        cnt_tx_frames,
-        cnt_ts_mismatch,
-        cnt_rx_long,
-        cnt_rx_runt,
-        cnt_rx_code_err,
-        cnt_rx_crc_err,
-        cnt_rx_frames
-      };
     end
   endgenerate
 
