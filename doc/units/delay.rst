@@ -4,8 +4,8 @@ Delay engine
 ``sq_delay_engine`` turns the exchange records of the frame engines into a
 round trip, a master-to-slave delay and an offset for every port. Records
 wait in a 4-entry queue and one sequencer works through them in order, with
-a 64-bit adder path, a sequential multiplier built from 16 x 16 partial
-products and a restoring divider. A record takes about 25 to 60 cycles, which is
+one shared 66-bit adder, a sequential multiplier built from 16 x 8 partial
+products and a restoring divider. A record takes about 25 to 70 cycles, which is
 plenty for a few records per Sync interval. Each port keeps its last Sync
 pair, its delay and two median windows of five samples, one for round trips
 and one for offsets. Everything runs on ``clk_ref``.
@@ -38,20 +38,22 @@ sequencer, and a ``clear_port`` pulse in the same cycle wins.
        other three counters
    * - ``sq_delay_arith``
      - timestamp differences, interval conversion, round trip and delay, the
-       order and range checks, and the multiplier
+       order and range checks, and the multiplier. Every add and subtract of
+       a record goes through one adder, and every timestamp pair through one
+       split subtractor
    * - ``sq_delay_outlier``
      - median windows, median finder and the outlier decision
    * - ``sq_delay_coarse_set``
      - coarse set value, and the divider that the factor loop shares
    * - ``sq_delay_mul``
-     - signed 64 x unsigned 32 multiplier from 16 x 16 partial products, one a
-       cycle
+     - signed 64 x unsigned 32 multiplier from 16 x 8 partial products, one a
+       cycle, 18 cycles from start to done
    * - ``sq_delay_div``
      - restoring divider, one quotient bit a cycle
    * - ``sq_delay_window``
      - five-sample window of one port and kind
    * - ``sq_delay_median``
-     - median of a window by ranking one sample a cycle
+     - median of a window with one comparator, one pair of samples a cycle
 
 The state codes live in ``sq_delay_states.vh``, which is why
 ``rtl/delay/files.f`` puts ``rtl/delay`` on the include path. A module lint on
@@ -177,8 +179,15 @@ when it differs by more than the threshold (``cfg_rt_outlier_thr`` or
 ``cfg_off_outlier_thr``). An outlier is not used, raises
 ``evt_rt_outlier`` or ``evt_off_outlier`` and counts in ``cnt_outlier``.
 Every sample, outlier or not, then replaces the oldest in the window, so a
-real change of delay or offset is followed after three samples. The median is
-found by ranking one held sample per cycle against all others.
+real change of delay or offset is followed after three samples.
+
+The median is found with one comparator. The held samples are compared
+pairwise, one of the ten pairs a cycle, and each comparison gives a rank
+point to the larger sample, or to the later one of two equal samples. A scan
+over the five positions then picks the sample whose rank is (count - 1) / 2,
+rounded down. A window check therefore takes 16 cycles, and the longest
+record (a delay pair that goes through its window and yields a new delay)
+about 70.
 
 Every change of ``tod_epoch`` clears the offset windows of all ports. A
 ``clear_port`` pulse clears both windows of that port, its Sync pair, its

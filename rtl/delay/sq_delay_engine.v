@@ -1,6 +1,6 @@
 // Delay engine: round trip, master-to-slave delay and offset of every port.
 // Exchange records wait in a small queue and one sequencer steps them through
-// a shared 66-bit adder path, a 16 x 16 multiplier and a restoring divider,
+// one shared 66-bit adder, a 16 x 8 multiplier and a restoring divider,
 // since records arrive a few times per Sync interval at most. Each port keeps
 // its last Sync pair, its delay and two median windows, and an out-of-range
 // Sync requests a coarse set of the time of day while time is not valid.

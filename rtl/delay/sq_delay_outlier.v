@@ -28,27 +28,27 @@ module sq_delay_outlier #(
 
   localparam [2:0] MIN_SAMPLES = 3'd3;
 
-  reg  [              3:0] last_epoch_reg;
-  reg  [             64:0] deviation_reg;
-  reg                      outlier_reg;
+  reg  [            3:0] last_epoch_reg;
+  reg  [           64:0] deviation_reg;
+  reg                    outlier_reg;
 
   // windows, offset windows first
-  wire [  NUM_PORTS*2-1:0] win_clear;
-  wire [  NUM_PORTS*2-1:0] win_insert;
-  wire [NUM_PORTS*640-1:0] win_samples;
-  wire [  NUM_PORTS*6-1:0] win_count;
-  wire                     epoch_changed;
+  wire [NUM_PORTS*2-1:0] win_clear;
+  wire [NUM_PORTS*2-1:0] win_insert;
+  wire [          319:0] win_samples    [0:NUM_PORTS*2-1];
+  wire [            2:0] win_count      [0:NUM_PORTS*2-1];
+  wire                   epoch_changed;
 
-  wire                     med_start;
-  wire [            319:0] med_samples;
-  wire [              2:0] med_count;
-  wire [             63:0] med_value;
+  wire                   med_start;
+  wire [          319:0] med_samples;
+  wire [            2:0] med_count;
+  wire [           63:0] med_value;
 
-  wire [             31:0] threshold;
-  wire                     below;
-  wire [             63:0] magnitude;
-  wire                     magnitude_high;
-  wire                     beyond;
+  wire [           31:0] threshold;
+  wire                   below;
+  wire [           63:0] magnitude;
+  wire                   magnitude_high;
+  wire                   beyond;
 
   function integer window_slot;
     input kind;
@@ -74,15 +74,15 @@ module sq_delay_outlier #(
           .clear  (win_clear[w]),
           .insert (win_insert[w]),
           .value  (sample),
-          .samples(win_samples[w*320+:320]),
-          .count  (win_count[w*3+:3])
+          .samples(win_samples[w]),
+          .count  (win_count[w])
       );
     end
   endgenerate
 
   // median of the window in use
-  assign med_samples = win_samples[window_slot(rec_kind, port)*320+:320];
-  assign med_count   = win_count[window_slot(rec_kind, port)*3+:3];
+  assign med_samples = win_samples[window_slot(rec_kind, port)];
+  assign med_count   = win_count[window_slot(rec_kind, port)];
   assign med_start   = (state == ST_MED_START) && window_ready;
 
   sq_delay_median median_finder (
