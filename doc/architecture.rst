@@ -79,7 +79,9 @@ Units
      - one
      - per-port store-and-forward FIFOs, AXI4-Stream ports
 
-Each unit is described in its own page under ``units/``.
+Each unit is described in its own page under ``units/``. The three per-port
+units of one port are wired together in ``sq_ptp_port``, and ``sq_ptp_top``
+places one per port and connects them to the shared units.
 
 Clock domains
 -------------

@@ -126,7 +126,9 @@ above the threshold clears the count and the lock. The compare takes one
 cycle and the count another. The helper detector watches ``helper_err``,
 the main detector ``main_err`` and the time detector ``off_value`` of the
 recovery port, skipping offsets marked as outliers. A count of 0 or 1 locks
-on the first good update.
+on the first good update. The compare is a single 32-bit compare of the
+magnitude, with ``~err`` standing for ``|err| - 1`` below zero, so a 64-bit
+error costs no more than a 32-bit one.
 
 Event log
 ---------
@@ -428,6 +430,11 @@ The tests are in ``dv/tests/fault`` and run with
        FIFO: head, level, empty, both counters and the overflow flag, under
        light and heavy random traffic with random pops and clears. The heavy
        run has about 900 pushes into a full log with a pop and 2,000 drops
+   * - ``fault_lock_detect_32``, ``fault_lock_detect_64``
+     - ``sq_lock_detect``, 32 and 64 bits
+     - 2,400 updates against a model of ``|err| < thr`` and the count, with
+       thresholds 0, 1, 2^31, 2^32 - 1 and random, and errors at the bounds,
+       at the extremes and around 2^32
    * - ``acquire_stages``
      - ``sq_fault_mgr``, BC and OC
      - cold start through every stage with the controls of each, engage

@@ -177,7 +177,6 @@ module sq_regs #(
     input wire [NUM_PORTS*PORT_COUNTERS*32-1:0] cnt_port
 );
 
-
   `include "sq_regs_map.vh"
 
   localparam integer NUM_SLOTS = GLOBAL_SLOTS + NUM_PORTS * PORT_SLOTS;

@@ -26,9 +26,15 @@ module sq_regs_file #(
     input wire rst,
 
     input  wire        write,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // only the bits that can name a slot are decoded
     input  wire [ 6:0] write_slot,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire [31:0] write_data,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // only the bits that can name a slot are decoded
     input  wire [ 6:0] read_slot,
+    /* verilator lint_on UNUSEDSIGNAL */
     output wire [31:0] read_data,
 
     input  wire commit_request,
@@ -132,54 +138,53 @@ module sq_regs_file #(
     end
   endfunction
 
-  reg commit_pending_reg;
-  reg commit_reg;
-  wire [31:0] shadow_table[0:(1<<SLOT_W)-1];
+  localparam integer INDEX_W = $clog2(NUM_SLOTS);
 
-  // Only the writable bits of a slot are flops. The others are tied to zero
-  // here, so synthesis never sees a register it has to prove constant.
+  reg         commit_pending_reg;
+  reg         commit_reg;
+  reg  [31:0] shadow_reg         [0:NUM_SLOTS-1];
+  reg  [31:0] active_reg         [0:NUM_SLOTS-1];
+
+  // per-slot constants
+  wire [31:0] mask_table         [0:NUM_SLOTS-1];
+  wire [31:0] reset_table        [0:NUM_SLOTS-1];
+  wire [31:0] shadow_table       [0:NUM_SLOTS-1];
+
   genvar slot;
-  genvar bit_index;
   generate
     for (slot = 0; slot < NUM_SLOTS; slot = slot + 1) begin : g_slot
-      localparam [31:0] MASK = slot_mask(slot);
-      localparam [31:0] RESET = slot_reset(slot);
-      localparam [SLOT_W-1:0] SLOT_CODE = slot;
-      wire [31:0] shadow;
-      wire [31:0] active_slot;
+      assign mask_table[slot] = slot_mask(slot);
+      assign reset_table[slot] = slot_reset(slot);
 
-      for (bit_index = 0; bit_index < 32; bit_index = bit_index + 1) begin : g_bit
-        if (MASK[bit_index]) begin : g_flop
-          reg shadow_reg;
-          reg active_reg;
-
-          always @(posedge clk) begin
-            if (rst) begin
-              shadow_reg <= RESET[bit_index];
-              active_reg <= RESET[bit_index];
-            end else begin
-              // the copy takes the shadow value from before this cycle's write
-              if (commit_pending_reg && pps_tick) begin
-                active_reg <= shadow_reg;
-              end
-              if (write && (write_slot == SLOT_CODE)) begin
-                shadow_reg <= write_data[bit_index];
-              end
-            end
-          end
-
-          assign shadow[bit_index] = shadow_reg;
-          assign active_slot[bit_index] = active_reg;
-        end else begin : g_zero
-          assign shadow[bit_index] = 1'b0;
-          assign active_slot[bit_index] = 1'b0;
-        end
-      end
-
-      assign shadow_table[slot]  = shadow;
-      assign active[slot*32+:32] = active_slot;
+      // Bits outside the mask are cut off here, so their flops drive nothing
+      // and synthesis drops them.
+      assign shadow_table[slot] = shadow_reg[slot] & mask_table[slot];
+      assign active[slot*32+:32] = active_reg[slot] & mask_table[slot];
     end
   endgenerate
+
+  // shadow writes and the commit copy
+  integer index;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      for (index = 0; index < NUM_SLOTS; index = index + 1) begin
+        shadow_reg[index] <= reset_table[index];
+        active_reg[index] <= reset_table[index];
+      end
+    end else begin
+      if (write) begin
+        shadow_reg[write_slot[INDEX_W-1:0]] <= write_data;
+      end
+
+      // the copy takes the shadow values from before this cycle's write
+      if (commit_pending_reg && pps_tick) begin
+        for (index = 0; index < NUM_SLOTS; index = index + 1) begin
+          active_reg[index] <= shadow_reg[index];
+        end
+      end
+    end
+  end
 
   // commit
   always @(posedge clk) begin
@@ -197,14 +202,8 @@ module sq_regs_file #(
     end
   end
 
-  // slots past the last one read as zero
-  generate
-    for (slot = NUM_SLOTS; slot < (1 << SLOT_W); slot = slot + 1) begin : g_unused
-      assign shadow_table[slot] = 32'd0;
-    end
-  endgenerate
-
-  assign read_data = shadow_table[read_slot];
+  // the read slot is only used when it names a slot
+  assign read_data = shadow_table[read_slot[INDEX_W-1:0]];
   assign commit_pending = commit_pending_reg;
   assign commit = commit_reg;
 

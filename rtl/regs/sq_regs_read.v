@@ -20,7 +20,10 @@ module sq_regs_read #(
     input wire                                                 slot_hit,
     input wire [                                         31:0] slot_data,
     input wire                                                 counter_hit,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // only the bits that can name a counter are decoded
     input wire [                                          6:0] counter_index,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     output wire [31:0] prdata,
     output wire        pslverr,
@@ -88,22 +91,20 @@ module sq_regs_read #(
 
   localparam integer NUM_COUNTERS = NUM_PORTS * PORT_COUNTERS;
 
-  // counters of every port, in the order of the port register table, and
-  // zero past the last one
-  wire [31:0] counter_table[0:(1<<COUNTER_W)-1];
+  // counters of every port, in the order of the port register table
+  localparam integer COUNTER_INDEX_W = $clog2(NUM_COUNTERS);
+
+  wire [31:0] counter_table[0:NUM_COUNTERS-1];
 
   genvar counter;
   generate
-    for (counter = 0; counter < (1 << COUNTER_W); counter = counter + 1) begin : g_counter
-      if (counter < NUM_COUNTERS) begin : g_used
-        assign counter_table[counter] = cnt_port[counter*32+:32];
-      end else begin : g_unused
-        assign counter_table[counter] = 32'd0;
-      end
+    for (counter = 0; counter < NUM_COUNTERS; counter = counter + 1) begin : g_counter
+      assign counter_table[counter] = cnt_port[counter*32+:32];
     end
   endgenerate
 
-  wire [31:0] counter_data = counter_table[counter_index];
+  // the index is only used when it names a counter
+  wire [31:0] counter_data = counter_table[counter_index[COUNTER_INDEX_W-1:0]];
 
   // port registers other than counters
   reg  [31:0] port_data;

@@ -471,6 +471,52 @@ async def test_oc_host_streams(dut):
     assert not env.failures, "; ".join(env.failures[:8])
 
 
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def test_oc_host_time_refused(dut):
+    """A refused host set or step sets IRQ_STATUS.TIME_REFUSED and, when enabled, the interrupt."""
+    env = Env(dut, role="master", seed=41, link=lock_link())
+    await env.start()
+    regs = env.regs
+
+    async def refused():
+        await env.wait_cycles(100)
+        return await regs.field("IRQ_STATUS", "TIME_REFUSED")
+
+    async def host_set(sec):
+        await regs.write("TOD_SET_NS", 0)
+        await regs.write("TOD_SET_SEC_LO", sec)
+        await regs.write("TOD_SET_SEC_HI", 0)
+        await regs.write("TOD_CMD", regs.map.compose("TOD_CMD", SET=1))
+
+    async def host_step(ns):
+        await regs.write("TOD_STEP_LO", ns & 0xFFFF_FFFF)
+        await regs.write("TOD_STEP_HI", (ns >> 32) & 0xFFFF_FFFF)
+        await regs.write("TOD_CMD", regs.map.compose("TOD_CMD", STEP=1))
+
+    bit = regs.map.compose("IRQ_STATUS", TIME_REFUSED=1)
+    await regs.write("IRQ_STATUS", 0xFFFF_FFFF)
+    await regs.write("IRQ_MASK", bit)
+    await host_set(1000)
+    assert not await refused(), "a set while time is not valid was refused"
+    assert await regs.field("STATUS", "TIME_VALID") == 1
+    assert int(dut.irq.value) == 0
+    await host_set(500)
+    assert await refused(), "a backward set while time is valid was not refused"
+    assert int(dut.irq.value) == 1
+    await regs.write("IRQ_STATUS", bit)
+    await env.wait_cycles(4)
+    assert not await regs.field("IRQ_STATUS", "TIME_REFUSED") and int(dut.irq.value) == 0
+    await host_step(-16_000)
+    assert await refused(), "a backward step while time is valid was not refused"
+    await regs.write("IRQ_STATUS", bit)
+    await host_step(16_000)
+    assert not await refused(), "a forward step was refused"
+    await regs.write("CTRL", regs.map.compose("CTRL", TIME_INVALIDATE=1))
+    await host_step(-16_000)
+    assert not await refused(), "a backward step after TIME_INVALIDATE was refused"
+    assert int(dut.irq.value) == 0
+
+
 # Faults and re-lock
 
 async def drain_events(env):

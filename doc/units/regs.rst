@@ -1,0 +1,162 @@
+Registers
+=========
+
+``sq_regs`` is the APB slave of the block. It holds the configuration in
+double-buffered slots, passes commands to the units as one-cycle pulses and
+reads back every status, counter and event register of the interface tables.
+Every access completes without wait states. Everything runs on ``clk_ref``.
+
+Structure
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - contents
+   * - ``sq_regs``
+     - APB phases, the registers that act at once (``CTRL`` commands,
+       ``IRQ_MASK``, the time-of-day set and step values, ``AN_CMD``) and the
+       fields of the active configuration
+   * - ``sq_regs_decode``
+     - address decode into a shadowed slot, a port and offset, or a port
+       counter
+   * - ``sq_regs_file``
+     - shadow and active copy of every slot, the commit request and copy
+   * - ``sq_regs_read``
+     - read data of every register, the TOD snapshot, and the registered
+       ``s_apb_prdata`` and ``s_apb_pslverr``
+
+The slots, addresses and command bits are listed once in
+``rtl/regs/sq_regs_map.vh``, which is why ``rtl/regs/files.f`` puts
+``rtl/regs`` on the include path.
+
+Shadowed configuration
+----------------------
+
+Each shadowed register is a 32-bit slot. The 37 global slots come first,
+then 10 slots per port, so the two-port build has 57. Only the writable bits
+of a slot (the field widths of the register tables) are flops, and the rest
+read as zero. A write lands in the shadow copy, and a read of the register
+returns the shadow copy.
+
+Writing ``CTRL.COMMIT`` sets the pending flag, which reads as
+``STATUS.COMMIT_PENDING``. At the next ``pps_tick`` every active bit takes
+its shadow bit in one cycle, the flag clears and ``cfg_commit`` pulses in the
+following cycle. A shadow write in the cycle of the copy is not copied, it
+lands after the copy and waits for the next commit. A commit request in the
+cycle of a tick waits for the next tick, because the flag is only seen from
+the cycle after the write.
+
+Access timing
+-------------
+
+We decode the address in the setup phase (``s_apb_psel`` high,
+``s_apb_penable`` low) and register the read data and the error flag, so
+both are valid throughout the access phase. ``s_apb_pready`` is high from
+the first cycle after reset. A write acts in its access phase: a shadow
+write or a command lands at the end of that cycle and a command pulse is
+seen by the units in the next cycle. ``irq_w1c_strobe`` and
+``irq_w1c_value`` go to the fault manager in the access phase itself, because
+IRQ_STATUS lives there.
+
+Reading ``TOD_NS`` returns the nanoseconds of the setup cycle and latches the
+seconds, epoch and fraction of that cycle for ``TOD_SEC_LO``, ``TOD_SEC_HI``
+and ``TOD_FRAC``.
+
+An address that is not in the tables, or a port block beyond ``NUM_PORTS``,
+answers with ``s_apb_pslverr`` in the access phase and reads zero. A write to
+such an address does nothing.
+
+Ports
+-----
+
+``P`` is ``NUM_PORTS``. The configuration outputs carry the names of the
+register fields (``cfg_<field>``) and the status inputs the names of the
+units that drive them (``sts_*``, ``cnt_*``, ``evt_*``, ``tod``), so only the
+control ports are listed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``s_apb_*``
+     - in, out
+     -
+     - APB3 slave, as in the interface
+   * - ``pps_tick``
+     - in
+     - 1
+     - commit point
+   * - ``cfg_commit``
+     - out
+     - 1
+     - pulse after the active copy changed
+   * - ``cnt_clear``, ``time_invalidate``, ``ext_pop``,
+       ``ext_overflow_clear``, ``evt_pop``
+     - out
+     - 1 each
+     - ``CTRL`` command pulses
+   * - ``host_set_valid``, ``host_set_sec``, ``host_set_ns``,
+       ``host_step_valid``, ``host_step_ns``
+     - out
+     - 1, 48, 30, 1, 64
+     - time-of-day set and step, pulses from ``TOD_CMD``
+   * - ``an_restart``
+     - out
+     - P
+     - ``AN_CMD`` pulses
+   * - ``sts_irq_status``
+     - in
+     - 7
+     - IRQ_STATUS from the fault manager
+   * - ``irq_w1c_value``, ``irq_w1c_strobe``
+     - out
+     - 7, 1
+     - W1C write to IRQ_STATUS
+   * - ``cfg_irq_mask``
+     - out
+     - 7
+     - IRQ_MASK, not shadowed
+   * - ``cnt_port``
+     - in
+     - P x 24 x 32
+     - port counters in the order of the port register table
+
+Reset loads every shadow and active slot with the reset value of the tables
+(the build parameters where the tables name one), clears the pending flag,
+the mask, the set and step values and the snapshot.
+
+Verification
+------------
+
+The tests are in ``dv/tests/regs`` and run on both port counts with
+``python3 dv/run_tests.py -k regs_``. The expected values come from
+``doc/registers.csv`` and ``doc/registers_port.csv``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - checks
+   * - ``reset_values_and_access``
+     - every field against its table reset, RW readback, RO ignores writes
+   * - ``unmapped_addresses``
+     - error and zero data outside the map and beyond the last port
+   * - ``shadow_commit_at_pps``
+     - shadow writes take effect together at the tick after the commit
+   * - ``shadow_write_in_commit_cycle``
+     - the copy takes the value from before a write in its cycle
+   * - ``irq_status_and_mask``
+     - IRQ_STATUS read, the W1C strobe and value, IRQ_MASK
+   * - ``irq_time_refused_bit``
+     - TIME_REFUSED at bit 6 with W1C access, the mask 7 bits wide
+   * - ``commands_and_snapshot``
+     - command pulses once, step value, TOD snapshot
+   * - ``port_counters_and_status``
+     - counters and status read from the right port
+   * - ``access_right_after_reset``
+     - an access in the first cycle after reset
