@@ -265,12 +265,13 @@ timing step.
      - 10.58
      - ``dmtd_rst`` to ``g_dmtd_channel[2].deglitcher.run_reg[14]`` (12)
    * - ``delay``
-     - 46,749
+     - 38,805 (46,749 before the shared adder, pairwise median and 16 x 8
+       multiplier)
      - 0
      - ``clk_ref``
-     - 1.42
-     - 5.66
-     - ``tod[13]`` to ``coarse_set.set_sec[47]`` (54)
+     - 3.12
+     - 7.48
+     - ``tod[26]`` to ``coarse_set.set_sec[44]`` (43)
    * - ``servo``
      - 15,464
      - 0
@@ -279,12 +280,12 @@ timing step.
      - 7.48
      - ``holdover`` to ``helper_req_error_reg[18]`` (35)
    * - ``regs``
-     - 18,216
+     - 17,505 (18,216 before the split and the masked storage)
      - 0
      - ``clk_ref``
-     - 4.39
-     - 13.42
-     - ``s_apb_paddr[5]`` to ``irq_w1c_strobe`` (8)
+     - 4.59
+     - 13.41
+     - ``s_apb_paddr[10]`` to ``irq_w1c_strobe`` (8)
    * - ``host_tx``
      - 6,801
      - 2
@@ -300,12 +301,12 @@ timing step.
      - 11.04
      - SRAM read data to ``m_axis_tdata[0]`` (0)
    * - ``fault_mgr``
-     - 20,695
+     - 20,630 (20,695 before the single-compare lock detectors)
      - 0
      - ``clk_ref``
-     - 3.04
-     - 4.86
-     - ``evt_rt_outlier[0]`` to ``u_event_log.cnt_evt_coalesced[23]`` (45)
+     - 3.36
+     - 4.97
+     - ``evt_loss_of_sync[0]`` to ``u_event_log.cnt_evt_coalesced[24]`` (36)
    * - ``port_sel``
      - 75,994
      - 0
