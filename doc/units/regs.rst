@@ -35,10 +35,11 @@ Shadowed configuration
 ----------------------
 
 Each shadowed register is a 32-bit slot. The 37 global slots come first,
-then 10 slots per port, so the two-port build has 57. Only the writable bits
-of a slot (the field widths of the register tables) are flops, and the rest
-read as zero. A write lands in the shadow copy, and a read of the register
-returns the shadow copy.
+then 10 slots per port, so the two-port build has 57. The bits outside the
+fields of the register tables are cut off at the outputs of both copies, so
+they read as zero and synthesis keeps flops only for the field bits. A write
+lands in the shadow copy, and a read of the register returns the shadow
+copy.
 
 Writing ``CTRL.COMMIT`` sets the pending flag, which reads as
 ``STATUS.COMMIT_PENDING``. At the next ``pps_tick`` every active bit takes
