@@ -154,6 +154,9 @@ of white phase noise.
    * - ``test_oc_host_streams`` (build ``top_oc_master``)
      - non-PTP frames in both directions with random ``tvalid`` gaps and ``tready`` backpressure, short frames padded to 60 bytes, a corrupt FCS and a 1,600-byte frame dropped before the host, ``tkeep`` contiguous and ``tdest`` the port
      - none
+   * - ``test_oc_host_time_refused`` (build ``top_oc_master``)
+     - with ``IRQ_MASK`` holding only TIME_REFUSED, a host set while time is not valid is accepted and makes time valid. A backward set and a backward step while time is valid are each refused, set IRQ_STATUS.TIME_REFUSED and raise ``irq``, and a W1C clears both. A forward step, and a backward step after ``CTRL.TIME_INVALIDATE``, leave the bit clear
+     - none
    * - ``test_oc_relock_faults`` (build ``top_oc_slave``)
      - after a cold lock, eight clean Sync intervals with no fault event. Then one fault at a time, four Sync intervals apart (six before the master-loss check): a Sync with a corrupt FCS (``CNT_RX_CRC_ERR`` counts and no master loss is logged), a missing Follow_Up (``CNT_FOLLOWUP_LOST``), a skipped sequenceId (``CNT_SEQ_GAP``), a t1 1 us late (``CNT_OUTLIER``), a burst of 1.5 ns RMS jitter on ``clk_rx`` for 400 cycles (a DDMTD glitch) and a master that stops (HOLDOVER). Each fault must put a record in the event log whose time is within two Sync intervals of the fault, counted for master loss from the first Sync that did not come. Finally the link drops and comes back with the word divider moved by 7 bits. The block must be LOCKED and SLAVE again within 32 Sync intervals, ``BITSLIDE`` must equal the new divider phase, time must not decrease, and the PPS mean error over the next 16 intervals must stay within +/-150 ps. Then the master stops again and comes back with its time 20 ns behind, so the block leaves holdover 20 ns ahead. That offset is below ``STEP_THRESHOLD`` and is never stepped back, so it is slewed at ``SLEW_LIMIT`` per Sync interval. Time must still never decrease, and the block must be LOCKED again within the slew time down to ``TIME_LOCK_THR`` plus ``TIME_LOCK_COUNT`` plus 32 intervals (132 intervals with 13,107 per update) with the PPS mean error within +/-150 ps. Last, another master with a UTC offset of 36 takes over the link. The block must follow it (``PARENT_ID``) and be LOCKED within 48 Sync intervals, log 0xB1, and its time of day must stay within 1 us of the master, so the UTC offset never steps it
      - DR-1, DR-2, DR-9, DR-10, DR-11
