@@ -167,7 +167,9 @@ above the threshold clears the count and the lock. The compare takes one
 cycle and the count another. The helper detector watches ``helper_err``,
 the main detector ``main_err`` and the time detector ``off_value`` of the
 recovery port, skipping offsets marked as outliers. A count of 0 or 1 locks
-on the first good update.
+on the first good update. The compare is a single 32-bit compare of the
+magnitude, with ``~err`` standing for ``|err| - 1`` below zero, so a 64-bit
+error costs no more than a 32-bit one.
 
 Event log
 ---------
@@ -334,7 +336,7 @@ with one port 32.
 Interrupts
 ----------
 
-``sts_irq_status`` holds the six sticky bits of IRQ_STATUS. A bit is set by
+``sts_irq_status`` holds the seven sticky bits of IRQ_STATUS. A bit is set by
 its condition and cleared by ``sts_w1c_strobe`` with a one in
 ``sts_w1c_value``. A condition in the same cycle as the clear leaves the bit
 set. ``irq`` is the OR of the status bits enabled in ``cfg_irq_mask``.
@@ -356,6 +358,9 @@ set. ``irq`` is the OR of the status bits enabled in ``cfg_irq_mask``.
      - ``evt_ext_event`` (an external event was timestamped)
    * - 5
      - ``pps_tick``
+   * - 6
+     - ``evt_time_refused``, the time of day refused a host set or step
+       (``host_refused`` of ``sq_tod``). It writes no log record
 
 Ports
 -----
@@ -386,7 +391,7 @@ ones are single pulses, and DDMTD events are ``evt_dmtd_glitch`` and
      - lock detector thresholds and counts (helper, main, time)
    * - ``cfg_irq_mask``
      - in
-     - 6
+     - 7
      - IRQ_MASK
    * - ``recovery_valid``, ``recovery_port``, ``link_up``
      - in
@@ -412,7 +417,7 @@ ones are single pulses, and DDMTD events are ``evt_dmtd_glitch`` and
      - from the time of day
    * - ``evt_pop``, ``cnt_clear``, ``sts_w1c_value``, ``sts_w1c_strobe``
      - in
-     - 1, 1, 6, 1
+     - 1, 1, 7, 1
      - from the registers
    * - ``stage``, ``helper_ref_rx``, ``ref_port``, ``helper_run``,
        ``main_run``, ``time_run``, ``main_engage``, ``time_engage``,
@@ -438,7 +443,7 @@ ones are single pulses, and DDMTD events are ``evt_dmtd_glitch`` and
      - counters
    * - ``sts_irq_status``, ``irq``
      - out
-     - 6, 1
+     - 7, 1
      - IRQ_STATUS and the interrupt line
    * - ``sts_helper_lock``, ``sts_main_lock``, ``sts_time_lock``
      - out
@@ -467,6 +472,11 @@ The tests are in ``dv/tests/fault`` and run with
        FIFO: head, level, empty, both counters and the overflow flag, under
        light and heavy random traffic with random pops and clears. The heavy
        run has about 900 pushes into a full log with a pop and 2,000 drops
+   * - ``fault_lock_detect_32``, ``fault_lock_detect_64``
+     - ``sq_lock_detect``, 32 and 64 bits
+     - 2,400 updates against a model of ``|err| < thr`` and the count, with
+       thresholds 0, 1, 2^31, 2^32 - 1 and random, and errors at the bounds,
+       at the extremes and around 2^32
    * - ``acquire_stages``
      - ``sq_fault_mgr``, BC and OC
      - cold start through every stage with the controls of each, engage
@@ -503,6 +513,10 @@ The tests are in ``dv/tests/fault`` and run with
      - BC and OC
      - every source once, checking code, port, data and time, then W1C
        against a new event in the same cycle, and the mask
+   * - ``time_refused_irq``
+     - BC and OC
+     - a refusal sets bit 6 without a log record, its mask bit alone
+       raises ``irq``, and a clear in the cycle of a new refusal keeps it
 
 The re-lock bound is checked by the testbench on every acquisition and by
 the bound assertion. All tests pass. The servo, time of day, port selection
