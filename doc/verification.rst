@@ -273,7 +273,9 @@ simulation time at which the testbench drove it.
        so they are measured on ``irq`` in the trials far from the event. The
        trial whose clear falls in the event's own cycle, and every later
        event, must leave the bit set, and every earlier event must be
-       cleared
+       cleared. Because the W1C strobe acts in the access phase, the PPS
+       trial that meets the tick must be the one whose access phase is the
+       tick's cycle
      - none
    * - ``test_oc_master_negative_correction`` (build ``top_oc_events``)
      - as master, with the slave peer's Delay_Req correctionField at
@@ -294,7 +296,7 @@ simulation time at which the testbench drove it.
        step and a backward set are accepted. Masked out, a refusal sets the
        bit with ``irq`` low. After each request a snapshot must show the time
        exactly as the running count plus any accepted step, or the set value
-       run on from the request (0 to 2 cycles after the access), and the
+       run on from the request in the cycle after the access, and the
        epoch must move once per accepted jump
      - none
    * - ``test_oc_cold_start_*`` (build ``top_oc_cold_start``)
@@ -468,10 +470,8 @@ Results
 
 These figures come from ``make test`` (``python3 dv/run_tests.py``, here run
 as ``-k top_o``, ``-k top_bc`` and ``-k model_``) against the RTL as
-integrated at the time of writing. Every top-level and model test passes
-except ``test_oc_time_refused``, the cold starts of ``top_oc_cold_start`` with
-a grid phase of 3.5 ns or more, and ``test_oc_cold_start_one_pass``. Their
-cases are open in ``dv/tests/top/CASES.md``. A run of a build writes its
+integrated at the time of writing. Every top-level and model test passes,
+and the open failure list (``dv/tests/top/CASES.md``) is empty. A run of a build writes its
 figures to ``build/<build>/results.json``.
 
 .. list-table::
@@ -559,26 +559,26 @@ figures to ``build/<build>/results.json``.
      - ``test_oc_irq_w1c_same_cycle`` (``top_oc_events``)
    * - ``IRQ_STATUS.TIME_REFUSED`` on a refused host set or step
      - set by each of 8 refusals, clear after 4 accepted requests
-     - never set. The time of day is exact after all 12 requests, and a set
-       request follows its ``TOD_CMD`` access by 1 cycle
+     - set by all 8 with ``irq`` high while enabled and low while masked,
+       clear after all 4 accepted. The time of day is exact after all 12
+       requests
      - ``test_oc_time_refused`` (``top_oc_time_refused``)
    * - cold start over sub-cycle offsets
-     - one pass to LOCKED within 114,880 cycles of acquisition, no stage
-       timeout
-     - 2 of 7. Grid phase -0.84 ns at TIME_ACQUIRE locked 30,420 cycles after
-       acquisition began and +1.33 ns 41,949 cycles. TIME_ACQUIRE timed out
-       (0x78) at +3.90, +7.10, -6.18, -3.54 and +4.72 ns (the last with 10 us
-       of fiber, first valid time 10,240 ns behind the master, the others
-       512 ns). Every acquisition began with 0x79 for the master change of
-       the port's first parent
+     - one pass to LOCKED within the sum of the stage timeouts (303,296
+       cycles) from acquisition, no stage timeout
+     - 7 of 7 in one pass with no 0x78 or 0x79. Grid phase at TIME_ACQUIRE
+       -0.84, +1.89, +4.42, +6.62, -6.17, -4.10 and +4.71 ns (the last with
+       10 us of fiber, first valid time 10,240 ns behind the master, the
+       others 512 ns), LOCKED 30,399 to 144,534 cycles after acquisition
+       began, 287 to 509 ps from the master's grid at LOCKED
      - ``test_oc_cold_start_*`` (``top_oc_cold_start``)
    * - re-link before the next delay exchange, bit-slide 8 to 19, then 19 to 5
        with 200 ns less fiber
      - no step, PPS within ``TIME_LOCK_THR`` (1 ns), LOCKED within 48
        intervals, ``DELAY`` within 200 ps, PPS mean within +/-150 ps
      - no step and ``DELAY_VALID`` low until the first new exchange, worst PPS
-       edge 94.0 ps and 29.9 ps, LOCKED after 14.1 and 10.0 intervals,
-       ``DELAY`` 21 ps and 43 ps from the link, PPS mean -18.6 ps and -12.6 ps
+       edge 67.1 ps and 21.3 ps, LOCKED after 10.0 intervals both times,
+       ``DELAY`` 22 ps and 44 ps from the link, PPS mean -3.3 ps and -11.1 ps
      - ``test_oc_relink_stale_delay`` (``top_oc_relink``)
    * - Delay_Req correctionField of -10.52 ns carried into the Delay_Resp
      - t4 within 1 ns, correctionField the request's minus the fraction of t4
@@ -587,7 +587,7 @@ figures to ``build/<build>/results.json``.
      - ``test_oc_master_negative_correction`` (``top_oc_events``)
    * - lock with a Follow_Up correctionField of -9.18 ns
      - PPS mean within +/-150 ps, ``DELAY`` within 200 ps
-     - 53.4 ps over 8 intervals, ``DELAY`` 19 ps from the link
+     - 55.0 ps over 8 intervals, ``DELAY`` 19 ps from the link
      - ``test_oc_relink_stale_delay`` (``top_oc_relink``)
    * - simulation speed
      - several thousand cycles per second
@@ -601,14 +601,13 @@ figures to ``build/<build>/results.json``.
      - about 8 minutes each
      - ``top_bc_failover`` 255 s, ``top_bc_utc`` 169 s, ``top_bc_relink`` 208 s, ``top_bc_resets`` 356 s, ``top_bc_ahead`` 344 s, two at a time on the shared 8-core machine at a load of about 34
      - ``python3 dv/run_tests.py -j 2 -k top_bc``
-   * - wall-clock time of the ``dv/tests/top_oc_extra`` simulations, build
-       cached
+   * - wall-clock time of the ``dv/tests/top_oc_extra`` groups
      - under 6 minutes each
-     - ``top_oc_events`` 18 to 42 s, ``top_oc_cold_start`` 64 to 162 s (five
-       cases stop at their stage timeout), ``top_oc_relink`` 31 s (11,700 cycles per
-       second) and 104 s (3,560) in two runs on the shared machine.
-       ``top_oc_time_refused`` and ``top_oc_acquire_log`` took 3 min each
-       with their builds at load 36
+     - with their builds, two at a time at a load of about 33:
+       ``top_oc_events`` 124 s, ``top_oc_time_refused`` 270 s,
+       ``top_oc_cold_start`` 371 s (of which the seven cold starts, 874,000
+       cycles, take 103 s), ``top_oc_acquire_log`` 239 s and
+       ``top_oc_relink`` 266 s (9,300 cycles per second)
      - ``python3 dv/run_tests.py -k top_oc_events`` and the others by name
 
 Diagnostic switch

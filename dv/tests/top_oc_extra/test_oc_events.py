@@ -321,7 +321,7 @@ async def test_oc_irq_classes(dut):
     assert not env.failures, "; ".join(env.failures[:10])
 
 
-async def w1c_sweep(env, name, offsets, make_event):
+async def w1c_sweep(env, name, offsets, make_event, same_cycle=None):
     """W1C of one bit with its access cycle swept around the cycle of a new event.
 
     The latency from the write to the clear and from the event to the bit is not
@@ -373,6 +373,9 @@ async def w1c_sweep(env, name, offsets, make_event):
         return result
     same = set_lat.pop() - clear_lat.pop()
     result["same_cycle_offset"] = same
+    if same_cycle is not None and same != same_cycle:
+        env.fail(f"{name}: the clear meets the event {same} cycles after its access, "
+                 f"expected {same_cycle}")
     if same not in [t["offset"] for t in trials]:
         env.fail(f"{name}: the sweep never put the clear in the event's cycle (offset {same})")
     for t in trials:
@@ -407,7 +410,9 @@ async def test_oc_irq_w1c_same_cycle(dut):
             await ext_pulse(env, sampled - 1, 9_000)
         return sampled, arm
 
-    results = dict(pps=await w1c_sweep(env, "PPS", offsets, next_pps))
+    # the strobe acts in the access phase and the tick sets the bit in its own cycle,
+    # so for PPS the two meet when the access is the tick's cycle
+    results = dict(pps=await w1c_sweep(env, "PPS", offsets, next_pps, same_cycle=0))
     seen = [env.clock.cycle_of(t) for t in env.pps_times if t >= env.clock.edges[0]]
     results["ext_event"] = await w1c_sweep(env, "EXT_EVENT", offsets, ext_event)
     results["pps_edges_checked"] = len(seen)
@@ -462,15 +467,15 @@ class Jumps:
         entry = dict(case=what, refused_bit=irq_bits["TIME_REFUSED"], irq=line,
                      epoch_step=(epoch - self.epoch) % 16 if self.epoch is not None else None)
         if set_ns is not None:
-            # a set is the time of the cycle after its request, and the request follows
-            # the TOD_CMD access by an unspecified register latency
+            # a set is the time of the cycle after its request, and the command pulse
+            # reaches the time of day in the cycle after the TOD_CMD access
             offset = got - set_ns
             request = cycle - 1 - offset // 16
             latency = request - set_access
             entry["set_latency"] = latency
-            if offset % 16 or ts.frac or not 0 <= latency <= 2:
+            if offset % 16 or ts.frac or latency != 1:
                 env.fail(f"{what}: snapshot {ts} at cycle {cycle} is not the set value "
-                         f"{split(set_ns)} run on from a request 0 to 2 cycles after the "
+                         f"{split(set_ns)} run on from a request in the cycle after the "
                          f"TOD_CMD access at cycle {set_access}")
             else:
                 self.latencies.add(latency)
