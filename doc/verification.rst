@@ -286,7 +286,7 @@ simulation time at which the testbench drove it.
        each Delay_Resp correctionField must be the request's minus a fraction
        from 0 to 65,535. The answered sequenceIds must include 65535 and 0
      - none
-   * - ``test_oc_time_refused`` (build ``top_oc_time_refused``)
+   * - ``test_oc_time_refused`` (build ``top_oc_events``)
      - host sets and steps with ``IRQ_MASK.TIME_REFUSED``: a set while time is
        not valid, a forward step and a forward set are accepted. A backward
        set and a backward step while valid, set and step in one ``TOD_CMD``
@@ -312,7 +312,7 @@ simulation time at which the testbench drove it.
        the master's grid and ``BITSLIDE`` must equal the divider.
        ``IRQ_STATUS.STAGE_CHANGE`` must raise ``irq`` at the first stage change
        and be set again after a W1C by the later ones.
-       ``test_oc_cold_start_one_pass`` (build ``top_oc_acquire_log``) repeats
+       ``test_oc_cold_start_one_pass`` (build ``top_oc_cold_start``) repeats
        the first case and also fails on a lock-lost record (0x79), so the
        sequencer must go through the stages exactly once
      - none
@@ -431,7 +431,7 @@ broken.
        bound
      - ``test_oc_slave_lock``, ``test_oc_relock_faults`` (``top_oc_slave``),
        ``test_oc_cold_start_*`` (``top_oc_cold_start``),
-       ``test_oc_cold_start_one_pass`` (``top_oc_acquire_log``)
+       ``test_oc_cold_start_one_pass`` (``top_oc_cold_start``)
      - every acquisition ends in LOCKED, HOLDOVER or FREE_RUN within the sum
        of the stage timeouts. A cold start must reach LOCKED in one pass,
        with no stage timeout and no lock-lost record
@@ -562,7 +562,7 @@ figures to ``build/<build>/results.json``.
      - set by all 8 with ``irq`` high while enabled and low while masked,
        clear after all 4 accepted. The time of day is exact after all 12
        requests
-     - ``test_oc_time_refused`` (``top_oc_time_refused``)
+     - ``test_oc_time_refused`` (``top_oc_events``)
    * - cold start over sub-cycle offsets
      - one pass to LOCKED within the sum of the stage timeouts (303,296
        cycles) from acquisition, no stage timeout
@@ -604,10 +604,11 @@ figures to ``build/<build>/results.json``.
    * - wall-clock time of the ``dv/tests/top_oc_extra`` groups
      - under 6 minutes each
      - with their builds, two at a time at a load of about 33:
-       ``top_oc_events`` 124 s, ``top_oc_time_refused`` 270 s,
-       ``top_oc_cold_start`` 371 s (of which the seven cold starts, 874,000
-       cycles, take 103 s), ``top_oc_acquire_log`` 239 s and
-       ``top_oc_relink`` 266 s (9,300 cycles per second)
+       ``top_oc_events`` 124 s, ``top_oc_cold_start`` 371 s (of which the
+       seven cold starts, 874,000 cycles, take 103 s) and ``top_oc_relink``
+       266 s (9,300 cycles per second). The refused-jump test (270 s) and the
+       one-pass acquisition test (239 s) were measured as builds of their own
+       and now run inside ``top_oc_events`` and ``top_oc_cold_start``
      - ``python3 dv/run_tests.py -k top_oc_events`` and the others by name
 
 Diagnostic switch

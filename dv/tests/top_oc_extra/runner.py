@@ -24,14 +24,10 @@ COLD_STARTS = ["test_oc_cold_start_d0_p0", "test_oc_cold_start_d5_p2700",
                "test_oc_cold_start_d17_p10700", "test_oc_cold_start_d2_p13300",
                "test_oc_cold_start_d11_p6100_long_fiber"]
 
-# Each entry is one simulation, and a known failure covers a whole entry, so tests
-# that fail for different reasons are kept apart.
 TESTS = [
     entry("top_oc_events", "test_oc_events",
           ["test_oc_ext_events", "test_oc_irq_classes", "test_oc_irq_w1c_same_cycle",
-           "test_oc_master_negative_correction"]),
-    entry("top_oc_time_refused", "test_oc_events", ["test_oc_time_refused"]),
-    entry("top_oc_cold_start", "test_oc_cold_start", COLD_STARTS),
-    entry("top_oc_acquire_log", "test_oc_cold_start", ["test_oc_cold_start_one_pass"]),
+           "test_oc_master_negative_correction", "test_oc_time_refused"]),
+    entry("top_oc_cold_start", "test_oc_cold_start", COLD_STARTS + ["test_oc_cold_start_one_pass"]),
     entry("top_oc_relink", "test_oc_relink", ["test_oc_relink_stale_delay"]),
 ]
