@@ -4,6 +4,8 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through it and reported only faults they could
 show. A second review of the plan followed with six more cases (R2 rows).
+Faults that tests and proofs found later in the design are kept in the same
+table (F rows).
 Each row gives the failing case, its severity, the fix, and the tests that
 cover it. Unit tests are named ``group::test`` (the group is the name given
 to ``dv/run_tests.py -k``). Every test named here passes.
@@ -26,7 +28,7 @@ to ``dv/run_tests.py -k``). Every test named here passes.
        latched at engagement, and the correction and accumulator clear at
        every engagement
      - ``servo_unit::relink_no_drag_back``. Top level:
-       ``top_oc_slave::test_oc_relock_faults``, ``top_bc::test_bc_failover``
+       ``top_oc_slave::test_oc_relock_faults``, ``top_bc_failover::test_bc_failover``
    * - DR-2
      - Valid time, holdover leaves the clock 20 ns ahead. Backward steps are
        forbidden and the slew range was under one cycle, so acquisition
@@ -48,7 +50,8 @@ to ``dv/run_tests.py -k``). Every test named here passes.
        until it completes
      - ``common_wrappers`` (reset of each side alone),
        ``mac::rx_reset_rx_domain``, ``mac::rx_reset_ref_domain``,
-       ``pcs_top::top_resets``. Top level: ``top_oc_master::test_oc_domain_resets``
+       ``pcs_top::top_resets``. Top level: ``top_oc_master::test_oc_domain_resets``,
+       ``top_bc_resets::test_bc_domain_resets``
    * - DR-4
      - After reset the time of day is 0 s and the master is at 1.8 x 10^9 s.
        The difference is outside the interval range, so no offset is formed
@@ -142,7 +145,8 @@ to ``dv/run_tests.py -k``). Every test named here passes.
      - a port's delay and both windows are cleared when its link, its master
        or the recovery port changes, and no offset is produced until a new
        round trip completes on that port
-     - ``delay_oc::test_stale_delay_after_link_change``
+     - ``delay_oc::test_stale_delay_after_link_change``. Top level:
+       ``top_oc_relink::test_oc_relink_stale_delay``
    * - R2-2
      - A master stops sending Sync but keeps announcing. The sync receipt
        timeout declares master loss, but the comparison still prefers it, so
@@ -160,8 +164,10 @@ to ``dv/run_tests.py -k``). Every test named here passes.
      - after a change of recovery port with valid time the sequencer forbids
        steps until lock is regained, so offsets of both signs are slewed
      - ``fault_mgr_bc::recovery_port_change``, ``servo_unit::failover_no_step``.
-       Top level: ``top_bc::test_bc_failover`` checks the time of day and the
-       PPS as well as the clock phase
+       Top level: ``top_bc_failover::test_bc_failover`` checks every
+       ``clk_ref`` and PPS edge and the time of day through the failover, and
+       ``top_bc_ahead::test_bc_failover_ahead`` fails over to a master 20 ns
+       ahead
    * - R2-4
      - A master boots near 0 s, the slave locks, then the master jumps to
        1.8 x 10^9 s. The out-of-range difference with valid time sends the
@@ -191,3 +197,28 @@ to ``dv/run_tests.py -k``). Every test named here passes.
        waits a bounded time
      - ``mac::tx_link_drop``, ``host_streams_bc`` (a stuck port does not block
        the other)
+   * - F-1
+     - Cold start with 8 ns of sub-cycle offset. Slewing it at the reset slew
+       limit takes about 40 Sync intervals against a 16-interval time
+       timeout, so acquisition needed 2 to 4 passes, and a holdover that
+       ended 20 ns ahead went through repeated timeouts
+     - medium
+     - offsets beyond 9 ns are stepped by whole cycles in TIME_ACQUIRE where
+       the direction is allowed, the time timeout restarts on every time
+       update that makes progress at the slew limit, and its reset value
+       covers a 9 ns slew
+     - ``servo_unit::acquire_step_limit``, ``servo_unit::slew_progress_pulses``,
+       ``servo_loop::cold_start_one_pass``, ``servo_loop::holdover_ahead_one_pass``,
+       ``fault_mgr_bc::time_timeout_slew_progress``. Top level:
+       ``top_oc_cold_start`` (seven offsets and word-divider phases, one pass)
+   * - F-2
+     - Every cold start and re-link logged a lock loss and restarted, because
+       port selection reports the first parent of a new recovery port one
+       cycle after the acquisition starts
+     - low
+     - the sequencer ignores a master change of the recovery port in the
+       first cycle of an acquisition
+     - ``fault_mgr_bc::first_parent_not_a_loss``,
+       ``fault_mgr_oc::first_parent_not_a_loss``. Top level:
+       ``top_oc_cold_start::test_oc_cold_start_one_pass`` fails on any lock-loss
+       record
