@@ -50,17 +50,17 @@ module sq_mac_rx (
   wire                    accept;
 
   reg  [             1:0] frame_state_reg;
-  reg  [             1:0] state_mid;
-  reg  [             1:0] state_end;
+  wire [             1:0] state_mid;
+  wire [             1:0] state_end;
   reg                     frame_err_reg;
-  reg                     err_mid;
-  reg                     err_end;
-  reg                     end_before;
-  reg                     end_here;
-  reg                     sfd_lane0;
-  reg                     sfd_lane1;
-  reg                     data_lane0;
-  reg                     data_lane1;
+  wire                    err_mid;
+  wire                    err_end;
+  wire                    end_before;
+  wire                    end_here;
+  wire                    sfd_lane0;
+  wire                    sfd_lane1;
+  wire                    data_lane0;
+  wire                    data_lane1;
   wire                    sfd_accept;
 
   reg                     toggle_reg;
@@ -144,72 +144,62 @@ module sq_mac_rx (
 
   assign accept = !flush && (guard_reg == GUARD_CYCLES);
 
+  // One octet through the delimiter, returned as {state, err, sfd, data,
+  // end}. An error flag left over from a finished frame is dropped in IDLE.
+  localparam integer STEP_W = 6;
+
+  function [STEP_W-1:0] lane_step;
+    input [1:0] state;
+    input err;
+    input dv;
+    input er;
+    input [7:0] octet;
+    input sync;
+    input allow_sfd;
+    reg [1:0] state_next;
+    reg err_next;
+    reg sfd;
+    reg data;
+    begin
+      state_next = state;
+      err_next = (state == FRAME_IDLE) ? 1'b0 : err;
+      sfd = 1'b0;
+      data = 1'b0;
+      if (!dv) begin
+        state_next = FRAME_IDLE;
+      end else begin
+        err_next = err_next || er || !sync;
+        case (state)
+          FRAME_IDLE: begin
+            state_next = (octet == OCTET_PREAMBLE) ? FRAME_PREAMBLE : FRAME_DROP;
+          end
+          FRAME_PREAMBLE: begin
+            if (octet == OCTET_SFD) begin
+              sfd = allow_sfd;
+              state_next = allow_sfd ? FRAME_DATA : FRAME_DROP;
+            end else if (octet != OCTET_PREAMBLE) begin
+              state_next = FRAME_DROP;
+            end
+          end
+          FRAME_DATA: begin
+            data = 1'b1;
+          end
+          default: begin
+            state_next = FRAME_DROP;
+          end
+        endcase
+      end
+      lane_step = {state_next, err_next, sfd, data, !dv && (state == FRAME_DATA)};
+    end
+  endfunction
+
   // frame delimiting, lane 0 then lane 1
-  always @* begin
-    end_before = 1'b0;
-    end_here = 1'b0;
-    sfd_lane0 = 1'b0;
-    sfd_lane1 = 1'b0;
-    data_lane0 = 1'b0;
-    data_lane1 = 1'b0;
-
-    state_mid = frame_state_reg;
-    err_mid = (frame_state_reg == FRAME_IDLE) ? 1'b0 : frame_err_reg;
-    if (!rx_dv[0]) begin
-      end_before = (frame_state_reg == FRAME_DATA);
-      state_mid = FRAME_IDLE;
-      err_mid = 1'b0;
-    end else begin
-      err_mid = err_mid || rx_er[0] || !rx_sync;
-      case (frame_state_reg)
-        FRAME_IDLE: begin
-          state_mid = (rxd[7:0] == OCTET_PREAMBLE) ? FRAME_PREAMBLE : FRAME_DROP;
-        end
-        FRAME_PREAMBLE: begin
-          if (rxd[7:0] == OCTET_SFD) begin
-            sfd_lane0 = accept;
-            state_mid = accept ? FRAME_DATA : FRAME_DROP;
-          end else if (rxd[7:0] != OCTET_PREAMBLE) begin
-            state_mid = FRAME_DROP;
-          end
-        end
-        FRAME_DATA: begin
-          data_lane0 = 1'b1;
-        end
-        default: begin
-          state_mid = FRAME_DROP;
-        end
-      endcase
-    end
-
-    state_end = state_mid;
-    err_end   = (state_mid == FRAME_IDLE) ? 1'b0 : err_mid;
-    if (!rx_dv[1]) begin
-      end_here  = (state_mid == FRAME_DATA);
-      state_end = FRAME_IDLE;
-    end else begin
-      err_end = err_end || rx_er[1] || !rx_sync;
-      case (state_mid)
-        FRAME_IDLE: begin
-          state_end = (rxd[15:8] == OCTET_PREAMBLE) ? FRAME_PREAMBLE : FRAME_DROP;
-        end
-        FRAME_PREAMBLE: begin
-          if (rxd[15:8] == OCTET_SFD) begin
-            sfd_lane1 = accept;
-            state_end = accept ? FRAME_DATA : FRAME_DROP;
-          end else if (rxd[15:8] != OCTET_PREAMBLE) begin
-            state_end = FRAME_DROP;
-          end
-        end
-        FRAME_DATA: begin
-          data_lane1 = 1'b1;
-        end
-        default: begin
-          state_end = FRAME_DROP;
-        end
-      endcase
-    end
-  end
+  assign {state_mid, err_mid, sfd_lane0, data_lane0, end_before} = lane_step(
+      frame_state_reg, frame_err_reg, rx_dv[0], rx_er[0], rxd[7:0], rx_sync, accept
+  );
+  assign {state_end, err_end, sfd_lane1, data_lane1, end_here} = lane_step(
+      state_mid, err_mid, rx_dv[1], rx_er[1], rxd[15:8], rx_sync, accept
+  );
 
   assign sfd_accept = sfd_lane0 || sfd_lane1;
 
