@@ -244,7 +244,8 @@ Verification
 (N = 2^8) and drives the clocks from cocotb with 1 fs precision (helper
 period 16.0625 ns exactly). ``dmtd_product`` is the product size
 (N = 2^14). Its testbench, ``sq_dmtd_noise_tb``, makes the clocks itself
-because the product beat is 16,385 cycles long. The helper edges follow the
+because the product beat is 16,385 cycles long, and drives the detector
+through ``sq_dmtd_tb`` like the unit build. The helper edges follow the
 fractional period rounded down to even femtoseconds, and each recovered
 clock edge carries white noise from an integer generator (an Irwin-Hall sum
 of twelve uniforms) on odd femtoseconds. The test repeats the generator in

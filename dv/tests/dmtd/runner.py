@@ -13,7 +13,7 @@ TESTS = [
     dict(
         name="dmtd_product",
         toplevel="sq_dmtd_noise_tb",
-        sources=["dv/tests/dmtd/sq_dmtd_noise_tb.sv"],
+        sources=["dv/tests/dmtd/sq_dmtd_tb.sv", "dv/tests/dmtd/sq_dmtd_noise_tb.sv"],
         filelists=["rtl/common/files.f", "rtl/dmtd/files.f", "rtl/dmtd/sva.f"],
         test_module="test_dmtd_product",
         parameters={"DMTD_LOG2N": 14},

@@ -120,15 +120,15 @@ module sq_dmtd_noise_tb #(
   assign clk_rx1   = generated_rx[1] ^ rx_flip[1];
   assign any_event = |{tag_valid, phase_valid, evt_glitch, evt_channel_lost};
 
-  sq_dmtd #(
-      .NUM_CH    (3),
+  sq_dmtd_tb #(
       .DMTD_LOG2N(DMTD_LOG2N)
-  ) dut (
-      .ref_clk         (clk_ref),
-      .ref_rst         (rst_ref),
-      .dmtd_clk        (clk_dmtd),
-      .dmtd_rst        (rst_dmtd),
-      .rx_clk          ({clk_rx1, clk_rx0}),
+  ) bench (
+      .clk_ref         (clk_ref),
+      .rst_ref         (rst_ref),
+      .clk_dmtd        (clk_dmtd),
+      .rst_dmtd        (rst_dmtd),
+      .clk_rx0         (clk_rx0),
+      .clk_rx1         (clk_rx1),
       .cfg_deglitch_thr(cfg_deglitch_thr),
       .tag_valid       (tag_valid),
       .tag             (tag),
