@@ -239,109 +239,89 @@ module sq_fault_mgr #(
       .evt_locked_data        (seq_locked_data)
   );
 
-  // event sources
-  wire [   NUM_SRC-1:0] src_valid;
-  wire [NUM_SRC*32-1:0] src_data;
-  wire [ NUM_SRC*8-1:0] src_code;
-  wire [ NUM_SRC*4-1:0] src_port;
+  // Every source is one record {valid, data, code, port} at its own index.
+  // Sources without a data word log zero.
+  localparam integer RECORD_W = 1 + 32 + 8 + 4;
+  localparam [31:0] NO_DATA = 32'd0;
+  localparam [3:0] NO_PORT = 4'd0;
+
+  wire [NUM_SRC*RECORD_W-1:0] src_record;
+  wire [         NUM_SRC-1:0] src_valid;
+  wire [      NUM_SRC*32-1:0] src_data;
+  wire [       NUM_SRC*8-1:0] src_code;
+  wire [       NUM_SRC*4-1:0] src_port;
 
   // per-port sources
   genvar port;
+  genvar source;
   generate
     for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_port_sources
       localparam integer BASE = port * PORT_SOURCES;
       localparam [3:0] PORT_FIELD = port;
 
-      assign src_valid[BASE+0] = evt_link_down[port];
-      assign src_data[(BASE+0)*32+:32] = 32'd0;
-      assign src_code[(BASE+0)*8+:8] = SQ_EVT_LINK_DOWN;
-      assign src_port[(BASE+0)*4+:4] = PORT_FIELD;
-
-      assign src_valid[BASE+1] = evt_loss_of_sync[port];
-      assign src_data[(BASE+1)*32+:32] = 32'd0;
-      assign src_code[(BASE+1)*8+:8] = SQ_EVT_LOSS_OF_SYNC;
-      assign src_port[(BASE+1)*4+:4] = PORT_FIELD;
-
-      assign src_valid[BASE+2] = evt_remote_fault[port];
-      assign src_data[(BASE+2)*32+:32] = evt_remote_fault_data[port*32+:32];
-      assign src_code[(BASE+2)*8+:8] = SQ_EVT_REMOTE_FAULT;
-      assign src_port[(BASE+2)*4+:4] = PORT_FIELD;
-
-      assign src_valid[BASE+3] = evt_crc_error[port];
-      assign src_data[(BASE+3)*32+:32] = 32'd0;
-      assign src_code[(BASE+3)*8+:8] = SQ_EVT_CRC_ERROR;
-      assign src_port[(BASE+3)*4+:4] = PORT_FIELD;
-
-      assign src_valid[BASE+4] = evt_ts_mismatch[port];
-      assign src_data[(BASE+4)*32+:32] = 32'd0;
-      assign src_code[(BASE+4)*8+:8] = SQ_EVT_TS_MISMATCH;
-      assign src_port[(BASE+4)*4+:4] = PORT_FIELD;
-
-      assign src_valid[BASE+5] = evt_followup_lost[port];
-      assign src_data[(BASE+5)*32+:32] = evt_followup_lost_data[port*32+:32];
-      assign src_code[(BASE+5)*8+:8] = SQ_EVT_FOLLOWUP_LOST;
-      assign src_port[(BASE+5)*4+:4] = PORT_FIELD;
-
-      assign src_valid[BASE+6] = evt_seq_gap[port];
-      assign src_data[(BASE+6)*32+:32] = evt_seq_gap_data[port*32+:32];
-      assign src_code[(BASE+6)*8+:8] = SQ_EVT_SEQ_GAP;
-      assign src_port[(BASE+6)*4+:4] = PORT_FIELD;
-
-      assign src_valid[BASE+7] = evt_dresp_queue_full[port];
-      assign src_data[(BASE+7)*32+:32] = 32'd0;
-      assign src_code[(BASE+7)*8+:8] = SQ_EVT_DRESP_QUEUE_FULL;
-      assign src_port[(BASE+7)*4+:4] = PORT_FIELD;
-
-      assign src_valid[BASE+8] = evt_delay_resp_lost[port];
-      assign src_data[(BASE+8)*32+:32] = 32'd0;
-      assign src_code[(BASE+8)*8+:8] = SQ_EVT_DELAY_RESP_LOST;
-      assign src_port[(BASE+8)*4+:4] = PORT_FIELD;
-
-      assign src_valid[BASE+9] = evt_order_error[port];
-      assign src_data[(BASE+9)*32+:32] = evt_order_error_data[port*32+:32];
-      assign src_code[(BASE+9)*8+:8] = SQ_EVT_ORDER_ERROR;
-      assign src_port[(BASE+9)*4+:4] = PORT_FIELD;
-
-      assign src_valid[BASE+10] = evt_rt_outlier[port];
-      assign src_data[(BASE+10)*32+:32] = evt_rt_outlier_data[port*32+:32];
-      assign src_code[(BASE+10)*8+:8] = SQ_EVT_RT_OUTLIER;
-      assign src_port[(BASE+10)*4+:4] = PORT_FIELD;
-
-      assign src_valid[BASE+11] = evt_offset_outlier[port];
-      assign src_data[(BASE+11)*32+:32] = evt_offset_outlier_data[port*32+:32];
-      assign src_code[(BASE+11)*8+:8] = SQ_EVT_OFFSET_OUTLIER;
-      assign src_port[(BASE+11)*4+:4] = PORT_FIELD;
-
-      assign src_valid[BASE+12] = evt_range_fault[port];
-      assign src_data[(BASE+12)*32+:32] = evt_range_fault_data[port*32+:32];
-      assign src_code[(BASE+12)*8+:8] = SQ_EVT_RANGE_FAULT;
-      assign src_port[(BASE+12)*4+:4] = PORT_FIELD;
-
-      assign src_valid[BASE+13] = evt_master_loss[port];
-      assign src_data[(BASE+13)*32+:32] = evt_master_loss_data[port*32+:32];
-      assign src_code[(BASE+13)*8+:8] = SQ_EVT_MASTER_LOSS;
-      assign src_port[(BASE+13)*4+:4] = PORT_FIELD;
-
-      assign src_valid[BASE+14] = evt_link_up[port];
-      assign src_data[(BASE+14)*32+:32] = 32'd0;
-      assign src_code[(BASE+14)*8+:8] = SQ_EVT_LINK_UP;
-      assign src_port[(BASE+14)*4+:4] = PORT_FIELD;
-
-      assign src_valid[BASE+15] = evt_slide_change[port];
-      assign src_data[(BASE+15)*32+:32] = evt_slide_change_data[port*32+:32];
-      assign src_code[(BASE+15)*8+:8] = SQ_EVT_SLIDE_CHANGE;
-      assign src_port[(BASE+15)*4+:4] = PORT_FIELD;
-
-      assign src_valid[BASE+16] = evt_forward_set[port];
-      assign src_data[(BASE+16)*32+:32] = evt_forward_set_data[port*32+:32];
-      assign src_code[(BASE+16)*8+:8] = SQ_EVT_FORWARD_SET;
-      assign src_port[(BASE+16)*4+:4] = PORT_FIELD;
-
-      assign src_valid[BASE+17] = evt_master_change[port];
-      assign src_data[(BASE+17)*32+:32] = evt_master_change_data[port*32+:32];
-      assign src_code[(BASE+17)*8+:8] = SQ_EVT_MASTER_CHANGE;
-      assign src_port[(BASE+17)*4+:4] = PORT_FIELD;
-
+      assign src_record[(BASE+0)*RECORD_W+:RECORD_W] = {
+        evt_link_down[port], NO_DATA, SQ_EVT_LINK_DOWN, PORT_FIELD
+      };
+      assign src_record[(BASE+1)*RECORD_W+:RECORD_W] = {
+        evt_loss_of_sync[port], NO_DATA, SQ_EVT_LOSS_OF_SYNC, PORT_FIELD
+      };
+      assign src_record[(BASE+2)*RECORD_W+:RECORD_W] = {
+        evt_remote_fault[port], evt_remote_fault_data[port*32+:32], SQ_EVT_REMOTE_FAULT, PORT_FIELD
+      };
+      assign src_record[(BASE+3)*RECORD_W+:RECORD_W] = {
+        evt_crc_error[port], NO_DATA, SQ_EVT_CRC_ERROR, PORT_FIELD
+      };
+      assign src_record[(BASE+4)*RECORD_W+:RECORD_W] = {
+        evt_ts_mismatch[port], NO_DATA, SQ_EVT_TS_MISMATCH, PORT_FIELD
+      };
+      assign src_record[(BASE+5)*RECORD_W+:RECORD_W] = {
+        evt_followup_lost[port],
+        evt_followup_lost_data[port*32+:32],
+        SQ_EVT_FOLLOWUP_LOST,
+        PORT_FIELD
+      };
+      assign src_record[(BASE+6)*RECORD_W+:RECORD_W] = {
+        evt_seq_gap[port], evt_seq_gap_data[port*32+:32], SQ_EVT_SEQ_GAP, PORT_FIELD
+      };
+      assign src_record[(BASE+7)*RECORD_W+:RECORD_W] = {
+        evt_dresp_queue_full[port], NO_DATA, SQ_EVT_DRESP_QUEUE_FULL, PORT_FIELD
+      };
+      assign src_record[(BASE+8)*RECORD_W+:RECORD_W] = {
+        evt_delay_resp_lost[port], NO_DATA, SQ_EVT_DELAY_RESP_LOST, PORT_FIELD
+      };
+      assign src_record[(BASE+9)*RECORD_W+:RECORD_W] = {
+        evt_order_error[port], evt_order_error_data[port*32+:32], SQ_EVT_ORDER_ERROR, PORT_FIELD
+      };
+      assign src_record[(BASE+10)*RECORD_W+:RECORD_W] = {
+        evt_rt_outlier[port], evt_rt_outlier_data[port*32+:32], SQ_EVT_RT_OUTLIER, PORT_FIELD
+      };
+      assign src_record[(BASE+11)*RECORD_W+:RECORD_W] = {
+        evt_offset_outlier[port],
+        evt_offset_outlier_data[port*32+:32],
+        SQ_EVT_OFFSET_OUTLIER,
+        PORT_FIELD
+      };
+      assign src_record[(BASE+12)*RECORD_W+:RECORD_W] = {
+        evt_range_fault[port], evt_range_fault_data[port*32+:32], SQ_EVT_RANGE_FAULT, PORT_FIELD
+      };
+      assign src_record[(BASE+13)*RECORD_W+:RECORD_W] = {
+        evt_master_loss[port], evt_master_loss_data[port*32+:32], SQ_EVT_MASTER_LOSS, PORT_FIELD
+      };
+      assign src_record[(BASE+14)*RECORD_W+:RECORD_W] = {
+        evt_link_up[port], NO_DATA, SQ_EVT_LINK_UP, PORT_FIELD
+      };
+      assign src_record[(BASE+15)*RECORD_W+:RECORD_W] = {
+        evt_slide_change[port], evt_slide_change_data[port*32+:32], SQ_EVT_SLIDE_CHANGE, PORT_FIELD
+      };
+      assign src_record[(BASE+16)*RECORD_W+:RECORD_W] = {
+        evt_forward_set[port], evt_forward_set_data[port*32+:32], SQ_EVT_FORWARD_SET, PORT_FIELD
+      };
+      assign src_record[(BASE+17)*RECORD_W+:RECORD_W] = {
+        evt_master_change[port],
+        evt_master_change_data[port*32+:32],
+        SQ_EVT_MASTER_CHANGE,
+        PORT_FIELD
+      };
     end
 
     // DDMTD channels, the port field holds the channel
@@ -349,69 +329,54 @@ module sq_fault_mgr #(
       localparam integer BASE = NUM_PORTS * PORT_SOURCES + port * 2;
       localparam [3:0] CHANNEL_FIELD = port;
 
-      assign src_valid[BASE+0] = evt_dmtd_glitch[port];
-      assign src_data[(BASE+0)*32+:32] = 32'd0;
-      assign src_code[(BASE+0)*8+:8] = SQ_EVT_DMTD_GLITCH;
-      assign src_port[(BASE+0)*4+:4] = CHANNEL_FIELD;
-
-      assign src_valid[BASE+1] = evt_dmtd_lost[port];
-      assign src_data[(BASE+1)*32+:32] = 32'd0;
-      assign src_code[(BASE+1)*8+:8] = SQ_EVT_DMTD_LOST;
-      assign src_port[(BASE+1)*4+:4] = CHANNEL_FIELD;
-
+      assign src_record[(BASE+0)*RECORD_W+:RECORD_W] = {
+        evt_dmtd_glitch[port], NO_DATA, SQ_EVT_DMTD_GLITCH, CHANNEL_FIELD
+      };
+      assign src_record[(BASE+1)*RECORD_W+:RECORD_W] = {
+        evt_dmtd_lost[port], NO_DATA, SQ_EVT_DMTD_LOST, CHANNEL_FIELD
+      };
     end
   endgenerate
 
   // block-wide sources
-  assign src_valid[GLOBAL_BASE+0] = evt_step_refused;
-  assign src_data[(GLOBAL_BASE+0)*32+:32] = 32'd0;
-  assign src_code[(GLOBAL_BASE+0)*8+:8] = SQ_EVT_STEP_REFUSED;
-  assign src_port[(GLOBAL_BASE+0)*4+:4] = 4'd0;
+  assign src_record[(GLOBAL_BASE+0)*RECORD_W+:RECORD_W] = {
+    evt_step_refused, NO_DATA, SQ_EVT_STEP_REFUSED, NO_PORT
+  };
+  assign src_record[(GLOBAL_BASE+1)*RECORD_W+:RECORD_W] = {
+    evt_step_dropped, NO_DATA, SQ_EVT_STEP_DROPPED, NO_PORT
+  };
+  assign src_record[(GLOBAL_BASE+2)*RECORD_W+:RECORD_W] = {
+    evt_ext_overflow, NO_DATA, SQ_EVT_EXT_OVERFLOW, NO_PORT
+  };
+  assign src_record[(GLOBAL_BASE+3)*RECORD_W+:RECORD_W] = {
+    evt_saturation, evt_saturation_data, SQ_EVT_SATURATION, NO_PORT
+  };
+  assign src_record[(GLOBAL_BASE+4)*RECORD_W+:RECORD_W] = {
+    evt_backward_slew, NO_DATA, SQ_EVT_BACKWARD_SLEW, NO_PORT
+  };
+  assign src_record[(GLOBAL_BASE+5)*RECORD_W+:RECORD_W] = {
+    evt_utc_offset_change, evt_utc_offset_change_data, SQ_EVT_UTC_OFFSET_CHANGE, NO_PORT
+  };
+  assign src_record[(GLOBAL_BASE+6)*RECORD_W+:RECORD_W] = {
+    seq_stage_timeout, seq_stage_timeout_data, SQ_EVT_STAGE_TIMEOUT, NO_PORT
+  };
+  assign src_record[(GLOBAL_BASE+7)*RECORD_W+:RECORD_W] = {
+    seq_lock_lost, seq_lock_lost_data, SQ_EVT_LOCK_LOST, NO_PORT
+  };
+  assign src_record[(GLOBAL_BASE+8)*RECORD_W+:RECORD_W] = {
+    seq_holdover_entry, seq_holdover_entry_data, SQ_EVT_HOLDOVER_ENTRY, NO_PORT
+  };
+  assign src_record[(GLOBAL_BASE+9)*RECORD_W+:RECORD_W] = {
+    seq_locked, seq_locked_data, SQ_EVT_LOCKED, NO_PORT
+  };
 
-  assign src_valid[GLOBAL_BASE+1] = evt_step_dropped;
-  assign src_data[(GLOBAL_BASE+1)*32+:32] = 32'd0;
-  assign src_code[(GLOBAL_BASE+1)*8+:8] = SQ_EVT_STEP_DROPPED;
-  assign src_port[(GLOBAL_BASE+1)*4+:4] = 4'd0;
-
-  assign src_valid[GLOBAL_BASE+2] = evt_ext_overflow;
-  assign src_data[(GLOBAL_BASE+2)*32+:32] = 32'd0;
-  assign src_code[(GLOBAL_BASE+2)*8+:8] = SQ_EVT_EXT_OVERFLOW;
-  assign src_port[(GLOBAL_BASE+2)*4+:4] = 4'd0;
-
-  assign src_valid[GLOBAL_BASE+3] = evt_saturation;
-  assign src_data[(GLOBAL_BASE+3)*32+:32] = evt_saturation_data;
-  assign src_code[(GLOBAL_BASE+3)*8+:8] = SQ_EVT_SATURATION;
-  assign src_port[(GLOBAL_BASE+3)*4+:4] = 4'd0;
-
-  assign src_valid[GLOBAL_BASE+4] = evt_backward_slew;
-  assign src_data[(GLOBAL_BASE+4)*32+:32] = 32'd0;
-  assign src_code[(GLOBAL_BASE+4)*8+:8] = SQ_EVT_BACKWARD_SLEW;
-  assign src_port[(GLOBAL_BASE+4)*4+:4] = 4'd0;
-
-  assign src_valid[GLOBAL_BASE+5] = evt_utc_offset_change;
-  assign src_data[(GLOBAL_BASE+5)*32+:32] = evt_utc_offset_change_data;
-  assign src_code[(GLOBAL_BASE+5)*8+:8] = SQ_EVT_UTC_OFFSET_CHANGE;
-  assign src_port[(GLOBAL_BASE+5)*4+:4] = 4'd0;
-
-  assign src_valid[GLOBAL_BASE+6] = seq_stage_timeout;
-  assign src_data[(GLOBAL_BASE+6)*32+:32] = seq_stage_timeout_data;
-  assign src_code[(GLOBAL_BASE+6)*8+:8] = SQ_EVT_STAGE_TIMEOUT;
-  assign src_port[(GLOBAL_BASE+6)*4+:4] = 4'd0;
-
-  assign src_valid[GLOBAL_BASE+7] = seq_lock_lost;
-  assign src_data[(GLOBAL_BASE+7)*32+:32] = seq_lock_lost_data;
-  assign src_code[(GLOBAL_BASE+7)*8+:8] = SQ_EVT_LOCK_LOST;
-  assign src_port[(GLOBAL_BASE+7)*4+:4] = 4'd0;
-
-  assign src_valid[GLOBAL_BASE+8] = seq_holdover_entry;
-  assign src_data[(GLOBAL_BASE+8)*32+:32] = seq_holdover_entry_data;
-  assign src_code[(GLOBAL_BASE+8)*8+:8] = SQ_EVT_HOLDOVER_ENTRY;
-  assign src_port[(GLOBAL_BASE+8)*4+:4] = 4'd0;
-
-  assign src_valid[GLOBAL_BASE+9] = seq_locked;
-  assign src_data[(GLOBAL_BASE+9)*32+:32] = seq_locked_data;
-  assign src_code[(GLOBAL_BASE+9)*8+:8] = SQ_EVT_LOCKED;
-  assign src_port[(GLOBAL_BASE+9)*4+:4] = 4'd0;
+  // records to the log's source buses
+  generate
+    for (source = 0; source < NUM_SRC; source = source + 1) begin : g_sources
+      assign {src_valid[source], src_data[source*32+:32], src_code[source*8+:8], src_port[source*4+:4]} =
+          src_record[source*RECORD_W+:RECORD_W];
+    end
+  endgenerate
 
   // event log
   wire       written;
