@@ -1,8 +1,8 @@
-// Clause 36 receive state machine, one code group per instance.
-// sq_pcs_rx chains two of these per word. The state held between groups is
-// always a waiting state. RECEIVE and EPD2_CHECK_END only exist inside this
-// step, where they are resolved with the two look-ahead groups. RX_DV, RX_ER
-// and RXD keep their value unless a state assigns them, as in the standard.
+// Clause 36 receive state machine for one code group, chained twice per word
+// in sq_pcs_rx. The state held between groups is always a waiting state,
+// because RECEIVE and EPD2_CHECK_END are resolved inside the step with the
+// two look-ahead groups. RX_DV, RX_ER and RXD keep their value unless a state
+// assigns them, as in the standard.
 module sq_pcs_rx_fsm (
     input  wire [ 4:0] state,
     input  wire        dv,

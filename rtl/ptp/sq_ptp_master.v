@@ -1,9 +1,9 @@
 // Master side of one port. Two interval timers raise Sync and Announce, a
 // Sync's TX completion turns into its Follow_Up, and every timestamped
 // Delay_Req is answered through a four-entry Delay_Resp queue. The pending
-// messages are offered to the builder one at a time, Follow_Up first, then
-// Delay_Resp, Sync and Announce. Only one Sync is in flight, so the next one
-// waits until the previous Follow_Up has gone or its Sync was aborted.
+// messages go to the builder one at a time, Follow_Up first, then Delay_Resp,
+// Sync and Announce, and the next Sync waits until the Follow_Up of the
+// previous one has gone or that Sync was aborted.
 
 module sq_ptp_master (
     input wire clk,

@@ -1,10 +1,10 @@
 // PTP frame parser. We follow the RX frame bus word by word at line rate,
 // capture the network headers and the PTP fields at fixed word positions, and
-// judge the frame in the cycle after its last word. A handled message of our
-// transport and domain is released as a record two cycles after last, only
-// when the MAC status is clean. Every frame gets one host decision at the same
-// time. The field registers hold their values for at least six more cycles,
-// because the next frame reaches its PTP words no earlier than that.
+// judge the frame in the cycle after its last word. Two cycles after last, a
+// handled message of our transport and domain with clean MAC status is
+// released as a record, and every frame gets its host decision. The field
+// registers hold their values for at least six more cycles, because the next
+// frame reaches its PTP words no earlier than that.
 
 module sq_ptp_rx (
     input wire clk,

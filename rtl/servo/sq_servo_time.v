@@ -1,10 +1,10 @@
-// Time loop of the servo, once per accepted PTP offset.
-// The loop owns the correction that is added to the main loop's setpoint base.
-// An offset within the step limit goes through the shared PI engine, and its
-// slew-limited output is subtracted from the correction. A larger offset, when
-// a step is allowed in its direction, becomes a whole-cycle step of the time
-// of day, and the sub-cycle remainder is left for the PI path to slew. Clamped
-// updates that keep shrinking the offset are reported as slew progress.
+// Time loop of the servo, run once per accepted PTP offset. It owns the
+// correction that is added to the main loop's setpoint base. An offset within
+// the step limit goes through the shared PI engine and its slew-limited output
+// is subtracted from the correction, while a larger offset, when a step is
+// allowed in its direction, becomes a whole-cycle step of the time of day with
+// the sub-cycle remainder left for the PI path to slew. Clamped updates that
+// keep shrinking the offset are reported as slew progress.
 module sq_servo_time (
     input wire clk,
     input wire rst,
