@@ -104,36 +104,36 @@ module sq_ptp_engine #(
   `include "sq_defs.vh"
 
   // parsed message
-  wire                msg_valid;
-  wire [         3:0] msg_type;
-  wire [        15:0] msg_seq;
-  wire [        79:0] msg_source;
-  wire [        63:0] msg_correction;
-  wire [        47:0] msg_ts_sec;
-  wire [        31:0] msg_ts_ns;
-  wire [        79:0] msg_requesting;
-  wire [SQ_ANN_W-1:0] msg_announce;
-  wire [        93:0] msg_rx_ts;
-  wire [         3:0] msg_rx_epoch;
-  wire                msg_rx_ts_valid;
+  wire                    msg_valid;
+  wire [             3:0] msg_type;
+  wire [            15:0] msg_seq;
+  wire [SQ_PORT_ID_W-1:0] msg_source;
+  wire [     SQ_TI_W-1:0] msg_correction;
+  wire [    SQ_SEC_W-1:0] msg_ts_sec;
+  wire [            31:0] msg_ts_ns;
+  wire [SQ_PORT_ID_W-1:0] msg_requesting;
+  wire [    SQ_ANN_W-1:0] msg_announce;
+  wire [     SQ_TS_W-1:0] msg_rx_ts;
+  wire [  SQ_EPOCH_W-1:0] msg_rx_epoch;
+  wire                    msg_rx_ts_valid;
 
   // builder requests
-  wire                master_req_valid;
-  wire                master_req_ready;
-  wire [         3:0] master_req_type;
-  wire [        15:0] master_req_seq;
-  wire                master_req_tag_valid;
-  wire [         2:0] master_req_tag;
-  wire [        47:0] master_req_ts_sec;
-  wire [        29:0] master_req_ts_ns;
-  wire [        63:0] master_req_correction;
-  wire [        79:0] master_req_requesting;
-  wire                dreq_valid;
-  wire                dreq_ready;
-  wire [        15:0] dreq_seq;
-  wire [         2:0] dreq_tag;
-  wire                req_ready;
-  wire                dresp_drop;
+  wire                    master_req_valid;
+  wire                    master_req_ready;
+  wire [             3:0] master_req_type;
+  wire [            15:0] master_req_seq;
+  wire                    master_req_tag_valid;
+  wire [    SQ_TAG_W-1:0] master_req_tag;
+  wire [    SQ_SEC_W-1:0] master_req_ts_sec;
+  wire [     SQ_NS_W-1:0] master_req_ts_ns;
+  wire [     SQ_TI_W-1:0] master_req_correction;
+  wire [SQ_PORT_ID_W-1:0] master_req_requesting;
+  wire                    dreq_valid;
+  wire                    dreq_ready;
+  wire [            15:0] dreq_seq;
+  wire [    SQ_TAG_W-1:0] dreq_tag;
+  wire                    req_ready;
+  wire                    dresp_drop;
 
   sq_ptp_rx parser (
       .clk            (clk),
@@ -297,7 +297,7 @@ module sq_ptp_engine #(
       .req_tag                  (master_req_valid ? master_req_tag : dreq_tag),
       .req_ts_sec               (master_req_ts_sec),
       .req_ts_ns                (master_req_ts_ns),
-      .req_correction           (master_req_valid ? master_req_correction : 64'd0),
+      .req_correction           (master_req_valid ? master_req_correction : {SQ_TI_W{1'b0}}),
       .req_requesting           (master_req_requesting),
       .m_tx_valid               (m_tx_valid),
       .m_tx_ready               (m_tx_ready),

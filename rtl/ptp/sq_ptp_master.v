@@ -44,42 +44,42 @@ module sq_ptp_master (
   `include "sq_defs.vh"
 
   localparam integer QUEUE_ADDR_W = 2;
-  localparam integer QUEUE_W = 80 + 16 + SQ_SEC_W + SQ_NS_W + SQ_TI_W;
+  localparam integer QUEUE_W = SQ_PORT_ID_W + 16 + SQ_SEC_W + SQ_NS_W + SQ_TI_W;
 
   // Sync tags are 0 to 3, Delay_Req tags of the slave side 4 to 7
   localparam SYNC_TAG_MSB = 1'b0;
 
-  wire                  master_mode = port_state == SQ_PS_MASTER;
+  wire                    master_mode = port_state == SQ_PS_MASTER;
 
   // timers
-  reg  [          31:0] sync_timer_reg;
-  reg                   sync_due_reg;
-  reg  [          31:0] announce_timer_reg;
-  reg                   announce_due_reg;
+  reg  [            31:0] sync_timer_reg;
+  reg                     sync_due_reg;
+  reg  [            31:0] announce_timer_reg;
+  reg                     announce_due_reg;
 
   // Sync and Follow_Up
-  reg                   sync_wait_cpl_reg;
-  reg  [           1:0] sync_tag_reg;
-  reg  [          15:0] sync_next_seq_reg;
-  reg  [          15:0] sync_sent_seq_reg;
-  reg                   follow_up_pending_reg;
-  reg  [          93:0] t1_reg;
-  reg  [          15:0] announce_seq_reg;
+  reg                     sync_wait_cpl_reg;
+  reg  [             1:0] sync_tag_reg;
+  reg  [            15:0] sync_next_seq_reg;
+  reg  [            15:0] sync_sent_seq_reg;
+  reg                     follow_up_pending_reg;
+  reg  [     SQ_TS_W-1:0] t1_reg;
+  reg  [            15:0] announce_seq_reg;
 
   // Delay_Resp queue
-  wire                  queue_wr_valid;
-  wire                  queue_wr_ready;
-  wire [   QUEUE_W-1:0] queue_wr_data;
-  wire                  queue_rd_valid;
-  wire                  queue_rd_ready;
-  wire [   QUEUE_W-1:0] queue_rd_data;
-  wire [QUEUE_ADDR_W:0] queue_level;
+  wire                    queue_wr_valid;
+  wire                    queue_wr_ready;
+  wire [     QUEUE_W-1:0] queue_wr_data;
+  wire                    queue_rd_valid;
+  wire                    queue_rd_ready;
+  wire [     QUEUE_W-1:0] queue_rd_data;
+  wire [  QUEUE_ADDR_W:0] queue_level;
 
-  wire [          79:0] queue_requesting;
-  wire [          15:0] queue_seq;
-  wire [  SQ_SEC_W-1:0] queue_sec;
-  wire [   SQ_NS_W-1:0] queue_ns;
-  wire [   SQ_TI_W-1:0] queue_correction;
+  wire [SQ_PORT_ID_W-1:0] queue_requesting;
+  wire [            15:0] queue_seq;
+  wire [    SQ_SEC_W-1:0] queue_sec;
+  wire [     SQ_NS_W-1:0] queue_ns;
+  wire [     SQ_TI_W-1:0] queue_correction;
 
   assign req_tag = {SYNC_TAG_MSB, sync_tag_reg};
 

@@ -106,8 +106,8 @@ module sq_ptp_rx (
   reg  [              15:0] length_reg;
   reg  [               7:0] domain_reg;
   reg  [              15:0] flags_reg;
-  reg  [              63:0] correction_reg;
-  reg  [              79:0] source_reg;
+  reg  [       SQ_TI_W-1:0] correction_reg;
+  reg  [  SQ_PORT_ID_W-1:0] source_reg;
   reg  [              15:0] seq_reg;
   reg  [              79:0] ts_reg;
   reg  [        TAIL_W-1:0] tail_reg;
@@ -305,14 +305,14 @@ module sq_ptp_rx (
 
   // Announce body, bytes 44 to 63
   wire [15:0] ann_utc_offset = tail_reg[159:144];
-  wire [ 7:0] ann_priority1 = tail_reg[135:128];
-  wire [ 7:0] ann_clock_class = tail_reg[127:120];
-  wire [ 7:0] ann_clock_accuracy = tail_reg[119:112];
+  wire [7:0] ann_priority1 = tail_reg[135:128];
+  wire [7:0] ann_clock_class = tail_reg[127:120];
+  wire [7:0] ann_clock_accuracy = tail_reg[119:112];
   wire [15:0] ann_variance = tail_reg[111:96];
-  wire [ 7:0] ann_priority2 = tail_reg[95:88];
-  wire [63:0] ann_gm_identity = tail_reg[87:24];
+  wire [7:0] ann_priority2 = tail_reg[95:88];
+  wire [SQ_CLOCK_ID_W-1:0] ann_gm_identity = tail_reg[87:24];
   wire [15:0] ann_steps_removed = tail_reg[23:8];
-  wire [ 7:0] ann_time_source = tail_reg[7:0];
+  wire [7:0] ann_time_source = tail_reg[7:0];
 
   assign msg_announce = {
     ann_priority1,

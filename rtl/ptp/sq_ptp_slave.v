@@ -64,25 +64,25 @@ module sq_ptp_slave #(
   `include "sq_defs.vh"
 
   localparam [15:0] PORT_NUMBER = 16'd1 + PORT[15:0];
-  localparam [31:0] NS_LIMIT = 32'd1000000000;
+  localparam [31:0] NS_LIMIT = {2'b00, SQ_NS_PER_SEC};
 
   // Delay_Req tags are 4 to 7, Sync tags of the master side 0 to 3
   localparam DREQ_TAG_MSB = 1'b1;
 
   wire slave_mode = port_state == SQ_PS_UNCALIBRATED || port_state == SQ_PS_SLAVE;
-  wire [79:0] own_port_id = {cfg_clock_identity, PORT_NUMBER};
+  wire [SQ_PORT_ID_W-1:0] own_port_id = {cfg_clock_identity, PORT_NUMBER};
   wire ts_ok = msg_ts_ns < NS_LIMIT;
 
   // last Sync
   reg sync_active_reg;
   reg sync_stored_reg;
   reg sync_watch_reg;
-  reg [79:0] sync_source_reg;
+  reg [SQ_PORT_ID_W-1:0] sync_source_reg;
   reg [15:0] sync_seq_reg;
-  reg [93:0] sync_t2_reg;
-  reg [3:0] sync_epoch_reg;
+  reg [SQ_TS_W-1:0] sync_t2_reg;
+  reg [SQ_EPOCH_W-1:0] sync_epoch_reg;
   reg sync_t2_valid_reg;
-  reg [63:0] sync_correction_reg;
+  reg [SQ_TI_W-1:0] sync_correction_reg;
   reg [31:0] sync_timer_reg;
 
   // Delay_Req in flight and its answer
@@ -94,8 +94,8 @@ module sq_ptp_slave #(
   reg [15:0] dreq_next_seq_reg;
   reg [15:0] dreq_sent_seq_reg;
   reg resp_wait_reg;
-  reg [93:0] t3_reg;
-  reg [3:0] t3_epoch_reg;
+  reg [SQ_TS_W-1:0] t3_reg;
+  reg [SQ_EPOCH_W-1:0] t3_epoch_reg;
 
   wire is_sync = msg_valid && msg_type == SQ_MSG_SYNC;
   wire is_follow_up = msg_valid && msg_type == SQ_MSG_FOLLOW_UP;

@@ -92,33 +92,33 @@ module sq_ptp_tx #(
   localparam [7:0] LOG_INTERVAL_UNSPECIFIED = 8'h7F;
 
   // latched request
-  reg               busy_reg;
-  reg               transport_reg;
-  reg  [       3:0] type_reg;
-  reg  [      15:0] seq_reg;
-  reg               tag_valid_reg;
-  reg  [       2:0] tag_reg;
-  reg  [      47:0] sec_reg;
-  reg  [      29:0] ns_reg;
-  reg  [      63:0] correction_reg;
-  reg  [      79:0] requesting_reg;
-  reg  [WORD_W-1:0] word_reg;
+  reg                      busy_reg;
+  reg                      transport_reg;
+  reg  [              3:0] type_reg;
+  reg  [             15:0] seq_reg;
+  reg                      tag_valid_reg;
+  reg  [     SQ_TAG_W-1:0] tag_reg;
+  reg  [     SQ_SEC_W-1:0] sec_reg;
+  reg  [      SQ_NS_W-1:0] ns_reg;
+  reg  [      SQ_TI_W-1:0] correction_reg;
+  reg  [ SQ_PORT_ID_W-1:0] requesting_reg;
+  reg  [       WORD_W-1:0] word_reg;
 
   // latched Announce dataset
-  reg  [       7:0] ann_priority1_reg;
-  reg  [       7:0] ann_clock_class_reg;
-  reg  [       7:0] ann_clock_accuracy_reg;
-  reg  [      15:0] ann_variance_reg;
-  reg  [       7:0] ann_priority2_reg;
-  reg  [      63:0] ann_gm_identity_reg;
-  reg  [      15:0] ann_steps_removed_reg;
-  reg  [      15:0] ann_utc_offset_reg;
-  reg  [       7:0] ann_time_source_reg;
-  reg  [      15:0] ann_flags_reg;
+  reg  [              7:0] ann_priority1_reg;
+  reg  [              7:0] ann_clock_class_reg;
+  reg  [              7:0] ann_clock_accuracy_reg;
+  reg  [             15:0] ann_variance_reg;
+  reg  [              7:0] ann_priority2_reg;
+  reg  [SQ_CLOCK_ID_W-1:0] ann_gm_identity_reg;
+  reg  [             15:0] ann_steps_removed_reg;
+  reg  [             15:0] ann_utc_offset_reg;
+  reg  [              7:0] ann_time_source_reg;
+  reg  [             15:0] ann_flags_reg;
 
-  wire              accept = req_valid && !busy_reg;
-  wire              advance = !m_tx_valid || m_tx_ready;
-  wire              event_message = !type_reg[3];
+  wire                     accept = req_valid && !busy_reg;
+  wire                     advance = !m_tx_valid || m_tx_ready;
+  wire                     event_message = !type_reg[3];
 
   assign req_ready = !busy_reg;
   assign m_tx_keep = 2'b11;
