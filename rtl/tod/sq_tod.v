@@ -61,64 +61,66 @@ module sq_tod #(
   localparam [SUM_W-1:0] TWO_SEC_LOW = 48'd131072000000000;
   localparam [SUM_W-1:0] PPS_LOW = PPS_PERIOD_NS * 48'd65536;
   localparam [SUM_W-1:0] TWO_PPS_LOW = PPS_PERIOD_NS * 48'd131072;
-  localparam [20:0] CYCLE_LOW = 21'd1048576;
+  localparam integer INCREMENT_W = SQ_CYCLE_SUBNS_LOG2 + 1;
+  localparam [INCREMENT_W-1:0] CYCLE_LOW = 21'd1048576;
   localparam signed [31:0] TRIM_MAX = 32'sd524287;
   localparam signed [31:0] TRIM_MIN = -32'sd524288;
-  localparam [20:0] ALIGN_TRIM = 21'd4096;
+  localparam [INCREMENT_W-1:0] ALIGN_TRIM = 21'd4096;
   localparam integer EXT_ADDR_W = 2;
 
-  reg         [  SQ_SEC_W-1:0] sec_reg;
-  reg         [     LOW_W-1:0] low_reg;
-  reg         [     LOW_W-1:0] res_reg;
-  reg         [SQ_EPOCH_W-1:0] epoch_reg;
-  reg                          valid_reg;
-  reg                          pps_tick_reg;
-  reg                          pps_out_reg;
-  reg         [          31:0] pps_count_reg;
-  reg         [   SQ_TS_W-1:0] tod_prev_reg;
-  reg                          ext_level_reg;
-  reg                          ext_overflow_reg;
+  reg         [   SQ_SEC_W-1:0] sec_reg;
+  reg         [      LOW_W-1:0] low_reg;
+  reg         [      LOW_W-1:0] res_reg;
+  reg         [ SQ_EPOCH_W-1:0] epoch_reg;
+  reg                           valid_reg;
+  reg                           pps_tick_reg;
+  reg                           pps_out_reg;
+  reg         [           31:0] pps_count_reg;
+  reg         [    SQ_TS_W-1:0] tod_prev_reg;
+  reg                           ext_level_reg;
+  reg                           ext_overflow_reg;
 
-  wire                         jump_apply;
-  wire                         jump_set;
-  wire        [          47:0] adj_sec;
-  wire        [     LOW_W-1:0] adj_low;
-  wire        [     LOW_W-1:0] adj_res;
+  wire                          jump_apply;
+  wire                          jump_set;
+  wire        [   SQ_SEC_W-1:0] adj_sec;
+  wire        [      LOW_W-1:0] adj_low;
+  wire        [      LOW_W-1:0] adj_res;
 
-  wire                         grid;
-  wire signed [          31:0] trim_signed;
-  wire        [          20:0] trim_clamped;
-  wire        [          20:0] align_step;
-  wire        [          20:0] increment;
+  wire                          grid;
+  wire signed [           31:0] trim_signed;
+  wire        [INCREMENT_W-1:0] trim_clamped;
+  wire        [INCREMENT_W-1:0] align_step;
+  wire        [INCREMENT_W-1:0] increment;
+  wire        [      SUM_W-1:0] increment_wide;
 
-  wire        [     LOW_W-1:0] add_low;
-  wire        [  SQ_SEC_W-1:0] add_sec;
-  wire        [     LOW_W-1:0] add_res;
+  wire        [      LOW_W-1:0] add_low;
+  wire        [   SQ_SEC_W-1:0] add_sec;
+  wire        [      LOW_W-1:0] add_res;
   // the top bits of the no-wrap sums are known to be zero
   /* verilator lint_off UNUSEDSIGNAL */
-  wire        [     SUM_W-1:0] low_keep;
-  wire        [     SUM_W-1:0] low_less_one;
-  wire        [     SUM_W-1:0] low_less_two;
-  wire        [     SUM_W-1:0] res_keep;
-  wire        [     SUM_W-1:0] res_less_one;
-  wire        [     SUM_W-1:0] res_less_two;
+  wire        [      SUM_W-1:0] low_keep;
+  wire        [      SUM_W-1:0] low_less_one;
+  wire        [      SUM_W-1:0] low_less_two;
+  wire        [      SUM_W-1:0] res_keep;
+  wire        [      SUM_W-1:0] res_less_one;
+  wire        [      SUM_W-1:0] res_less_two;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire        [     LOW_W-1:0] low_next;
-  wire        [  SQ_SEC_W-1:0] sec_next;
-  wire        [     LOW_W-1:0] res_next;
-  wire                         res_wrapped;
-  wire                         jump_forward;
-  wire                         jump_large;
-  wire                         jump_short_back;
-  wire                         res_wrapped_twice;
-  wire                         fire;
-  wire        [          31:0] pps_count_next;
+  wire        [      LOW_W-1:0] low_next;
+  wire        [   SQ_SEC_W-1:0] sec_next;
+  wire        [      LOW_W-1:0] res_next;
+  wire                          res_wrapped;
+  wire                          jump_forward;
+  wire                          jump_large;
+  wire                          jump_short_back;
+  wire                          res_wrapped_twice;
+  wire                          fire;
+  wire        [           31:0] pps_count_next;
 
-  wire                         ext_level;
-  wire                         ext_rise;
-  wire                         ext_wr_ready;
+  wire                          ext_level;
+  wire                          ext_rise;
+  wire                          ext_wr_ready;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire        [  EXT_ADDR_W:0] ext_fifo_level;  // fullness comes from wr_ready
+  wire        [   EXT_ADDR_W:0] ext_fifo_level;  // fullness comes from wr_ready
   /* verilator lint_on UNUSEDSIGNAL */
 
   sq_tod_jump #(
@@ -150,27 +152,28 @@ module sq_tod #(
   );
 
   // increment of this cycle
-  assign grid = (low_reg[19:0] == 20'd0);
+  assign grid = (low_reg[SQ_CYCLE_SUBNS_LOG2-1:0] == {SQ_CYCLE_SUBNS_LOG2{1'b0}});
   assign trim_signed = cfg_trim;
-  assign trim_clamped = (trim_signed > TRIM_MAX) ? TRIM_MAX[20:0] :
-      (trim_signed < TRIM_MIN) ? TRIM_MIN[20:0] : cfg_trim[20:0];
+  assign trim_clamped = (trim_signed > TRIM_MAX) ? TRIM_MAX[INCREMENT_W-1:0] :
+      (trim_signed < TRIM_MIN) ? TRIM_MIN[INCREMENT_W-1:0] : cfg_trim[INCREMENT_W-1:0];
   assign align_step = grid ? 21'd0 :
       (low_reg[19:12] == 8'hff) ? (ALIGN_TRIM - {9'd0, low_reg[11:0]}) : ALIGN_TRIM;
   assign increment = main_engaged ? CYCLE_LOW :
       align_req ? (CYCLE_LOW + align_step) : (CYCLE_LOW + trim_clamped);
+  assign increment_wide = {{(SUM_W - INCREMENT_W) {1'b0}}, increment};
 
   // counter with the pending jump folded in
   assign add_low = jump_apply ? adj_low : {LOW_W{1'b0}};
   assign add_sec = jump_apply ? adj_sec : {SQ_SEC_W{1'b0}};
   assign add_res = jump_apply ? adj_res : {LOW_W{1'b0}};
 
-  assign low_keep = {2'b00, low_reg} + {27'd0, increment} + {2'b00, add_low};
-  assign low_less_one = {2'b00, low_reg} + {27'd0, increment} + {2'b00, add_low} - ONE_SEC_LOW;
-  assign low_less_two = {2'b00, low_reg} + {27'd0, increment} + {2'b00, add_low} - TWO_SEC_LOW;
+  assign low_keep = {2'b00, low_reg} + increment_wide + {2'b00, add_low};
+  assign low_less_one = {2'b00, low_reg} + increment_wide + {2'b00, add_low} - ONE_SEC_LOW;
+  assign low_less_two = {2'b00, low_reg} + increment_wide + {2'b00, add_low} - TWO_SEC_LOW;
 
-  assign res_keep = {2'b00, res_reg} + {27'd0, increment} + {2'b00, add_res};
-  assign res_less_one = {2'b00, res_reg} + {27'd0, increment} + {2'b00, add_res} - PPS_LOW;
-  assign res_less_two = {2'b00, res_reg} + {27'd0, increment} + {2'b00, add_res} - TWO_PPS_LOW;
+  assign res_keep = {2'b00, res_reg} + increment_wide + {2'b00, add_res};
+  assign res_less_one = {2'b00, res_reg} + increment_wide + {2'b00, add_res} - PPS_LOW;
+  assign res_less_two = {2'b00, res_reg} + increment_wide + {2'b00, add_res} - TWO_PPS_LOW;
 
   assign low_next = !low_less_two[SUM_W-1] ? low_less_two[LOW_W-1:0] :
       !low_less_one[SUM_W-1] ? low_less_one[LOW_W-1:0] : low_keep[LOW_W-1:0];
@@ -270,14 +273,14 @@ module sq_tod #(
       .level   (ext_fifo_level)
   );
 
-  assign tod          = {sec_reg, low_reg};
-  assign tod_epoch    = epoch_reg;
-  assign time_valid   = valid_reg;
-  assign pps_tick     = pps_tick_reg;
-  assign pps_out      = pps_out_reg;
-  assign on_grid      = grid;
-  assign ext_overflow = ext_overflow_reg;
-  assign evt_ext_event = ext_rise && ext_wr_ready;
+  assign tod              = {sec_reg, low_reg};
+  assign tod_epoch        = epoch_reg;
+  assign time_valid       = valid_reg;
+  assign pps_tick         = pps_tick_reg;
+  assign pps_out          = pps_out_reg;
+  assign on_grid          = grid;
+  assign ext_overflow     = ext_overflow_reg;
+  assign evt_ext_event    = ext_rise && ext_wr_ready;
   assign evt_ext_overflow = ext_rise && !ext_wr_ready;
 
 endmodule

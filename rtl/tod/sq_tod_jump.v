@@ -52,7 +52,7 @@ module sq_tod_jump #(
     integer steps;
     begin
       steps = 0;
-      while ((64'd1 * period << steps) < 64'd1000000000) steps = steps + 1;
+      while ((64'd1 * period << steps) < {34'd0, SQ_NS_PER_SEC}) steps = steps + 1;
       reduce_steps = steps;
     end
   endfunction
@@ -68,66 +68,66 @@ module sq_tod_jump #(
   localparam [2:0] STATE_REDUCE = 3'd4;
   localparam [2:0] STATE_APPLY = 3'd5;
 
-  reg  [      2:0] state_reg;
-  reg  [      4:0] count_reg;
-  reg              from_host_reg;
-  reg              is_set_reg;
-  reg              negative_reg;
-  reg  [     59:0] div_bits_reg;
-  reg  [     25:0] div_rem_reg;
-  reg  [     47:0] set_sec_reg;
-  reg  [     29:0] set_ns_reg;
-  reg  [     47:0] adj_sec_reg;
-  reg  [LOW_W-1:0] adj_low_reg;
-  reg  [LOW_W-1:0] adj_res_reg;
-  reg  [LOW_W-1:0] reduce_div_reg;
-  reg              srv_refused_reg;
-  reg              srv_dropped_reg;
-  reg              host_refused_reg;
+  reg  [         2:0] state_reg;
+  reg  [         4:0] count_reg;
+  reg                 from_host_reg;
+  reg                 is_set_reg;
+  reg                 negative_reg;
+  reg  [        59:0] div_bits_reg;
+  reg  [        25:0] div_rem_reg;
+  reg  [SQ_SEC_W-1:0] set_sec_reg;
+  reg  [ SQ_NS_W-1:0] set_ns_reg;
+  reg  [SQ_SEC_W-1:0] adj_sec_reg;
+  reg  [   LOW_W-1:0] adj_low_reg;
+  reg  [   LOW_W-1:0] adj_res_reg;
+  reg  [   LOW_W-1:0] reduce_div_reg;
+  reg                 srv_refused_reg;
+  reg                 srv_dropped_reg;
+  reg                 host_refused_reg;
 
-  wire             idle;
-  wire             host_any;
-  wire             take_host_set;
-  wire             take_host_step;
-  wire             take_srv_set;
-  wire             take_srv_step;
-  wire             take_step;
-  wire             take_set;
-  wire             take_host;
+  wire                idle;
+  wire                host_any;
+  wire                take_host_set;
+  wire                take_host_step;
+  wire                take_srv_set;
+  wire                take_srv_step;
+  wire                take_step;
+  wire                take_set;
+  wire                take_host;
   // steps are whole cycles, so the low four bits are ignored
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [     63:0] step_value;
+  wire [        63:0] step_value;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [     59:0] step_units;
-  wire [     59:0] step_magnitude;
-  wire             step_backward;
-  wire [     47:0] set_sec_value;
-  wire [     29:0] set_ns_value;
-  wire             set_ns_bad;
-  wire             reject_step;
-  wire             reject_set;
+  wire [        59:0] step_units;
+  wire [        59:0] step_magnitude;
+  wire                step_backward;
+  wire [SQ_SEC_W-1:0] set_sec_value;
+  wire [ SQ_NS_W-1:0] set_ns_value;
+  wire                set_ns_bad;
+  wire                reject_step;
+  wire                reject_set;
 
-  wire [     26:0] div_trial_1;
-  wire             div_ge_1;
-  wire [     25:0] div_rem_1;
-  wire [     26:0] div_trial_2;
-  wire             div_ge_2;
-  wire [     25:0] div_rem_2;
+  wire [        26:0] div_trial_1;
+  wire                div_ge_1;
+  wire [        25:0] div_rem_1;
+  wire [        26:0] div_trial_2;
+  wire                div_ge_2;
+  wire [        25:0] div_rem_2;
 
-  wire [     29:0] step_ns_part;
-  wire [     47:0] quotient;
+  wire [ SQ_NS_W-1:0] step_ns_part;
+  wire [SQ_SEC_W-1:0] quotient;
 
-  wire [LOW_W-1:0] set_low;
-  wire [  LOW_W:0] diff_low_direct;
+  wire [   LOW_W-1:0] set_low;
+  wire [     LOW_W:0] diff_low_direct;
   // never carries out, because it is only used after a borrow
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [  LOW_W:0] diff_low_wrapped;
+  wire [     LOW_W:0] diff_low_wrapped;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire             diff_borrow;
-  wire [     47:0] diff_sec_direct;
-  wire [     47:0] diff_sec_borrow;
-  wire [     47:0] diff_sec;
-  wire             diff_backward;
+  wire                diff_borrow;
+  wire [SQ_SEC_W-1:0] diff_sec_direct;
+  wire [SQ_SEC_W-1:0] diff_sec_borrow;
+  wire [SQ_SEC_W-1:0] diff_sec;
+  wire                diff_backward;
 
   assign idle = (state_reg == STATE_IDLE);
 
