@@ -37,31 +37,31 @@ module sq_delay_coarse_set (
   localparam [LOW_W+1:0] TWO_SEC_LOW_48 = 48'd131072000000000;
   localparam [LOW_W+1:0] SET_LEAD_LOW = 48'd2097152;
 
-  reg              negative_reg;
-  reg  [     47:0] set_q_reg;
-  reg  [LOW_W-1:0] set_rem_reg;
-  reg  [     47:0] set_vsec_reg;
-  reg              set_valid_reg;
-  reg  [     47:0] set_sec_reg;
-  reg  [     29:0] set_ns_reg;
+  reg                 negative_reg;
+  reg  [SQ_SEC_W-1:0] set_quotient_reg;
+  reg  [   LOW_W-1:0] set_rem_reg;
+  reg  [SQ_SEC_W-1:0] set_offset_sec_reg;
+  reg                 set_valid_reg;
+  reg  [SQ_SEC_W-1:0] set_sec_reg;
+  reg  [ SQ_NS_W-1:0] set_ns_reg;
 
-  reg              div_start;
-  reg  [     46:0] div_rem_init;
-  reg  [     31:0] div_low_bits;
-  reg  [      5:0] div_count;
-  reg  [     46:0] div_divisor;
+  reg                 div_start;
+  reg  [        46:0] div_rem_init;
+  reg  [        31:0] div_low_bits;
+  reg  [         5:0] div_count;
+  reg  [        46:0] div_divisor;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire             div_busy;
+  wire                div_busy;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [     46:0] div_remainder;
+  wire [        46:0] div_remainder;
 
-  wire [LOW_W+1:0] set_low_keep;
-  wire [LOW_W+1:0] set_low_less_one;
-  wire [LOW_W+1:0] set_low_less_two;
+  wire [   LOW_W+1:0] set_low_keep;
+  wire [   LOW_W+1:0] set_low_less_one;
+  wire [   LOW_W+1:0] set_low_less_two;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [LOW_W-1:0] set_low;  // rounded down to 16 ns
+  wire [   LOW_W-1:0] set_low;  // rounded down to 16 ns
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [     47:0] set_sec_next;
+  wire [SQ_SEC_W-1:0] set_sec_next;
 
   // divider operands
   always @(*) begin
@@ -99,19 +99,20 @@ module sq_delay_coarse_set (
   assign set_low_less_two = set_low_keep - TWO_SEC_LOW_48;
   assign set_low = !set_low_less_two[LOW_W+1] ? set_low_less_two[LOW_W-1:0] :
       !set_low_less_one[LOW_W+1] ? set_low_less_one[LOW_W-1:0] : set_low_keep[LOW_W-1:0];
-  assign set_sec_next = !set_low_less_two[LOW_W+1] ? (set_vsec_reg + tod[93:LOW_W] + 48'd2) :
-      !set_low_less_one[LOW_W+1] ? (set_vsec_reg + tod[93:LOW_W] + 48'd1) :
-      (set_vsec_reg + tod[93:LOW_W]);
+  assign set_sec_next =
+      !set_low_less_two[LOW_W+1] ? (set_offset_sec_reg + tod[SQ_TS_W-1:LOW_W] + 48'd2) :
+      !set_low_less_one[LOW_W+1] ? (set_offset_sec_reg + tod[SQ_TS_W-1:LOW_W] + 48'd1) :
+      (set_offset_sec_reg + tod[SQ_TS_W-1:LOW_W]);
 
   always @(posedge clk) begin
     if (rst) begin
-      negative_reg  <= 1'b0;
-      set_q_reg     <= 48'd0;
-      set_rem_reg   <= {LOW_W{1'b0}};
-      set_vsec_reg  <= 48'd0;
-      set_valid_reg <= 1'b0;
-      set_sec_reg   <= 48'd0;
-      set_ns_reg    <= 30'd0;
+      negative_reg       <= 1'b0;
+      set_quotient_reg   <= 48'd0;
+      set_rem_reg        <= {LOW_W{1'b0}};
+      set_offset_sec_reg <= 48'd0;
+      set_valid_reg      <= 1'b0;
+      set_sec_reg        <= 48'd0;
+      set_ns_reg         <= 30'd0;
     end else begin
       set_valid_reg <= 1'b0;
 
@@ -124,20 +125,20 @@ module sq_delay_coarse_set (
         ST_SET_FLOOR: begin
           if (div_done) begin
             if (!negative_reg) begin
-              set_q_reg   <= {28'd0, div_quotient[19:0]};
+              set_quotient_reg <= {28'd0, div_quotient[19:0]};
               set_rem_reg <= div_remainder[LOW_W-1:0];
             end else if (div_remainder == 47'd0) begin
-              set_q_reg   <= ~{28'd0, div_quotient[19:0]} + 48'd1;
+              set_quotient_reg <= ~{28'd0, div_quotient[19:0]} + 48'd1;
               set_rem_reg <= {LOW_W{1'b0}};
             end else begin
-              set_q_reg   <= ~{28'd0, div_quotient[19:0]};
+              set_quotient_reg <= ~{28'd0, div_quotient[19:0]};
               set_rem_reg <= ONE_SEC_LOW[LOW_W-1:0] - div_remainder[LOW_W-1:0];
             end
           end
         end
 
         ST_SET_SEC: begin
-          set_vsec_reg <= set_q_reg - diff_sec;
+          set_offset_sec_reg <= set_quotient_reg - diff_sec;
         end
 
         ST_SET_OUT: begin
