@@ -102,8 +102,8 @@ module sq_servo #(
   // The main loop sees its error modulo one cycle, so a setpoint change of
   // half a cycle or more per update would slip instead of slew.
   localparam [31:0] SLEW_MAX = 32'h0007_ffff;
-  localparam integer FM_COUNT_W = FREQ_MEM_LOG2 + 1;
-  localparam [FM_COUNT_W-1:0] FM_COUNT_FULL = 1 << FREQ_MEM_LOG2;
+  localparam integer FREQ_MEM_COUNT_W = FREQ_MEM_LOG2 + 1;
+  localparam [FREQ_MEM_COUNT_W-1:0] FREQ_MEM_COUNT_FULL = 1 << FREQ_MEM_LOG2;
   localparam integer SAT_LIMIT = (SAT_COUNT < 1) ? 1 : SAT_COUNT;
   localparam integer SAT_W = $clog2(SAT_LIMIT + 1);
   localparam [SAT_W-1:0] SAT_FULL = SAT_LIMIT[SAT_W-1:0];
@@ -450,20 +450,22 @@ module sq_servo #(
   reg [31:0] evt_saturation_data_reg;
 
   // frequency memory, 16 fraction bits
-  reg [31:0] fm_reg;
-  reg [FM_COUNT_W-1:0] fm_count_reg;
-  reg fm_valid_reg;
-  reg fm_sample_reg;
-  reg [15:0] fm_code_in_reg;
-  reg fm_add_reg;
-  reg fm_first_reg;
+  reg [31:0] freq_mem_reg;
+  reg [FREQ_MEM_COUNT_W-1:0] freq_mem_count_reg;
+  reg freq_mem_valid_reg;
+  reg freq_mem_sample_reg;
+  reg [15:0] freq_mem_code_in_reg;
+  reg freq_mem_add_reg;
+  reg freq_mem_first_reg;
   // the low bits of the difference fall off the averaging shift
   /* verilator lint_off UNUSEDSIGNAL */
-  reg [32:0] fm_delta_reg;
+  reg [32:0] freq_mem_delta_reg;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg [15:0] fm_code_reg;
-  wire [16:0] fm_rounded = {1'b0, fm_reg[31:16]} + {16'h0, fm_reg[15]};
-  wire [31:0] fm_step = {{(FREQ_MEM_LOG2 - 1) {fm_delta_reg[32]}}, fm_delta_reg[32:FREQ_MEM_LOG2]};
+  reg [15:0] freq_mem_code_reg;
+  wire [16:0] freq_mem_rounded = {1'b0, freq_mem_reg[31:16]} + {16'h0, freq_mem_reg[15]};
+  wire [31:0] freq_mem_step = {
+    {(FREQ_MEM_LOG2 - 1) {freq_mem_delta_reg[32]}}, freq_mem_delta_reg[32:FREQ_MEM_LOG2]
+  };
 
   wire main_rsp_used = main_rsp && main_engaged_reg;
   wire holdover_entry = holdover && !holdover_reg;
@@ -523,9 +525,9 @@ module sq_servo #(
 
       if (holdover_entry) begin
         main_clamp_run_reg <= {SAT_W{1'b0}};
-        if (fm_valid_reg) begin
+        if (freq_mem_valid_reg) begin
           main_send_reg <= 1'b1;
-          main_code_reg <= clamp_code(fm_code_reg, cfg_main_dac_min, cfg_main_dac_max);
+          main_code_reg <= clamp_code(freq_mem_code_reg, cfg_main_dac_min, cfg_main_dac_max);
         end
       end
     end
@@ -533,36 +535,36 @@ module sq_servo #(
 
   always @(posedge clk) begin
     if (rst) begin
-      fm_reg         <= 32'h0;
-      fm_count_reg   <= {FM_COUNT_W{1'b0}};
-      fm_valid_reg   <= 1'b0;
-      fm_sample_reg  <= 1'b0;
-      fm_code_in_reg <= 16'h0;
-      fm_add_reg     <= 1'b0;
-      fm_first_reg   <= 1'b0;
-      fm_delta_reg   <= 33'h0;
-      fm_code_reg    <= 16'h0000;
+      freq_mem_reg         <= 32'h0;
+      freq_mem_count_reg   <= {FREQ_MEM_COUNT_W{1'b0}};
+      freq_mem_valid_reg   <= 1'b0;
+      freq_mem_sample_reg  <= 1'b0;
+      freq_mem_code_in_reg <= 16'h0;
+      freq_mem_add_reg     <= 1'b0;
+      freq_mem_first_reg   <= 1'b0;
+      freq_mem_delta_reg   <= 33'h0;
+      freq_mem_code_reg    <= 16'h0000;
     end else begin
-      fm_sample_reg <= main_rsp_used && (stage == SQ_STAGE_LOCKED);
-      fm_add_reg    <= fm_sample_reg;
-      fm_code_reg   <= fm_rounded[16] ? 16'hffff : fm_rounded[15:0];
+      freq_mem_sample_reg <= main_rsp_used && (stage == SQ_STAGE_LOCKED);
+      freq_mem_add_reg    <= freq_mem_sample_reg;
+      freq_mem_code_reg   <= freq_mem_rounded[16] ? 16'hffff : freq_mem_rounded[15:0];
 
       if (main_rsp_used) begin
-        fm_code_in_reg <= clamp_code(pi_rsp_value[15:0], cfg_main_dac_min, cfg_main_dac_max);
+        freq_mem_code_in_reg <= clamp_code(pi_rsp_value[15:0], cfg_main_dac_min, cfg_main_dac_max);
       end
 
-      if (fm_sample_reg) begin
-        fm_first_reg <= fm_count_reg == {FM_COUNT_W{1'b0}};
-        fm_delta_reg <= {1'b0, fm_code_in_reg, 16'h0} - {1'b0, fm_reg};
+      if (freq_mem_sample_reg) begin
+        freq_mem_first_reg <= freq_mem_count_reg == {FREQ_MEM_COUNT_W{1'b0}};
+        freq_mem_delta_reg <= {1'b0, freq_mem_code_in_reg, 16'h0} - {1'b0, freq_mem_reg};
       end
 
-      if (fm_add_reg) begin
-        fm_reg <= fm_first_reg ? {fm_code_in_reg, 16'h0} : fm_reg + fm_step;
-        if (fm_count_reg != FM_COUNT_FULL) begin
-          fm_count_reg <= fm_count_reg + 1'b1;
+      if (freq_mem_add_reg) begin
+        freq_mem_reg <= freq_mem_first_reg ? {freq_mem_code_in_reg, 16'h0} : freq_mem_reg + freq_mem_step;
+        if (freq_mem_count_reg != FREQ_MEM_COUNT_FULL) begin
+          freq_mem_count_reg <= freq_mem_count_reg + 1'b1;
         end
-        if (fm_count_reg + 1'b1 == FM_COUNT_FULL) begin
-          fm_valid_reg <= 1'b1;
+        if (freq_mem_count_reg + 1'b1 == FREQ_MEM_COUNT_FULL) begin
+          freq_mem_valid_reg <= 1'b1;
         end
       end
     end
@@ -595,11 +597,11 @@ module sq_servo #(
   assign main_err            = main_err_reg;
   assign helper_sat          = helper_sat_level;
   assign main_sat            = main_sat_level;
-  assign freq_mem_valid      = fm_valid_reg;
+  assign freq_mem_valid      = freq_mem_valid_reg;
   assign main_engaged        = main_engaged_reg;
   assign sts_helper_dac      = helper_code_reg;
   assign sts_main_dac        = main_code_reg;
-  assign sts_freq_mem        = fm_code_reg;
+  assign sts_freq_mem        = freq_mem_code_reg;
   assign sts_setpoint        = setpoint_status_reg;
   assign evt_saturation      = evt_saturation_reg;
   assign evt_saturation_data = evt_saturation_data_reg;
