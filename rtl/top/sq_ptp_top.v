@@ -84,9 +84,11 @@ module sq_ptp_top #(
   // The time timeout covers a slew of 9 ns (the step limit of time acquisition)
   // at the reset slew limit and 16 Sync intervals more, so a cold start with the
   // reset values ends within the sum of the stage timeouts.
-  localparam integer SLEW_UNITS_RESET = (SLEW_LIMIT_RESET > 32'd524287) ? 524287 :
+  localparam integer SLEW_UNITS_MAX = 524287;
+  localparam integer COLD_SLEW_SUBNS = 9 * 65536;
+  localparam integer SLEW_UNITS_RESET = (SLEW_LIMIT_RESET > SLEW_UNITS_MAX) ? SLEW_UNITS_MAX :
       (SLEW_LIMIT_RESET == 32'd0) ? 1 : SLEW_LIMIT_RESET;
-  localparam integer COLD_SLEW_SYNCS = (9 * 65536 + SLEW_UNITS_RESET - 1) / SLEW_UNITS_RESET;
+  localparam integer COLD_SLEW_SYNCS = (COLD_SLEW_SUBNS + SLEW_UNITS_RESET - 1) / SLEW_UNITS_RESET;
   localparam [31:0] TIME_TIMEOUT_RESET = (16 + COLD_SLEW_SYNCS) * SYNC_INTERVAL_RESET;
   localparam integer PORT_COUNTERS = 24;
 
@@ -99,8 +101,8 @@ module sq_ptp_top #(
   wire ext_overflow_clear;
   wire evt_pop;
   wire host_set_valid;
-  wire [47:0] host_set_sec;
-  wire [29:0] host_set_ns;
+  wire [SQ_SEC_W-1:0] host_set_sec;
+  wire [SQ_NS_W-1:0] host_set_ns;
   wire host_step_valid;
   wire [63:0] host_step_ns;
   wire [NUM_PORTS-1:0] an_restart;
@@ -138,7 +140,7 @@ module sq_ptp_top #(
   wire [31:0] cfg_rt_limit;
   wire [31:0] cfg_rt_outlier_thr;
   wire [31:0] cfg_off_outlier_thr;
-  wire [63:0] cfg_clock_identity;
+  wire [SQ_CLOCK_ID_W-1:0] cfg_clock_identity;
   wire [7:0] cfg_priority1;
   wire [7:0] cfg_priority2;
   wire [7:0] cfg_clock_class;
@@ -198,22 +200,22 @@ module sq_ptp_top #(
   wire xr_port;
   wire xr_kind;
   wire [77:0] xr_master_ts;
-  wire [93:0] xr_slave_ts;
-  wire [3:0] xr_slave_epoch;
-  wire [63:0] xr_correction;
+  wire [SQ_TS_W-1:0] xr_slave_ts;
+  wire [SQ_EPOCH_W-1:0] xr_slave_epoch;
+  wire [SQ_TI_W-1:0] xr_correction;
   wire [15:0] xr_seq_id;
 
   wire off_valid;
   wire off_port;
   wire [63:0] off_value;
   wire off_outlier;
-  wire [3:0] off_epoch;
+  wire [SQ_EPOCH_W-1:0] off_epoch;
   wire [NUM_PORTS-1:0] delay_valid;
   wire [NUM_PORTS*64-1:0] delay_ms;
   wire [NUM_PORTS*64-1:0] sts_offset;
   wire set_valid;
-  wire [47:0] set_sec;
-  wire [29:0] set_ns;
+  wire [SQ_SEC_W-1:0] set_sec;
+  wire [SQ_NS_W-1:0] set_ns;
   wire [31:0] cnt_epoch_discard;
   wire [31:0] cnt_outlier;
   wire [31:0] cnt_order_error;
@@ -279,7 +281,7 @@ module sq_ptp_top #(
   wire [7:0] ds_clock_accuracy;
   wire [15:0] ds_variance;
   wire [7:0] ds_priority2;
-  wire [63:0] ds_gm_identity;
+  wire [SQ_CLOCK_ID_W-1:0] ds_gm_identity;
   wire [15:0] ds_steps_removed;
   wire [15:0] ds_utc_offset;
   wire [7:0] ds_time_source;
