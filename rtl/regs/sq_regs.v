@@ -296,13 +296,13 @@ module sq_regs #(
           ADDR_TOD_STEP_LO: step_ns_reg[31:0] <= s_apb_pwdata;
           ADDR_TOD_STEP_HI: step_ns_reg[63:32] <= s_apb_pwdata;
           ADDR_TOD_CMD: begin
-            set_pulse_reg  <= s_apb_pwdata[0];
-            step_pulse_reg <= s_apb_pwdata[1];
+            set_pulse_reg  <= s_apb_pwdata[TOD_CMD_SET];
+            step_pulse_reg <= s_apb_pwdata[TOD_CMD_STEP];
           end
           default: ;
         endcase
         if (port_exists && (port_offset == PADDR_AN_CMD)) begin
-          an_restart_reg[port_sel] <= s_apb_pwdata[0];
+          an_restart_reg[port_sel] <= s_apb_pwdata[AN_CMD_RESTART];
         end
       end
     end

@@ -128,4 +128,9 @@ localparam integer CTRL_EXT_OVF_CLEAR = 4;
 localparam integer CTRL_EVT_POP = 5;
 localparam integer IRQ_BITS = 7;
 
+// command bits of TOD_CMD and of the port's AN_CMD
+localparam integer TOD_CMD_SET = 0;
+localparam integer TOD_CMD_STEP = 1;
+localparam integer AN_CMD_RESTART = 0;
+
 /* verilator lint_on UNUSEDPARAM */
