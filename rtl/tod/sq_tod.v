@@ -65,6 +65,7 @@ module sq_tod #(
   localparam [INCREMENT_W-1:0] CYCLE_LOW = 21'd1048576;
   localparam signed [31:0] TRIM_MAX = 32'sd524287;
   localparam signed [31:0] TRIM_MIN = -32'sd524288;
+  localparam integer ALIGN_LOG2 = 12;
   localparam [INCREMENT_W-1:0] ALIGN_TRIM = 21'd4096;
   localparam integer EXT_ADDR_W = 2;
 
@@ -87,6 +88,7 @@ module sq_tod #(
   wire        [      LOW_W-1:0] adj_res;
 
   wire                          grid;
+  wire                          near_grid;
   wire signed [           31:0] trim_signed;
   wire        [INCREMENT_W-1:0] trim_clamped;
   wire        [INCREMENT_W-1:0] align_step;
@@ -156,8 +158,10 @@ module sq_tod #(
   assign trim_signed = cfg_trim;
   assign trim_clamped = (trim_signed > TRIM_MAX) ? TRIM_MAX[INCREMENT_W-1:0] :
       (trim_signed < TRIM_MIN) ? TRIM_MIN[INCREMENT_W-1:0] : cfg_trim[INCREMENT_W-1:0];
-  assign align_step = grid ? 21'd0 :
-      (low_reg[19:12] == 8'hff) ? (ALIGN_TRIM - {9'd0, low_reg[11:0]}) : ALIGN_TRIM;
+  assign near_grid = &low_reg[SQ_CYCLE_SUBNS_LOG2-1:ALIGN_LOG2];
+  assign align_step = grid ? {INCREMENT_W{1'b0}} :
+      near_grid ? (ALIGN_TRIM - {{(INCREMENT_W - ALIGN_LOG2) {1'b0}}, low_reg[ALIGN_LOG2-1:0]}) :
+      ALIGN_TRIM;
   assign increment = main_engaged ? CYCLE_LOW :
       align_req ? (CYCLE_LOW + align_step) : (CYCLE_LOW + trim_clamped);
   assign increment_wide = {{(SUM_W - INCREMENT_W) {1'b0}}, increment};
