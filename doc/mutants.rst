@@ -13,8 +13,15 @@ not drawn.
 Where a file holds several identical copies of a row's line, the first one is
 mutated. A row leaves the table only if its copy does not build or its line is
 gone.
-A later draw only adds rows. A build error or a wall-clock time-out is never
-counted as a kill. The testbench's own cycle watchdog is.
+A later draw only adds rows, numbered after the highest row ever drawn. A
+build error or a wall-clock time-out is never counted as a kill. The
+testbench's own cycle watchdog is.
+
+Row M14 (the preamble check of lane 1 in ``sq_mac_rx.v``) left the table when
+the two per-lane frame steps of the MAC receiver became one function, because
+its line was gone. Row M31 was drawn in its place with
+``dv/mutants/draw.py --count 1 --control 1``, so the table again holds 30
+rows, 15 of them in control logic.
 
 ``make mutants`` runs every row. The ``ci`` column marks the rows whose unit
 tests pass, which CI runs with ``dv/mutants/run_mutants.py --ci``.

@@ -99,16 +99,20 @@ def shuf(items, count):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--count", type=int, default=30)
+    parser.add_argument("--control", type=int, default=None,
+                        help="control rows of the draw, half of --count by default")
     args = parser.parse_args()
+    control_count = args.count // 2 if args.control is None else args.control
     rows = []
     if TABLE.exists():
         with open(TABLE, newline="") as handle:
             rows = list(csv.DictReader(handle))
     taken = {(r["file"], r["old"]) for r in rows}
     control, data = candidate_lines()
-    picks = [("control", p) for p in shuf(control, args.count // 2)] + \
-            [("data", p) for p in shuf(data, args.count - args.count // 2)]
-    next_id = len(rows) + 1
+    picks = [("control", p) for p in shuf(control, control_count)] + \
+            [("data", p) for p in shuf(data, args.count - control_count)]
+    # rows that left the table keep their numbers retired
+    next_id = max((int(r["id"][1:]) for r in rows), default=0) + 1
     for kind, place in picks:
         rel, number = place.rsplit(":", 1)
         text = (ROOT / rel).read_text().splitlines()[int(number) - 1]
