@@ -61,13 +61,11 @@ Targets not yet met or not yet measured
        there is no hold, fast-corner or routed figure
    * - gate-level check
      - the synthesized netlist has not been simulated, from X or otherwise
-   * - top-level coverage
-     - a master switch with a new UTC offset on the boundary clock,
-       ``ext_event_in`` and ``irq`` are tested in their units but not at the
-       top level
-   * - boundary clock run
-     - one ``top_bc`` run failed early in integration like a case that was
-       later traced to the testbench, and it has not been seen since
+   * - sequenceId wrap of the block's own messages
+     - the block's own Sync and Delay_Req sequenceId counters never wrap in a
+       top-level run, because 65,536 Syncs take 268 million cycles. The wrap
+       is tested at the top level on the master's and the peer's sequenceIds
+       only
 
 Limitations of the units
 ------------------------
@@ -107,11 +105,21 @@ Limitations of the units
        detector LSBs, or clean beats can be flagged. Lowering the threshold
        while a transition is open can flag that one beat
    * - servo
-     - a cold start with several ns of sub-cycle offset needs 2 to 3
-       TIME_ACQUIRE passes, because slewing 8 ns takes about 40 Sync
-       intervals against the 16-interval time timeout. A holdover that ends
-       more than the step threshold ahead is slewed out at the slew limit,
-       which took 116 Sync intervals for 20 ns
+     - while time is valid, a holdover that ends more than the step
+       threshold ahead can only be slewed, at the slew limit (0.2 ns per Sync
+       interval in the test build). Re-lock then takes about the offset
+       divided by the slew limit, 104.3 Sync intervals for 20 ns
+       (``top_oc_slave``, ``test_oc_relock_faults``). The sequencer does not
+       time out while the slew progresses, so the bound on reaching lock or
+       holdover grows with the offset (fault manager description, Loss and
+       timeouts)
+   * - servo
+     - a change of recovery port before the first lock, to a master behind
+       the time already set from the first master, is slewed in the same way,
+       because steps are forbidden after a change of recovery port while time
+       is valid. A 20 ns case did not lock within 400,000 cycles before the
+       time timeout learned to restart on slew progress, and it has not been
+       run at the top level since
    * - port selection
      - a full foreign-master table drops a new master's Announce until an
        entry ages out. The flags sent as grandmaster come from the
