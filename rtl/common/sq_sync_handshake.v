@@ -1,8 +1,19 @@
 // Held-word crossing with a two-phase request and acknowledge.
 // The source holds the word and flips its request toggle, and the destination
-// copies the word when it sees the toggle change and answers with its own
-// toggle. Both toggles are cleared only while both sides are in reset, so a
-// word taken before a reset of one side alone is still delivered once.
+// copies the word when it sees the toggle change and answers by copying the
+// toggle into its acknowledge. The source takes the next word only once the
+// acknowledge matches its request, so at most one word is in flight.
+//
+// Reset rule. Neither toggle is ever moved by a reset: the request moves only
+// when a word is taken, and the acknowledge always follows the synchronized
+// request. In reset the destination keeps following the request but delivers
+// nothing, so a word whose request change reaches it while it is in reset is
+// discarded, and every other word is delivered exactly once. A source reset
+// only holds src_ready low, so a word it has taken is still delivered. No
+// order or overlap of the two resets can deliver a word twice, because every
+// request change is seen exactly once by the acknowledge. The toggles have no
+// reset value: a destination reset of three destination cycles, with the
+// source not in the middle of a take, aligns them at power-up.
 module sq_sync_handshake #(
     parameter integer WIDTH = 1
 ) (
@@ -21,20 +32,9 @@ module sq_sync_handshake #(
   reg              request_reg;
   reg  [WIDTH-1:0] hold_reg;
   wire             acknowledge_sync;
-  wire             dst_rst_seen;
   wire             take;
 
   reg              acknowledge_reg;
-
-  sq_sync_level #(
-      .WIDTH(1),
-      .RESET_VALUE(1'b1)
-  ) dst_rst_sync (
-      .clk(src_clk),
-      .rst(1'b0),
-      .d  (dst_rst),
-      .q  (dst_rst_seen)
-  );
 
   sq_sync_level #(
       .WIDTH(1),
@@ -50,35 +50,17 @@ module sq_sync_handshake #(
   assign take      = src_valid && src_ready;
 
   always @(posedge src_clk) begin
-    if (src_rst && dst_rst_seen) begin
-      request_reg <= 1'b0;
-    end else if (take) begin
-      request_reg <= ~request_reg;
-    end
-  end
-
-  always @(posedge src_clk) begin
     if (take) begin
-      hold_reg <= src_data;
+      request_reg <= ~request_reg;
+      hold_reg    <= src_data;
     end
   end
 
   // destination side
   wire             request_sync;
-  wire             src_rst_seen;
   reg              valid_reg;
   reg  [WIDTH-1:0] data_reg;
   wire             arrive;
-
-  sq_sync_level #(
-      .WIDTH(1),
-      .RESET_VALUE(1'b1)
-  ) src_rst_sync (
-      .clk(dst_clk),
-      .rst(1'b0),
-      .d  (src_rst),
-      .q  (src_rst_seen)
-  );
 
   sq_sync_level #(
       .WIDTH(1),
@@ -93,11 +75,7 @@ module sq_sync_handshake #(
   assign arrive = !dst_rst && (request_sync != acknowledge_reg);
 
   always @(posedge dst_clk) begin
-    if (dst_rst && src_rst_seen) begin
-      acknowledge_reg <= 1'b0;
-    end else if (arrive) begin
-      acknowledge_reg <= request_sync;
-    end
+    acknowledge_reg <= request_sync;
   end
 
   always @(posedge dst_clk) begin

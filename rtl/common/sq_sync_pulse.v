@@ -1,8 +1,11 @@
 // Toggle synchronizer for single-cycle pulses.
-// The source toggle is cleared only while both sides are in reset, so a reset
-// of one side alone never shows up as a phantom or lost pulse on the other.
-// The destination keeps sampling the toggle in reset and absorbs it, which
-// lets it take a pulse in its first cycle after reset.
+// Reset rule. The source toggle moves only for a pulse, never for a reset,
+// and the destination keeps following the synchronized toggle in its own
+// reset without pulsing. A pulse whose toggle change reaches the destination
+// while it is in reset is therefore discarded, every other pulse is delivered
+// exactly once, and no order or overlap of the two resets makes a phantom
+// pulse. The toggle has no reset value: a destination reset of three
+// destination cycles aligns the two sides at power-up.
 module sq_sync_pulse (
     input  wire src_clk,
     input  wire src_rst,
@@ -13,23 +16,10 @@ module sq_sync_pulse (
 );
 
   // source side
-  reg  toggle_reg;
-  wire dst_rst_seen;
-
-  sq_sync_level #(
-      .WIDTH(1),
-      .RESET_VALUE(1'b1)
-  ) dst_rst_sync (
-      .clk(src_clk),
-      .rst(1'b0),
-      .d  (dst_rst),
-      .q  (dst_rst_seen)
-  );
+  reg toggle_reg;
 
   always @(posedge src_clk) begin
-    if (src_rst && dst_rst_seen) begin
-      toggle_reg <= 1'b0;
-    end else if (!src_rst && src_pulse) begin
+    if (!src_rst && src_pulse) begin
       toggle_reg <= ~toggle_reg;
     end
   end

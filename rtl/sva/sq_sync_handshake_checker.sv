@@ -1,4 +1,11 @@
-// Bound checker for sq_sync_handshake
+// Bound checker for sq_sync_handshake. It holds the properties of the formal
+// proof (dv/formal/sq_sync_handshake_props.sv) as concurrent assertions.
+//
+// Rule: a taken word is delivered with dst_valid in the destination cycle
+// after its third destination edge, with its data, or it is discarded when
+// the destination was in reset at one of those three edges. A source reset
+// discards nothing. The source is ready again within six rounds (stretches
+// in which both clocks have risen).
 module sq_sync_handshake_checker #(
     parameter integer WIDTH = 1
 ) (
@@ -13,52 +20,113 @@ module sq_sync_handshake_checker #(
     input logic [WIDTH-1:0] dst_data
 );
 
-  // Taken words are counted on the source side and delivered ones on the
-  // destination side. A word may be lost only when both sides are reset
-  // together, and then the delivered count is brought level.
-  logic [31:0] taken;
-  logic [31:0] delivered;
-  logic        dst_was_reset;
+  // Nothing is checked before both sides have been through a reset, because
+  // the toggles have no reset value.
+  logic src_was_reset;
+  logic dst_was_reset;
+  logic src_checking;
+  logic dst_checking;
+
+  // Words are numbered when taken and settle in order, by delivery or as
+  // discarded, at their third destination edge. At most two are
+  // outstanding: one about to settle and the next one taken.
+  logic [       2:0] taken;
+  logic [       2:0] settled_count;
+  logic [       2:0] outstanding;
+  logic [WIDTH-1:0] taken_data      [4];
+  logic [       1:0] age_first;
+  logic [       1:0] age_second;
+  logic              reset_first;
+  logic              reset_second;
+  logic              settle;
+  logic              take;
 
   initial begin
-    taken         = 32'd0;
-    delivered     = 32'd0;
+    src_was_reset = 1'b0;
     dst_was_reset = 1'b0;
+    src_checking  = 1'b0;
+    dst_checking  = 1'b0;
+    taken         = 3'd0;
+    settled_count = 3'd0;
+    age_first     = 2'd0;
+    age_second    = 2'd0;
+    reset_first   = 1'b0;
+    reset_second  = 1'b0;
   end
 
-  always @(posedge dst_clk) if (dst_rst) dst_was_reset <= 1'b1;
-
-  // only one word is ever in flight, so the last one taken is the one due
-  logic [WIDTH-1:0] taken_data;
+  assign take        = src_valid && src_ready;
+  assign outstanding = taken - settled_count;
+  assign settle      = dst_checking && outstanding != 3'd0 && age_first == 2'd3;
 
   always @(posedge src_clk) begin
-    if (src_valid && src_ready) begin
-      taken      <= taken + 32'd1;
-      taken_data <= src_data;
+    if (src_rst) src_was_reset <= 1'b1;
+    src_checking <= src_was_reset && dst_was_reset;
+    if (take && src_checking) begin
+      taken                 <= taken + 3'd1;
+      taken_data[taken[1:0]] <= src_data;
     end
   end
 
   always @(posedge dst_clk) begin
-    if (dst_rst && src_rst) begin
-      delivered <= taken;
-    end else if (dst_valid) begin
-      delivered <= delivered + 32'd1;
-      assert (delivered < taken)
-      else $error("sq_sync_handshake: word delivered twice or never taken");
-      assert (dst_data == taken_data)
-      else $error("sq_sync_handshake: delivered %h, taken %h", dst_data, taken_data);
+    if (dst_rst) dst_was_reset <= 1'b1;
+    dst_checking <= src_was_reset && dst_was_reset;
+    if (settle) begin
+      settled_count <= settled_count + 3'd1;
+      age_first     <= outstanding >= 3'd2 ? age_second + 2'd1 : 2'd0;
+      reset_first   <= outstanding >= 3'd2 && (reset_second || dst_rst);
+      age_second    <= 2'd0;
+      reset_second  <= 1'b0;
+    end else begin
+      age_first     <= outstanding != 3'd0 ? age_first + 2'd1 : 2'd0;
+      reset_first   <= outstanding != 3'd0 && (reset_first || dst_rst);
+      age_second    <= outstanding >= 3'd2 ? age_second + 2'd1 : 2'd0;
+      reset_second  <= outstanding >= 3'd2 && (reset_second || dst_rst);
     end
   end
 
+  // Rounds the source has waited for src_ready out of reset. A round ends at
+  // a source edge with a destination edge since the previous round.
+  logic       dst_tick;
+  logic       dst_tick_seen;
+  logic [3:0] stall_rounds;
+
+  initial begin
+    dst_tick      = 1'b0;
+    dst_tick_seen = 1'b0;
+    stall_rounds  = 4'd0;
+  end
+
+  always @(posedge dst_clk) dst_tick <= !dst_tick;
+
   always @(posedge src_clk) begin
-    if (src_valid && src_ready) begin
-      assert (taken == delivered + 32'(dst_valid))
-      else $error("sq_sync_handshake: word taken while one is still in flight");
+    if (src_ready || src_rst || !src_checking) begin
+      stall_rounds <= 4'd0;
+    end else if (dst_tick != dst_tick_seen && stall_rounds != 4'd15) begin
+      stall_rounds <= stall_rounds + 4'd1;
     end
+    dst_tick_seen <= dst_tick;
   end
 
   assert property (@(posedge src_clk) src_rst |-> !src_ready)
   else $error("sq_sync_handshake: src_ready in reset");
+
+  // no phantom, no second delivery, exact latency
+  assert property (@(posedge dst_clk) dst_checking && dst_valid |-> settle)
+  else $error("sq_sync_handshake: dst_valid without a word due (phantom, doubled or late)");
+
+  // a word is discarded only by a destination reset in its flight
+  assert property (@(posedge dst_clk) settle |-> dst_valid || reset_first)
+  else $error("sq_sync_handshake: word lost without a destination reset");
+
+  // delivered with its own data
+  assert property (@(posedge dst_clk) settle && dst_valid |-> dst_data == taken_data[settled_count[1:0]])
+  else $error("sq_sync_handshake: delivered %h, taken %h", dst_data, taken_data[settled_count[1:0]]);
+
+  assert property (@(posedge dst_clk) dst_checking |-> outstanding <= 3'd2)
+  else $error("sq_sync_handshake: more than two words outstanding");
+
+  assert property (@(posedge src_clk) stall_rounds <= 4'd6)
+  else $error("sq_sync_handshake: src_ready low for more than six rounds");
 
   assert property (@(posedge dst_clk) dst_valid |=> !dst_valid)
   else $error("sq_sync_handshake: dst_valid longer than one cycle");

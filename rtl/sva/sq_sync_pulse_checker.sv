@@ -1,4 +1,10 @@
-// Bound checker for sq_sync_pulse
+// Bound checker for sq_sync_pulse. It holds the properties of the formal
+// proof (dv/formal/sq_sync_pulse_props.sv) as concurrent assertions.
+//
+// Rule: source pulses are at least three destination cycles apart. Each is
+// delivered as dst_pulse in the destination cycle after its third
+// destination edge, or discarded when the destination was in reset at one of
+// those three edges. A source reset discards nothing already sent.
 module sq_sync_pulse_checker (
     input logic src_clk,
     input logic src_rst,
@@ -12,42 +18,92 @@ module sq_sync_pulse_checker (
   logic [15:0] dst_edges;
   logic [15:0] last_pulse_edge;
   logic        seen_pulse;
+  logic        sent_pulse;
+  logic        spacing_ok;
+
+  assign sent_pulse = src_pulse && !src_rst;
 
   always @(posedge dst_clk) dst_edges <= dst_edges + 16'd1;
 
   always @(posedge src_clk) begin
-    if (src_pulse && !src_rst) begin
-      if (seen_pulse) begin
-        assert (16'(dst_edges - last_pulse_edge) >= 16'd3)
-        else $error("sq_sync_pulse: source pulses closer than three destination cycles");
-      end
+    if (sent_pulse) begin
       seen_pulse      <= 1'b1;
       last_pulse_edge <= dst_edges;
     end
   end
 
-  // Sent pulses are counted on the source side and delivered ones on the
-  // destination side, so a phantom or doubled pulse shows up as more
-  // delivered than sent.
-  logic [31:0] sent;
-  logic [31:0] delivered;
+  assign spacing_ok = !seen_pulse || 16'(dst_edges - last_pulse_edge) >= 16'd3;
+
+  assert property (@(posedge src_clk) sent_pulse |-> spacing_ok)
+  else $error("sq_sync_pulse: source pulses closer than three destination cycles");
+
+  // Nothing is checked before both sides have been through a reset, because
+  // the toggle has no reset value. Pulses are numbered when sent and settle
+  // in order at their third destination edge.
+  logic       src_was_reset;
+  logic       dst_was_reset;
+  logic       src_checking;
+  logic       dst_checking;
+  logic [2:0] sent;
+  logic [2:0] settled_count;
+  logic [2:0] outstanding;
+  logic [1:0] age_first;
+  logic [1:0] age_second;
+  logic       reset_first;
+  logic       reset_second;
+  logic       settle;
 
   initial begin
-    dst_edges  = 16'd0;
-    seen_pulse = 1'b0;
-    sent       = 32'd0;
-    delivered  = 32'd0;
+    dst_edges     = 16'd0;
+    seen_pulse    = 1'b0;
+    src_was_reset = 1'b0;
+    dst_was_reset = 1'b0;
+    src_checking  = 1'b0;
+    dst_checking  = 1'b0;
+    sent          = 3'd0;
+    settled_count = 3'd0;
+    age_first     = 2'd0;
+    age_second    = 2'd0;
+    reset_first   = 1'b0;
+    reset_second  = 1'b0;
   end
 
-  always @(posedge src_clk) if (src_pulse && !src_rst) sent <= sent + 32'd1;
+  assign outstanding = sent - settled_count;
+  assign settle      = dst_checking && outstanding != 3'd0 && age_first == 2'd3;
+
+  always @(posedge src_clk) begin
+    if (src_rst) src_was_reset <= 1'b1;
+    src_checking <= src_was_reset && dst_was_reset;
+    if (sent_pulse && src_checking) sent <= sent + 3'd1;
+  end
 
   always @(posedge dst_clk) begin
-    if (dst_pulse) begin
-      delivered <= delivered + 32'd1;
-      assert (delivered < sent)
-      else $error("sq_sync_pulse: more pulses delivered than sent");
+    if (dst_rst) dst_was_reset <= 1'b1;
+    dst_checking <= src_was_reset && dst_was_reset;
+    if (settle) begin
+      settled_count <= settled_count + 3'd1;
+      age_first     <= outstanding >= 3'd2 ? age_second + 2'd1 : 2'd0;
+      reset_first   <= outstanding >= 3'd2 && (reset_second || dst_rst);
+      age_second    <= 2'd0;
+      reset_second  <= 1'b0;
+    end else begin
+      age_first     <= outstanding != 3'd0 ? age_first + 2'd1 : 2'd0;
+      reset_first   <= outstanding != 3'd0 && (reset_first || dst_rst);
+      age_second    <= outstanding >= 3'd2 ? age_second + 2'd1 : 2'd0;
+      reset_second  <= outstanding >= 3'd2 && (reset_second || dst_rst);
     end
   end
+
+  // no phantom, no doubled pulse, exact latency
+  assert property (@(posedge dst_clk) dst_checking && dst_pulse |-> settle)
+  else $error("sq_sync_pulse: pulse without a source pulse due (phantom, doubled or late)");
+
+  // a pulse is discarded only by a destination reset in its flight
+  assert property (@(posedge dst_clk) settle |-> dst_pulse || reset_first)
+  else $error("sq_sync_pulse: pulse lost without a destination reset");
+
+  assert property (@(posedge dst_clk) dst_checking |-> outstanding <= 3'd2)
+  else $error("sq_sync_pulse: more than two pulses outstanding");
 
   assert property (@(posedge dst_clk) dst_pulse |=> !dst_pulse)
   else $error("sq_sync_pulse: dst_pulse longer than one cycle");
