@@ -1,8 +1,21 @@
 // Dual-clock FIFO with Gray pointers and the first word falling through.
-// A reset of either side starts a flush handshake that clears the pointers of
-// both sides. Each side clears its own pointer only once it knows the other
+// A reset of either side starts a flush that clears the pointers of both
+// sides. Each side clears its own pointers only while it knows the other
 // side is inactive, so no side ever samples a pointer jump, and it becomes
 // active again only after the other side has finished its clear.
+//
+// Reset rule. The flush runs on two four-phase channels, one started by each
+// side's reset. On each channel the responder's acknowledge simply follows
+// the synchronized request, in or out of reset. The requester raises its
+// request only once it sees the acknowledge of the previous flush low again,
+// so a high acknowledge always answers the request in force, and it lowers
+// the request (clearing its own pointers) only out of reset. Because the
+// request may have to wait for that return to zero, each side also sends a
+// hold level, high from the edge that takes its reset until its flush is
+// done, and the other side drops out and stays out while it sees the hold.
+// So for every order and overlap of the two resets, and for a reset in the
+// middle of a flush, both sides are inactive from two edges after they can
+// see a reset until both are out of reset and both clears are done.
 module sq_async_fifo #(
     parameter integer WIDTH  = 8,
     parameter integer ADDR_W = 4
@@ -23,17 +36,31 @@ module sq_async_fifo #(
 
   localparam integer PTR_W = ADDR_W + 1;
 
-  // The flush handshake runs on two four-phase channels, one started by each
-  // side's reset. A side holds its request from reset until the other side
-  // acknowledges, and the acknowledge follows the request back down.
+  // flush handshake, see the reset rule above
+  reg              wr_pending_reg;
   reg              wr_request_reg;
   reg              wr_acknowledge_reg;
+  reg              wr_hold_reg;
+  reg              rd_pending_reg;
   reg              rd_request_reg;
   reg              rd_acknowledge_reg;
+  reg              rd_hold_reg;
   wire             rd_request_sync;
   wire             rd_acknowledge_sync;
+  wire             rd_hold_sync;
   wire             wr_request_sync;
   wire             wr_acknowledge_sync;
+  wire             wr_hold_sync;
+  wire             wr_want;
+  wire             wr_raise;
+  wire             wr_accept;
+  wire             wr_pending_next;
+  wire             wr_request_next;
+  wire             rd_want;
+  wire             rd_raise;
+  wire             rd_accept;
+  wire             rd_pending_next;
+  wire             rd_request_next;
 
   reg              wr_active_reg;
   reg              rd_active_reg;
@@ -76,60 +103,65 @@ module sq_async_fifo #(
   endfunction
 
   // handshake crossings
+  // These synchronizers are never reset: a side must always see the true
+  // state of the other side's channel, also during and right after its own
+  // reset.
   sq_sync_level #(
-      .WIDTH(2),
-      .RESET_VALUE(2'b00)
+      .WIDTH(3),
+      .RESET_VALUE(3'b000)
   ) rd_handshake_sync (
       .clk(wr_clk),
-      .rst(wr_rst),
-      .d  ({rd_request_reg, rd_acknowledge_reg}),
-      .q  ({rd_request_sync, rd_acknowledge_sync})
+      .rst(1'b0),
+      .d  ({rd_request_reg, rd_acknowledge_reg, rd_hold_reg}),
+      .q  ({rd_request_sync, rd_acknowledge_sync, rd_hold_sync})
   );
 
   sq_sync_level #(
-      .WIDTH(2),
-      .RESET_VALUE(2'b00)
+      .WIDTH(3),
+      .RESET_VALUE(3'b000)
   ) wr_handshake_sync (
       .clk(rd_clk),
-      .rst(rd_rst),
-      .d  ({wr_request_reg, wr_acknowledge_reg}),
-      .q  ({wr_request_sync, wr_acknowledge_sync})
+      .rst(1'b0),
+      .d  ({wr_request_reg, wr_acknowledge_reg, wr_hold_reg}),
+      .q  ({wr_request_sync, wr_acknowledge_sync, wr_hold_sync})
   );
 
   // write side handshake
-  assign wr_clear = (wr_request_reg && rd_acknowledge_sync) || wr_acknowledge_reg;
+  // A reset is remembered as pending until the request can rise, which is
+  // once the read side's acknowledge of the previous flush is low again.
+  // The request falls, and the write pointers are cleared, at the first edge
+  // out of reset that sees the acknowledge.
+  assign wr_want         = wr_pending_reg || wr_rst;
+  assign wr_raise        = wr_want && !wr_request_reg && !rd_acknowledge_sync;
+  assign wr_accept       = wr_request_reg && rd_acknowledge_sync && !wr_rst;
+  assign wr_request_next = wr_raise || (wr_request_reg && !wr_accept);
+  assign wr_pending_next = wr_want && !wr_request_next;
+  assign wr_clear        = wr_accept || wr_acknowledge_reg;
 
   always @(posedge wr_clk) begin
-    if (wr_rst) begin
-      wr_request_reg     <= 1'b1;
-      wr_acknowledge_reg <= 1'b0;
-      wr_active_reg      <= 1'b0;
-    end else begin
-      if (rd_acknowledge_sync) begin
-        wr_request_reg <= 1'b0;
-      end
-      wr_acknowledge_reg <= rd_request_sync;
-      wr_active_reg <= !wr_request_reg && !rd_acknowledge_sync
-          && !rd_request_sync && !wr_acknowledge_reg;
-    end
+    wr_pending_reg     <= wr_pending_next;
+    wr_request_reg     <= wr_request_next;
+    wr_hold_reg        <= wr_pending_next || wr_request_next;
+    wr_acknowledge_reg <= rd_request_sync;
+    wr_active_reg      <= !wr_rst && !wr_want && !wr_request_reg && !wr_acknowledge_reg
+        && !rd_request_sync && !rd_acknowledge_sync && !rd_hold_sync;
   end
 
   // read side handshake
-  assign rd_clear = (rd_request_reg && wr_acknowledge_sync) || rd_acknowledge_reg;
+  assign rd_want         = rd_pending_reg || rd_rst;
+  assign rd_raise        = rd_want && !rd_request_reg && !wr_acknowledge_sync;
+  assign rd_accept       = rd_request_reg && wr_acknowledge_sync && !rd_rst;
+  assign rd_request_next = rd_raise || (rd_request_reg && !rd_accept);
+  assign rd_pending_next = rd_want && !rd_request_next;
+  assign rd_clear        = rd_accept || rd_acknowledge_reg;
 
   always @(posedge rd_clk) begin
-    if (rd_rst) begin
-      rd_request_reg     <= 1'b1;
-      rd_acknowledge_reg <= 1'b0;
-      rd_active_reg      <= 1'b0;
-    end else begin
-      if (wr_acknowledge_sync) begin
-        rd_request_reg <= 1'b0;
-      end
-      rd_acknowledge_reg <= wr_request_sync;
-      rd_active_reg <= !rd_request_reg && !wr_acknowledge_sync
-          && !wr_request_sync && !rd_acknowledge_reg;
-    end
+    rd_pending_reg     <= rd_pending_next;
+    rd_request_reg     <= rd_request_next;
+    rd_hold_reg        <= rd_pending_next || rd_request_next;
+    rd_acknowledge_reg <= wr_request_sync;
+    rd_active_reg      <= !rd_rst && !rd_want && !rd_request_reg && !rd_acknowledge_reg
+        && !wr_request_sync && !wr_acknowledge_sync && !wr_hold_sync;
   end
 
   // write pointer
