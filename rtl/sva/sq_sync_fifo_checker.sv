@@ -46,6 +46,20 @@ module sq_sync_fifo_checker #(
   assert property (@(posedge clk) rst |-> !wr_ready && !rd_valid)
   else $error("sq_sync_fifo: handshake in reset");
 
+  // The head word is valid within one cycle of a word being stored, as in
+  // the formal proof: never two cycles in a row with a word stored and no
+  // rd_valid.
+  logic waiting;
+
+  initial waiting = 1'b0;
+
+  always @(posedge clk) begin
+    waiting <= !rst && level != '0 && !rd_valid;
+  end
+
+  assert property (@(posedge clk) waiting && !rst |-> rd_valid || level == '0)
+  else $error("sq_sync_fifo: head word not valid within one cycle of being stored");
+
   logic             stalled;
   logic [WIDTH-1:0] rd_data_last;
 
