@@ -1,41 +1,89 @@
 #!/bin/sh
-# Runs the SymbiYosys tasks below. A failed, undecided or timed-out task fails the run.
-# The powerup task of sq_sync_handshake takes about 15 minutes and is run by hand.
+# Runs every task of every SymbiYosys file in dv/formal, FORMAL_JOBS at a time
+# (default: the number of cores). The tasks are read from each file's [tasks]
+# section, and a file without one runs as a single task, so a proof added
+# later joins without any change here. Prints one line per task as it ends
+# and a summary line, and exits non-zero unless every task passed: a failed,
+# undecided (UNKNOWN), errored or timed-out task fails the run. Each task
+# keeps its own timeout from its .sby file, and FORMAL_TIMEOUT (seconds,
+# default 1200) stops a task that overruns it anyway.
 set -u
-cd "$(dirname "$0")"
-build=../../build
+here=$(cd "$(dirname "$0")" && pwd)
+build=$(cd "$here/../.." && pwd)/build/formal
+jobs=${FORMAL_JOBS:-$(nproc 2>/dev/null || echo 4)}
+limit=${FORMAL_TIMEOUT:-1200}
 mkdir -p "$build"
 
-tasks="
-sq_sync_fifo:prove
-sq_sync_fifo:cover
-sq_sync_handshake:run
-sq_sync_handshake:resets
-sq_sync_handshake:overlap
-sq_sync_handshake:cover
-sq_sync_pulse:run
-sq_sync_pulse:resets
-sq_sync_pulse:cover
-sq_async_fifo:resets
-sq_async_fifo:strict
-sq_async_fifo:cover
-sq_event_log:bmc
-sq_event_log:cover
-"
+# one "file task" pair per line; task "-" for a file without tasks
+list_tasks() {
+  for sby in "$here"/*.sby; do
+    [ -e "$sby" ] || continue
+    name=$(basename "$sby" .sby)
+    tasks=$(awk '
+      /^\[/ { in_tasks = ($0 ~ /^\[tasks\]/); next }
+      in_tasks {
+        sub(/#.*/, ""); sub(/:.*/, "")
+        for (i = 1; i <= NF; i++) print $i
+      }' "$sby")
+    if [ -z "$tasks" ]; then
+      echo "$name -"
+    else
+      for task in $tasks; do echo "$name $task"; done
+    fi
+  done
+}
 
-failed=0
-for entry in $tasks; do
-  file=${entry%%:*}
-  task=${entry#*:}
-  dir=$build/formal_${file#sq_}_$task
-  if sby -f -d "$dir" "$file.sby" "$task" > "$dir.log" 2>&1; then
+# runs one task, prints its line and leaves a result file
+run_task() {
+  name=$1
+  task=$2
+  if [ "$task" = "-" ]; then
+    dir=$build/$name
+    set -- "$name.sby"
+  else
+    dir=$build/${name}_$task
+    set -- "$name.sby" "$task"
+  fi
+  start=$(date +%s)
+  cd "$here" || exit 1
+  timeout "$limit" sby -f -d "$dir" "$@" > "$dir.log" 2>&1
+  rc=$?
+  secs=$(($(date +%s) - start))
+  status=$(sed -n 's/.*DONE (\([A-Z]*\).*/\1/p' "$dir.log" | tail -n 1)
+  if [ "$rc" -eq 124 ]; then
+    status=TIMEOUT
+  fi
+  if [ "$rc" -eq 0 ] && [ "$status" = PASS ]; then
     result=pass
   else
     result=FAIL
-    failed=1
   fi
-  status=$(sed -n 's/.*DONE (\([A-Z]*\).*/\1/p' "$dir.log" | tail -n 1)
-  printf '%-20s %-8s %-5s %s\n' "$file" "$task" "$result" "${status:-no status}"
-done
+  engine=$(sed -n 's/.*summary: engine_[0-9]* (\(.*\)) returned.*/\1/p' "$dir.log" | head -n 1)
+  mode=$(awk '$1 == "mode" { m = $2 } $1 == "depth" { d = " depth " $2 } END { print m d }' \
+    "$dir/config.sby" 2>/dev/null)
+  line=$(printf '%-20s %-10s %-5s %-8s %5d s  %s, %s' "$name" "$task" "$result" \
+    "${status:-none}" "$secs" "${mode:-no mode}" "${engine:-no engine result}")
+  echo "$line"
+  echo "$result $line" > "$build/${name}_$task.result"
+}
 
-exit $failed
+if [ "${1:-}" = "--task" ]; then
+  shift
+  run_task "$@"
+  exit 0
+fi
+
+rm -f "$build"/*.result
+begin=$(date +%s)
+list_tasks | xargs -P "$jobs" -L 1 "$0" --task
+total=$(($(date +%s) - begin))
+
+count=$(cat "$build"/*.result 2>/dev/null | wc -l)
+failed=$(grep -c '^FAIL' "$build"/*.result 2>/dev/null | awk -F: '{ n += $NF } END { print n + 0 }')
+expected=$(list_tasks | wc -l)
+if [ "$count" -ne "$expected" ]; then
+  failed=$((failed + expected - count))
+fi
+printf 'formal: %d tasks, %d passed, %d failed, %d s with %d jobs\n' \
+  "$expected" "$((expected - failed))" "$failed" "$total" "$jobs"
+[ "$failed" -eq 0 ]

@@ -1,27 +1,27 @@
 [tasks]
-resets
 strict
+live
 cover
 
 [options]
-timeout 900
-resets: mode bmc
-resets: depth 50
-strict: mode bmc
-strict: depth 50
+timeout 600
+strict: mode prove
+strict: depth 4
+live: mode prove
 cover: mode cover
-cover: depth 50
+cover: depth 60
 multiclock on
 
 [engines]
-resets: smtbmc yices
 strict: smtbmc yices
+live: abc pdr
 cover: smtbmc yices
 
 [script]
 read_verilog -formal sq_formal_domains.v
-~strict: read_slang sq_sync_level.v sq_ram_2p.v sq_async_fifo.v sq_async_fifo_props.sv --top sq_async_fifo_props
-strict: read_slang sq_sync_level.v sq_ram_2p.v sq_async_fifo.v sq_async_fifo_props.sv --top sq_async_fifo_props -G STRICT=1
+strict: read_slang sq_sync_level.v sq_ram_2p.v sq_async_fifo.v sq_async_fifo_props.sv --top sq_async_fifo_props -G LIVENESS=0
+live: read_slang sq_sync_level.v sq_ram_2p.v sq_async_fifo.v sq_async_fifo_props.sv --top sq_async_fifo_props -G SAFETY=0 -G HELPERS=0
+cover: read_slang sq_sync_level.v sq_ram_2p.v sq_async_fifo.v sq_async_fifo_props.sv --top sq_async_fifo_props -G HELPERS=0
 prep -top sq_async_fifo_props
 setundef -zero -init
 

@@ -1,16 +1,16 @@
 [tasks]
-bmc
+prove
 cover
 
 [options]
-timeout 900
-bmc: mode bmc
-bmc: depth 48
+timeout 600
+prove: mode prove
+prove: depth 12
 cover: mode cover
 cover: depth 40
 
 [engines]
-bmc: smtbmc yices
+prove: smtbmc yices
 cover: smtbmc yices
 
 [script]

@@ -89,7 +89,6 @@ module sq_event_log_props #(
   logic [COUNT_W-1:0] raised_last;
   logic [COUNT_W-1:0] pending_last;
   logic [        3:0] coalesced_last;
-  logic               coalesced_full;
   logic [        3:0] drop_last;
   logic               drop_full;
   logic               clear_last;
@@ -101,7 +100,6 @@ module sq_event_log_props #(
     raised_last    <= raised;
     pending_last   <= pending;
     coalesced_last <= cnt_evt_coalesced[3:0];
-    coalesced_full <= &cnt_evt_coalesced;
     drop_last      <= cnt_evt_drop[3:0];
     drop_full      <= &cnt_evt_drop;
     clear_last     <= cnt_clear;
@@ -112,13 +110,15 @@ module sq_event_log_props #(
 
   // Each event raised last cycle is coalesced, still pending, written or
   // dropped, and exactly one of them. A counter moves by a few counts a
-  // cycle, so its low bits are enough. A saturated counter stops counting,
-  // and the balance is not checked after it.
+  // cycle, so its low bits are enough. A counter that is saturated now may
+  // have been cut short in the last step, so the balance is not checked
+  // while it shows all ones (an unbounded proof finds the step that
+  // saturates it, which a bounded one never reaches).
   logic [3:0] coalesced_step;
   logic       counting;
 
   assign coalesced_step = cnt_evt_coalesced[3:0] - (clear_last ? 4'd0 : coalesced_last);
-  assign counting = clear_last || !coalesced_full;
+  assign counting = !(&cnt_evt_coalesced);
 
   // Cycles each source has been pending without a grant. The round robin
   // reaches every source within NUM_SRC cycles.

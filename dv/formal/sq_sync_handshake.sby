@@ -1,36 +1,35 @@
 [tasks]
-run
-resets
 overlap
 powerup
+stall
 cover
 
 [options]
-powerup: timeout 1800
-~powerup: timeout 900
-run: mode prove
-resets: mode prove
-overlap: mode bmc
-overlap: depth 40
+timeout 600
+overlap: mode prove
+overlap: depth 6
 powerup: mode prove
+powerup: depth 6
+stall: mode prove
 cover: mode cover
 cover: depth 40
 multiclock on
 
 [engines]
-run: abc pdr
-resets: abc pdr
 overlap: smtbmc yices
-powerup: abc pdr
+powerup: smtbmc yices
+stall: abc pdr
 cover: smtbmc yices
 
 [script]
-run: read_verilog -formal -DSQ_FORMAL_RESETS=0 sq_formal_domains.v
-resets: read_verilog -formal sq_formal_domains.v
-overlap: read_verilog -formal -DSQ_FORMAL_RESET_GAP=0 sq_formal_domains.v
-powerup: read_verilog -formal -DSQ_FORMAL_RESETS=0 -DSQ_FORMAL_STARTUP_EDGES=7 -DSQ_FORMAL_CLOCK_RATIO=2 sq_formal_domains.v
+overlap: read_verilog -formal sq_formal_domains.v
+stall: read_verilog -formal sq_formal_domains.v
 cover: read_verilog -formal sq_formal_domains.v
-read_slang sq_sync_level.v sq_sync_handshake.v sq_sync_handshake_props.sv --top sq_sync_handshake_props
+powerup: read_verilog -formal -DSQ_FORMAL_RESETS=0 -DSQ_FORMAL_STARTUP_EDGES=3 sq_formal_domains.v
+overlap: read_slang sq_sync_level.v sq_sync_handshake.v sq_sync_handshake_props.sv --top sq_sync_handshake_props -G STALL=0
+powerup: read_slang sq_sync_level.v sq_sync_handshake.v sq_sync_handshake_props.sv --top sq_sync_handshake_props -G STALL=0 -G HELPERS=2
+stall: read_slang sq_sync_level.v sq_sync_handshake.v sq_sync_handshake_props.sv --top sq_sync_handshake_props
+cover: read_slang sq_sync_level.v sq_sync_handshake.v sq_sync_handshake_props.sv --top sq_sync_handshake_props -G HELPERS=0
 prep -top sq_sync_handshake_props
 ~powerup: setundef -zero -init
 

@@ -1,6 +1,9 @@
-// Formal wrapper for sq_sync_handshake, both clocks free
+// Formal wrapper for sq_sync_handshake, both clocks free, resets in any
+// order and overlap
 module sq_sync_handshake_props #(
-    parameter integer WIDTH = 1
+    parameter integer WIDTH   = 1,
+    parameter integer HELPERS = 1,
+    parameter integer STALL   = 1
 ) (
     input logic             src_clk,
     input logic             src_rst_in,
@@ -11,20 +14,39 @@ module sq_sync_handshake_props #(
     input logic             track_pick
 );
 
-  localparam integer COUNT_W = 2;
+  // The request of a word reaches the destination's acknowledge at the third
+  // destination edge after the take, so dst_valid shows it at the fourth.
+  // A word is discarded only when the destination was in reset at one of
+  // the first three.
+  localparam integer COUNT_W = 3;
 
-  logic src_rst;
-  logic dst_rst;
-  logic settled;
+  logic       src_rst;
+  logic       dst_rst;
+  logic       settled;
+  logic [4:0] quiet_rounds;
+  logic       src_stall;
+  logic [3:0] src_stall_rounds;
+  logic       start_done;
+  logic [2:0] dst_start_edges;
 
   sq_formal_domains domains (
-      .a_clk   (src_clk),
-      .a_rst_in(src_rst_in),
-      .a_rst   (src_rst),
-      .b_clk   (dst_clk),
-      .b_rst_in(dst_rst_in),
-      .b_rst   (dst_rst),
-      .settled (settled)
+      .a_clk         (src_clk),
+      .a_rst_in      (src_rst_in),
+      .a_rst         (src_rst),
+      .b_clk         (dst_clk),
+      .b_rst_in      (dst_rst_in),
+      .b_rst         (dst_rst),
+      .settled       (settled),
+      .quiet_rounds  (quiet_rounds),
+      .a_stall       (src_stall),
+      .a_stall_rounds(src_stall_rounds),
+      .a_rise        (),
+      .b_rise        (),
+      .a_mark        (1'b0),
+      .b_edges_since_mark(),
+      .b_edges_since_mark_now(),
+      .start_done    (start_done),
+      .b_start_edges (dst_start_edges)
   );
 
   logic             src_ready;
@@ -45,37 +67,59 @@ module sq_sync_handshake_props #(
       .dst_data (dst_data)
   );
 
-  // words taken and delivered
+  // Words are numbered when taken. Each is settled, in order, either by its
+  // delivery or by being written off as discarded.
   logic               take;
-  logic               joint_reset;
   logic [COUNT_W-1:0] taken = '0;
-  logic [COUNT_W-1:0] delivered = '0;
-  logic [COUNT_W-1:0] in_flight;
+  logic [COUNT_W-1:0] settled_count = '0;
+  logic [COUNT_W-1:0] outstanding;
 
   assign take        = src_valid && src_ready;
-  assign joint_reset = src_rst && dst_rst;
-  assign in_flight   = taken - delivered;
+  assign outstanding = taken - settled_count;
+
+  logic               took = 1'b0;
 
   always @(posedge src_clk) begin
     if (take) taken <= taken + 1'b1;
+    if (take) took <= 1'b1;
   end
 
-  // Both resets meet only at start-up, where no word is in flight.
+  // Age in destination edges of the oldest outstanding word and of the one
+  // after it, and whether the destination was in reset during that age.
+  // Each word settles at age three, by its delivery or as discarded.
+  logic [1:0] age_first = '0;
+  logic [1:0] age_second = '0;
+  logic       reset_first = 1'b0;
+  logic       reset_second = 1'b0;
+  logic       settle;
+
+  assign settle = outstanding != '0 && age_first == 2'd3;
+
   always @(posedge dst_clk) begin
-    if (joint_reset) delivered <= taken;
-    else if (dst_valid) delivered <= delivered + 1'b1;
+    if (settle) begin
+      settled_count <= settled_count + 1'b1;
+      age_first     <= outstanding >= 2 ? age_second + 2'd1 : 2'd0;
+      reset_first   <= outstanding >= 2 && (reset_second || dst_rst);
+      age_second    <= 2'd0;
+      reset_second  <= 1'b0;
+    end else begin
+      age_first     <= outstanding != '0 ? age_first + 2'd1 : 2'd0;
+      reset_first   <= outstanding != '0 && (reset_first || dst_rst);
+      age_second    <= outstanding >= 2 ? age_second + 2'd1 : 2'd0;
+      reset_second  <= outstanding >= 2 && (reset_second || dst_rst);
+    end
   end
 
-  // tracked word
+  // one tracked word, chosen by the solver, with its number and data
   logic               track_set = 1'b0;
   logic               track_done = 1'b0;
   logic               tracking;
   logic [COUNT_W-1:0] tracked_index;
   logic [  WIDTH-1:0] tracked_data;
-  logic               tracked_delivery;
+  logic               tracked_settle;
 
   assign tracking = track_set != track_done;
-  assign tracked_delivery = tracking && dst_valid && (delivered == tracked_index);
+  assign tracked_settle = tracking && settle && (settled_count == tracked_index);
 
   always @(posedge src_clk) begin
     if (!tracking && take && track_pick) begin
@@ -86,16 +130,12 @@ module sq_sync_handshake_props #(
   end
 
   always @(posedge dst_clk) begin
-    if (tracked_delivery) track_done <= !track_done;
+    if (tracked_settle) track_done <= !track_done;
   end
 
-  // destination edges spent waiting
-  logic [2:0] waiting;
-
-  always @(posedge dst_clk) begin
-    if (dst_rst || dst_valid || in_flight == '0) waiting <= '0;
-    else if (waiting != 3'd7) waiting <= waiting + 3'd1;
-  end
+  // The source waits for the destination's answer only, never for the end of
+  // a destination reset.
+  assign src_stall = !src_ready && !src_rst;
 
   // properties
   always @(posedge src_clk) begin
@@ -103,29 +143,100 @@ module sq_sync_handshake_props #(
   end
 
   always @(posedge dst_clk) begin
-    if (settled && !joint_reset) begin
-      assert (!dst_valid || in_flight != '0);
-      assert (!tracked_delivery || dst_data == tracked_data);
-      assert (waiting <= 3'd3);
+    if (settled) begin
+      // no phantom, no second delivery, and the latency is exact
+      assert (!dst_valid || settle);
+      // a word is discarded only by a destination reset in its flight
+      assert (!settle || dst_valid || reset_first);
+      // the tracked word comes out with its own data
+      assert (!(tracked_settle && dst_valid) || dst_data == tracked_data);
     end
   end
 
   always @(*) begin
-    assert (in_flight <= 2);
+    if (settled) begin
+      assert (outstanding <= 2);
+      if (STALL != 0) assert (src_stall_rounds <= 4'd6);
+    end
+  end
+
+  // Helper invariants. They tie the toggle copies of the design to the
+  // words outstanding and their ages, and make the properties above
+  // inductive, so the proofs close by k-induction in seconds. They read the
+  // design's registers and mean nothing beyond the properties. With HELPERS
+  // = 1 (all-zero start) they hold in every step. With HELPERS = 2 (random
+  // flop contents) those on the design hold from the first take on, and the
+  // start-up ones below carry the proof up to it.
+  logic [3:0] dst_chain;
+  logic [2:0] src_chain;
+  logic [2:0] dst_step;
+  logic [8:0] chain_bits;
+  logic [4:0] count_bits;
+  logic [4:0] start_bits;
+
+  always @(*) begin
+    dst_chain = {dut.request_reg, dut.request_sync_inst.meta_reg, dut.request_sync_inst.sync_reg,
+                 dut.acknowledge_reg};
+    src_chain = {dut.acknowledge_reg, dut.acknowledge_sync_inst.meta_reg,
+                 dut.acknowledge_sync_inst.sync_reg};
+    dst_step = dst_chain[3:1] ^ dst_chain[2:0];
+    // words outstanding against the request copies
+    chain_bits[0] = outstanding != '0 || dst_step == 3'b000;
+    chain_bits[1] = outstanding != 3'd1 || dst_step == (age_first == 2'd0 ? 3'b100 :
+        age_first == 2'd1 ? 3'b010 : age_first == 2'd2 ? 3'b001 : 3'b000);
+    chain_bits[2] = outstanding != 3'd2 || (age_first == 2'd3 && age_second == 2'd0
+        && dst_step == 3'b100);
+    // the acknowledge copies change only once the request copies agree
+    chain_bits[3] = dst_step == 3'b000 || (src_chain == {3{dut.acknowledge_reg}});
+    chain_bits[4] = (src_chain[2] == src_chain[1]) || (src_chain[1] == src_chain[0]);
+    chain_bits[5] = dut.request_reg != src_chain[0] || outstanding == '0
+        || (outstanding == 3'd1 && age_first == 2'd3);
+    chain_bits[6] = !dut.valid_reg || (outstanding != '0 && age_first == 2'd3);
+    chain_bits[7] = !(outstanding != '0 && age_first == 2'd3 && !reset_first) || dut.valid_reg;
+    // the data of the tracked word while the design holds it
+    chain_bits[8] = (!(tracking && tracked_index == taken - 1'b1) || dut.hold_reg == tracked_data)
+        && (!(dut.valid_reg && tracking && settled_count == tracked_index)
+            || dut.data_reg == tracked_data);
+    // the bookkeeping alone
+    count_bits[0] = outstanding <= 3'd2;
+    count_bits[1] = !tracking || COUNT_W'(tracked_index - settled_count) < outstanding;
+    count_bits[2] = outstanding != '0 || (age_first == 2'd0 && !reset_first);
+    count_bits[3] = outstanding >= 3'd2 || (age_second == 2'd0 && !reset_second);
+    count_bits[4] = took || (taken == '0 && outstanding == '0 && !tracking);
+    // Start-up from random contents: until the first take the request does
+    // not move, each destination edge of the start-up reset copies it one
+    // stage further, and the source leaves reset only after the last of
+    // them, at an edge that copies the settled acknowledge.
+    start_bits[0] = took || dst_start_edges < 3'd1 || dst_chain[2] == dst_chain[3];
+    start_bits[1] = took || dst_start_edges < 3'd2 || dst_chain[1] == dst_chain[3];
+    start_bits[2] = took || dst_start_edges < 3'd3 || dst_chain[0] == dst_chain[3];
+    start_bits[3] = took || dst_start_edges < 3'd1 || !dut.valid_reg;
+    start_bits[4] = took || src_rst || !start_done || src_chain[1] == src_chain[2];
+  end
+
+  always @(*) begin
+    if (HELPERS == 1) assert (&chain_bits && &count_bits);
+    if (HELPERS == 2) assert ((&chain_bits || !took) && &count_bits && &start_bits);
   end
 
   // reachability
   logic dst_reset_seen = 1'b0;
+  logic src_reset_seen = 1'b0;
 
   always @(posedge dst_clk) begin
     if (settled && dst_rst) dst_reset_seen <= 1'b1;
   end
 
+  always @(posedge src_clk) begin
+    if (settled && src_rst) src_reset_seen <= 1'b1;
+  end
+
   always @(posedge dst_clk) begin
     if (settled) begin
-      cover (tracked_delivery && tracked_index == 2'd1);
-      cover (tracked_delivery && src_rst);
-      cover (tracked_delivery && dst_reset_seen);
+      cover (tracked_settle && dst_valid && tracked_index == 3'd2);
+      cover (tracked_settle && dst_valid && src_rst && dst_reset_seen);
+      cover (tracked_settle && !dst_valid && src_rst);
+      cover (dst_valid && src_reset_seen && dst_reset_seen && src_rst && dst_rst);
     end
   end
 

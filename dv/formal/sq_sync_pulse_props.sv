@@ -1,4 +1,5 @@
-// Formal wrapper for sq_sync_pulse, both clocks free
+// Formal wrapper for sq_sync_pulse, both clocks free, resets in any order
+// and overlap
 module sq_sync_pulse_props (
     input logic src_clk,
     input logic src_rst_in,
@@ -7,18 +8,30 @@ module sq_sync_pulse_props (
     input logic dst_rst_in
 );
 
-  logic src_rst;
-  logic dst_rst;
-  logic settled;
+  localparam integer COUNT_W = 3;
+
+  logic       src_rst;
+  logic       dst_rst;
+  logic       settled;
 
   sq_formal_domains domains (
-      .a_clk   (src_clk),
-      .a_rst_in(src_rst_in),
-      .a_rst   (src_rst),
-      .b_clk   (dst_clk),
-      .b_rst_in(dst_rst_in),
-      .b_rst   (dst_rst),
-      .settled (settled)
+      .a_clk         (src_clk),
+      .a_rst_in      (src_rst_in),
+      .a_rst         (src_rst),
+      .b_clk         (dst_clk),
+      .b_rst_in      (dst_rst_in),
+      .b_rst         (dst_rst),
+      .settled       (settled),
+      .quiet_rounds  (),
+      .a_stall       (1'b0),
+      .a_stall_rounds(),
+      .a_rise        (),
+      .b_rise        (),
+      .a_mark        (1'b0),
+      .b_edges_since_mark(),
+      .b_edges_since_mark_now(),
+      .start_done    (),
+      .b_start_edges ()
   );
 
   logic dst_pulse;
@@ -59,65 +72,76 @@ module sq_sync_pulse_props (
     if (sent_pulse) assume (mark_seen == mark && since_mark == 2'd3);
   end
 
-  // No pulse is sent while the destination is in reset, because whether the
-  // destination absorbs it depends on where it is in the synchronizer when
-  // the reset ends. A pulse in flight when the reset starts is dropped.
-  always @(*) begin
-    if (sent_pulse) assume (!dst_rst);
-  end
+  // The toggle change of a pulse reaches the destination's last stage at
+  // the third destination edge after the pulse, so dst_pulse shows it at the
+  // fourth. A pulse is discarded only when the destination was in reset at
+  // one of the first three. Pulses are numbered when sent and settle in
+  // order, by delivery or as discarded, at age three.
+  logic [COUNT_W-1:0] sent = '0;
+  logic [COUNT_W-1:0] settled_count = '0;
+  logic [COUNT_W-1:0] outstanding;
 
-  logic [2:0] sent = '0;
-  logic [2:0] delivered = '0;
-  logic [2:0] in_flight;
-  logic       dst_rst_last = 1'b0;
-
-  assign in_flight = sent - delivered;
+  assign outstanding = sent - settled_count;
 
   always @(posedge src_clk) begin
-    if (sent_pulse) sent <= sent + 3'd1;
+    if (sent_pulse) sent <= sent + 1'b1;
   end
 
-  always @(posedge dst_clk) begin
-    dst_rst_last <= dst_rst;
-    if (dst_rst) delivered <= sent;
-    else if (dst_pulse) delivered <= delivered + 3'd1;
-  end
+  logic [1:0] age_first = '0;
+  logic [1:0] age_second = '0;
+  logic       reset_first = 1'b0;
+  logic       reset_second = 1'b0;
+  logic       settle;
 
-  // destination edges spent waiting
-  logic [2:0] waiting = '0;
+  assign settle = outstanding != '0 && age_first == 2'd3;
 
   always @(posedge dst_clk) begin
-    if (dst_rst || dst_pulse || in_flight == 3'd0) waiting <= '0;
-    else if (waiting != 3'd7) waiting <= waiting + 3'd1;
+    if (settle) begin
+      settled_count <= settled_count + 1'b1;
+      age_first     <= outstanding >= 2 ? age_second + 2'd1 : 2'd0;
+      reset_first   <= outstanding >= 2 && (reset_second || dst_rst);
+      age_second    <= 2'd0;
+      reset_second  <= 1'b0;
+    end else begin
+      age_first     <= outstanding != '0 ? age_first + 2'd1 : 2'd0;
+      reset_first   <= outstanding != '0 && (reset_first || dst_rst);
+      age_second    <= outstanding >= 2 ? age_second + 2'd1 : 2'd0;
+      reset_second  <= outstanding >= 2 && (reset_second || dst_rst);
+    end
   end
 
   // properties
   always @(posedge dst_clk) begin
-    if (settled && !dst_rst) begin
-      assert (!dst_pulse || in_flight != 3'd0);
-      assert (waiting <= 3'd3);
-    end
-    if (settled && dst_rst && dst_rst_last) begin
-      assert (!dst_pulse);
+    if (settled) begin
+      // no phantom, no second delivery, and the latency is exact
+      assert (!dst_pulse || settle);
+      // a pulse is discarded only by a destination reset in its flight
+      assert (!settle || dst_pulse || reset_first);
     end
   end
 
   always @(*) begin
-    if (settled) assert (in_flight <= 3'd2);
+    if (settled) assert (outstanding <= 2);
   end
 
   // reachability
   logic dst_reset_seen = 1'b0;
+  logic src_reset_seen = 1'b0;
 
   always @(posedge dst_clk) begin
     if (settled && dst_rst) dst_reset_seen <= 1'b1;
   end
 
+  always @(posedge src_clk) begin
+    if (settled && src_rst) src_reset_seen <= 1'b1;
+  end
+
   always @(posedge dst_clk) begin
     if (settled) begin
-      cover (dst_pulse && delivered == 3'd2);
+      cover (dst_pulse && settled_count == 3'd2);
       cover (dst_pulse && src_rst);
-      cover (dst_pulse && dst_reset_seen);
+      cover (dst_pulse && dst_reset_seen && src_reset_seen);
+      cover (settle && !dst_pulse && src_rst);
     end
   end
 
