@@ -15,6 +15,14 @@ TESTS = [
         seed=1588,
     ),
     dict(
+        name="common_reset_orders",
+        toplevel="sq_common_harness",
+        sources=["dv/tests/common/sq_common_harness.v"],
+        filelists=["rtl/common/files.f", "rtl/common/sva.f"],
+        test_module="test_common_resets",
+        seed=1588,
+    ),
+    dict(
         name="common_ram_macros",
         toplevel="sq_ram_macro_harness",
         sources=[

@@ -13,6 +13,8 @@ from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
 from cocotb.utils import get_sim_time
 
+from crossing_board import EdgeLog, check_toggle_crossing, log_edges
+
 PERIOD_A = 16.0
 PERIOD_B = 16.3
 PERIOD_C = 16.3
@@ -159,15 +161,20 @@ async def sync_pulse_resets(dut):
 
 @cocotb.test()
 async def sync_handshake_resets(dut):
-    """Every taken word arrives once and in order, also across resets of one side."""
+    """Every taken word arrives once, in order, at its third destination edge,
+    across resets of each side alone. A source reset loses nothing; a
+    destination reset discards only the words whose flight it overlaps."""
     await start(dut)
     rng = random.Random(3)
     taken = []
     arrived = []
+    dst_edges = EdgeLog()
+    stop = {"done": False}
     done = False
+    word = 0x1234
 
     async def source():
-        nonlocal done
+        nonlocal done, word
         for cycle in range(1500):
             await RisingEdge(dut.clk_a)
             if cycle == 400:
@@ -177,14 +184,15 @@ async def sync_handshake_resets(dut):
             force = cycle == 404
             if force or rng.random() < 0.7:
                 dut.hs_src_valid.value = 1
-                dut.hs_src_data.value = rng.randrange(1 << 16)
+                dut.hs_src_data.value = word
             else:
                 dut.hs_src_valid.value = 0
             await FallingEdge(dut.clk_a)
             if bit(dut.hs_src_rst):
                 assert not bit(dut.hs_src_ready), "src_ready high in reset"
             if bit(dut.hs_src_valid) and bit(dut.hs_src_ready):
-                taken.append(int(dut.hs_src_data.value))
+                taken.append((now() + PERIOD_A / 2, word))
+                word = (word + 1) & 0xFFFF
         await RisingEdge(dut.clk_a)
         dut.hs_src_valid.value = 0
         done = True
@@ -199,18 +207,23 @@ async def sync_handshake_resets(dut):
                 dut.hs_dst_rst.value = 0
             await FallingEdge(dut.clk_b)
             if bit(dut.hs_dst_valid):
-                arrived.append(int(dut.hs_dst_data.value))
+                arrived.append((now() - PERIOD_B / 2, int(dut.hs_dst_data.value)))
             cycle += 1
 
+    cocotb.start_soon(log_edges(dut.clk_b, dut.hs_dst_rst, PERIOD_B, dst_edges, stop))
     cocotb.start_soon(source())
     await destination()
     for _ in range(12):
         await FallingEdge(dut.clk_b)
         if bit(dut.hs_dst_valid):
-            arrived.append(int(dut.hs_dst_data.value))
+            arrived.append((now() - PERIOD_B / 2, int(dut.hs_dst_data.value)))
+    stop["done"] = True
+    # words are consecutive numbers, unique in this test
+    got, discarded = check_toggle_crossing("handshake", taken, arrived, dst_edges)
     assert len(taken) > 100
-    assert arrived == taken, f"{len(taken)} taken, {len(arrived)} arrived, first difference at " \
-        f"{next(i for i, (a, b) in enumerate(zip(arrived + [None], taken + [None])) if a != b)}"
+    # the source reset discards nothing, the 9-cycle destination reset some
+    assert 0 < discarded <= 4, f"{discarded} words discarded"
+    dut._log.info(f"{len(taken)} taken, {got} delivered, {discarded} discarded by the destination reset")
 
 
 @cocotb.test()
