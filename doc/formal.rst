@@ -4,12 +4,32 @@ Formal proofs
 The FIFOs, the clock crossings and the event log are proven with SymbiYosys
 at small sizes. Simulation rarely hits the cases that break these blocks
 (a word lost or sent twice, a stale word after a flush, an event that
-vanishes when the log is full), so we let the solver search for them. Each
-proof has a wrapper ``dv/formal/<module>_props.sv`` that instantiates the
-module with free inputs, keeps a small reference model of what must come
-out, and states the properties as immediate assertions of one expression.
-``dv/formal/run_formal.sh`` runs every task and fails if any task fails,
-stays undecided or times out.
+vanishes when the log is full, two resets that overlap by one cycle), so we
+let the solver search for them. Each proof has a wrapper
+``dv/formal/<module>_props.sv`` that instantiates the module with free
+inputs, keeps a small reference model of what must come out, and states the
+properties as immediate assertions of one expression. Every task is an
+unbounded proof (``mode prove``); none is bounded.
+
+Running them
+------------
+
+``make formal`` runs ``dv/formal/run_formal.sh``. The script finds every
+``*.sby`` file in ``dv/formal`` and every task in its ``[tasks]`` section (a
+file without one is a single task), so a proof added later, such as the
+``sq_mac_*`` ones, joins without any change to the script. It runs the tasks
+``FORMAL_JOBS`` at a time (default: the number of cores), prints one line per
+task as it ends (file, task, result, SymbiYosys status, seconds, mode and
+engine) and a closing summary line, and exits non-zero unless every task
+passed: a failed, undecided (``UNKNOWN``), errored or timed-out task fails
+the run. Each task keeps its timeout from its ``.sby`` file (600 s), and
+``FORMAL_TIMEOUT`` (default 1200 s) stops a task that overruns it anyway.
+Logs and work directories go to ``build/formal``.
+
+Runtime: ``make formal`` took 93 s wall clock (110 s of CPU) for the 13 tasks
+below with 8 jobs, on an 8-core machine that other jobs were loading at the
+same time (load average about 25). Run one at a time the tasks add up to
+about 200 s. The longest task is the async FIFO cover at about 90 s.
 
 Method
 ------
@@ -19,148 +39,180 @@ accepted word, and the wrapper records its data and its position (the number
 of words accepted before it that are still inside). Every read moves the
 position down by one, and the read at position zero must return the tracked
 data. Because the solver can pick any word with any data, this covers loss,
-duplication, reordering and corruption. For example, if a FIFO delivered
-word 3 twice, tracking word 4 would show word 3's data at position zero. The
-async FIFO also marks its tracked word with data bit 0, so a tracked word
-that is read after a flush is caught as well.
+duplication, reordering and corruption. The async FIFO marks its tracked word
+with data bit 0, so a tracked word that is read after a flush is caught as
+well.
 
 The two-clock proofs run with ``multiclock on``. The wrapper
 ``dv/formal/sq_formal_domains.v`` models the clocks and resets of both
 domains.
 
 * Both clocks are free and have no ratio, and every solver step moves at
-  least one of them. A depth of 50 steps is therefore at least 25 clock
-  edges.
-* Each reset is a register of its own domain. It lasts at least 4 edges of
-  both clocks, and it can start only after the other reset has been low for
-  3 edges of both clocks, so after start-up the two resets never overlap.
-* Every flop starts at zero and both resets start asserted. Only the
-  ``powerup`` task of the handshake starts from random flop contents.
+  least one of them.
+* Each reset is a register of its own domain, as a reset synchronizer gives
+  it. Both start asserted until each clock has had ``STARTUP_EDGES`` edges
+  (1, and 3 for the power-up task). After that each reset rises and falls
+  freely at edges of its own clock, for one edge or more: either side alone,
+  both overlapping in either order, both at once, one nested in the other,
+  and a reset in any phase of a flush. (Earlier versions of this model let a
+  reset start only when the other had been low for three edges of both
+  clocks, so resets never overlapped after start-up; that rule is gone.)
+* Every flop starts at zero, except in the ``powerup`` task, which starts
+  the handshake from random flop contents.
+* Progress is bounded in rounds, stretches in which both clocks have risen,
+  so the bounds do not depend on the clock ratio.
 
-The synchronizers are modelled as plain flops, so metastability is outside
+The synchronizers are modelled as ideal flops, so metastability is outside
 these proofs. The wrapper reads its own free-running domain module with
 ``read_verilog -formal`` because it uses ``$global_clock``, and every other
 file with ``read_slang``.
 
+Most proofs close by k-induction (``smtbmc yices``). Their wrappers also
+state helper invariants that tie the design's registers to the reference
+model: the toggle and handshake copies form a chain with at most one change
+in it, each word or request has an age that matches the stage it has
+reached, the pointers of both sides and their synchronized copies are in
+order within one depth, a side that is inactive with pointers not yet
+cleared is in a flush that will clear them, and the stored words hold the
+tracked word where the model expects it. The helpers are proved with the
+properties, so they add nothing the proof assumes; they only make the set
+inductive. The few bounds that need it (the handshake's ``src_ready`` delay
+and the async FIFO's activation delay, both counted in rounds) are proved by
+``abc pdr`` in tasks of their own.
+
 Results
 -------
 
-Every result below was measured on the RTL of this tree with
-``dv/formal/run_formal.sh``, except ``powerup``, which was run alone with
-``sby -f sq_sync_handshake.sby powerup`` in ``dv/formal``. Depths are solver steps. The cover tasks reach each listed
-case within the depth shown, which shows that the assumptions do not rule
-out the interesting traces.
+Every result below was measured with ``make formal`` on the RTL of this
+tree. Seconds are wall clock on the loaded machine above. "Depth" of a
+k-induction proof is its induction length in solver steps; the proof holds
+for every length of trace.
 
 .. list-table::
    :header-rows: 1
 
    * - module, size
      - task
+     - mode, engine
      - properties
-     - engine
-     - depth
-     - result
-   * - ``sq_sync_fifo``, ``ADDR_W`` 2, ``WIDTH`` 4
+     - result, s
+   * - ``sq_sync_fifo``, ``ADDR_W`` 2 (depth 4), ``WIDTH`` 4
      - ``prove``
+     - prove, abc pdr
      - no overflow, no underflow, ``level`` equals the stored count,
        ``wr_ready`` low exactly when full, tracked word read once in order
        with its data, head valid within one cycle of a stored word, head held
        while stalled, no handshake in reset
-     - abc pdr
-     - unbounded
-     - pass
+     - pass, 12
+   * - ``sq_sync_fifo``
+     - ``cover``
+     - cover depth 16, smtbmc yices
+     - full with the tracked word read, push and pop at depth minus one,
+       tracked word read in the cycle of a push into an almost empty FIFO
+     - pass, 3
    * - ``sq_sync_handshake``, ``WIDTH`` 1
-     - ``run``
-     - no resets after start-up: every taken word delivered exactly once, in
-       order, with its data, at most two in flight, ``dst_valid`` within 3
-       destination edges
-     - abc pdr
-     - unbounded
-     - pass
-   * - ``sq_sync_handshake``
-     - ``resets``
-     - as ``run``, with resets of either side alone, apart by the gap above
-     - abc pdr
-     - unbounded
-     - pass
-   * - ``sq_sync_handshake``
      - ``overlap``
-     - as ``resets``, but a reset can also start while the other side is
-       still in its start-up reset
-     - smtbmc yices
-     - 40
-     - fail (finding 1)
+     - prove (k-induction, 6), smtbmc yices
+     - resets in any order and overlap: a word shows with ``dst_valid``
+       exactly in the cycle that starts at the third destination edge after
+       its take, with its data, or is discarded, and only when the
+       destination reset was high at one of those three edges; nothing
+       delivered twice or without a take; at most two words outstanding;
+       ``src_ready`` low in reset
+     - pass, 4
    * - ``sq_sync_handshake``
      - ``powerup``
-     - as ``run``, starting from random flop contents with both resets held
-       together for 7 edges of each clock and the clocks within 2:1
-     - abc pdr
-     - unbounded
-     - pass (about 14 minutes, run by hand)
+     - prove (k-induction, 6), smtbmc yices
+     - as ``overlap``, starting from random flop contents with both resets
+       held for 3 edges of each clock (no later resets). With 2 edges it
+       fails, so 3 destination cycles are needed
+     - pass, 3
+   * - ``sq_sync_handshake``
+     - ``stall``
+     - prove, abc pdr
+     - as ``overlap``, and ``src_ready`` is low out of reset for at most 6
+       rounds
+     - pass, 29
+   * - ``sq_sync_handshake``
+     - ``cover``
+     - cover depth 40, smtbmc yices
+     - third word delivered; delivery during a source reset after a
+       destination reset; a word discarded during a source reset; a delivery
+       showing as the resets of both sides overlap
+     - pass, 6
    * - ``sq_sync_pulse``
-     - ``run``
-     - no resets after start-up: every source pulse delivered exactly once,
-       within 3 destination edges, no phantom pulse
-     - abc pdr
-     - unbounded
-     - pass
+     - ``overlap``
+     - prove, abc pdr
+     - resets in any order and overlap: each pulse shows exactly at the third
+       destination edge or is discarded, only by a destination reset at one
+       of those edges; no phantom or doubled pulse; at most two in flight
+     - pass, 11
    * - ``sq_sync_pulse``
-     - ``resets``
-     - as ``run``, with resets of either side alone. A pulse in flight when
-       the destination reset starts may be lost, no pulse is sent during it
-     - abc pdr
-     - unbounded
-     - pass
-   * - ``sq_async_fifo``, ``ADDR_W`` 2, ``WIDTH`` 2
-     - ``resets``
-     - while both sides are active, no overflow, no underflow, tracked word
-       read once in order with its data. After a reset of either side, a side
-       becomes active again only after the other side has been inactive, and
-       no word written before the flush is read after it. ``wr_ready`` and
-       ``rd_valid`` only while active. Both sides active within 15 rounds
-       (stretches in which both clocks have risen) after the resets end
-     - smtbmc yices
-     - 50
-     - pass
-   * - ``sq_async_fifo``
+     - ``cover``
+     - cover depth 40, smtbmc yices
+     - third pulse delivered, delivery during a source reset, delivery after
+       resets of both sides, a pulse discarded during a source reset
+     - pass, 3
+   * - ``sq_async_fifo``, ``ADDR_W`` 2 (depth 4), ``WIDTH`` 2
      - ``strict``
-     - as ``resets``, and a side never becomes active while the other side
-       is in reset, and goes inactive within 6 of its own edges of the other
-       side's reset
-     - smtbmc yices
-     - 50
-     - fail (finding 2)
+     - prove (k-induction, 4), smtbmc yices
+     - resets in any order and overlap, also in a flush: no overflow, no
+       underflow, tracked word read once in order with its data and never
+       after the flush that a reset starts; ``wr_ready`` and ``rd_valid``
+       only while active; a side is inactive from the third of its edges
+       after the other side takes a reset and never becomes active while that
+       reset lasts; after a reset a side becomes active again only once the
+       other side has been inactive
+     - pass, 11
+   * - ``sq_async_fifo``
+     - ``live``
+     - prove, abc pdr
+     - both sides active within 24 rounds of both resets ending
+     - pass, 14
+   * - ``sq_async_fifo``
+     - ``cover``
+     - cover depth 60, smtbmc yices
+     - tracked word read from a full FIFO; read pointer wrapped (a fifth pop
+       since the flush); a pop, a flush and a refill to full, then
+       the tracked word read; tracked word read after a reset of either side
+       in the middle of a flush; tracked word read after overlapping resets
+       in both orders
+     - pass, 92
    * - ``sq_event_log``, ``NUM_SRC`` 3
-     - ``bmc``
+     - ``prove``
+     - prove (k-induction, 12), smtbmc yices
      - every raised event is coalesced, still pending, written or dropped,
        exactly one of them (checked by count every cycle). Never written and
        dropped together, a drop counted and ``sts_overflow`` set, drops only
        when full, a push with a pop when full is kept and the level stays
        32, level follows push and pop, every pending source granted within
        ``NUM_SRC`` cycles
-     - smtbmc yices
-     - 48
-     - pass
+     - pass, 5
+   * - ``sq_event_log``
+     - ``cover``
+     - cover depth 40, smtbmc yices
+     - a push with a pop when full, a drop in a cycle with a coalesced event,
+       three events raised in one cycle and one written
+     - pass, 4
 
-The ``powerup`` task is left out of ``run_formal.sh`` because of its run
-time. The unbounded proofs of the other two-clock tasks take 20 s to 100 s
-here, and the two bounded tasks about 6 and 7 minutes. The whole script took
-16 minutes on a shared machine. On the async FIFO and on the event log abc
-pdr did not close within 15 minutes, and k-induction on the event log did
-not close at depth 40, so both are bounded proofs. The 48 steps of the event
-log include filling the log and a push with a pop when full (reached at step
-36). The 50 steps of the async FIFO include a full FIFO, a reset with a
-flush, and the tracked word written and read after it (all reached by step
-39).
+The tasks of the earlier tree map onto these as follows: the handshake's
+``run``, ``resets`` and ``overlap`` and the pulse's ``run`` and ``resets``
+are covered by the new ``overlap`` tasks, whose resets include all of theirs;
+the async FIFO's ``resets`` and ``strict`` by ``strict`` and ``live``; the
+event log's bounded ``bmc`` by ``prove``. The event log keeps its depth of 32
+(``ADDR_W`` is fixed in the RTL), which k-induction does not need to reach.
 
 The event log proof reads two internal signals, the pending flags to count
-the events that are still waiting and the grant to time each source. Its counters are compared by their low
-four bits, which is enough because they move by at most ``NUM_SRC`` a cycle,
-and the event balance is not checked once the coalesced counter has
-saturated.
+the events that are still waiting and the grant to time each source. Its
+counters are compared by their low four bits, which is enough because they
+move by at most ``NUM_SRC`` a cycle. The event balance is not checked while
+the coalesced counter shows all ones, because the step that saturates it is
+cut short (see finding 4).
 
-Each proof was checked once against a seeded fault in a copy of the RTL,
-to show that it can fail.
+Each proof was checked against seeded faults in a copy of the RTL, to show
+that it can fail. A k-induction task reports such a fault as an undecided
+induction (``UNKNOWN``, which fails ``make formal``); a bounded run of the
+same wrapper without the helpers then gives the trace named below.
 
 .. list-table::
    :header-rows: 1
@@ -168,100 +220,145 @@ to show that it can fail.
    * - module
      - fault
      - caught by
-   * - ``sq_sync_fifo``
-     - ``wr_ready`` also high when full and ``rd_ready`` is high
-     - ``prove``, ``wr_ready`` against the stored count
-   * - ``sq_sync_fifo``
-     - head kept valid after the last word is popped
-     - ``prove``, read with nothing stored
    * - ``sq_sync_handshake``
      - ``hold_reg`` loaded on every ``src_valid``
-     - ``run``, tracked data
+     - ``overlap``, tracked data (trace of 12 steps)
+   * - ``sq_sync_handshake``
+     - acknowledge frozen in destination reset (no absorbing)
+     - ``overlap``, late delivery after a destination reset (14 steps)
+   * - ``sq_sync_handshake``
+     - toggles cleared while both resets are seen (the old RTL)
+     - ``overlap``, a word lost and the next word delivered in its place
+       after a source reset that overlaps the destination's (12 steps)
    * - ``sq_sync_pulse``
-     - only rising toggles turned into pulses
-     - ``run``, delivery bound
+     - toggle cleared while both resets are seen (the old RTL)
+     - ``overlap``, phantom pulse (14 steps)
    * - ``sq_async_fifo``
-     - ``rd_valid`` without ``rd_active``, head kept over a flush
-     - ``resets``, ``rd_valid`` while inactive
+     - read side ignores the write side's hold
+     - ``strict``, read side active three edges into a write reset (23
+       steps)
+   * - ``sq_async_fifo``
+     - request raised without waiting for the acknowledge to return to zero
+     - ``strict``, overflow: more words stored than the depth (36 steps)
    * - ``sq_async_fifo``
      - pop pointer not cleared by the flush
-     - not caught by ``resets`` at depth 50, also with ``ADDR_W`` 1. abc pdr
-       on ``ADDR_W`` 1 finds it as an overflow
+     - ``strict``, induction fails on the pointer helpers. This fault was
+       missed by the earlier bounded proof at depth 50
+   * - ``sq_async_fifo``
+     - the old RTL (request raised at once in reset, handshake synchronizers
+       reset by their own side)
+     - ``strict``, the write side becomes active for a few cycles while the
+       read side still acknowledges its old flush, writes a word, drops out
+       without clearing it, and the read side reads that word after both
+       sides were inactive (39 steps)
    * - ``sq_event_log``
      - no push when full with a pop in the same cycle
-     - ``bmc``, push kept on pop when full
-
-The missed fault needs a pop, a flush and then a FIFO filled again, which
-takes more steps than the bounded depth. This is the main limit of the async
-FIFO proof.
+     - ``prove``, push kept on pop when full (36 steps)
 
 Findings
 --------
 
-1. ``sq_sync_handshake`` can deliver a word twice when the two resets
-   overlap briefly. In the trace both sides start in reset. The source leaves
-   reset, takes a word in its first cycle and is reset again one cycle later,
-   while the destination is still in reset. The destination then leaves
-   reset. The source's synchronized copy of ``dst_rst`` is still high, so it
-   clears ``request_reg`` after the destination has left reset. The
-   destination sees the request rise, delivers the word and toggles
-   ``acknowledge_reg``, then sees the request fall and delivers the same word
-   again. The same clear can drop a word when the destination has not yet
-   seen the request. Resets that never overlap pass (task ``resets``).
-2. ``sq_async_fifo`` can raise ``rd_active`` while the write side is in
-   reset, and the write side likewise. It happens when a reset starts while
-   the other side is still finishing the previous flush handshake. That side
-   then sees the old request low, becomes active for a few cycles and drops
-   out again when the new request arrives. No word is exposed because the
-   side in reset has written nothing since the last flush, but it breaks the
-   rule that both sides stay inactive until both are out of reset.
+1. ``sq_sync_handshake`` delivered a word twice, or lost it, when the two
+   resets overlapped after power-up. Both toggles were cleared while both
+   sides were in reset, each side judging the other's reset through a
+   synchronized copy. When the source was reset again while the destination
+   was still in reset, the source's stale copy let it clear its request
+   after the destination had left reset; the destination saw the request
+   move twice. Fixed in the RTL: no reset moves a toggle. The request moves
+   only on a take, and the acknowledge always follows the synchronized
+   request, in or out of reset; in reset the destination follows without
+   delivering, which discards the word. The toggles have no reset value and
+   the destination's reset aligns them at power-up (task ``powerup``).
+   Covered by ``overlap`` and ``powerup`` and by the random reset tests.
+2. ``sq_async_fifo`` could report active while the other side was in reset
+   (the old ``strict`` task). Two things were found under this heading.
+   First, the property as written (a side never becomes active at an edge
+   where the other side's reset has been high for one edge) cannot hold for
+   any design with synchronizers: a side learns of the other's reset no
+   sooner than two of its own edges after the other side takes it, and a
+   reset taken one edge before an activation is always missed. The property
+   is now stated from the edge where the other side takes its reset, with
+   the synchronizer's latency: inactive from the third edge on, and never
+   becoming active after it. Second, with overlapping resets the solver
+   found a real fault: a reset of the write side during the return to zero
+   of its previous flush raised the request at once while the read side's
+   acknowledge was still high, and because each side's own reset also
+   cleared its copies of the other side's handshake, the write side took
+   the old acknowledge for the new request after its reset, became active
+   for a few cycles while the read side still acknowledged, wrote a word,
+   and dropped out again without clearing it; the read side then read that
+   word after both sides had been inactive, so a user that flushes its own
+   state when its side goes inactive (the MAC RX numbering) would see a
+   word from before the flush. Fixed in the RTL: a request rises only once the acknowledge of
+   the previous flush is low again, a hold level tells the other side of a
+   reset at once while the request waits, the acknowledge follows the
+   request also in reset, and the handshake synchronizers are never reset.
+   Covered by ``strict`` and ``live`` and by the random reset tests.
+3. ``sq_sync_pulse`` had the same fault as the handshake (finding 1): its
+   toggle was cleared while both resets were seen, and an overlap after
+   power-up gave a phantom pulse. It was hidden by the old domain model,
+   which kept resets apart. Fixed the same way and covered by ``overlap``.
+4. The event log proof, not the RTL: the balance property checked the
+   coalesced counter's step while the counter had not been saturated one
+   cycle earlier, but a step of two that reaches saturation is cut to one.
+   A bounded proof never reaches 2^32 events, so it passed; an unbounded
+   proof showed the step, and this is why k-induction did not close before.
+   The property now skips the check while the counter shows all ones.
+5. The async FIFO's earlier bookkeeping treated "both sides inactive" as a
+   flush. A read side finishing an older flush can become active one edge
+   after a write reset it cannot know of yet and read a word written before
+   that reset, which the design allows. The reference model now counts the
+   flush at a read edge where both sides are inactive and two read edges
+   have passed since the write side was last active.
 
 Concurrent assertions
 ---------------------
 
-Each property above should also run in simulation through the bound
-checkers in ``rtl/sva``. The table lists what those checkers hold today.
+Each property above also runs in simulation, as a concurrent assertion in
+the bound checker of its unit (``rtl/sva``, bound through the unit's
+``sva.f``), under ``make test``. None uses ``or``, ``within`` or ``[->N]``,
+which Verilator does not check; state that a sequence would hold is kept in
+small registers of the checker instead. A failing assertion stops the
+simulation with an error, which fails the test.
 
 .. list-table::
    :header-rows: 1
 
    * - property
      - checker
-   * - sync FIFO order, data, level, overflow, underflow, stall hold
-     - present in ``sq_sync_fifo_checker``
-   * - sync FIFO head valid within one cycle
-     - missing
-   * - handshake no phantom, data, one in flight, ``src_ready`` in reset
-     - present in ``sq_sync_handshake_checker``
-   * - handshake delivery within 3 destination edges
-     - missing
-   * - pulse no phantom, source spacing
-     - present in ``sq_sync_pulse_checker``
-   * - pulse no loss, delivery within 3 destination edges
-     - missing
-   * - async FIFO occupancy, Gray steps, ``wr_ready``/``rd_valid`` only while
-       active, stall hold
-     - present in ``sq_async_fifo_checker``
-   * - async FIFO order and data, no stale word after a flush, activation
-       only after the other side was inactive
-     - missing
-   * - event log level, no push into full without pop, push or drop while
-       pending, no pop when empty
-     - present in ``sq_event_log_checker``
-   * - event log balance of raised, coalesced, written and dropped events,
-       drop counted with ``sts_overflow``, push kept on pop when full,
-       round-robin bound
-     - missing
+   * - sync FIFO order, data, level, overflow, underflow, stall hold, head
+       valid within one cycle
+     - ``sq_sync_fifo_checker``
+   * - handshake: delivery exactly at the third destination edge with the
+       taken data, loss only by a destination reset in the flight, no
+       phantom or doubled word, at most two outstanding, ``src_ready`` back
+       within six rounds, ``src_ready`` low in reset
+     - ``sq_sync_handshake_checker``
+   * - pulse: the same rule for pulses, source spacing
+     - ``sq_sync_pulse_checker``
+   * - async FIFO: order and data against a reference queue that the flush
+       empties (no stale word after a flush), occupancy, Gray steps,
+       ``wr_ready``/``rd_valid`` only while active, stall hold, inactive from
+       the third edge of the other side's reset and never active again during
+       it, active again only after the other side was inactive, both active
+       within 24 rounds of the resets ending
+     - ``sq_async_fifo_checker``
+   * - event log: level, record balance (written = popped + held), event
+       balance (raised = coalesced + written + dropped + still pending, one
+       grant a cycle), coalesced counter, drops counted with
+       ``sts_overflow``, push kept on pop when full, round-robin bound
+     - ``sq_event_log_checker``
 
 Not proven
 ----------
 
 * The product sizes (16-entry async FIFO, the full set of event sources).
-  The logic does not change with size, but the proofs do not show it.
-* Overlapping resets of the two sides of a crossing (the handshake fails
-  them, finding 1), and a power-up from random flop contents for every module
-  but the handshake.
-* Metastability. A synchronizer is two ideal flops here.
-* Unbounded proofs of the async FIFO and the event log, and the contents of
-  the event log records (code, port, time, data).
-* The completion of every MAC TX tag (``sq_mac_tx``) has no proof yet.
+  The logic does not change with size, but the proofs do not show it; the
+  async FIFO ``strict`` proof also passes at ``ADDR_W`` 1 and 3.
+* A power-up from random flop contents for every module but the handshake.
+* Metastability. A synchronizer is two ideal flops here, so a value that
+  changes in the sampling window is taken either before or after, never as
+  a third value.
+* The contents of the event log records (code, port, time, data).
+* The completion of every MAC TX tag (``sq_mac_tx``) has no proof in this
+  tree; its ``sq_mac_*`` tasks join ``make formal`` when they are added.

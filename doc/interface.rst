@@ -254,10 +254,30 @@ Resets
 ------
 
 Every reset is synchronous to its own clock and active high. At power-up all
-resets must be asserted together for at least 8 cycles of the slowest clock,
-because the toggles of the crossings clear only while both of their sides are
-in reset. After that each domain can be reset alone at any time. What a reset
-of each domain alone does is described in the architecture.
+resets must be asserted together, with every clock running, for at least 8
+cycles of the slowest clock. The toggles of the pulse and word crossings have
+no reset value and are aligned by the reset of their destination domain,
+which needs three destination cycles while the source is held in reset, and
+the pointers of the CDC FIFOs are cleared by the flush their resets start.
+The resets may then be released in any order.
+
+After power-up each domain can be reset at any time, for one cycle of its
+clock or more, alone or overlapping the reset of any other domain in any
+order, also in the middle of a FIFO flush. No crossing then delivers a word,
+pulse or FIFO entry twice or one that was not sent:
+
+* a word or pulse crossing delivers every item exactly once, except one
+  whose toggle reaches its destination while the destination domain is in
+  reset, which that reset discards. A reset of the source domain discards
+  nothing already taken
+* a reset of either side of a CDC FIFO empties it. An entry written before
+  the reset, or before the writing side can know of a reset of the reading
+  side, is never read once the reading side knows of the reset. Both sides
+  report inactive until both are out of reset and the flush is done, and
+  every other entry is read exactly once, in order
+
+What a reset of each domain alone does to the functions of the block is
+described in the architecture.
 
 Timestamps and PPS
 ------------------

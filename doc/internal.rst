@@ -13,7 +13,9 @@ Every clock domain has its own synchronous, active-high reset (``rst_ref``,
 ``rst_rx[p]``, ``rst_dmtd``). Inside a module the ports are called ``clk`` and
 ``rst`` when there is one domain, and ``<domain>_clk`` and ``<domain>_rst``
 when there are several. A pulse is high for exactly one cycle of its domain.
-All control state is reset. Multi-bit fields are little-endian vectors and
+All control state is reset, except the toggles of ``sq_sync_pulse`` and
+``sq_sync_handshake``, which a reset must never move and which the
+destination's reset aligns (see the common library below). Multi-bit fields are little-endian vectors and
 per-port values are packed with port 0 in the low bits (for example
 ``phase[p*W +: W]``).
 
@@ -322,14 +324,20 @@ has a bound checker in ``rtl/sva``.
      - ``src_clk``, ``src_rst``, ``src_pulse``, ``dst_clk``, ``dst_rst``,
        ``dst_pulse``
      - toggle synchronizer. Source pulses must be at least three destination
-       cycles apart
+       cycles apart. A pulse shows in the destination cycle that starts at the
+       third destination edge after it. Reset rule as for the handshake
    * - ``sq_sync_handshake``
      - ``WIDTH``
      - ``src_clk``, ``src_rst``, ``src_valid``, ``src_ready``, ``src_data``,
        ``dst_clk``, ``dst_rst``, ``dst_valid``, ``dst_data``
      - held-word request and acknowledge. A word is taken when ``src_valid``
-       and ``src_ready`` are high, ``dst_valid`` pulses once per word and
-       ``dst_data`` holds until the next
+       and ``src_ready`` are high, ``dst_valid`` pulses once per word in the
+       cycle that starts at the third destination edge after the take, and
+       ``dst_data`` holds until the next. Reset rule: no reset moves a toggle.
+       A word whose request reaches the destination while the destination is
+       in reset (at one of those three edges) is discarded by that reset,
+       every other word is delivered exactly once, and a source reset
+       discards nothing, for every order and overlap of the two resets
    * - ``sq_async_fifo``
      - ``WIDTH``, ``ADDR_W``
      - ``wr_clk``, ``wr_rst``, ``wr_valid``, ``wr_ready``, ``wr_data``,
@@ -337,8 +345,16 @@ has a bound checker in ``rtl/sva``.
        ``rd_data``, ``rd_active``
      - Gray pointers, first word falls through. A reset of either side empties
        both. ``wr_active`` and ``rd_active`` stay low, with ``wr_ready`` and
-       ``rd_valid``, until both sides are out of reset and the handshake is
-       done
+       ``rd_valid``, until both sides are out of reset and the flush is done.
+       Reset rule: a side is inactive from the third of its own edges after
+       the other side takes a reset, never becomes active while that reset
+       lasts, and both are active again within 24 rounds (stretches in which
+       both clocks have risen) of the last reset ending, for every order and
+       overlap of the resets and for a reset in the middle of a flush. A word
+       written before a reset, or before the writer can know of a read reset,
+       is never read once the reader knows of the reset; every other word is
+       read once, in order. The write side may become active a few cycles
+       before the read side or after it
    * - ``sq_sync_fifo``
      - ``WIDTH``, ``ADDR_W``
      - ``clk``, ``rst``, ``wr_valid``, ``wr_ready``, ``wr_data``, ``rd_valid``,

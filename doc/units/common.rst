@@ -16,23 +16,39 @@ source cycle. After the rising edge ``k``, ``q`` holds ``d`` as sampled at
 edge ``k - 1``.
 
 ``sq_sync_pulse`` turns each source pulse into a toggle, synchronizes the
-toggle and turns every change back into a pulse three to four destination
-cycles later. Source pulses must be at least three destination cycles apart.
+toggle and turns every change back into a pulse. A pulse sent at source edge
+``s`` shows as ``dst_pulse`` in the destination cycle that starts at the
+third destination edge after ``s``. Source pulses must be at least three
+destination cycles apart.
 
 ``sq_sync_handshake`` carries a held word. A word is taken when
 ``src_valid`` and ``src_ready`` are both high. The source holds it and flips
 its request toggle, and the destination copies it to ``dst_data``, pulses
-``dst_valid`` and answers with its acknowledge toggle, which raises
-``src_ready`` again two to three source cycles later.
+``dst_valid`` in the cycle that starts at the third destination edge after
+the take, and answers by copying the toggle into its acknowledge, which
+raises ``src_ready`` again two to three source cycles later. At most one
+word is in flight.
 
-The toggles of both modules are cleared only while both sides are in reset,
-and the destination keeps sampling the toggle during its own reset and
-absorbs it. A reset of one side alone therefore never produces a phantom
-pulse or word. A pulse sent while the destination is in reset is lost, but
-a word taken by the handshake before a reset of either side is still
-delivered once. Because the toggles are cleared only together, the two
-resets must be held together for at least eight cycles of the slower clock
-at power-up.
+Reset rule of both. A toggle is never moved by a reset: the source toggle
+moves only for a pulse or a taken word, and the destination's copy always
+follows the synchronized toggle, in reset or not. In its own reset the
+destination follows without pulsing and without copying the word, so a pulse
+or word whose toggle change reaches it at one of the three destination edges
+of its flight while the destination reset is high is discarded, and every
+other one is delivered exactly once. A source reset only holds ``src_ready``
+low (and drops a pulse sent in it); a word taken before it is still
+delivered. Because every toggle change is seen exactly once by the
+destination's copy, no order or overlap of the two resets can deliver a
+pulse or word twice or invent one. The toggles have no reset value: at
+power-up the destination's reset aligns them, which takes three destination
+cycles with the source held in reset (see the Resets section of
+``interface.rst``).
+
+Earlier versions cleared both toggles while both sides were in reset, seen
+through a synchronized copy of the other side's reset. When the resets
+overlapped after power-up, the stale copy let a side clear its toggle after
+the other had left reset, which delivered a word or pulse twice or lost it
+(``doc/formal.rst``, findings 1 and 3).
 
 Dual-clock FIFO
 ---------------
@@ -45,19 +61,44 @@ first word falls through and a steady reader gets one word per cycle. The
 write side sees the pop pointer, not the fetch pointer, so the capacity is
 exactly ``2**ADDR_W`` words.
 
-A reset of either side empties both. It starts a flush handshake on one of
-two four-phase channels, one for each side's reset. The side that was reset
-holds its request until the other side acknowledges. A side clears its
-pointers only while it knows the other side is inactive, so neither side
-ever samples a pointer jump, and it becomes active again only after the
-other side has finished its own clear. ``wr_active`` and ``rd_active`` are
-low until then, and ``wr_ready`` and ``rd_valid`` are low with them. In the
-tests both sides are active again 8 to 10 cycles after the reset ends.
+A reset of either side empties both. It starts a flush on one of two
+four-phase channels, one for each side's reset. The side that was reset
+raises its request, the other side drops out, clears its pointers and
+acknowledges, the requester clears its own pointers and lowers the request,
+and the acknowledge follows it down. A side clears its pointers only while
+the other side is inactive and not sampling them, so neither side ever
+samples a pointer jump. ``wr_active`` and ``rd_active`` are low during the
+flush, and ``wr_ready`` and ``rd_valid`` are low with them.
+
+Reset rule. The acknowledge of each channel simply follows the synchronized
+request, in reset or not, and the synchronizers of the handshake are never
+reset, so each side always sees the other's true state. A requester raises
+its request only once it sees the acknowledge of its previous flush low
+again, so a high acknowledge always answers the request in force, and it
+lowers the request only out of reset. While the request waits for that
+return to zero the reset is remembered as pending, and a hold level, high
+from the edge that takes the reset until the flush is done, tells the other
+side at once. A side is inactive from the third of its own edges after the
+other side takes a reset until both sides are out of reset and both clears
+are done, and both are active again within 24 rounds (stretches in which
+both clocks have risen) of the last reset ending. This holds for every order
+and overlap of the two resets and for a reset in the middle of a flush. A
+word written before a reset, or while the writer cannot yet know of a read
+reset, is never read once the reader knows of the reset. In the tests both
+sides are active again 6 to 10 cycles after the reset ends.
+
+Earlier versions raised the request at once in reset and reset the
+synchronizers of the other side's handshake with their own reset. A second
+reset of one side while the other was still finishing the previous flush
+then let the side see a stale acknowledge or a stale low request and become
+active for a few cycles, and with a short reset in the return to zero the
+write side took the acknowledge of the old flush for its new request
+(``doc/formal.rst``, finding 2).
 
 For example, when ``rd_rst`` pulses while the writer is streaming, the
-write side sees the request two cycles later, drops ``wr_active``, clears
-its pointers and acknowledges. Words written before that point are lost
-with the flush. A writer that keeps ``wr_valid`` high, also in the first
+write side sees the hold two cycles later, drops ``wr_active``, clears its
+pointers and acknowledges. Words written before that point are lost with
+the flush. A writer that keeps ``wr_valid`` high, also in the first
 cycle after reset, simply waits for ``wr_ready``.
 
 Single-clock FIFO
@@ -139,18 +180,26 @@ Checkers
 --------
 
 The checkers assert the latencies of the synchronizers and samplers, pulse
-spacing at the source, no more pulses or words delivered than sent, one
-word in flight per handshake, data stability while a FIFO head is stalled,
-FIFO occupancy within capacity on the true pointers, Gray pointers moving
-one bit at a time except for a clear while the other side is inactive, and
-read data of the RAM against a shadow copy.
+spacing at the source, data stability while a FIFO head is stalled, FIFO
+occupancy within capacity on the true pointers, Gray pointers moving one bit
+at a time except for a clear while the other side is inactive, and read data
+of the RAM against a shadow copy. They also hold every property of the
+formal proofs (``doc/formal.rst``) as concurrent assertions: for the pulse
+and the handshake, delivery exactly at the third destination edge with the
+word's data, loss only by a destination reset in the flight, no phantom or
+doubled delivery and ``src_ready`` back within six rounds; for the async
+FIFO, order and data against a reference queue that a flush empties (so a
+word from before a flush is caught), the active rule around resets of
+either side and both sides active within 24 rounds of the resets ending;
+for the sync FIFO, the head valid within one cycle of a stored word.
 
 Verification
 ------------
 
 ``python3 dv/run_tests.py -k common_`` builds one harness with every
 wrapper (``dv/tests/common``) and runs the tests below on Verilator with
-the checkers. The two clocks run at 16 ns and 16.3 ns with edges that never
+the checkers, in two builds (``common_wrappers`` and
+``common_reset_orders``). The two clocks run at 16 ns and 16.3 ns with edges that never
 coincide. A second build (``common_ram_macros``) defines ``SQ_SRAM_MACROS``,
 compiles the PDK's own model of the 1024 x 32 two-port macro, and checks a
 one-macro RAM (1024 x 32) and a tiled one (2048 x 40) against a Python
@@ -170,11 +219,28 @@ dictionary, latency and hold included.
        first cycle after each reset
      - pass
    * - ``sync_handshake_resets``
-     - every taken word delivered once in order across resets of each side
+     - every taken word delivered once, in order, at its third destination
+       edge, across a source reset (nothing lost) and a destination reset
+       (only words in flight during it discarded)
      - pass
    * - ``async_fifo_traffic_and_resets``
      - order, capacity of 16, resets of each side alone in mid-traffic and
        with a full FIFO, first access after reset, handshake within 30 cycles
+     - pass
+   * - ``pulse_random_resets``, ``handshake_random_resets``
+       (``common_reset_orders``)
+     - seeds 101, 202 and 303, 30 reset scenarios each: each side alone, both
+       overlapping in either order, both at once, one nested in the other,
+       gaps from none to 300 cycles. A scoreboard checks every pulse or word
+       against the reset rule: delivered once at its third destination edge,
+       or discarded only with a destination reset at one of those edges
+     - pass
+   * - ``async_fifo_random_resets`` (``common_reset_orders``)
+     - the same scenarios plus a second reset of either side in the flush the
+       first one started, with random traffic and stalls. The scoreboard
+       checks order, at most once, no word from before a reset read after
+       the reader knows of it, every other word read, both sides inactive
+       in every reset and active again within 40 cycles
      - pass
    * - ``sync_fifo_model``
      - level, ``wr_ready`` and data against a queue model, reset in
