@@ -1,19 +1,12 @@
 // Held-word crossing with a two-phase request and acknowledge.
 // The source holds the word and flips its request toggle, and the destination
 // copies the word when it sees the toggle change and answers by copying the
-// toggle into its acknowledge. The source takes the next word only once the
-// acknowledge matches its request, so at most one word is in flight.
-//
-// Reset rule. Neither toggle is ever moved by a reset: the request moves only
-// when a word is taken, and the acknowledge always follows the synchronized
-// request. In reset the destination keeps following the request but delivers
-// nothing, so a word whose request change reaches it while it is in reset is
-// discarded, and every other word is delivered exactly once. A source reset
-// only holds src_ready low, so a word it has taken is still delivered. No
-// order or overlap of the two resets can deliver a word twice, because every
-// request change is seen exactly once by the acknowledge. The toggles have no
-// reset value: a destination reset of three destination cycles, with the
-// source not in the middle of a take, aligns them at power-up.
+// toggle into its acknowledge. No reset ever moves a toggle: the request moves
+// only for a taken word, and the acknowledge only ever takes the synchronized
+// request, so each request change is seen exactly once. Out of reset that
+// delivers the word. In reset the destination holds its acknowledge, so the
+// word waits, unless it also sees the source in reset, in which case it takes
+// the request without delivering (this aligns the toggles at power-up).
 module sq_sync_handshake #(
     parameter integer WIDTH = 1
 ) (
@@ -58,6 +51,7 @@ module sq_sync_handshake #(
 
   // destination side
   wire             request_sync;
+  wire             src_rst_seen;
   reg              valid_reg;
   reg  [WIDTH-1:0] data_reg;
   wire             arrive;
@@ -72,10 +66,24 @@ module sq_sync_handshake #(
       .q  (request_sync)
   );
 
+  sq_sync_level #(
+      .WIDTH(1),
+      .RESET_VALUE(1'b1)
+  ) src_rst_sync (
+      .clk(dst_clk),
+      .rst(1'b0),
+      .d  (src_rst),
+      .q  (src_rst_seen)
+  );
+
   assign arrive = !dst_rst && (request_sync != acknowledge_reg);
 
+  // in reset, the request is taken without delivery only while the source
+  // is seen in reset too
   always @(posedge dst_clk) begin
-    acknowledge_reg <= request_sync;
+    if (!dst_rst || src_rst_seen) begin
+      acknowledge_reg <= request_sync;
+    end
   end
 
   always @(posedge dst_clk) begin

@@ -1,11 +1,12 @@
 // Bound checker for sq_sync_handshake. It holds the properties of the formal
 // proof (dv/formal/sq_sync_handshake_props.sv) as concurrent assertions.
 //
-// Rule: a taken word is delivered with dst_valid in the destination cycle
-// after its third destination edge, with its data, or it is discarded when
-// the destination was in reset at one of those three edges. A source reset
-// discards nothing. The source is ready again within six rounds (stretches
-// in which both clocks have risen).
+// Rule: a taken word reaches the destination at its third destination edge.
+// Out of reset it shows with dst_valid in the cycle that edge starts, with its
+// data. In a destination reset alone it waits and shows at the first edge out
+// of reset. It is discarded only at an edge in reset that also sees the
+// source reset, through two flops. Out of reset the source is ready again
+// within six rounds (stretches in which both clocks have risen).
 module sq_sync_handshake_checker #(
     parameter integer WIDTH = 1
 ) (
@@ -27,42 +28,53 @@ module sq_sync_handshake_checker #(
   logic src_checking;
   logic dst_checking;
 
-  // Words are numbered when taken and settle in order, by delivery or as
-  // discarded, at their third destination edge. At most two are
+  // Words are numbered when taken and settle in order. A word's stage counts
+  // its request through the two synchronizer flops (0 to 2) to the answer
+  // (3), after which it settles at the next edge. At most two are
   // outstanding: one about to settle and the next one taken.
   logic [       2:0] taken;
   logic [       2:0] settled_count;
   logic [       2:0] outstanding;
   logic [WIDTH-1:0] taken_data      [4];
-  logic [       1:0] age_first;
-  logic [       1:0] age_second;
-  logic              reset_first;
-  logic              reset_second;
+  logic [       1:0] stage_first;
+  logic [       1:0] stage_second;
+  logic              discard_first;
+  logic              discard_second;
+  logic              src_rst_meta;
+  logic              src_rst_seen;
+  logic              answer;
   logic              settle;
   logic              take;
 
   initial begin
-    src_was_reset = 1'b0;
-    dst_was_reset = 1'b0;
-    src_checking  = 1'b0;
-    dst_checking  = 1'b0;
-    taken         = 3'd0;
-    settled_count = 3'd0;
-    age_first     = 2'd0;
-    age_second    = 2'd0;
-    reset_first   = 1'b0;
-    reset_second  = 1'b0;
+    src_was_reset  = 1'b0;
+    dst_was_reset  = 1'b0;
+    src_checking   = 1'b0;
+    dst_checking   = 1'b0;
+    taken          = 3'd0;
+    settled_count  = 3'd0;
+    stage_first    = 2'd0;
+    stage_second   = 2'd0;
+    discard_first  = 1'b0;
+    discard_second = 1'b0;
+    src_rst_meta   = 1'b1;
+    src_rst_seen   = 1'b1;
   end
+
+  function automatic logic [1:0] next_stage(input logic [1:0] stage, input logic go);
+    next_stage = stage == 2'd2 ? (go ? 2'd3 : 2'd2) : stage + 2'd1;
+  endfunction
 
   assign take        = src_valid && src_ready;
   assign outstanding = taken - settled_count;
-  assign settle      = dst_checking && outstanding != 3'd0 && age_first == 2'd3;
+  assign answer      = !dst_rst || src_rst_seen;
+  assign settle      = dst_checking && outstanding != 3'd0 && stage_first == 2'd3;
 
   always @(posedge src_clk) begin
     if (src_rst) src_was_reset <= 1'b1;
     src_checking <= src_was_reset && dst_was_reset;
     if (take && src_checking) begin
-      taken                 <= taken + 3'd1;
+      taken                  <= taken + 3'd1;
       taken_data[taken[1:0]] <= src_data;
     end
   end
@@ -70,22 +82,26 @@ module sq_sync_handshake_checker #(
   always @(posedge dst_clk) begin
     if (dst_rst) dst_was_reset <= 1'b1;
     dst_checking <= src_was_reset && dst_was_reset;
+    src_rst_meta <= src_rst;
+    src_rst_seen <= src_rst_meta;
     if (settle) begin
-      settled_count <= settled_count + 3'd1;
-      age_first     <= outstanding >= 3'd2 ? age_second + 2'd1 : 2'd0;
-      reset_first   <= outstanding >= 3'd2 && (reset_second || dst_rst);
-      age_second    <= 2'd0;
-      reset_second  <= 1'b0;
+      settled_count  <= settled_count + 3'd1;
+      stage_first    <= outstanding >= 3'd2 ? next_stage(stage_second, answer) : 2'd0;
+      discard_first  <= outstanding >= 3'd2 && stage_second == 2'd2 && answer && dst_rst;
+      stage_second   <= 2'd0;
+      discard_second <= 1'b0;
     end else begin
-      age_first     <= outstanding != 3'd0 ? age_first + 2'd1 : 2'd0;
-      reset_first   <= outstanding != 3'd0 && (reset_first || dst_rst);
-      age_second    <= outstanding >= 3'd2 ? age_second + 2'd1 : 2'd0;
-      reset_second  <= outstanding >= 3'd2 && (reset_second || dst_rst);
+      stage_first    <= outstanding != 3'd0 ? next_stage(stage_first, answer) : 2'd0;
+      discard_first  <= outstanding != 3'd0 && (discard_first
+          || (stage_first == 2'd2 && answer && dst_rst));
+      stage_second   <= outstanding >= 3'd2 ? next_stage(stage_second, answer) : 2'd0;
+      discard_second <= outstanding >= 3'd2 && (discard_second
+          || (stage_second == 2'd2 && answer && dst_rst));
     end
   end
 
-  // Rounds the source has waited for src_ready out of reset. A round ends at
-  // a source edge with a destination edge since the previous round.
+  // Rounds the source has waited for src_ready, out of both resets. A round
+  // ends at a source edge with a destination edge since the previous round.
   logic       dst_tick;
   logic       dst_tick_seen;
   logic [3:0] stall_rounds;
@@ -99,7 +115,7 @@ module sq_sync_handshake_checker #(
   always @(posedge dst_clk) dst_tick <= !dst_tick;
 
   always @(posedge src_clk) begin
-    if (src_ready || src_rst || !src_checking) begin
+    if (src_ready || src_rst || dst_rst || !src_checking) begin
       stall_rounds <= 4'd0;
     end else if (dst_tick != dst_tick_seen && stall_rounds != 4'd15) begin
       stall_rounds <= stall_rounds + 4'd1;
@@ -111,12 +127,12 @@ module sq_sync_handshake_checker #(
   else $error("sq_sync_handshake: src_ready in reset");
 
   // no phantom, no second delivery, exact latency
-  assert property (@(posedge dst_clk) dst_checking && dst_valid |-> settle)
+  assert property (@(posedge dst_clk) dst_checking && dst_valid |-> settle && !discard_first)
   else $error("sq_sync_handshake: dst_valid without a word due (phantom, doubled or late)");
 
-  // a word is discarded only by a destination reset in its flight
-  assert property (@(posedge dst_clk) settle |-> dst_valid || reset_first)
-  else $error("sq_sync_handshake: word lost without a destination reset");
+  // a word is discarded only in a destination reset that sees the source reset
+  assert property (@(posedge dst_clk) settle |-> dst_valid || discard_first)
+  else $error("sq_sync_handshake: word lost without both resets");
 
   // delivered with its own data
   assert property (@(posedge dst_clk) settle && dst_valid |-> dst_data == taken_data[settled_count[1:0]])
