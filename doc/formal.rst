@@ -26,10 +26,11 @@ the run. Each task keeps its timeout from its ``.sby`` file (600 s), and
 ``FORMAL_TIMEOUT`` (default 1200 s) stops a task that overruns it anyway.
 Logs and work directories go to ``build/formal``.
 
-Runtime: ``make formal`` took 93 s wall clock (110 s of CPU) for the 13 tasks
-below with 8 jobs, on an 8-core machine that other jobs were loading at the
-same time (load average about 25). Run one at a time the tasks add up to
-about 200 s. The longest task is the async FIFO cover at about 90 s.
+Runtime: ``make formal`` took 84 s wall clock (105 s of CPU) for the 13
+tasks below with 8 jobs, on an 8-core machine that other jobs were loading
+at the same time (load average about 12). Run one at a time the tasks add up
+to about 160 s. The longest task is the async FIFO cover at about 85 s, so
+the total stays near that with four or more jobs.
 
 Method
 ------
@@ -84,7 +85,7 @@ Results
 -------
 
 Every result below was measured with ``make formal`` on the RTL of this
-tree. Seconds are wall clock on the loaded machine above. "Depth" of a
+tree. Seconds are wall clock in the run above. "Depth" of a
 k-induction proof is its induction length in solver steps; the proof holds
 for every length of trace.
 
@@ -103,50 +104,50 @@ for every length of trace.
        ``wr_ready`` low exactly when full, tracked word read once in order
        with its data, head valid within one cycle of a stored word, head held
        while stalled, no handshake in reset
-     - pass, 12
+     - pass, 8
    * - ``sq_sync_fifo``
      - ``cover``
      - cover depth 16, smtbmc yices
      - full with the tracked word read, push and pop at depth minus one,
        tracked word read in the cycle of a push into an almost empty FIFO
-     - pass, 3
+     - pass, 2
    * - ``sq_sync_handshake``, ``WIDTH`` 1
      - ``overlap``
      - prove (k-induction, 6), smtbmc yices
-     - resets in any order and overlap: a word shows with ``dst_valid``
-       exactly in the cycle that starts at the third destination edge after
-       its take, with its data, or is discarded, and only when the
-       destination reset was high at one of those three edges; nothing
-       delivered twice or without a take; at most two words outstanding;
-       ``src_ready`` low in reset
-     - pass, 4
+     - resets in any order and overlap: a word shows with ``dst_valid`` with
+       its data in the cycle that starts at its answering edge, the third
+       destination edge after its take or the first one after a destination
+       reset; it is discarded only when the destination is in reset at that
+       edge and sees the source reset through two flops; nothing delivered
+       twice or without a take; at most two words outstanding; ``src_ready``
+       low in reset
+     - pass, 3
    * - ``sq_sync_handshake``
      - ``powerup``
      - prove (k-induction, 6), smtbmc yices
      - as ``overlap``, starting from random flop contents with both resets
-       held for 3 edges of each clock (no later resets). With 2 edges it
-       fails, so 3 destination cycles are needed
-     - pass, 3
+       held for 3 edges of each clock (no later resets)
+     - pass, 2
    * - ``sq_sync_handshake``
      - ``stall``
      - prove, abc pdr
-     - as ``overlap``, and ``src_ready`` is low out of reset for at most 6
-       rounds
-     - pass, 29
+     - as ``overlap``, and ``src_ready`` is low for at most 6 rounds while
+       neither side is in reset
+     - pass, 16
    * - ``sq_sync_handshake``
      - ``cover``
      - cover depth 40, smtbmc yices
      - third word delivered; delivery during a source reset after a
        destination reset; a word discarded during a source reset; a delivery
        showing as the resets of both sides overlap
-     - pass, 6
+     - pass, 5
    * - ``sq_sync_pulse``
      - ``overlap``
      - prove, abc pdr
      - resets in any order and overlap: each pulse shows exactly at the third
        destination edge or is discarded, only by a destination reset at one
        of those edges; no phantom or doubled pulse; at most two in flight
-     - pass, 11
+     - pass, 13
    * - ``sq_sync_pulse``
      - ``cover``
      - cover depth 40, smtbmc yices
@@ -163,12 +164,12 @@ for every length of trace.
        after the other side takes a reset and never becomes active while that
        reset lasts; after a reset a side becomes active again only once the
        other side has been inactive
-     - pass, 11
+     - pass, 5
    * - ``sq_async_fifo``
      - ``live``
      - prove, abc pdr
      - both sides active within 24 rounds of both resets ending
-     - pass, 14
+     - pass, 10
    * - ``sq_async_fifo``
      - ``cover``
      - cover depth 60, smtbmc yices
@@ -177,7 +178,7 @@ for every length of trace.
        the tracked word read; tracked word read after a reset of either side
        in the middle of a flush; tracked word read after overlapping resets
        in both orders
-     - pass, 92
+     - pass, 84
    * - ``sq_event_log``, ``NUM_SRC`` 3
      - ``prove``
      - prove (k-induction, 12), smtbmc yices
@@ -187,13 +188,13 @@ for every length of trace.
        when full, a push with a pop when full is kept and the level stays
        32, level follows push and pop, every pending source granted within
        ``NUM_SRC`` cycles
-     - pass, 5
+     - pass, 4
    * - ``sq_event_log``
      - ``cover``
      - cover depth 40, smtbmc yices
      - a push with a pop when full, a drop in a cycle with a coalesced event,
        three events raised in one cycle and one written
-     - pass, 4
+     - pass, 6
 
 The tasks of the earlier tree map onto these as follows: the handshake's
 ``run``, ``resets`` and ``overlap`` and the pulse's ``run`` and ``resets``
@@ -224,12 +225,12 @@ same wrapper without the helpers then gives the trace named below.
      - ``hold_reg`` loaded on every ``src_valid``
      - ``overlap``, tracked data (trace of 12 steps)
    * - ``sq_sync_handshake``
-     - acknowledge frozen in destination reset (no absorbing)
-     - ``overlap``, late delivery after a destination reset (14 steps)
+     - acknowledge follows the request in every destination reset
+     - ``overlap``, a word lost in a destination reset alone (14 steps)
    * - ``sq_sync_handshake``
      - toggles cleared while both resets are seen (the old RTL)
-     - ``overlap``, a word lost and the next word delivered in its place
-       after a source reset that overlaps the destination's (12 steps)
+     - ``overlap``, a word lost when a destination reset starts two cycles
+       after the source left reset (14 steps)
    * - ``sq_sync_pulse``
      - toggle cleared while both resets are seen (the old RTL)
      - ``overlap``, phantom pulse (14 steps)
@@ -264,12 +265,16 @@ Findings
    synchronized copy. When the source was reset again while the destination
    was still in reset, the source's stale copy let it clear its request
    after the destination had left reset; the destination saw the request
-   move twice. Fixed in the RTL: no reset moves a toggle. The request moves
-   only on a take, and the acknowledge always follows the synchronized
-   request, in or out of reset; in reset the destination follows without
-   delivering, which discards the word. The toggles have no reset value and
-   the destination's reset aligns them at power-up (task ``powerup``).
-   Covered by ``overlap`` and ``powerup`` and by the random reset tests.
+   move twice. The same stale copy on the destination side lost a word when
+   a destination reset began just after a source reset ended. Fixed in the
+   RTL: no reset moves a toggle. The request moves only on a take, and the
+   acknowledge only ever takes the synchronized request. In a destination
+   reset alone the acknowledge holds, so the word waits and is delivered
+   after the reset, as before. Only a destination in reset that also sees
+   the source in reset takes the request without delivering, which discards
+   the word and aligns the toggles at power-up (task ``powerup``; the
+   toggles have no reset value). Covered by ``overlap``, ``powerup`` and
+   ``stall`` and by the random reset tests.
 2. ``sq_async_fifo`` could report active while the other side was in reset
    (the old ``strict`` task). Two things were found under this heading.
    First, the property as written (a side never becomes active at an edge
@@ -329,12 +334,14 @@ simulation with an error, which fails the test.
    * - sync FIFO order, data, level, overflow, underflow, stall hold, head
        valid within one cycle
      - ``sq_sync_fifo_checker``
-   * - handshake: delivery exactly at the third destination edge with the
-       taken data, loss only by a destination reset in the flight, no
+   * - handshake: delivery exactly at the answering edge with the taken
+       data, loss only in a destination reset that sees the source reset, no
        phantom or doubled word, at most two outstanding, ``src_ready`` back
-       within six rounds, ``src_ready`` low in reset
+       within six rounds out of reset, ``src_ready`` low in reset
      - ``sq_sync_handshake_checker``
-   * - pulse: the same rule for pulses, source spacing
+   * - pulse: delivery exactly at the third destination edge, loss only by a
+       destination reset in the flight, no phantom or doubled pulse, source
+       spacing
      - ``sq_sync_pulse_checker``
    * - async FIFO: order and data against a reference queue that the flush
        empties (no stale word after a flush), occupancy, Gray steps,

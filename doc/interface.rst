@@ -256,9 +256,9 @@ Resets
 Every reset is synchronous to its own clock and active high. At power-up all
 resets must be asserted together, with every clock running, for at least 8
 cycles of the slowest clock. The toggles of the pulse and word crossings have
-no reset value and are aligned by the reset of their destination domain,
-which needs three destination cycles while the source is held in reset, and
-the pointers of the CDC FIFOs are cleared by the flush their resets start.
+no reset value and are aligned while both of their domains are in reset,
+which takes three destination cycles, and the pointers of the CDC FIFOs are
+cleared by the flush their resets start.
 The resets may then be released in any order.
 
 After power-up each domain can be reset at any time, for one cycle of its
@@ -266,10 +266,12 @@ clock or more, alone or overlapping the reset of any other domain in any
 order, also in the middle of a FIFO flush. No crossing then delivers a word,
 pulse or FIFO entry twice or one that was not sent:
 
-* a word or pulse crossing delivers every item exactly once, except one
-  whose toggle reaches its destination while the destination domain is in
-  reset, which that reset discards. A reset of the source domain discards
-  nothing already taken
+* a word crossing delivers every word exactly once. A reset of its
+  destination domain alone holds a word until it ends, and a reset of its
+  source domain discards nothing already taken. A word is discarded only
+  when it reaches its destination while both domains are in reset
+* a pulse crossing delivers every pulse exactly once, except one that
+  reaches its destination while the destination domain is in reset
 * a reset of either side of a CDC FIFO empties it. An entry written before
   the reset, or before the writing side can know of a reset of the reading
   side, is never read once the reading side knows of the reset. Both sides

@@ -325,7 +325,9 @@ has a bound checker in ``rtl/sva``.
        ``dst_pulse``
      - toggle synchronizer. Source pulses must be at least three destination
        cycles apart. A pulse shows in the destination cycle that starts at the
-       third destination edge after it. Reset rule as for the handshake
+       third destination edge after it. A pulse that reaches the destination
+       in reset is discarded, no reset moves the toggle, and no pulse is
+       delivered twice or invented
    * - ``sq_sync_handshake``
      - ``WIDTH``
      - ``src_clk``, ``src_rst``, ``src_valid``, ``src_ready``, ``src_data``,
@@ -334,10 +336,11 @@ has a bound checker in ``rtl/sva``.
        and ``src_ready`` are high, ``dst_valid`` pulses once per word in the
        cycle that starts at the third destination edge after the take, and
        ``dst_data`` holds until the next. Reset rule: no reset moves a toggle.
-       A word whose request reaches the destination while the destination is
-       in reset (at one of those three edges) is discarded by that reset,
-       every other word is delivered exactly once, and a source reset
-       discards nothing, for every order and overlap of the two resets
+       A destination reset alone holds a word until it ends, and a source
+       reset discards nothing, so a reset of one side alone loses nothing.
+       A word is discarded only when its request reaches a destination in
+       reset that also sees the source in reset. Every other word is
+       delivered exactly once, for every order and overlap of the resets
    * - ``sq_async_fifo``
      - ``WIDTH``, ``ADDR_W``
      - ``wr_clk``, ``wr_rst``, ``wr_valid``, ``wr_ready``, ``wr_data``,

@@ -25,24 +25,26 @@ destination cycles apart.
 ``src_valid`` and ``src_ready`` are both high. The source holds it and flips
 its request toggle, and the destination copies it to ``dst_data``, pulses
 ``dst_valid`` in the cycle that starts at the third destination edge after
-the take, and answers by copying the toggle into its acknowledge, which
-raises ``src_ready`` again two to three source cycles later. At most one
-word is in flight.
+the take (or the first edge after a destination reset), and answers by
+copying the toggle into its acknowledge, which raises ``src_ready`` again two
+to three source cycles later. At most one word is in flight.
 
-Reset rule of both. A toggle is never moved by a reset: the source toggle
-moves only for a pulse or a taken word, and the destination's copy always
-follows the synchronized toggle, in reset or not. In its own reset the
-destination follows without pulsing and without copying the word, so a pulse
-or word whose toggle change reaches it at one of the three destination edges
-of its flight while the destination reset is high is discarded, and every
-other one is delivered exactly once. A source reset only holds ``src_ready``
-low (and drops a pulse sent in it); a word taken before it is still
-delivered. Because every toggle change is seen exactly once by the
-destination's copy, no order or overlap of the two resets can deliver a
-pulse or word twice or invent one. The toggles have no reset value: at
-power-up the destination's reset aligns them, which takes three destination
-cycles with the source held in reset (see the Resets section of
-``interface.rst``).
+Reset rule. A toggle is never moved by a reset: the source toggle moves
+only for a pulse or a taken word, and the destination's copy only ever takes
+the synchronized toggle, so every toggle change is seen exactly once and no
+order or overlap of the two resets can deliver a pulse or word twice or
+invent one. The pulse destination keeps following the toggle in its own
+reset without pulsing, so a pulse whose change reaches it at one of the three
+destination edges of its flight while the destination reset is high is
+discarded. The handshake destination holds its acknowledge in its own reset,
+so a word waits and is delivered at the first destination edge after the
+reset. Only when the destination is in reset and also sees the source in
+reset, through a two-flop synchronizer, does it take the request without
+delivering, which discards the word. A source reset only holds ``src_ready``
+low (and drops a pulse sent in it), so a reset of either side alone never
+loses a word that was taken. The toggles have no reset value. At power-up the
+resets of both sides, held together for three destination cycles, align
+them (see the Resets section of ``interface.rst``).
 
 Earlier versions cleared both toggles while both sides were in reset, seen
 through a synchronized copy of the other side's reset. When the resets
@@ -219,9 +221,9 @@ dictionary, latency and hold included.
        first cycle after each reset
      - pass
    * - ``sync_handshake_resets``
-     - every taken word delivered once, in order, at its third destination
-       edge, across a source reset (nothing lost) and a destination reset
-       (only words in flight during it discarded)
+     - every taken word delivered once, in order, with its data, at its third
+       destination edge or at the first edge after the reset, across a reset
+       of each side alone, nothing lost
      - pass
    * - ``async_fifo_traffic_and_resets``
      - order, capacity of 16, resets of each side alone in mid-traffic and
@@ -232,8 +234,11 @@ dictionary, latency and hold included.
      - seeds 101, 202 and 303, 30 reset scenarios each: each side alone, both
        overlapping in either order, both at once, one nested in the other,
        gaps from none to 300 cycles. A scoreboard checks every pulse or word
-       against the reset rule: delivered once at its third destination edge,
-       or discarded only with a destination reset at one of those edges
+       against the reset rule at the exact edge: a pulse delivered once at its
+       third destination edge, or discarded by a destination reset at one of
+       those edges, and a word delivered once at its answering edge, or
+       discarded there when the destination is in reset and sees the source
+       in reset
      - pass
    * - ``async_fifo_random_resets`` (``common_reset_orders``)
      - the same scenarios plus a second reset of either side in the flush the

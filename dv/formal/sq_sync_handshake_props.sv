@@ -14,10 +14,6 @@ module sq_sync_handshake_props #(
     input logic             track_pick
 );
 
-  // The request of a word reaches the destination's acknowledge at the third
-  // destination edge after the take, so dst_valid shows it at the fourth.
-  // A word is discarded only when the destination was in reset at one of
-  // the first three.
   localparam integer COUNT_W = 3;
 
   logic       src_rst;
@@ -84,29 +80,50 @@ module sq_sync_handshake_props #(
     if (take) took <= 1'b1;
   end
 
-  // Age in destination edges of the oldest outstanding word and of the one
-  // after it, and whether the destination was in reset during that age.
-  // Each word settles at age three, by its delivery or as discarded.
-  logic [1:0] age_first = '0;
-  logic [1:0] age_second = '0;
-  logic       reset_first = 1'b0;
-  logic       reset_second = 1'b0;
+  // The destination's view of the source reset, through two flops.
+  logic src_rst_meta = 1'b0;
+  logic src_rst_seen = 1'b0;
+
+  always @(posedge dst_clk) begin
+    src_rst_meta <= src_rst;
+    src_rst_seen <= src_rst_meta;
+  end
+
+  // Stage of the oldest outstanding word and of the one after it: taken (0),
+  // request in the first and in the second synchronizer flop (1, 2), and
+  // answered (3). From stage 2 a word is answered at the next destination
+  // edge out of reset, where it is delivered, or at an edge in reset that
+  // sees the source in reset too, where it is discarded. In a destination
+  // reset alone it waits. An answered word settles at the next edge, where
+  // dst_valid must show exactly the delivered ones.
+  logic [1:0] stage_first = '0;
+  logic [1:0] stage_second = '0;
+  logic       discard_first = 1'b0;
+  logic       discard_second = 1'b0;
+  logic       answer;
   logic       settle;
 
-  assign settle = outstanding != '0 && age_first == 2'd3;
+  assign answer = !dst_rst || src_rst_seen;
+  assign settle = outstanding != '0 && stage_first == 2'd3;
+
+  function automatic logic [1:0] next_stage(input logic [1:0] stage, input logic go);
+    next_stage = stage == 2'd2 ? (go ? 2'd3 : 2'd2) : stage + 2'd1;
+  endfunction
 
   always @(posedge dst_clk) begin
     if (settle) begin
-      settled_count <= settled_count + 1'b1;
-      age_first     <= outstanding >= 2 ? age_second + 2'd1 : 2'd0;
-      reset_first   <= outstanding >= 2 && (reset_second || dst_rst);
-      age_second    <= 2'd0;
-      reset_second  <= 1'b0;
+      settled_count  <= settled_count + 1'b1;
+      stage_first    <= outstanding >= 2 ? next_stage(stage_second, answer) : 2'd0;
+      discard_first  <= outstanding >= 2 && stage_second == 2'd2 && answer && dst_rst;
+      stage_second   <= 2'd0;
+      discard_second <= 1'b0;
     end else begin
-      age_first     <= outstanding != '0 ? age_first + 2'd1 : 2'd0;
-      reset_first   <= outstanding != '0 && (reset_first || dst_rst);
-      age_second    <= outstanding >= 2 ? age_second + 2'd1 : 2'd0;
-      reset_second  <= outstanding >= 2 && (reset_second || dst_rst);
+      stage_first    <= outstanding != '0 ? next_stage(stage_first, answer) : 2'd0;
+      discard_first  <= outstanding != '0 && (discard_first
+          || (stage_first == 2'd2 && answer && dst_rst));
+      stage_second   <= outstanding >= 2 ? next_stage(stage_second, answer) : 2'd0;
+      discard_second <= outstanding >= 2 && (discard_second
+          || (stage_second == 2'd2 && answer && dst_rst));
     end
   end
 
@@ -133,9 +150,9 @@ module sq_sync_handshake_props #(
     if (tracked_settle) track_done <= !track_done;
   end
 
-  // The source waits for the destination's answer only, never for the end of
-  // a destination reset.
-  assign src_stall = !src_ready && !src_rst;
+  // The source waits for the destination's answer, which a destination reset
+  // alone holds back.
+  assign src_stall = !src_ready && !src_rst && !dst_rst;
 
   // properties
   always @(posedge src_clk) begin
@@ -145,9 +162,9 @@ module sq_sync_handshake_props #(
   always @(posedge dst_clk) begin
     if (settled) begin
       // no phantom, no second delivery, and the latency is exact
-      assert (!dst_valid || settle);
-      // a word is discarded only by a destination reset in its flight
-      assert (!settle || dst_valid || reset_first);
+      assert (!dst_valid || (settle && !discard_first));
+      // every word not discarded is delivered
+      assert (!settle || dst_valid || discard_first);
       // the tracked word comes out with its own data
       assert (!(tracked_settle && dst_valid) || dst_data == tracked_data);
     end
@@ -167,57 +184,70 @@ module sq_sync_handshake_props #(
   // = 1 (all-zero start) they hold in every step. With HELPERS = 2 (random
   // flop contents) those on the design hold from the first take on, and the
   // start-up ones below carry the proof up to it.
-  logic [3:0] dst_chain;
-  logic [2:0] src_chain;
-  logic [2:0] dst_step;
-  logic [8:0] chain_bits;
-  logic [4:0] count_bits;
-  logic [4:0] start_bits;
+  generate
+    if (HELPERS != 0) begin : g_helpers
+      logic [3:0] dst_chain;
+      logic [2:0] src_chain;
+      logic [2:0] dst_step;
+      logic [8:0] chain_bits;
+      logic [5:0] count_bits;
+      logic [8:0] start_bits;
 
-  always @(*) begin
-    dst_chain = {dut.request_reg, dut.request_sync_inst.meta_reg, dut.request_sync_inst.sync_reg,
-                 dut.acknowledge_reg};
-    src_chain = {dut.acknowledge_reg, dut.acknowledge_sync_inst.meta_reg,
-                 dut.acknowledge_sync_inst.sync_reg};
-    dst_step = dst_chain[3:1] ^ dst_chain[2:0];
-    // words outstanding against the request copies
-    chain_bits[0] = outstanding != '0 || dst_step == 3'b000;
-    chain_bits[1] = outstanding != 3'd1 || dst_step == (age_first == 2'd0 ? 3'b100 :
-        age_first == 2'd1 ? 3'b010 : age_first == 2'd2 ? 3'b001 : 3'b000);
-    chain_bits[2] = outstanding != 3'd2 || (age_first == 2'd3 && age_second == 2'd0
-        && dst_step == 3'b100);
-    // the acknowledge copies change only once the request copies agree
-    chain_bits[3] = dst_step == 3'b000 || (src_chain == {3{dut.acknowledge_reg}});
-    chain_bits[4] = (src_chain[2] == src_chain[1]) || (src_chain[1] == src_chain[0]);
-    chain_bits[5] = dut.request_reg != src_chain[0] || outstanding == '0
-        || (outstanding == 3'd1 && age_first == 2'd3);
-    chain_bits[6] = !dut.valid_reg || (outstanding != '0 && age_first == 2'd3);
-    chain_bits[7] = !(outstanding != '0 && age_first == 2'd3 && !reset_first) || dut.valid_reg;
-    // the data of the tracked word while the design holds it
-    chain_bits[8] = (!(tracking && tracked_index == taken - 1'b1) || dut.hold_reg == tracked_data)
-        && (!(dut.valid_reg && tracking && settled_count == tracked_index)
-            || dut.data_reg == tracked_data);
-    // the bookkeeping alone
-    count_bits[0] = outstanding <= 3'd2;
-    count_bits[1] = !tracking || COUNT_W'(tracked_index - settled_count) < outstanding;
-    count_bits[2] = outstanding != '0 || (age_first == 2'd0 && !reset_first);
-    count_bits[3] = outstanding >= 3'd2 || (age_second == 2'd0 && !reset_second);
-    count_bits[4] = took || (taken == '0 && outstanding == '0 && !tracking);
-    // Start-up from random contents: until the first take the request does
-    // not move, each destination edge of the start-up reset copies it one
-    // stage further, and the source leaves reset only after the last of
-    // them, at an edge that copies the settled acknowledge.
-    start_bits[0] = took || dst_start_edges < 3'd1 || dst_chain[2] == dst_chain[3];
-    start_bits[1] = took || dst_start_edges < 3'd2 || dst_chain[1] == dst_chain[3];
-    start_bits[2] = took || dst_start_edges < 3'd3 || dst_chain[0] == dst_chain[3];
-    start_bits[3] = took || dst_start_edges < 3'd1 || !dut.valid_reg;
-    start_bits[4] = took || src_rst || !start_done || src_chain[1] == src_chain[2];
-  end
+      always @(*) begin
+        dst_chain = {dut.request_reg, dut.request_sync_inst.meta_reg, dut.request_sync_inst.sync_reg,
+                     dut.acknowledge_reg};
+        src_chain = {dut.acknowledge_reg, dut.acknowledge_sync_inst.meta_reg,
+                     dut.acknowledge_sync_inst.sync_reg};
+        dst_step = dst_chain[3:1] ^ dst_chain[2:0];
+        // words outstanding against the request copies
+        chain_bits[0] = outstanding != '0 || dst_step == 3'b000;
+        chain_bits[1] = outstanding != 3'd1 || dst_step == (stage_first == 2'd0 ? 3'b100 :
+            stage_first == 2'd1 ? 3'b010 : stage_first == 2'd2 ? 3'b001 : 3'b000);
+        chain_bits[2] = outstanding != 3'd2 || (stage_first == 2'd3 && stage_second == 2'd0
+            && dst_step == 3'b100);
+        // the acknowledge copies change only once the request copies agree
+        chain_bits[3] = dst_step == 3'b000 || (src_chain == {3{dut.acknowledge_reg}});
+        chain_bits[4] = (src_chain[2] == src_chain[1]) || (src_chain[1] == src_chain[0]);
+        chain_bits[5] = dut.request_reg != src_chain[0] || outstanding == '0
+            || (outstanding == 3'd1 && stage_first == 2'd3);
+        chain_bits[6] = !dut.valid_reg || (outstanding != '0 && stage_first == 2'd3 && !discard_first);
+        chain_bits[7] = !(outstanding != '0 && stage_first == 2'd3 && !discard_first) || dut.valid_reg;
+        // the data of the tracked word while the design holds it
+        chain_bits[8] = (!(tracking && tracked_index == taken - 1'b1) || dut.hold_reg == tracked_data)
+            && (!(dut.valid_reg && tracking && settled_count == tracked_index)
+                || dut.data_reg == tracked_data);
+        // the bookkeeping alone
+        count_bits[0] = outstanding <= 3'd2;
+        count_bits[1] = !tracking || COUNT_W'(tracked_index - settled_count) < outstanding;
+        count_bits[2] = (outstanding != '0 || (stage_first == 2'd0 && !discard_first))
+            && (stage_first == 2'd3 || !discard_first);
+        count_bits[3] = outstanding >= 3'd2 || (stage_second == 2'd0 && !discard_second);
+        count_bits[4] = took || (taken == '0 && outstanding == '0 && !tracking);
+        // the model's view of the source reset is the design's
+        count_bits[5] = HELPERS == 2 || (src_rst_meta == dut.src_rst_sync.meta_reg
+            && src_rst_seen == dut.src_rst_sync.sync_reg);
+        // Start-up from random contents: until the first take the request does
+        // not move, each destination edge of the start-up reset copies it one
+        // stage further, and the source leaves reset only after the last of
+        // them, at an edge that copies the settled acknowledge.
+        start_bits[0] = took || dst_start_edges < 3'd1 || dst_chain[2] == dst_chain[3];
+        start_bits[1] = took || dst_start_edges < 3'd2 || dst_chain[1] == dst_chain[3];
+        start_bits[2] = took || dst_start_edges < 3'd3 || dst_chain[0] == dst_chain[3];
+        start_bits[3] = took || dst_start_edges < 3'd1 || !dut.valid_reg;
+        start_bits[4] = took || src_rst || !start_done || src_chain[1] == src_chain[2];
+        start_bits[5] = dst_start_edges < 3'd1 || src_rst_meta == dut.src_rst_sync.meta_reg;
+        start_bits[6] = dst_start_edges < 3'd2 || src_rst_seen == dut.src_rst_sync.sync_reg;
+        start_bits[7] = !took || start_done;
+        start_bits[8] = start_done
+            || ((dst_start_edges < 3'd1 || src_rst_meta) && (dst_start_edges < 3'd2 || src_rst_seen));
+      end
 
-  always @(*) begin
-    if (HELPERS == 1) assert (&chain_bits && &count_bits);
-    if (HELPERS == 2) assert ((&chain_bits || !took) && &count_bits && &start_bits);
-  end
+      always @(*) begin
+        if (HELPERS == 1) assert (&chain_bits && &count_bits);
+        if (HELPERS == 2) assert ((&chain_bits || !took) && &count_bits && &start_bits);
+      end
+    end
+  endgenerate
 
   // reachability
   logic dst_reset_seen = 1'b0;

@@ -2,10 +2,15 @@
 
 The rules checked here are those of doc/units/common.rst:
 
-* pulse and handshake: a pulse or word taken at source edge s shows at the
-  destination in the cycle that starts at the third destination edge after
-  s, exactly once, or it is discarded when the destination reset was high at
-  one of those three edges. A source reset discards nothing.
+* pulse: a pulse sent at source edge s shows at the destination in the
+  cycle that starts at the third destination edge after s, exactly once, or
+  it is discarded when the destination reset was high at one of those three
+  edges. A source reset discards nothing.
+* handshake: a word taken at source edge s is answered at the first
+  destination edge from the third one after s at which the destination is
+  out of reset or sees the source in reset (the source reset as sampled two
+  destination edges earlier). Out of reset it shows in the cycle that edge
+  starts, exactly once; in reset it is discarded.
 * async FIFO: words are read in order and at most once. A reset of either
   side empties both: a word written before the reset (or up to four cycles
   after it, before the writer can know) is never read after the flush, and
@@ -63,6 +68,14 @@ class EdgeLog:
     def between(self, start, end):
         """Number of edges in (start, end]."""
         return bisect.bisect_right(self.times, end) - bisect.bisect_right(self.times, start)
+
+
+async def log_samples(clock, signal, log, stop):
+    """Record the value of a signal driven from another clock at each rising
+    edge of clock. The two clocks never have coincident edges."""
+    while not stop["done"]:
+        await RisingEdge(clock)
+        log.add(now(), int(signal.value))
 
 
 async def log_edges(clock, reset, period, log, stop, active=None):
@@ -157,8 +170,25 @@ async def drive_resets(clock, reset, plan, side, windows):
         windows.append((asserted_at, now()))
 
 
-def check_toggle_crossing(name, sent, delivered, dst_edges):
-    """Scoreboard of the pulse and handshake rule.
+def answer_edge(t_take, dst_edges, src_seen):
+    """The destination edge that answers a word taken at t_take, and whether
+    the destination was in reset there, or None if the log ends first."""
+    source_at = {round(t, 2): r for t, r in zip(src_seen.times, src_seen.reset)}
+    i = bisect.bisect_right(dst_edges.times, t_take) + 2
+    while i < len(dst_edges.times):
+        in_reset = dst_edges.reset[i]
+        seen = source_at.get(round(dst_edges.times[i - 2], 2))
+        if seen is None:
+            return None
+        if not in_reset or seen:
+            return dst_edges.times[i], bool(in_reset)
+        i += 1
+    return None
+
+
+def check_toggle_crossing(name, sent, delivered, dst_edges, src_seen=None):
+    """Scoreboard of the pulse rule, or with src_seen (the source reset at
+    every destination edge) of the handshake rule.
 
     sent: [(take edge time, item)], delivered: [(valid edge time, item)],
     where the valid edge is the destination edge that starts the cycle in
@@ -179,21 +209,37 @@ def check_toggle_crossing(name, sent, delivered, dst_edges):
             errors.append(f"{name}: {item} delivered at {t:.1f} out of order or twice")
         last_index = max(last_index, order[item])
     for t_take, item in sent:
-        edges = dst_edges.after(t_take, 3)
-        if len(edges) < 3:
-            continue  # still in flight at the end
-        reset_in_flight = any(r for _, r in edges)
         times = by_item.get(item, [])
         if len(times) > 1:
             errors.append(f"{name}: {item} delivered {len(times)} times")
+        if src_seen is not None:
+            answer = answer_edge(t_take, dst_edges, src_seen)
+            if answer is None:
+                continue  # still in flight at the end
+            due, in_reset = answer
+            if in_reset:
+                if times:
+                    errors.append(f"{name}: {item} taken at {t_take:.1f} delivered although "
+                                  f"discarded by both resets at {due:.1f}")
+                discarded += 1
+                continue
+        else:
+            edges = dst_edges.after(t_take, 3)
+            if len(edges) < 3:
+                continue  # still in flight at the end
+            due = edges[2][0]
+            if not times:
+                if not any(r for _, r in edges):
+                    errors.append(f"{name}: {item} taken at {t_take:.1f} lost without a "
+                                  f"destination reset")
+                discarded += 1
+                continue
         if not times:
-            if not reset_in_flight:
-                errors.append(f"{name}: {item} taken at {t_take:.1f} lost without a destination reset")
-            discarded += 1
+            errors.append(f"{name}: {item} taken at {t_take:.1f} lost, due at {due:.1f}")
             continue
-        if abs(times[0] - edges[2][0]) > 0.01:
+        if abs(times[0] - due) > 0.01:
             errors.append(f"{name}: {item} taken at {t_take:.1f} shows at {times[0]:.1f}, "
-                          f"expected at the third destination edge {edges[2][0]:.1f}")
+                          f"expected at {due:.1f}")
     assert not errors, "\n".join(errors[:10])
     return len(delivered), discarded
 

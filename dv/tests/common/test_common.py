@@ -13,7 +13,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
 from cocotb.utils import get_sim_time
 
-from crossing_board import EdgeLog, check_toggle_crossing, log_edges
+from crossing_board import EdgeLog, check_toggle_crossing, log_edges, log_samples
 
 PERIOD_A = 16.0
 PERIOD_B = 16.3
@@ -161,14 +161,15 @@ async def sync_pulse_resets(dut):
 
 @cocotb.test()
 async def sync_handshake_resets(dut):
-    """Every taken word arrives once, in order, at its third destination edge,
-    across resets of each side alone. A source reset loses nothing; a
-    destination reset discards only the words whose flight it overlaps."""
+    """Every taken word arrives once, in order, with its data, across resets
+    of each side alone: at its third destination edge, or at the first edge
+    after a destination reset. A reset of one side alone loses nothing."""
     await start(dut)
     rng = random.Random(3)
     taken = []
     arrived = []
     dst_edges = EdgeLog()
+    src_seen = EdgeLog()
     stop = {"done": False}
     done = False
     word = 0x1234
@@ -211,6 +212,7 @@ async def sync_handshake_resets(dut):
             cycle += 1
 
     cocotb.start_soon(log_edges(dut.clk_b, dut.hs_dst_rst, PERIOD_B, dst_edges, stop))
+    cocotb.start_soon(log_samples(dut.clk_b, dut.hs_src_rst, src_seen, stop))
     cocotb.start_soon(source())
     await destination()
     for _ in range(12):
@@ -219,11 +221,10 @@ async def sync_handshake_resets(dut):
             arrived.append((now() - PERIOD_B / 2, int(dut.hs_dst_data.value)))
     stop["done"] = True
     # words are consecutive numbers, unique in this test
-    got, discarded = check_toggle_crossing("handshake", taken, arrived, dst_edges)
+    got, discarded = check_toggle_crossing("handshake", taken, arrived, dst_edges, src_seen)
     assert len(taken) > 100
-    # the source reset discards nothing, the 9-cycle destination reset some
-    assert 0 < discarded <= 4, f"{discarded} words discarded"
-    dut._log.info(f"{len(taken)} taken, {got} delivered, {discarded} discarded by the destination reset")
+    assert discarded == 0 and got == len(taken), f"{len(taken)} taken, {got} delivered"
+    dut._log.info(f"{len(taken)} taken, {got} delivered")
 
 
 @cocotb.test()

@@ -17,7 +17,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
 
 from crossing_board import (EdgeLog, check_async_fifo, check_toggle_crossing, drive_resets,
-                            log_edges, now, reset_plan)
+                            log_edges, log_samples, now, reset_plan)
 
 PERIOD_A = 16.0
 PERIOD_B = 16.3
@@ -130,7 +130,8 @@ async def pulse_random_resets(dut):
 @cocotb.test()
 async def handshake_random_resets(dut):
     """Every taken word once, in order, with its data, at its third
-    destination edge, unless a destination reset falls in its flight."""
+    destination edge or at the first edge out of a destination reset, and
+    discarded only by a destination reset that sees the source reset."""
     await start(dut)
     total_delivered = total_discarded = 0
     word = 0
@@ -142,6 +143,7 @@ async def handshake_random_resets(dut):
         taken = []
         delivered = []
         dst_edges = EdgeLog()
+        src_seen = EdgeLog()
         stop = {"done": False}
 
         async def source():
@@ -164,17 +166,19 @@ async def handshake_random_resets(dut):
                     delivered.append((now() - PERIOD_B / 2, int(dut.hs_dst_data.value)))
 
         cocotb.start_soon(log_edges(dut.clk_b, dut.hs_dst_rst, PERIOD_B, dst_edges, stop))
+        cocotb.start_soon(log_samples(dut.clk_b, dut.hs_src_rst, src_seen, stop))
         cocotb.start_soon(drive_resets(dut.clk_a, dut.hs_src_rst, plan, "a", []))
         cocotb.start_soon(drive_resets(dut.clk_b, dut.hs_dst_rst, plan, "b", []))
         cocotb.start_soon(source())
         await destination()
         stop["done"] = True
         await ClockCycles(dut.clk_b, 2)
-        got, discarded = check_toggle_crossing(f"handshake seed {seed}", taken, delivered, dst_edges)
+        got, discarded = check_toggle_crossing(f"handshake seed {seed}", taken, delivered,
+                                               dst_edges, src_seen)
         total_delivered += got
         total_discarded += discarded
         dut._log.info(f"seed {seed}: {len(taken)} taken, {got} delivered, {discarded} "
-                      f"discarded by destination resets, scenarios {names}")
+                      f"discarded by overlapping resets, scenarios {names}")
     assert total_delivered > 500 and total_discarded > 0
 
 
