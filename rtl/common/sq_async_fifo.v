@@ -1,21 +1,13 @@
 // Dual-clock FIFO with Gray pointers and the first word falling through.
-// A reset of either side starts a flush that clears the pointers of both
-// sides. Each side clears its own pointers only while it knows the other
-// side is inactive, so no side ever samples a pointer jump, and it becomes
-// active again only after the other side has finished its clear.
-//
-// Reset rule. The flush runs on two four-phase channels, one started by each
-// side's reset. On each channel the responder's acknowledge simply follows
-// the synchronized request, in or out of reset. The requester raises its
-// request only once it sees the acknowledge of the previous flush low again,
-// so a high acknowledge always answers the request in force, and it lowers
-// the request (clearing its own pointers) only out of reset. Because the
-// request may have to wait for that return to zero, each side also sends a
-// hold level, high from the edge that takes its reset until its flush is
-// done, and the other side drops out and stays out while it sees the hold.
-// So for every order and overlap of the two resets, and for a reset in the
-// middle of a flush, both sides are inactive from two edges after they can
-// see a reset until both are out of reset and both clears are done.
+// A reset of either side starts a flush on a four-phase channel of its own.
+// Each side clears its pointers only while it knows the other side is
+// inactive, so no side ever samples a pointer jump, and becomes active again
+// only after both clears are done. A request rises only once the acknowledge
+// of the previous flush is low again, so a high acknowledge always answers the
+// request in force, and a hold level tells the other side of a reset at once
+// while the request waits. With this, a side is inactive from the third of its
+// edges after the other side takes a reset until both sides are out of reset
+// and flushed, for every order and overlap of the resets.
 module sq_async_fifo #(
     parameter integer WIDTH  = 8,
     parameter integer ADDR_W = 4
@@ -36,7 +28,7 @@ module sq_async_fifo #(
 
   localparam integer PTR_W = ADDR_W + 1;
 
-  // flush handshake, see the reset rule above
+  // flush handshake
   reg              wr_pending_reg;
   reg              wr_request_reg;
   reg              wr_acknowledge_reg;
@@ -139,9 +131,9 @@ module sq_async_fifo #(
   assign wr_clear        = wr_accept || wr_acknowledge_reg;
 
   always @(posedge wr_clk) begin
-    wr_pending_reg     <= wr_pending_next;
-    wr_request_reg     <= wr_request_next;
-    wr_hold_reg        <= wr_pending_next || wr_request_next;
+    wr_pending_reg <= wr_pending_next;
+    wr_request_reg <= wr_request_next;
+    wr_hold_reg <= wr_pending_next || wr_request_next;
     wr_acknowledge_reg <= rd_request_sync;
     wr_active_reg      <= !wr_rst && !wr_want && !wr_request_reg && !wr_acknowledge_reg
         && !rd_request_sync && !rd_acknowledge_sync && !rd_hold_sync;
@@ -156,9 +148,9 @@ module sq_async_fifo #(
   assign rd_clear        = rd_accept || rd_acknowledge_reg;
 
   always @(posedge rd_clk) begin
-    rd_pending_reg     <= rd_pending_next;
-    rd_request_reg     <= rd_request_next;
-    rd_hold_reg        <= rd_pending_next || rd_request_next;
+    rd_pending_reg <= rd_pending_next;
+    rd_request_reg <= rd_request_next;
+    rd_hold_reg <= rd_pending_next || rd_request_next;
     rd_acknowledge_reg <= wr_request_sync;
     rd_active_reg      <= !rd_rst && !rd_want && !rd_request_reg && !rd_acknowledge_reg
         && !wr_request_sync && !wr_acknowledge_sync && !wr_hold_sync;

@@ -112,7 +112,7 @@ module sq_async_fifo_checker #(
   // side was last active, which is when the FIFO is known to be flushed (see
   // dv/formal/sq_async_fifo_props.sv), so a word from before a flush that is
   // read after it is caught as well.
-  logic [WIDTH-1:0] expected[$];
+  logic [WIDTH-1:0] expected             [$];
   logic             both_inactive;
   logic [      1:0] wr_idle_edges;
   logic [      1:0] wr_active_edges;
@@ -170,8 +170,12 @@ module sq_async_fifo_checker #(
   else $error("sq_async_fifo: word read that was never written, or read twice");
 
   assert property (@(posedge rd_clk) !read_wrong)
-  else $error("sq_async_fifo: read %h, expected %h (order, loss or a word from before a flush)",
-              read_data, read_expected);
+  else
+    $error(
+        "sq_async_fifo: read %h, expected %h (order, loss or a word from before a flush)",
+        read_data,
+        read_expected
+    );
 
   // Active rule. A reset is taken by its own side at the first edge that
   // samples it. The other side must be inactive from its third edge after

@@ -86,14 +86,14 @@ module sq_event_log_checker #(
     return n;
   endfunction
 
-  logic [NUM_SRC-1:0] pending_next;
-  integer             events_in;
-  integer             events_out;
+  logic   [NUM_SRC-1:0] pending_next;
+  integer               events_in;
+  integer               events_out;
 
   assign pending_next = (pending_reg & ~grant) | src_valid;
 
   always @(*) begin
-    events_in = ones(pending_reg) + ones(src_valid);
+    events_in  = ones(pending_reg) + ones(src_valid);
     events_out = ones(pending_next) + ones(coalesce) + int'(push) + int'(drop);
   end
 
@@ -130,7 +130,9 @@ module sq_event_log_checker #(
   // follow push and drop by one cycle
   drop_counted :
   assert property (@(posedge clk) disable iff (rst)
-      drop && !cnt_clear && cnt_evt_drop != '1 |=> cnt_evt_drop == $past(cnt_evt_drop) + 32'd1);
+      drop && !cnt_clear && cnt_evt_drop != '1 |=> cnt_evt_drop == $past(
+      cnt_evt_drop
+  ) + 32'd1);
 
   drop_counted_with_clear :
   assert property (@(posedge clk) disable iff (rst) drop && cnt_clear |=> cnt_evt_drop == 32'd1);

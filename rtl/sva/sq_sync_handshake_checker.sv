@@ -23,28 +23,28 @@ module sq_sync_handshake_checker #(
 
   // Nothing is checked before both sides have been through a reset, because
   // the toggles have no reset value.
-  logic src_was_reset;
-  logic dst_was_reset;
-  logic src_checking;
-  logic dst_checking;
+  logic             src_was_reset;
+  logic             dst_was_reset;
+  logic             src_checking;
+  logic             dst_checking;
 
   // Words are numbered when taken and settle in order. A word's stage counts
   // its request through the two synchronizer flops (0 to 2) to the answer
   // (3), after which it settles at the next edge. At most two are
   // outstanding: one about to settle and the next one taken.
-  logic [       2:0] taken;
-  logic [       2:0] settled_count;
-  logic [       2:0] outstanding;
-  logic [WIDTH-1:0] taken_data      [4];
-  logic [       1:0] stage_first;
-  logic [       1:0] stage_second;
-  logic              discard_first;
-  logic              discard_second;
-  logic              src_rst_meta;
-  logic              src_rst_seen;
-  logic              answer;
-  logic              settle;
-  logic              take;
+  logic [      2:0] taken;
+  logic [      2:0] settled_count;
+  logic [      2:0] outstanding;
+  logic [WIDTH-1:0] taken_data     [4];
+  logic [      1:0] stage_first;
+  logic [      1:0] stage_second;
+  logic             discard_first;
+  logic             discard_second;
+  logic             src_rst_meta;
+  logic             src_rst_seen;
+  logic             answer;
+  logic             settle;
+  logic             take;
 
   initial begin
     src_was_reset  = 1'b0;
@@ -91,10 +91,10 @@ module sq_sync_handshake_checker #(
       stage_second   <= 2'd0;
       discard_second <= 1'b0;
     end else begin
-      stage_first    <= outstanding != 3'd0 ? next_stage(stage_first, answer) : 2'd0;
+      stage_first <= outstanding != 3'd0 ? next_stage(stage_first, answer) : 2'd0;
       discard_first  <= outstanding != 3'd0 && (discard_first
           || (stage_first == 2'd2 && answer && dst_rst));
-      stage_second   <= outstanding >= 3'd2 ? next_stage(stage_second, answer) : 2'd0;
+      stage_second <= outstanding >= 3'd2 ? next_stage(stage_second, answer) : 2'd0;
       discard_second <= outstanding >= 3'd2 && (discard_second
           || (stage_second == 2'd2 && answer && dst_rst));
     end
@@ -136,7 +136,8 @@ module sq_sync_handshake_checker #(
 
   // delivered with its own data
   assert property (@(posedge dst_clk) settle && dst_valid |-> dst_data == taken_data[settled_count[1:0]])
-  else $error("sq_sync_handshake: delivered %h, taken %h", dst_data, taken_data[settled_count[1:0]]);
+  else
+    $error("sq_sync_handshake: delivered %h, taken %h", dst_data, taken_data[settled_count[1:0]]);
 
   assert property (@(posedge dst_clk) dst_checking |-> outstanding <= 3'd2)
   else $error("sq_sync_handshake: more than two words outstanding");

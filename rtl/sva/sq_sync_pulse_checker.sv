@@ -87,10 +87,10 @@ module sq_sync_pulse_checker (
       age_second    <= 2'd0;
       reset_second  <= 1'b0;
     end else begin
-      age_first     <= outstanding != 3'd0 ? age_first + 2'd1 : 2'd0;
-      reset_first   <= outstanding != 3'd0 && (reset_first || dst_rst);
-      age_second    <= outstanding >= 3'd2 ? age_second + 2'd1 : 2'd0;
-      reset_second  <= outstanding >= 3'd2 && (reset_second || dst_rst);
+      age_first    <= outstanding != 3'd0 ? age_first + 2'd1 : 2'd0;
+      reset_first  <= outstanding != 3'd0 && (reset_first || dst_rst);
+      age_second   <= outstanding >= 3'd2 ? age_second + 2'd1 : 2'd0;
+      reset_second <= outstanding >= 3'd2 && (reset_second || dst_rst);
     end
   end
 
