@@ -44,13 +44,13 @@ delivering, which discards the word. A source reset only holds ``src_ready``
 low (and drops a pulse sent in it), so a reset of either side alone never
 loses a word that was taken. The toggles have no reset value. At power-up the
 resets of both sides, held together for three destination cycles, align
-them (see the Resets section of ``interface.rst``).
+them (see Interface, Resets).
 
 Earlier versions cleared both toggles while both sides were in reset, seen
 through a synchronized copy of the other side's reset. When the resets
 overlapped after power-up, the stale copy let a side clear its toggle after
 the other had left reset, which delivered a word or pulse twice or lost it
-(``doc/formal.rst``, findings 1 and 3).
+(Formal proofs, findings 1 and 3).
 
 Dual-clock FIFO
 ---------------
@@ -95,7 +95,7 @@ reset of one side while the other was still finishing the previous flush
 then let the side see a stale acknowledge or a stale low request and become
 active for a few cycles, and with a short reset in the return to zero the
 write side took the acknowledge of the old flush for its new request
-(``doc/formal.rst``, finding 2).
+(Formal proofs, finding 2).
 
 For example, when ``rd_rst`` pulses while the writer is streaming, the
 write side sees the hold two cycles later, drops ``wr_active``, clears its
@@ -186,7 +186,7 @@ spacing at the source, data stability while a FIFO head is stalled, FIFO
 occupancy within capacity on the true pointers, Gray pointers moving one bit
 at a time except for a clear while the other side is inactive, and read data
 of the RAM against a shadow copy. They also hold every property of the
-formal proofs (``doc/formal.rst``) as concurrent assertions: for the pulse
+formal proofs as concurrent assertions: for the pulse
 and the handshake, delivery exactly at the third destination edge with the
 word's data, loss only by a destination reset in the flight, no phantom or
 doubled delivery and ``src_ready`` back within six rounds; for the async
