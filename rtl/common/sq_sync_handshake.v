@@ -1,8 +1,12 @@
 // Held-word crossing with a two-phase request and acknowledge.
 // The source holds the word and flips its request toggle, and the destination
-// copies the word when it sees the toggle change and answers with its own
-// toggle. Both toggles are cleared only while both sides are in reset, so a
-// word taken before a reset of one side alone is still delivered once.
+// copies the word when it sees the toggle change and answers by copying the
+// toggle into its acknowledge. No reset ever moves a toggle: the request moves
+// only for a taken word, and the acknowledge only ever takes the synchronized
+// request, so each request change is seen exactly once. Out of reset that
+// delivers the word. In reset the destination holds its acknowledge, so the
+// word waits, unless it also sees the source in reset, in which case it takes
+// the request without delivering (this aligns the toggles at power-up).
 module sq_sync_handshake #(
     parameter integer WIDTH = 1
 ) (
@@ -21,20 +25,9 @@ module sq_sync_handshake #(
   reg              request_reg;
   reg  [WIDTH-1:0] hold_reg;
   wire             acknowledge_sync;
-  wire             dst_rst_seen;
   wire             take;
 
   reg              acknowledge_reg;
-
-  sq_sync_level #(
-      .WIDTH(1),
-      .RESET_VALUE(1'b1)
-  ) dst_rst_sync (
-      .clk(src_clk),
-      .rst(1'b0),
-      .d  (dst_rst),
-      .q  (dst_rst_seen)
-  );
 
   sq_sync_level #(
       .WIDTH(1),
@@ -50,16 +43,9 @@ module sq_sync_handshake #(
   assign take      = src_valid && src_ready;
 
   always @(posedge src_clk) begin
-    if (src_rst && dst_rst_seen) begin
-      request_reg <= 1'b0;
-    end else if (take) begin
-      request_reg <= ~request_reg;
-    end
-  end
-
-  always @(posedge src_clk) begin
     if (take) begin
-      hold_reg <= src_data;
+      request_reg <= ~request_reg;
+      hold_reg    <= src_data;
     end
   end
 
@@ -72,16 +58,6 @@ module sq_sync_handshake #(
 
   sq_sync_level #(
       .WIDTH(1),
-      .RESET_VALUE(1'b1)
-  ) src_rst_sync (
-      .clk(dst_clk),
-      .rst(1'b0),
-      .d  (src_rst),
-      .q  (src_rst_seen)
-  );
-
-  sq_sync_level #(
-      .WIDTH(1),
       .RESET_VALUE(1'b0)
   ) request_sync_inst (
       .clk(dst_clk),
@@ -90,12 +66,22 @@ module sq_sync_handshake #(
       .q  (request_sync)
   );
 
+  sq_sync_level #(
+      .WIDTH(1),
+      .RESET_VALUE(1'b1)
+  ) src_rst_sync (
+      .clk(dst_clk),
+      .rst(1'b0),
+      .d  (src_rst),
+      .q  (src_rst_seen)
+  );
+
   assign arrive = !dst_rst && (request_sync != acknowledge_reg);
 
+  // in reset, the request is taken without delivery only while the source
+  // is seen in reset too
   always @(posedge dst_clk) begin
-    if (dst_rst && src_rst_seen) begin
-      acknowledge_reg <= 1'b0;
-    end else if (arrive) begin
+    if (!dst_rst || src_rst_seen) begin
       acknowledge_reg <= request_sync;
     end
   end
