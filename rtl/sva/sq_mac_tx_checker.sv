@@ -16,15 +16,21 @@ module sq_mac_tx_checker (
     input wire        s_host_first,
     input wire        s_host_last,
     input wire [ 1:0] s_host_keep,
+    input wire        link_up,
     input wire [ 1:0] tx_en,
     input wire [ 1:0] tx_er,
     input wire        tx_cpl_valid,
     input wire [ 2:0] tx_cpl_tag,
+    input wire        tx_cpl_abort,
+    input wire [93:0] tx_cpl_ts,
+    input wire [ 3:0] tx_cpl_epoch,
     input wire [ 2:0] state,
     input wire        source_host
 );
 
   localparam [2:0] STATE_IDLE = 3'd0;
+  localparam [5:0] CPL_BOUND = 6'd32;
+  localparam [5:0] MIN_WIRE_WORDS = 6'd36;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -43,6 +49,57 @@ module sq_mac_tx_checker (
       if (s_ptp_valid && s_ptp_ready && s_ptp_first && s_ptp_tag_valid) begin
         outstanding_reg[s_ptp_tag] <= 1'b1;
       end
+    end
+  end
+
+  // Cycles since the last word of a tagged frame was taken. The longest
+  // wait is a one-octet frame, padded and followed by its FCS.
+  reg       tagged_frame_reg;
+  reg       last_taken_reg;
+  reg [5:0] since_last_reg;
+  wire      ptp_take;
+
+  assign ptp_take = s_ptp_valid && s_ptp_ready;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      tagged_frame_reg <= 1'b0;
+      last_taken_reg <= 1'b0;
+      since_last_reg <= 6'd0;
+    end else begin
+      if (ptp_take && s_ptp_first) tagged_frame_reg <= s_ptp_tag_valid;
+      if (tx_cpl_valid) begin
+        last_taken_reg <= 1'b0;
+        since_last_reg <= 6'd0;
+      end else if (last_taken_reg && since_last_reg != 6'h3F) begin
+        since_last_reg <= since_last_reg + 6'd1;
+      end
+      if (ptp_take && s_ptp_last && (s_ptp_first ? s_ptp_tag_valid : tagged_frame_reg)) begin
+        last_taken_reg <= 1'b1;
+        since_last_reg <= 6'd1;
+      end
+    end
+  end
+
+  // words of the frame on the PCS side, all sent with the link up and no error
+  reg        link_last_reg;
+  reg  [5:0] wire_words_reg;
+  reg        wire_clean_reg;
+  wire [5:0] wire_words_now;
+  wire       wire_clean_now;
+
+  assign wire_words_now = (wire_words_reg == 6'h3F) ? wire_words_reg : wire_words_reg + 6'd1;
+  assign wire_clean_now = (wire_words_reg == 6'd0 || wire_clean_reg) && link_last_reg
+      && tx_er == 2'b00;
+
+  always @(posedge clk) begin
+    link_last_reg <= link_up;
+    if (rst || tx_en == 2'b00) begin
+      wire_words_reg <= 6'd0;
+      wire_clean_reg <= 1'b0;
+    end else begin
+      wire_words_reg <= wire_words_now;
+      wire_clean_reg <= wire_clean_now;
     end
   end
 
@@ -74,6 +131,21 @@ module sq_mac_tx_checker (
       |-> !outstanding_reg[s_ptp_tag]);
   a_completion_owed :
   assert property (tx_cpl_valid |-> outstanding_reg[tx_cpl_tag]);
+  a_one_outstanding :
+  assert property ($countones(outstanding_reg) <= 1);
+  a_completion_bound :
+  assert property (since_last_reg <= CPL_BOUND && (since_last_reg != CPL_BOUND || tx_cpl_valid));
+  a_last_owed :
+  assert property (last_taken_reg |-> outstanding_reg != 8'd0);
+
+  // a timestamp only for a frame sent whole, with its last word
+  a_whole_frame :
+  assert property (tx_cpl_valid && !tx_cpl_abort
+      |-> tx_en != 2'b00 && wire_clean_now && wire_words_now >= MIN_WIRE_WORDS);
+  a_whole_frame_end :
+  assert property (tx_cpl_valid && !tx_cpl_abort |=> tx_en == 2'b00);
+  a_abort_zero :
+  assert property (tx_cpl_valid && tx_cpl_abort |-> tx_cpl_ts == 94'd0 && tx_cpl_epoch == 4'd0);
 
   // PCS side
   a_error_in_frame :
@@ -102,10 +174,14 @@ bind sq_mac_tx sq_mac_tx_checker checker_inst (
     .s_host_first   (s_host_first),
     .s_host_last    (s_host_last),
     .s_host_keep    (s_host_keep),
+    .link_up        (link_up),
     .tx_en          (tx_en),
     .tx_er          (tx_er),
     .tx_cpl_valid   (tx_cpl_valid),
     .tx_cpl_tag     (tx_cpl_tag),
+    .tx_cpl_abort   (tx_cpl_abort),
+    .tx_cpl_ts      (tx_cpl_ts),
+    .tx_cpl_epoch   (tx_cpl_epoch),
     .state          (state_reg),
     .source_host    (source_host_reg)
 );
