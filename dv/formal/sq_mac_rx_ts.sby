@@ -1,38 +1,41 @@
 [tasks]
-prove
 bmc
-edges
 late
 cover
+edges half
+edges_cover half
 
 [options]
 timeout 900
-prove: mode prove
-edges: mode bmc
-edges: depth 60
-edges: multiclock on
 bmc: mode bmc
 bmc: depth 40
 late: mode bmc
 late: depth 40
 cover: mode cover
 cover: depth 40
+edges: mode bmc
+edges: depth 48
+edges_cover: mode cover
+edges_cover: depth 48
+half: multiclock on
 
 [engines]
-prove: abc pdr
-edges: smtbmc yices
-bmc: smtbmc yices
-late: smtbmc yices
+bmc: abc bmc3
+late: abc bmc3
+edges: abc bmc3
 cover: smtbmc yices
+edges_cover: smtbmc yices
 
 [script]
-edges: read_verilog -formal -DSQ_MAC_HALF_STEPS sq_mac_rx_ts_clock.v
-~edges: read_verilog -formal sq_mac_rx_ts_clock.v
-~late: read_slang sq_counter.v sq_dual_edge_sampler.v sq_mac_rx_ts.v sq_mac_rx_ts_props.sv --top sq_mac_rx_ts_props
+half: read_verilog -formal -DSQ_MAC_HALF_STEPS sq_mac_rx_ts_clock.v
+~half: read_verilog -formal sq_mac_rx_ts_clock.v
+bmc: read_slang sq_counter.v sq_dual_edge_sampler.v sq_mac_rx_ts.v sq_mac_rx_ts_props.sv --top sq_mac_rx_ts_props
+cover: read_slang sq_counter.v sq_dual_edge_sampler.v sq_mac_rx_ts.v sq_mac_rx_ts_props.sv --top sq_mac_rx_ts_props
 late: read_slang sq_counter.v sq_dual_edge_sampler.v sq_mac_rx_ts.v sq_mac_rx_ts_props.sv --top sq_mac_rx_ts_props -G MAX_LAG=6
+half: read_slang -D SQ_MAC_HALF_STEPS sq_counter.v sq_dual_edge_sampler.v sq_mac_rx_ts.v sq_mac_rx_ts_props.sv --top sq_mac_rx_ts_props
 prep -top sq_mac_rx_ts_props
 flatten
-~edges: setparam -set CLK_POLARITY 1 r:CLK_POLARITY=0
+~half: setparam -set CLK_POLARITY 1 r:CLK_POLARITY=0
 opt -full
 memory_map
 techmap

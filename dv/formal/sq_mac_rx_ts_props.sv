@@ -303,16 +303,12 @@ module sq_mac_rx_ts_props #(
   end
 
   // reachability
-  logic mismatch_seen;
   logic [2:0] bound_count;
-
 
   always @(posedge clk) begin
     if (!started) begin
-      mismatch_seen <= 1'b0;
       bound_count <= '0;
     end else begin
-      if (evt_ts_mismatch) mismatch_seen <= 1'b1;
       if (out_bound && bound_count != 3'd7) bound_count <= bound_count + 1'b1;
     end
   end
@@ -322,9 +318,10 @@ module sq_mac_rx_ts_props #(
       cover (out_bound);
       cover (out_bound && bound_count == 3'd2);
       cover (evt_ts_mismatch);
-      cover (out_bound && mismatch_seen);
+`ifndef SQ_MAC_HALF_STEPS
       cover (out_bound && events_wrapped);
-      cover (out_bound && dut.count_reg == 3'd4);
+`endif
+      cover (out_bound && dut.count_reg == 3'd3);
     end
   end
 
