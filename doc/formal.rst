@@ -264,4 +264,268 @@ Not proven
 * Metastability. A synchronizer is two ideal flops here.
 * Unbounded proofs of the async FIFO and the event log, and the contents of
   the event log records (code, port, time, data).
-* The completion of every MAC TX tag (``sq_mac_tx``) has no proof yet.
+* The MAC limits are listed at the end of its own section below.
+
+MAC timestamp paths
+-------------------
+
+Two more proofs cover the MAC paths that carry timestamps: the completion of
+every TX tag in ``sq_mac_tx`` and the binding of RX timestamps to frames in
+``sq_mac_rx_ts``. Both run at the widths of the RTL, because ``sq_mac_tx``
+has no size parameter and the binder has only ``DMTD_LOG2N``, which is 4
+here. The wrappers follow the pattern above, with free inputs, a small
+reference model and immediate assertions of one expression.
+
+TX completions
+^^^^^^^^^^^^^^
+
+``dv/formal/sq_mac_tx_props.sv`` drives MAC TX with free PTP and host
+sources, a free ``link_up`` and a free ``tod``. The sources keep the frame
+bus rules. A word that is not taken is held with its data and tag, ``first``
+is set exactly on the word after a ``last``, and only a last word may carry
+one octet. Gaps inside a frame are allowed, so underruns are part of the
+search. Both sources share the reset of MAC TX and forget their frame with
+it, as the frame engine does.
+
+The wrapper keeps a queue of the tags whose first word was taken with
+``s_ptp_tag_valid``, pops it on every ``tx_cpl_valid`` and empties it on a
+reset. It asserts that:
+
+* every completion finds the queue non-empty and carries the tag at its head,
+  and no more than one tag is outstanding,
+* a tagged frame is completed no later than 32 cycles after its last word is
+  taken. The worst case is a one-octet frame, which is padded with 29 words
+  and followed by two FCS words. There is no bound before the last word is
+  taken, because the source may stall while a cut frame is drained,
+* a completion without ``tx_cpl_abort`` comes with the last word of its frame
+  on ``txd`` and ``tx_en`` low in the next cycle. Every word of that frame was
+  driven with ``tx_er`` low and with ``link_up`` high in the cycle before, and
+  the frame has at least 36 words,
+* an abort carries a zero timestamp and a zero epoch.
+
+Together these mean that each tag gets exactly one answer, in order, and that
+a link drop in any cycle of a frame, from the cycle the frame is chosen to its
+last FCS word, gives an abort.
+
+RX binding
+^^^^^^^^^^
+
+``dv/formal/sq_mac_rx_ts_props.sv`` proves the binder alone. MAC RX and the
+CDC FIFO are replaced by free inputs that keep the rules those blocks give
+the binder:
+
+* a free ``rx_active`` stands for the FIFO's ``wr_active``. The toggle is low
+  while it is low, and the wrapper numbers the toggle flips from its rising
+  edge, as MAC RX numbers its SFD events,
+* ``rd_active`` rises only while ``rx_active`` is high and after it has been
+  low for 5 cycles, ``rx_active`` rises only while ``rd_active`` is low, and
+  the toggle does not flip before ``rd_active`` has risen (the SFD guard),
+* ``rd_active`` is low during a reset, and ``fifo_rd_valid`` is high only
+  while it is high,
+* the toggle flips at most once in two cycles,
+* first words come in order and are numbered from 0 in each activation,
+  like the SFD events. Each leaves the FIFO at least 6 cycles after its own
+  event and no more than two events behind the newest (six in the task
+  ``late``). Its data field repeats its number and bit-slide, so that both
+  can be read on ``m_rx_data``.
+
+The time of day is held at zero and ``tod_epoch`` is free, so the epoch
+stored with a capture works as its tracked data. The wrapper numbers the
+captures of each activation from 0 and records their epochs, reading the
+binder's ``capture`` and ``tod_base``. It asserts that:
+
+* every flip of the toggle in an activation gives one capture within 6
+  cycles, and there is no capture without a flip, so capture n belongs to
+  SFD event n,
+* a first word reaches the bus exactly 5 cycles after it leaves the FIFO,
+* a bound timestamp carries the epoch of the capture with the frame's own
+  number, and no capture is bound to two frames,
+* a first word without a timestamp pulses ``evt_ts_mismatch``, unless
+  ``dmtd_phase_valid`` has been low or the bit-slide is above 19, and a
+  frame that pulses it has no timestamp,
+* every frame is found in the queue, unless the read side turns inactive
+  before its lookup (``must_bind`` in the wrapper).
+
+Without ``multiclock`` the falling-edge flops of the sampler would stop the
+flow, so the ``bmc``, ``late`` and ``cover`` tasks turn them into
+rising-edge flops (``setparam``). Both samples then agree and the choice
+between them is not exercised. The ``edges`` and ``edges_cover`` tasks keep
+both edges. There ``clk`` toggles in every solver step, the ref-side inputs
+change only with a rising edge and the toggle is free in every step, so a
+flip can land between any two edges and the phase is unrelated to where it
+lands.
+
+Results
+^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - task
+     - engine
+     - depth
+     - result
+     - time
+   * - ``sq_mac_tx``
+     - ``prove``
+     - abc pdr
+     - unbounded
+     - pass
+     - 100 s
+   * - ``sq_mac_tx``
+     - ``cover``
+     - smtbmc yices
+     - 60
+     - every cover reached
+     - 70 s
+   * - ``sq_mac_rx_ts``, ``DMTD_LOG2N`` 4
+     - ``bmc``
+     - abc bmc3
+     - 40
+     - pass
+     - 7 min
+   * - ``sq_mac_rx_ts``
+     - ``late``
+     - abc bmc3
+     - 40
+     - fail (finding 3)
+     - 20 s
+   * - ``sq_mac_rx_ts``
+     - ``cover``
+     - smtbmc yices
+     - 40
+     - every cover reached
+     - 35 s
+   * - ``sq_mac_rx_ts``
+     - ``edges``
+     - abc bmc3
+     - 64 half cycles
+     - pass
+     - EDGES_TIME
+   * - ``sq_mac_rx_ts``
+     - ``edges_cover``
+     - smtbmc yices
+     - 48 half cycles
+     - every cover reached
+     - 65 s
+
+The ``sq_mac_tx`` cover task reaches a whole completion at step 38, an abort
+after a link drop in each of the preamble (step 5), data, padding and FCS
+(step 37), a completion 32 cycles after the last word (step 38), a second
+tagged frame without a reset in between (step 46), and a completion after a
+reset.
+
+abc pdr did not close the RX proof within 15 minutes, so the RX tasks are
+bounded. The 40 cycles of the ``bmc`` task include a reset, a flush of 5 cycles and the activation, the
+first bound frame (reached at cycle 19), a frame whose queue is cleared before
+its lookup (19), three entries in the queue (19), a third bound frame (23)
+and the numbering passing 7 (23). With half cycles the first bound frame
+takes 38 steps and the third 46.
+
+Each proof was checked against seeded faults in a copy of the RTL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - fault
+     - caught by
+   * - ``sq_mac_tx``
+     - link drop in the last FCS word ignored
+     - ``prove``, whole frame sent with the link up
+   * - ``sq_mac_tx``
+     - completion for every frame, tagged or not
+     - ``prove``, completion with an empty queue
+   * - ``sq_mac_tx``
+     - frame discarded with the link down at its start gives no completion
+     - ``prove``, a second tag while one is outstanding
+   * - ``sq_mac_tx``
+     - ``tag_pending_reg`` not cleared by a reset
+     - not caught, and cannot be, because every chosen frame loads it
+   * - ``sq_mac_rx_ts``
+     - mismatch event dropped for some frames
+     - ``bmc``, unbound first word without a mismatch, step 19
+   * - ``sq_mac_rx_ts``
+     - a toggle change not captured for some phases
+     - ``bmc``, one capture for every flip, step 14
+   * - ``sq_mac_rx_ts``
+     - head number one short after a match at offset 1
+     - ``bmc``, epoch of the frame's own capture, step 19
+   * - ``sq_mac_rx_ts``
+     - lookup always at the head entry
+     - not caught within 32 cycles (run stopped)
+   * - ``sq_mac_rx_ts``
+     - head number kept over a deactivation
+     - ``bmc``, frame not found in the next activation, step 32
+
+A fault that is not caught within the depth is the main limit of the RX
+proof.
+
+The sim runs of the MAC tests were also repeated with seeded faults. A
+nonzero timestamp on an abort stops ``tx_link_drop`` at ``a_abort_zero``, and
+entries written one slot off stop the RX tests at ``a_bind_own_number``. A
+link drop ignored in the padding or on the last data word is missed by the
+checkers in simulation, because no test drops the link there in a tagged
+frame (the tests catch it on host frames through their counters).
+
+Finding
+^^^^^^^
+
+3. ``sq_mac_rx_ts`` can bind a frame to the capture of a later SFD event
+   when a frame reaches its lookup more than three events late (task
+   ``late``). In the trace the queue is full and the oldest capture, that of
+   frame 0, has been pushed out. Frame 0 then misses, which is right, and the
+   mismatch empties the queue and takes 0 as the last event seen, as the
+   RX timestamps section of the MAC document says. The captures of the frames
+   after it are dropped with it, and the next capture, which belongs to a later SFD, is
+   numbered 1. Frame 1 finds it and leaves with a valid timestamp taken at
+   another frame's SFD. Four more SFDs must be captured before a frame's first
+   word reaches the lookup, so only a burst of runts or false carriers far
+   shorter than a minimum frame can cause it. With at most two events of lag
+   (task ``bmc``) every frame is bound to its own capture.
+
+Concurrent assertions
+^^^^^^^^^^^^^^^^^^^^^
+
+The same properties run in simulation in the bound checkers, in every MAC
+test and in the top-level tests. There the checkers see the real traffic, so
+they need no environment rules. ``sq_mac_tx_checker`` keeps a bit for every
+outstanding tag and a count of the cycles since the last word of a tagged
+frame, and follows the frame on the PCS side. ``sq_mac_rx_ts_checker``
+keeps every capture under the number the queue gives it, with its time, and
+drops it as the RX timestamps section of the MAC document drops queue
+entries. The RX numbering itself (capture
+n for SFD event n) is checked only by the proof, because the mismatch test
+slips the numbering on purpose. All of them hold in both MAC test builds and
+in ``top_oc_master``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - property
+     - checker
+   * - one answer per tag, at most one outstanding, answer within 32 cycles
+       of the last word
+     - ``a_completion_owed``, ``a_one_outstanding``, ``a_completion_bound``,
+       ``a_last_owed`` in ``sq_mac_tx_checker``
+   * - timestamp only for a frame sent whole, with its last word, abort with
+       zero timestamp
+     - ``a_whole_frame``, ``a_whole_frame_end``, ``a_abort_zero``
+   * - a frame takes the capture of its own number and drops the older ones,
+       present captures are found, queue count
+     - ``a_bind_own_number``, ``a_bind_present``, ``a_queue_count`` in
+       ``sq_mac_rx_ts_checker``
+   * - first word 5 cycles from FIFO to bus, an unbound first word is a
+       counted mismatch or has a known excuse
+     - ``a_first_latency``, ``a_mismatch_unbound``, ``a_unbound_counted``
+
+Limits
+^^^^^^
+
+* The RX proof does not include MAC RX and the CDC FIFO. Their timing is
+  assumed as listed above, in particular that a first word leaves the FIFO at
+  least 6 cycles after its SFD event and that the write side stays inactive
+  for 5 cycles in a flush.
+* Neither proof checks the timestamp arithmetic (offsets, carries, lane and
+  bit-slide corrections). Simulation checks it bit for bit.

@@ -14,7 +14,7 @@ late: depth 40
 cover: mode cover
 cover: depth 40
 edges: mode bmc
-edges: depth 48
+edges: depth 64
 edges_cover: mode cover
 edges_cover: depth 48
 half: multiclock on
