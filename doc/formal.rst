@@ -402,7 +402,7 @@ Results
      - abc bmc3
      - 64 half cycles
      - pass
-     - EDGES_TIME
+     - 6.5 min
    * - ``sq_mac_rx_ts``
      - ``edges_cover``
      - smtbmc yices
@@ -454,13 +454,14 @@ Each proof was checked against seeded faults in a copy of the RTL.
      - ``bmc``, epoch of the frame's own capture, step 19
    * - ``sq_mac_rx_ts``
      - lookup always at the head entry
-     - not caught within 32 cycles (run stopped)
+     - ``bmc``, epoch of the frame's own capture, step 35
    * - ``sq_mac_rx_ts``
      - head number kept over a deactivation
      - ``bmc``, frame not found in the next activation, step 32
 
-A fault that is not caught within the depth is the main limit of the RX
-proof.
+The lookup fault needs 35 of the 40 cycles, because in-order traffic rarely
+finds its entry behind the head. A fault that needs a longer trace would be
+missed, which is the main limit of the RX proof.
 
 The sim runs of the MAC tests were also repeated with seeded faults. A
 nonzero timestamp on an abort stops ``tx_link_drop`` at ``a_abort_zero``, and

@@ -1,4 +1,4 @@
-// Assertions for the RX timestamp binder: output framing, queue, reset
+// Assertions for the RX timestamp binder: output framing, queue, binding, reset
 module sq_mac_rx_ts_checker #(
     parameter integer TOD_W = 98
 ) (
