@@ -372,7 +372,7 @@ Results
      - abc pdr
      - unbounded
      - pass
-     - 100 s
+     - 50 to 100 s
    * - ``sq_mac_tx``
      - ``cover``
      - smtbmc yices
@@ -384,7 +384,7 @@ Results
      - abc bmc3
      - 40
      - pass
-     - 7 min
+     - 3 to 7 min
    * - ``sq_mac_rx_ts``
      - ``late``
      - abc bmc3
