@@ -14,25 +14,33 @@ if {[llength $ref_ports] != 1} {
   error "no single reference clock port in [current_design]"
 }
 create_clock -name clk_ref -period $clk_period $ref_ports
-set clock_groups [list -group clk_ref]
 
 if {[llength $dmtd_ports] == 1} {
   create_clock -name clk_dmtd -period $dmtd_period $dmtd_ports
-  lappend clock_groups -group clk_dmtd
 }
 
 foreach port $rx_ports {
   set index 0
   regexp {\[([0-9]+)\]$} [get_full_name $port] -> index
   create_clock -name clk_rx$index -period $clk_period $port
-  lappend clock_groups -group clk_rx$index
 }
 
-# The domains are asynchronous, and every crossing goes through a
-# synchronizer, handshake or Gray-coded FIFO, so no path between them is timed.
-# The clocks that the DDMTD samples as data are covered by the same groups.
-if {[llength $clock_groups] > 2} {
-  set_clock_groups -asynchronous -name domains {*}$clock_groups
+# crossings
+# The domains are asynchronous, and every crossing goes through a level
+# synchronizer, a held-word handshake or a Gray-coded FIFO. Instead of cutting
+# these paths we bound each one to half a destination cycle without clock
+# latency, which keeps the bits of a Gray pointer or a held word within one
+# sample of each other. A clock group or false path would override the bound,
+# so only hold is cut between domains, where it has no meaning. The DDMTD
+# samplers, which take clk_ref and clk_rx<p> as data, fall under the same bound.
+set crossing_max [expr {0.5 * $clk_period}]
+foreach launch [all_clocks] {
+  foreach capture [all_clocks] {
+    if {[get_name $launch] ne [get_name $capture]} {
+      set_max_delay -ignore_clock_latency -from $launch -to $capture $crossing_max
+      set_false_path -hold -from $launch -to $capture
+    }
+  }
 }
 
 set_clock_uncertainty -setup 0.2 [all_clocks]

@@ -3,27 +3,39 @@
 set top $::env(SQ_TOP)
 set reports $::env(SQ_REPORTS)
 
-foreach lef $::env(SQ_LEFS) {
-  read_lef $lef
-}
-foreach lib $::env(SQ_SLOW_LIBS) {
-  read_liberty $lib
-}
-read_verilog $::env(SQ_NETLIST)
-link_design $top
-read_sdc $::env(SQ_SDC)
+if {[info exists ::env(SQ_PLACED)]} {
+  # The tops are timed after the flow's global placement and its own
+  # buffering, with wires estimated from the placement.
+  read_db $::env(SQ_PLACED)
+  foreach lib $::env(SQ_SLOW_LIBS) {
+    read_liberty $lib
+  }
+  read_sdc $::env(SQ_SDC)
+  source $::env(SQ_SET_RC)
+  estimate_parasitics -placement
+} else {
+  foreach lef $::env(SQ_LEFS) {
+    read_lef $lef
+  }
+  foreach lib $::env(SQ_SLOW_LIBS) {
+    read_liberty $lib
+  }
+  read_verilog $::env(SQ_NETLIST)
+  link_design $top
+  read_sdc $::env(SQ_SDC)
 
-# The netlist is not placed, so wires come from the library's default wire
-# load model. Its area-selected models are not used because from about
-# 320,000 um2 up they give even a single-fanout net 44 fF, which no placed
-# net comes near.
-set_wire_load_mode top
-set_wire_load_model -name 1k
+  # The netlist is not placed, so wires come from the library's default wire
+  # load model. Its area-selected models are not used because from about
+  # 320,000 um2 up they give even a single-fanout net 44 fF, which no placed
+  # net comes near.
+  set_wire_load_mode top
+  set_wire_load_model -name 1k
 
-# Yosys leaves register outputs unbuffered, whatever their fanout. The flow
-# buffers them after placement, so we do the same here first, or a select
-# register with 254 loads adds 11 ns to every path through it.
-repair_design -pre_placement -match_cell_footprint
+  # Yosys leaves register outputs unbuffered, whatever their fanout. The flow
+  # buffers them after placement, so we do the same here first, or a select
+  # register with 254 loads adds 11 ns to every path through it.
+  repair_design -pre_placement -match_cell_footprint
+}
 
 proc pin_cell {pin} {
   if {[catch {get_full_name [get_cells -of_objects $pin]} cell]} {
@@ -61,7 +73,8 @@ proc path_depth {pins} {
 
 # worst setup path per clock, over all paths and between registers only
 proc report_worst {file clock kind args} {
-  set ends [find_timing_paths {*}$args -path_delay max -group_path_count 1 -path_group $clock]
+  set group [expr {$clock eq "crossing" ? "path delay" : $clock}]
+  set ends [find_timing_paths {*}$args -path_delay max -group_path_count 1 -path_group [list $group]]
   if {[llength $ends] == 0} {
     puts $file [format "%-10s %-9s %9s  %s" $clock $kind - "no constrained path"]
     return ""
@@ -89,6 +102,14 @@ foreach clock [all_clocks] {
       -to [all_registers -data_pins]
   }
 }
+
+# crossings between domains, under their max delay bound
+if {[llength [all_clocks]] > 1} {
+  set slack [report_worst $summary crossing all]
+  if {$slack ne "" && ($worst eq "" || $slack < $worst)} {
+    set worst $slack
+  }
+}
 if {$worst ne ""} {
   puts $summary [format "worst %.3f" $worst]
 }
@@ -101,8 +122,8 @@ report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 \
 check_setup -verbose > $reports/timing_check.txt
 report_tns > $reports/timing_tns.txt
 
-# Ports that also reach another domain. With the clock groups removed, such
-# paths show up as timed crossings. A synchronizer input is expected here,
+# Ports that also reach another domain, where the crossing bound of the SDC
+# times them. A synchronizer input is expected here,
 # anything else means the port is in the wrong domain in the SDC, whose
 # port_clock is used here.
 proc report_crossings {file from_clock to_clock args} {
@@ -115,9 +136,6 @@ proc report_crossings {file from_clock to_clock args} {
   }
 }
 
-if {[llength [all_clocks]] > 1} {
-  unset_clock_groups -asynchronous -name domains
-}
 set domains [open $reports/timing_domains.txt w]
 puts $domains [format "%-10s %-10s %s" port_clock other_clock "start -> end"]
 foreach clock [all_clocks] {
