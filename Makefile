@@ -5,9 +5,11 @@ JOBS ?= $(shell nproc)
 BUILDS := oc bc
 LINT_WAIVERS := -Wno-DECLFILENAME
 
-.PHONY: all lint test elab mutants mutants-ci formal synth synth-top clean
+.PHONY: all lint test elab mutants mutants-ci formal synth synth-units pnr gate gate-sim gate-reset clean
 
 SYNTH_UNITS := pcs mac ptp tod dmtd delay servo regs host_tx host_rx fault_mgr port_sel
+# layout order, smallest first
+PNR_UNITS ?= dmtd pcs host_tx host_rx tod mac servo ptp regs fault_mgr delay port_sel
 
 all: lint test elab
 
@@ -38,11 +40,22 @@ formal:
 	dv/formal/run_formal.sh
 
 synth:
-	@for d in $(SYNTH_UNITS); do syn/synth.sh $$d || exit 1; done
-
-synth-top:
 	syn/synth.sh oc
 	syn/synth.sh bc
+
+synth-units:
+	@for d in $(SYNTH_UNITS); do syn/synth.sh $$d || exit 1; done
+
+pnr:
+	@for d in $(PNR_UNITS); do syn/pnr.sh $$d || exit 1; done
+
+gate: gate-sim gate-reset
+
+gate-sim:
+	$(PYTHON) dv/gate/gate_sim.py
+
+gate-reset:
+	dv/gate/run_gate_reset.sh
 
 clean:
 	rm -rf build

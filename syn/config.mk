@@ -1,4 +1,6 @@
-# OpenROAD flow configuration for the whole block (DESIGN=oc or bc) or one unit
+# OpenROAD flow configuration for the whole block (DESIGN=oc or bc) or one unit.
+# DESIGN=oc_test is the ordinary clock top with the parameters of the
+# top-level tests, for gate-level simulation.
 
 SQ_ROOT := $(abspath $(dir $(DESIGN_CONFIG))/..)
 DESIGN ?= oc
@@ -6,6 +8,7 @@ DESIGN ?= oc
 # designs: unit folder, top module and top-level parameters
 SQ_UNIT.oc := top
 SQ_UNIT.bc := top
+SQ_UNIT.oc_test := top
 SQ_UNIT.pcs := pcs
 SQ_UNIT.mac := mac
 SQ_UNIT.ptp := ptp
@@ -21,6 +24,7 @@ SQ_UNIT.port_sel := ctrl
 
 SQ_TOP.oc := sq_ptp_top
 SQ_TOP.bc := sq_ptp_top
+SQ_TOP.oc_test := sq_ptp_top
 SQ_TOP.pcs := sq_pcs
 SQ_TOP.mac := sq_mac
 SQ_TOP.ptp := sq_ptp_engine
@@ -74,6 +78,18 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export ABC_CLOCK_PERIOD_IN_PS = 16000
 
+# The tops keep every module of more than 1,000 NAND2 equivalents, so the
+# statistics give the cells of each unit. Slang names each module after its
+# instance path, which tells the unit.
+ifeq ($(SQ_UNIT.$(DESIGN)),top)
+  export SYNTH_HIERARCHICAL = 1
+  export SYNTH_MINIMUM_KEEP_SIZE = 1000
+  # The tops are only placed, for timing, so global placement skips its
+  # timing and routability passes to stay within an hour.
+  export GPL_TIMING_DRIVEN = 0
+  export GPL_ROUTABILITY_DRIVEN = 0
+endif
+
 # two-port SRAM behind sq_ram_2p
 SQ_SRAM := RM_IHPSG13_2P_1024x32_c2_bm_bist
 SQ_SRAM_DIR := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
@@ -87,5 +103,20 @@ export ADDITIONAL_FAST_LIBS += $(SQ_SRAM_DIR)/lib/$(SQ_SRAM)_fast_1p32V_m55C.lib
 # timing corners and layout
 export CORNERS = slow fast
 export HOLD_SLACK_MARGIN = 0.2
-export CORE_UTILIZATION = 35
 export PLACE_DENSITY = 0.60
+
+# The power ring needs 20 um between core and die.
+export CORE_MARGIN = 20
+
+# Designs with SRAM macros get a fixed floorplan and the macro straps of
+# syn/pdn.tcl. Two macros of 685 x 385 um sit above each other.
+SQ_MACRO_DESIGNS := oc bc host_tx host_rx
+ifneq ($(filter $(DESIGN),$(SQ_MACRO_DESIGNS)),)
+  export PDN_TCL = $(SQ_ROOT)/syn/pdn.tcl
+endif
+ifneq ($(filter $(DESIGN),host_tx host_rx),)
+  export DIE_AREA = 0 0 1100 1000
+  export CORE_AREA = 20 20 1080 980
+else
+  export CORE_UTILIZATION = 35
+endif

@@ -14,7 +14,8 @@ flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG=syn/config.mk DESIGN="$design"
 "${flow[@]}" synth || exit 1
 
 # flow settings of this design
-settings=$("${flow[@]}" -s print-DESIGN_NAME print-TECH_LEF print-SC_LEF print-ADDITIONAL_LEFS print-SLOW_LIB_FILES print-RESULTS_DIR print-REPORTS_DIR) || exit 1
+settings=$("${flow[@]}" -s print-DESIGN_NAME print-TECH_LEF print-SC_LEF print-ADDITIONAL_LEFS \
+  print-SLOW_LIB_FILES print-RESULTS_DIR print-REPORTS_DIR print-PLATFORM_DIR) || exit 1
 setting() { sed -n "s/^$1: //p" <<<"$settings"; }
 
 export SQ_TOP=$(setting DESIGN_NAME)
@@ -28,6 +29,18 @@ stat=$(setting REPORTS_DIR)/synth_stat.txt
 for file in "$SQ_NETLIST" "$stat"; do
   [[ -s $file ]] || { echo "synth.sh: $file missing" >&2; exit 1; }
 done
+
+# The unplaced buffering of timing.tcl does not finish on a whole top, so the
+# tops are placed by the flow, which buffers them itself, and timed from there.
+case $design in
+  oc | bc)
+    "${flow[@]}" place || exit 1
+    export SQ_PLACED=$(setting RESULTS_DIR)/3_place.odb
+    export SQ_SET_RC=$(setting PLATFORM_DIR)/setRC.tcl
+    [[ -s $SQ_PLACED ]] || { echo "synth.sh: $SQ_PLACED missing" >&2; exit 1; }
+    ;;
+esac
+
 mkdir -p "$SQ_REPORTS"
 cp "$stat" "$SQ_REPORTS/synth_stat.txt"
 

@@ -1,0 +1,87 @@
+#!/usr/bin/env bash
+# Layout of one design with the stock flow and its sign-off checks: syn/pnr.sh UNIT
+set -uo pipefail
+
+cd "$(dirname "$0")/.."
+design=${1:?usage: syn/pnr.sh UNIT}
+: "${FLOW_HOME:?FLOW_HOME must point at the OpenROAD flow}"
+export TMPDIR=/tmp
+
+flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG=syn/config.mk DESIGN="$design"
+  NUM_CORES="${NUM_CORES:-4}")
+fail() { echo "pnr.sh: $design: $*" >&2; exit 1; }
+
+start=$(date +%s)
+"${flow[@]}" finish || fail "flow did not finish"
+minutes=$(( ($(date +%s) - start + 59) / 60 ))
+
+settings=$("${flow[@]}" -s print-RESULTS_DIR print-REPORTS_DIR print-LOG_DIR \
+  print-SLOW_LIB_FILES print-FAST_LIB_FILES) || fail "no flow settings"
+setting() { sed -n "s/^$1: //p" <<<"$settings"; }
+
+results=$(setting RESULTS_DIR)
+reports=$(setting REPORTS_DIR)
+logs=$(setting LOG_DIR)
+export SLOW_LIB_FILES=$(setting SLOW_LIB_FILES)
+export FAST_LIB_FILES=$(setting FAST_LIB_FILES)
+export SQ_RESULTS=$results
+export SQ_SIGNOFF_DIR=build/syn_$design/signoff
+export SQ_SIGNOFF=$SQ_SIGNOFF_DIR/signoff.txt
+
+for file in "$results/6_final.odb" "$results/6_final.sdc" "$results/6_final.spef" \
+    "$logs/5_2_route.log"; do
+  [[ -s $file ]] || fail "$file missing"
+done
+
+# router violations, from the last count of the detailed router
+drc=$(sed -n 's/.*Total number of violations = \([0-9][0-9]*\).*/\1/p' "$logs/5_2_route.log" | tail -1)
+[[ -n $drc ]] || fail "no violation count in 5_2_route.log"
+
+# routed nets and slack at both corners
+mkdir -p "$SQ_SIGNOFF_DIR"
+rm -f "$SQ_SIGNOFF"
+openroad -no_splash -exit syn/signoff.tcl >"$SQ_SIGNOFF_DIR/signoff.log" 2>&1 ||
+  { cat "$SQ_SIGNOFF_DIR/signoff.log" >&2; fail "sign-off step failed"; }
+[[ -s $SQ_SIGNOFF ]] || fail "$SQ_SIGNOFF missing"
+
+# Every figure must be there and parse, or the run fails.
+declare -A figure
+read_figure() {
+  local number
+  number=$(awk -v key="$1" -v corner="${2:-}" \
+    '$1 == key && (corner == "" || $2 == corner) {print $NF}' "$SQ_SIGNOFF")
+  [[ $number =~ ^-?[0-9]+(\.[0-9]+)?$ ]] || fail "no figure for $1 ${2:-} in $SQ_SIGNOFF"
+  figure[$1${2:+ $2}]=$number
+}
+read_figure nets
+read_figure unrouted
+for check in setup hold; do
+  for corner in slow fast; do
+    read_figure $check $corner
+  done
+done
+grep -q '^clock ' "$SQ_SIGNOFF" || fail "no clock in $SQ_SIGNOFF"
+
+{
+  echo "design $design nets ${figure[nets]} unrouted ${figure[unrouted]} drc $drc minutes $minutes"
+  grep '^clock ' "$SQ_SIGNOFF"
+  for check in setup hold; do
+    for corner in slow fast; do
+      echo "$check $corner ${figure[$check $corner]}"
+    done
+  done
+} | tee "$SQ_SIGNOFF_DIR/summary.txt"
+
+status=0
+[[ ${figure[unrouted]} -eq 0 ]] || { echo "pnr.sh: $design: ${figure[unrouted]} unrouted nets" >&2; status=2; }
+[[ $drc -eq 0 ]] || { echo "pnr.sh: $design: $drc router violations" >&2; status=2; }
+for check in setup hold; do
+  for corner in slow fast; do
+    slack=${figure[$check $corner]}
+    if awk -v slack="$slack" 'BEGIN {exit !(slack < 0)}'; then
+      echo "pnr.sh: $design: negative $check slack $slack ns at the $corner corner" >&2
+      status=2
+    fi
+  done
+done
+exit $status
