@@ -78,11 +78,23 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export ABC_CLOCK_PERIOD_IN_PS = 16000
 
-# The tops keep every module of more than 1,000 NAND2 equivalents, so the
-# statistics give the cells of each unit. Slang names each module after its
-# instance path, which tells the unit.
+# The tops keep the boundary of every unit, so the statistics give the cells
+# of each unit. Slang names each module after its instance path, and a $
+# must be doubled here.
+SQ_PORTS.oc := 0
+SQ_PORTS.oc_test := 0
+SQ_PORTS.bc := 0 1
+SQ_PORT_UNITS := sq_pcs:u_pcs sq_mac:u_mac sq_ptp_engine:u_engine
+SQ_BLOCK_UNITS := sq_host_tx:u_host_tx sq_host_rx:u_host_rx sq_tod:u_tod \
+  sq_xr_arbiter:u_xr_arbiter sq_delay_engine:u_delay sq_dmtd:u_dmtd \
+  sq_servo:u_servo sq_port_sel:u_port_sel sq_fault_mgr:u_fault sq_regs:u_regs
+sq_keep = $(word 1,$(subst :, ,$(1)))$$sq_ptp_top.$(2)$(word 2,$(subst :, ,$(1)))
+
 ifeq ($(SQ_UNIT.$(DESIGN)),top)
   export SYNTH_HIERARCHICAL = 1
+  export SYNTH_KEEP_MODULES = \
+    $(foreach port,$(SQ_PORTS.$(DESIGN)),$(foreach unit,$(SQ_PORT_UNITS),$(call sq_keep,$(unit),g_port[$(port)].))) \
+    $(foreach unit,$(SQ_BLOCK_UNITS),$(call sq_keep,$(unit),))
   export SYNTH_MINIMUM_KEEP_SIZE = 1000
   # The tops are only placed, for timing, so global placement skips its
   # timing and routability passes to stay within an hour.

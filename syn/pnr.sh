@@ -25,10 +25,11 @@ logs=$(setting LOG_DIR)
 export SLOW_LIB_FILES=$(setting SLOW_LIB_FILES)
 export FAST_LIB_FILES=$(setting FAST_LIB_FILES)
 export SQ_RESULTS=$results
+export SQ_SDC=$PWD/syn/constraint.sdc
 export SQ_SIGNOFF_DIR=build/syn_$design/signoff
 export SQ_SIGNOFF=$SQ_SIGNOFF_DIR/signoff.txt
 
-for file in "$results/6_final.odb" "$results/6_final.sdc" "$results/6_final.spef" \
+for file in "$results/6_final.odb" "$results/6_final.spef" \
     "$logs/5_2_route.log"; do
   [[ -s $file ]] || fail "$file missing"
 done

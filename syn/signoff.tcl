@@ -11,7 +11,7 @@ foreach corner {slow fast} {
     read_liberty -corner $corner $lib
   }
 }
-read_sdc $results/6_final.sdc
+read_sdc $::env(SQ_SDC)
 read_spef $results/6_final.spef
 set_propagated_clock [all_clocks]
 
