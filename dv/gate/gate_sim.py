@@ -10,8 +10,13 @@ ROOT = Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(ROOT / "dv"))
 sys.path.insert(0, str(ROOT / "dv" / "tests" / "top"))
 
+import cocotb_tools.runner  # noqa: E402
 import sim  # noqa: E402
 from runner import ARGS, TB  # noqa: E402
+
+# The netlist build is large, so it gets two compile jobs to leave the
+# machine's cores to the layout runs.
+cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = 2
 
 DESIGN = "oc_test"
 NETLIST = ROOT / "build" / f"syn_{DESIGN}" / "results" / "ihp-sg13g2" / DESIGN / "base" / "1_2_yosys.v"

@@ -114,6 +114,11 @@ module sq_gate_reset_tb;
   // All resets are held together for the specified minimum of 8 cycles of the
   // slowest clock, then released at a falling edge of each clock.
   initial begin
+    #1;
+    if (^control !== 1'bx) begin
+      errors = errors + 1;
+      $display("control outputs known before any clock edge, so nothing starts from X");
+    end
     repeat (RESET_CYCLES) @(posedge clk_dmtd);
     @(negedge clk_dmtd) rst_dmtd = 1'b0;
     @(negedge clk_rx) rst_rx = 1'b0;
