@@ -96,10 +96,6 @@ ifeq ($(SQ_UNIT.$(DESIGN)),top)
     $(foreach port,$(SQ_PORTS.$(DESIGN)),$(foreach unit,$(SQ_PORT_UNITS),$(call sq_keep,$(unit),g_port[$(port)].))) \
     $(foreach unit,$(SQ_BLOCK_UNITS),$(call sq_keep,$(unit),))
   export SYNTH_MINIMUM_KEEP_SIZE = 1000
-  # The tops are only placed, for timing, so global placement skips its
-  # timing and routability passes to stay within an hour.
-  export GPL_TIMING_DRIVEN = 0
-  export GPL_ROUTABILITY_DRIVEN = 0
 endif
 
 # two-port SRAM behind sq_ram_2p

@@ -15,7 +15,7 @@ flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG=syn/config.mk DESIGN="$design"
 
 # flow settings of this design
 settings=$("${flow[@]}" -s print-DESIGN_NAME print-TECH_LEF print-SC_LEF print-ADDITIONAL_LEFS \
-  print-SLOW_LIB_FILES print-RESULTS_DIR print-REPORTS_DIR print-PLATFORM_DIR) || exit 1
+  print-SLOW_LIB_FILES print-RESULTS_DIR print-REPORTS_DIR) || exit 1
 setting() { sed -n "s/^$1: //p" <<<"$settings"; }
 
 export SQ_TOP=$(setting DESIGN_NAME)
@@ -30,17 +30,6 @@ for file in "$SQ_NETLIST" "$stat"; do
   [[ -s $file ]] || { echo "synth.sh: $file missing" >&2; exit 1; }
 done
 
-# The unplaced buffering of timing.tcl does not finish on a whole top, so the
-# tops are placed by the flow, which buffers them itself, and timed from there.
-case $design in
-  oc | bc)
-    "${flow[@]}" place || exit 1
-    export SQ_PLACED=$(setting RESULTS_DIR)/3_place.odb
-    export SQ_SET_RC=$(setting PLATFORM_DIR)/setRC.tcl
-    [[ -s $SQ_PLACED ]] || { echo "synth.sh: $SQ_PLACED missing" >&2; exit 1; }
-    ;;
-esac
-
 mkdir -p "$SQ_REPORTS"
 cp "$stat" "$SQ_REPORTS/synth_stat.txt"
 
@@ -52,11 +41,25 @@ openroad -no_splash -exit syn/timing.tcl >"$SQ_REPORTS/timing.log" 2>&1 || {
 summary=$SQ_REPORTS/timing_summary.txt
 [[ -s $summary ]] || { echo "synth.sh: $summary missing" >&2; exit 1; }
 
-cells=$(awk '/ cells$/ {print $1; exit}' "$stat")
-macros=$(awk '/RM_IHPSG13_/ {count += $1} END {print count + 0}' "$stat")
+# A hierarchical run ends its statistics with the totals of the whole
+# design, after the per-module sections.
+totals=$SQ_REPORTS/synth_totals.txt
+awk '/=== design hierarchy ===/ {block = ""} {block = block $0 "\n"}
+  END {printf "%s", block}' "$stat" >"$totals"
+cells=$(awk '/ cells$/ {value = $1} END {print value}' "$totals")
+macros=$(awk '/RM_IHPSG13_/ {count += $1} END {print count + 0}' "$totals")
 area=$(awk '/Chip area for (top )?module/ {value = $NF} END {print value}' "$stat")
+[[ -n $cells && -n $area ]] || { echo "synth.sh: no cell count or area in $stat" >&2; exit 1; }
+
+# cells of each kept unit
+units=$SQ_REPORTS/units.txt
+awk '/=== design hierarchy ===/ {hier = 1; next} / wires$/ {hier = 0}
+  hier && /^ +[0-9]+ +[0-9.E+-]+ +[a-z_]+\$/ {print $1, $3}' \
+  "$stat" >"$units"
+
 {
   echo "design $design top $SQ_TOP cells $cells macros $macros area $area"
+  cat "$units"
   cat "$summary"
 } | tee "$SQ_REPORTS/summary.txt"
 

@@ -3,39 +3,27 @@
 set top $::env(SQ_TOP)
 set reports $::env(SQ_REPORTS)
 
-if {[info exists ::env(SQ_PLACED)]} {
-  # The tops are timed after the flow's global placement and its own
-  # buffering, with wires estimated from the placement.
-  read_db $::env(SQ_PLACED)
-  foreach lib $::env(SQ_SLOW_LIBS) {
-    read_liberty $lib
-  }
-  read_sdc $::env(SQ_SDC)
-  source $::env(SQ_SET_RC)
-  estimate_parasitics -placement
-} else {
-  foreach lef $::env(SQ_LEFS) {
-    read_lef $lef
-  }
-  foreach lib $::env(SQ_SLOW_LIBS) {
-    read_liberty $lib
-  }
-  read_verilog $::env(SQ_NETLIST)
-  link_design $top
-  read_sdc $::env(SQ_SDC)
-
-  # The netlist is not placed, so wires come from the library's default wire
-  # load model. Its area-selected models are not used because from about
-  # 320,000 um2 up they give even a single-fanout net 44 fF, which no placed
-  # net comes near.
-  set_wire_load_mode top
-  set_wire_load_model -name 1k
-
-  # Yosys leaves register outputs unbuffered, whatever their fanout. The flow
-  # buffers them after placement, so we do the same here first, or a select
-  # register with 254 loads adds 11 ns to every path through it.
-  repair_design -pre_placement -match_cell_footprint
+foreach lef $::env(SQ_LEFS) {
+  read_lef $lef
 }
+foreach lib $::env(SQ_SLOW_LIBS) {
+  read_liberty $lib
+}
+read_verilog $::env(SQ_NETLIST)
+link_design $top
+read_sdc $::env(SQ_SDC)
+
+# The netlist is not placed, so wires come from the library's default wire
+# load model. Its area-selected models are not used because from about
+# 320,000 um2 up they give even a single-fanout net 44 fF, which no placed
+# net comes near.
+set_wire_load_mode top
+set_wire_load_model -name 1k
+
+# Yosys leaves register outputs unbuffered, whatever their fanout. The flow
+# buffers them after placement, so we do the same here first, or a select
+# register with 254 loads adds 11 ns to every path through it.
+repair_design -pre_placement -match_cell_footprint
 
 proc pin_cell {pin} {
   if {[catch {get_full_name [get_cells -of_objects $pin]} cell]} {
