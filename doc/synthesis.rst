@@ -9,20 +9,39 @@ clock, and every timing exception in the constraints carries its reason.
 One configuration (``syn/config.mk``) and one constraint file
 (``syn/constraint.sdc``) serve the whole top in either build and every unit
 on its own. ``syn/synth.sh`` runs the stock flow up to synthesis and then
-times the netlist in OpenROAD with ``syn/timing.tcl``.
+times the result in OpenROAD with ``syn/timing.tcl``. ``syn/pnr.sh`` runs the
+same flow through routing and checks the routed layout. The block is larger
+than one layout run can take here (about 30,000 cells route in an hour), so
+it is laid out unit by unit.
 
 Running it
 ----------
 
 The flow must be installed at ``$FLOW_HOME`` and the PDK at ``$PDK_ROOT``.
-From the repository root:
+The make targets are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - runs
+   * - ``make synth``
+     - ``syn/synth.sh oc`` and ``syn/synth.sh bc``, both whole tops
+   * - ``make synth-units``
+     - ``syn/synth.sh`` for every unit
+   * - ``make pnr``
+     - ``syn/pnr.sh`` for the units in ``PNR_UNITS``, smallest first
+   * - ``make gate``
+     - the two gate-level checks, ``gate-sim`` and ``gate-reset``
+
+One design at a time, from the repository root:
 
 .. code-block:: sh
 
    syn/synth.sh oc          # whole block, ordinary clock
-   syn/synth.sh bc          # whole block, boundary clock
    syn/synth.sh delay       # one unit
-   NUM_CORES=2 syn/synth.sh port_sel
+   NUM_CORES=2 syn/pnr.sh dmtd
+   make pnr PNR_UNITS="dmtd pcs"
 
 The argument selects the design. The top-level builds read
 ``rtl/sq_ptp_oc.f`` or ``rtl/sq_ptp_bc.f`` with the product parameters. A unit
@@ -96,8 +115,9 @@ writes ``timing/``:
      - ``check_setup`` findings (unclocked registers, unconstrained
        endpoints, loops)
 
-The script exits with 0 when every clock meets setup, with 2 when a clock
-fails, and with 1 when any step did not run or left a report missing.
+``synth.sh`` exits with 0 when every clock and every crossing meets setup,
+with 2 when one fails, and with 1 when any step did not run or left a report
+missing.
 
 Synthesis settings
 ------------------
@@ -111,6 +131,15 @@ Liberty files for all three corners are added to the flow, and the flow's
 ``SYNTH_MEMORY_MAX_BITS`` limit of 4,096 bits catches any array that would
 still end up in flops. The host FIFOs are the only macro users today, one
 macro per port in each direction.
+
+The two tops are synthesized hierarchically. Every unit instance is kept as
+its own module (``SYNTH_KEEP_MODULES``), along with any other module of more
+than 1,000 NAND2 equivalents, and everything else is flattened into its
+parent. The slang front end names each module after its instance path, for
+example ``sq_mac$sq_ptp_top.g_port[0].u_mac``, so the statistics give the
+cells of each unit directly. Logic is not optimized across a kept boundary,
+which costs little here because the units talk over registered ports. The
+units on their own are synthesized flat.
 
 Constraints
 -----------
@@ -135,11 +164,23 @@ The helper clock runs at 62.5 MHz x 16,384/16,385, which is 16.001 ns to
 the nearest picosecond. All clocks get 0.2 ns of setup uncertainty and a
 0.2 ns ideal transition.
 
-The three kinds of domain are asynchronous to each other and are declared
-so with one ``set_clock_groups -asynchronous``. This is safe because every
-crossing goes through a wrapper in ``rtl/common`` (level synchronizer,
-handshake or Gray-coded FIFO), and it also covers the DDMTD samplers, which
-take ``clk_ref`` and ``clk_rx[p]`` as data in the helper domain.
+The three kinds of domain are asynchronous to each other, and every crossing
+goes through a wrapper in ``rtl/common`` (level synchronizer, held-word
+handshake or Gray-coded FIFO). A crossing still needs some timing. The bits
+of a Gray pointer must arrive within one destination cycle of each other, or
+the reader can see two bits change at once, and the held word of a handshake
+must have settled before the request toggle is seen. So instead of cutting
+the domains apart, the SDC bounds every path from one clock to another with
+``set_max_delay -ignore_clock_latency`` of 8 ns, half a destination cycle.
+OpenSTA has no ``-datapath_only``, and ignoring the clock latency on both
+ends gives the same check. The DDMTD samplers, which take ``clk_ref`` and
+``clk_rx[p]`` as data in the helper domain, fall under the same bound.
+
+Note that a clock group or a false path between two clocks overrides a max
+delay, so the SDC has neither for setup. Only hold is cut between domains,
+since the edges of two asynchronous clocks have no fixed relation. The
+crossing paths form their own path group (``path delay`` in OpenSTA), and
+the timing summary reports its worst slack as ``crossing``.
 
 Every port other than a clock gets a maximum delay of 4.8 ns (30 % of the
 cycle) and a minimum delay of 0.5 ns against its own clock. Outputs get
@@ -162,29 +203,52 @@ belongs to ``clk_ref`` unless its name says otherwise:
    * - ``ext_event_in``
      - none, false path
 
-``ext_event_in`` is asynchronous and only enters through a two-flop
-synchronizer, so its input delay is not timed. That is the only timing
-exception.
+Every timing exception is listed here with its reason:
 
-A port put in the wrong domain would have its paths cut by the clock groups
-without a word. The timing step therefore lifts the clock groups at the end
-and lists every port whose logic reaches a register of another clock in
-``timing_domains.txt``. The list must hold only synchronizer inputs. In the
-runs below it holds only the reset synchronizers inside the common
-wrappers.
+.. list-table::
+   :header-rows: 1
+
+   * - exception
+     - paths
+     - reason
+   * - ``set_max_delay -ignore_clock_latency 8.0``
+     - from each clock to each other clock
+     - asynchronous domains, bounded so that multi-bit crossings stay
+       within one destination cycle
+   * - ``set_false_path -hold``
+     - from each clock to each other clock
+     - hold between unrelated edges has no meaning, and the synchronizer
+       takes care of the sampling
+   * - ``set_false_path -from ext_event_in``
+     - the external event input
+     - asynchronous, only read through a two-flop synchronizer
+
+A port put in the wrong domain would have its paths timed against the
+crossing bound rather than a full cycle, which could hide it. The timing
+step therefore lists every port whose logic reaches a register of another
+clock in ``timing_domains.txt``. The list must hold only synchronizer
+inputs. In the runs below it holds only the reset synchronizers inside the
+common wrappers.
 
 How the netlist is timed
 ------------------------
 
-``syn/timing.tcl`` reads the slow-corner libraries of the cells and the
-macro, the synthesized netlist and ``syn/constraint.sdc``. The netlist is not
-placed, so wire load comes from the library's default model (``1k``).
-We do not use the library's area-selected models, because for any block
-above about 320,000 um2 they give even a single-fanout net 44 fF, which would
-swamp every path. Yosys leaves register outputs unbuffered whatever their
-fanout, and the flow only buffers them after placement, so the step first
-runs ``repair_design -pre_placement`` to build those buffer trees. Clocks are
-ideal. The figures are therefore an estimate before placement, good for
+A unit is timed from its netlist. ``syn/timing.tcl`` reads the slow-corner
+libraries of the cells and the macro, the synthesized netlist and
+``syn/constraint.sdc``. The netlist is not placed, so wire load comes from
+the library's default model (``1k``). We do not use the library's
+area-selected models, because for any block above about 320,000 um2 they
+give even a single-fanout net 44 fF, which would swamp every path. Yosys
+leaves register outputs unbuffered whatever their fanout, and the flow only
+buffers them after placement, so the step first runs ``repair_design
+-pre_placement`` to build those buffer trees.
+
+The tops are timed the same way. On the flat netlist of the OC top (301,429
+cells) this ``repair_design`` had not finished after 27 minutes. On the
+hierarchical netlist (168,334 cells) it takes about four minutes, so the tops
+need no placement to be timed.
+
+Clocks are ideal. The figures are an estimate, good for
 finding paths that are too deep for one cycle, and not a sign-off.
 
 Results
@@ -322,10 +386,160 @@ of day to the stored set time and carries into the 48-bit seconds in the same
 cycle, and the MAC, whose reset reaches the falling-edge flop of the SFD
 toggle sampler in half a cycle.
 
-The ordinary clock top (``syn/synth.sh oc``) synthesizes to 301,429 cells
-with two SRAM macros, in about 16 minutes of yosys time. Its timing step was
-stopped after 27 minutes in ``repair_design``, so no slack is given for the
-top yet. The boundary clock top was not synthesized.
+Whole tops
+~~~~~~~~~~
+
+Both tops were synthesized and timed with ``make synth`` (``syn/synth.sh
+oc`` and ``syn/synth.sh bc``) with the product parameters. Yosys took 12 and
+18 minutes on a loaded machine, and each timing step about five minutes.
+Cells are counted per kept unit, as listed in ``units.txt``. The top level
+itself holds only the 5 (OC) and 11 (BC) cells outside any unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - alone
+     - in the OC top
+     - in the BC top
+   * - ``pcs``, per port
+     - 5,065
+     - 4,801
+     - 4,747 and 4,734
+   * - ``mac``, per port
+     - 12,927
+     - 12,797
+     - 12,962 and 12,895
+   * - ``ptp``, per port
+     - 16,375
+     - 16,187
+     - 16,250 and 16,361
+   * - ``tod``
+     - 9,950
+     - 10,017
+     - 9,900
+   * - ``dmtd``
+     - 4,573
+     - 3,135
+     - 4,528
+   * - ``delay``
+     - 46,749
+     - 39,762
+     - 46,598
+   * - ``servo``
+     - 15,464
+     - 17,214
+     - 17,052
+   * - ``regs``
+     - 18,216
+     - 13,702
+     - 17,857
+   * - ``host_tx``
+     - 6,801
+     - 3,840
+     - 6,113
+   * - ``host_rx``
+     - 8,562
+     - 4,397
+     - 8,585
+   * - ``fault_mgr``
+     - 20,695
+     - 18,947
+     - 20,720
+   * - ``port_sel``
+     - 75,994
+     - 19,878
+     - 75,156
+   * - ``sq_xr_arbiter`` (top level)
+     - not synthesized alone
+     - 3,652
+     - 6,493
+   * - whole top
+     - 241,371 (sum of the units alone)
+     - 168,334 and 2 macros
+     - 280,962 and 4 macros
+
+The units alone are built with two ports and three DDMTD channels, so the
+OC top, with one port and two channels, comes out smaller than their sum.
+Its port selection is a quarter of the two-port one (19,878 against 75,994
+cells), and the host streams, registers, delay engine and DDMTD shrink too.
+Only the servo is larger in the tops than alone, by about 1,700 cells. It
+gets product parameters there that differ from its defaults, and which of
+them costs the cells was not traced.
+The BC top matches the two-port units within 2 % each.
+
+The figure of 301,429 cells given earlier for the OC top came from a flat
+synthesis of the same RTL. We ran that flat synthesis again with
+``SYNTH_HIERARCHICAL=0`` and got 301,121 cells. The difference to the
+hierarchical run is almost entirely buffers: the flat netlist holds 162,043
+``sg13g2_buf_1`` against 21,275, and all other cell types together differ by
+less than 8,000. So the flat run is larger because of buffering, not because
+of logic. Which pass of the flat run inserts them was not traced. The
+hierarchical netlist is the one timed, simulated and reported here.
+
+Worst setup slack at the slow corner in ns, from ``make synth``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - top
+     - clock
+     - slack, all
+     - slack, internal
+     - worst path (logic depth)
+   * - OC
+     - ``clk_ref``
+     - 1.64
+     - 4.06
+     - ``rst_ref`` to the falling-edge flop of the MAC's SFD toggle sampler
+       (7)
+   * -
+     - ``clk_rx0``
+     - 7.22
+     - 10.34
+     - ``rst_rx`` to ``u_mac/rx.a_info_reg[4]`` (21)
+   * -
+     - ``clk_dmtd``
+     - 8.43
+     - 10.23
+     - ``rst_dmtd`` to a deglitcher run counter (16)
+   * -
+     - crossing
+     - 2.36
+     -
+     - ``rst_dmtd`` to the DDMTD reset synchronizer in ``clk_ref`` (5)
+   * - BC
+     - ``clk_ref``
+     - 0.98
+     - 4.27
+     - ``rst_ref`` to the falling-edge flop of the port 0 SFD toggle sampler
+       (10)
+   * -
+     - ``clk_rx0``
+     - 8.02
+     - 9.78
+     - ``rst_rx[0]`` to ``u_mac/rx.sfd_num_reg[0]`` (19)
+   * -
+     - ``clk_rx1``
+     - 7.40
+     - 10.05
+     - ``rst_rx[1]`` to ``u_mac/rx.a_info_reg[4]`` (21)
+   * -
+     - ``clk_dmtd``
+     - 8.85
+     - 10.99
+     - ``rst_dmtd`` to a deglitcher run counter (13)
+   * -
+     - crossing
+     - 2.01
+     -
+     - ``rst_dmtd`` to the DDMTD reset synchronizer in ``clk_ref`` (7)
+
+Both tops meet 62.5 MHz in every domain with this estimate, and no path
+needed an RTL change. The tightest path in both is the half-cycle path from
+``rst_ref`` to the falling-edge sampler of the MAC, as in the MAC alone, and
+the worst internal path runs from the host TX SRAM read data into the MAC
+CRC. ``timing_domains.txt`` of both tops lists only reset synchronizers.
 
 What was not run
 ----------------
