@@ -35,7 +35,7 @@ for file in "$results/6_final.odb" "$results/6_final.spef" \
 done
 
 # router violations, from the last count of the detailed router
-drc=$(sed -n 's/.*Total number of violations = \([0-9][0-9]*\).*/\1/p' "$logs/5_2_route.log" | tail -1)
+drc=$(sed -n 's/.*Number of violations = \([0-9][0-9]*\).*/\1/p' "$logs/5_2_route.log" | tail -1)
 [[ -n $drc ]] || fail "no violation count in 5_2_route.log"
 
 # routed nets and slack at both corners

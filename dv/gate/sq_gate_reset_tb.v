@@ -1,4 +1,4 @@
-// Reset from X of the synthesized ordinary clock top
+// Reset from X of the synthesized ordinary clock top, then a few register accesses
 `timescale 1ns / 1ps
 
 module sq_gate_reset_tb;
@@ -12,6 +12,12 @@ module sq_gate_reset_tb;
   reg rst_ref = 1'b1;
   reg rst_rx = 1'b1;
   reg rst_dmtd = 1'b1;
+
+  reg        apb_psel = 1'b0;
+  reg        apb_penable = 1'b0;
+  reg        apb_pwrite = 1'b0;
+  reg [11:0] apb_paddr = 12'h000;
+  reg [31:0] apb_pwdata = 32'h0000_0000;
 
   wire [19:0] serdes_tx_data;
   wire        serdes_rx_bitslip;
@@ -61,11 +67,11 @@ module sq_gate_reset_tb;
       .helper_dac_cs_n  (helper_dac_cs_n),
       .pps_out          (pps_out),
       .ext_event_in     (1'b0),
-      .s_apb_psel       (1'b0),
-      .s_apb_penable    (1'b0),
-      .s_apb_pwrite     (1'b0),
-      .s_apb_paddr      (12'h000),
-      .s_apb_pwdata     (32'h0000_0000),
+      .s_apb_psel       (apb_psel),
+      .s_apb_penable    (apb_penable),
+      .s_apb_pwrite     (apb_pwrite),
+      .s_apb_paddr      (apb_paddr),
+      .s_apb_pwdata     (apb_pwdata),
       .s_apb_prdata     (s_apb_prdata),
       .s_apb_pready     (s_apb_pready),
       .s_apb_pslverr    (s_apb_pslverr),
@@ -111,6 +117,45 @@ module sq_gate_reset_tb;
     end
   endtask
 
+  // APB transfers, driven at the falling edge
+  task apb_transfer;
+    input write;
+    input [11:0] address;
+    input [31:0] wdata;
+    output [31:0] rdata;
+    begin
+      @(negedge clk_ref);
+      apb_psel = 1'b1;
+      apb_pwrite = write;
+      apb_paddr = address;
+      apb_pwdata = wdata;
+      @(negedge clk_ref);
+      apb_penable = 1'b1;
+      @(posedge clk_ref);
+      while (s_apb_pready !== 1'b1) @(posedge clk_ref);
+      rdata = s_apb_prdata;
+      @(negedge clk_ref);
+      apb_psel = 1'b0;
+      apb_penable = 1'b0;
+      apb_pwrite = 1'b0;
+    end
+  endtask
+
+  task apb_expect;
+    input [11:0] address;
+    input [31:0] expected;
+    reg [31:0] value;
+    begin
+      apb_transfer(1'b0, address, 32'h0, value);
+      if (value !== expected || s_apb_pslverr !== 1'b0) begin
+        errors = errors + 1;
+        $display("read 0x%03h: %h, expected %h", address, value, expected);
+      end
+    end
+  endtask
+
+  reg [31:0] unused;
+
   // All resets are held together for the specified minimum of 8 cycles of the
   // slowest clock, then released at a falling edge of each clock.
   initial begin
@@ -136,8 +181,14 @@ module sq_gate_reset_tb;
       check_outputs(cycle);
     end
 
+    // ID, BUILD (one port, DDMTD divisor 2^14) and a read-back of TOD_SET_SEC_LO
+    apb_expect(12'h000, 32'h5351_0100);
+    apb_expect(12'h004, 32'h0000_0E01);
+    apb_transfer(1'b1, 12'h054, 32'hA5C3_3C5A, unused);
+    apb_expect(12'h054, 32'hA5C3_3C5A);
+
     if (errors == 0) begin
-      $display("PASS: every control output known from the end of reset for %0d cycles",
+      $display("PASS: control outputs known from the end of reset for %0d cycles, registers read back",
                RUN_CYCLES);
     end else begin
       $display("FAIL: %0d checks with unknown outputs", errors);
