@@ -541,6 +541,96 @@ needed an RTL change. The tightest path in both is the half-cycle path from
 the worst internal path runs from the host TX SRAM read data into the MAC
 CRC. ``timing_domains.txt`` of both tops lists only reset synchronizers.
 
+Layout
+------
+
+``syn/pnr.sh <unit>`` runs the stock flow through ``finish`` with the same
+configuration and constraints, on a copy of the tree outside the repository
+so that a long run never blocks other work. The configuration sets what a
+layout needs:
+
+.. list-table::
+   :header-rows: 1
+
+   * - setting
+     - value
+   * - floorplan
+     - ``CORE_UTILIZATION`` 35 % with ``CORE_MARGIN`` 20 um for the power
+       ring, so even the smallest unit gets a core well over 100 um. The host
+       units get a fixed die of 1,100 x 1,000 um instead, for their two
+       685 x 385 um macros
+   * - placement density
+     - ``PLACE_DENSITY`` 0.60
+   * - corners
+     - ``CORNERS = slow fast``
+   * - hold
+     - ``HOLD_SLACK_MARGIN`` 0.2 ns, the target of the flow's hold repair
+   * - power grid
+     - ``syn/pdn.tcl`` for the host units and the tops, otherwise the
+       platform's grid
+   * - synthesis
+     - ``SYNTH_ARGS = -noabc`` and ``SYNTH_HDL_FRONTEND = slang``, as above
+
+The SRAM macros have their own supply pins, ``VDD!``, ``VDDARRAY!`` and
+``VSS!``, as vertical Metal4 bars. ``syn/pdn.tcl`` connects ``VDD!`` and
+``VDDARRAY!`` to ``VDD`` and ``VSS!`` to ``VSS``, and adds a macro grid of
+horizontal Metal5 straps (2.2 um wide, 15.12 um pitch) over each macro,
+joined to the Metal4 bars below and to the TopMetal1 stripes of the core grid
+above. The macros are placed by the flow's macro placer with its default
+40 um halo.
+
+After the flow, ``pnr.sh`` reads the flow's results and fails if any figure
+is missing or does not parse. It then fails on any of the following:
+
+* a signal net with two or more pins and no wire in ``6_final.odb``,
+* a nonzero final violation count of the detailed router in
+  ``5_2_route.log``,
+* negative setup or hold slack at the slow or the fast corner.
+
+The slack comes from ``syn/signoff.tcl``, which reads ``6_final.odb``, the
+parasitics that the flow extracted with OpenRCX (``6_final.spef``), the
+Liberty files of both corners and the tree's ``syn/constraint.sdc``, with
+propagated clocks. The minimum and maximum port delays of the SDC are part of
+both checks. ``build/syn_<unit>/signoff/summary.txt`` holds the figures and
+the clock periods, and ``setup_<corner>.txt`` and ``hold_<corner>.txt`` the
+worst paths.
+
+Results per unit
+~~~~~~~~~~~~~~~~
+
+Slack in ns, from ``syn/pnr.sh <unit>`` with ``NUM_CORES=2`` on a machine
+shared with other jobs, so the run times are long.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - die, um
+     - signal nets
+     - unrouted
+     - router violations
+     - setup slow / fast
+     - hold slow / fast
+     - run time
+   * - ``dmtd``
+     - 477 x 477
+     - 5,135
+     - 0
+     - 0
+     - 1.30 / 2.45
+     - 0.30 / 0.14
+     - 87 min
+
+The ``dmtd`` layout was run with the flow before the crossing bound replaced
+the clock groups, and its sign-off then read the current constraints. The
+worst setup path is a crossing, from ``dmtd_rst`` to the reset synchronizer
+in ``clk_ref``, 1.30 ns inside the 8 ns bound. Inside each domain the worst
+setup slack is far larger. The flow's own report lists fanout above the
+platform limit of 8 on 36 pins, all of them clock tree leaf buffers, and no
+slew or capacitance violation. Detailed routing took 63 minutes and went
+from 3,014 violations to none in seven passes, and global and detailed
+routing each spent about 21 minutes on pin access.
+
 What was not run
 ----------------
 
