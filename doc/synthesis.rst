@@ -631,6 +631,57 @@ slew or capacitance violation. Detailed routing took 63 minutes and went
 from 3,014 violations to none in seven passes, and global and detailed
 routing each spent about 21 minutes on pin access.
 
+Gate-level checks
+-----------------
+
+``make gate`` runs two checks on synthesized netlists, with the files in
+``dv/gate/``.
+
+``make gate-reset`` (``dv/gate/run_gate_reset.sh``) takes the netlist of the
+OC top with the product parameters, as ``make synth`` leaves it, and runs it
+in Icarus Verilog with ``-gno-specify``, the PDK's cell models and the SRAM
+macro's functional model. Every flop starts at X. The testbench
+``sq_gate_reset_tb.v`` runs the three clocks (``clk_ref`` and ``clk_rx`` at
+16 ns, a quarter cycle apart, and ``clk_dmtd`` at 16.001 ns), holds all
+resets together for the specified minimum of 8 ``clk_dmtd`` cycles and then
+releases them. It checks that:
+
+* the control outputs are unknown before the first clock edge, so the test
+  really starts from X,
+* in the last reset cycle ``s_axis_tready``, ``m_axis_tvalid`` and
+  ``s_apb_pready`` are low and every control output is known,
+* for 256 ``clk_ref`` cycles after reset every control output stays known,
+  and the RX stream word is known whenever ``m_axis_tvalid`` is high,
+* ``ID`` reads 0x53510100, ``BUILD`` reads 0x00000E01 (one port, DDMTD divisor
+  2^14), and a word written to ``TOD_SET_SEC_LO`` reads back.
+
+The control outputs are ``serdes_tx_data``, ``serdes_rx_bitslip``, the six
+DAC lines, ``pps_out``, ``s_apb_pready``, ``s_apb_pslverr``, ``irq``,
+``s_axis_tready`` and ``m_axis_tvalid``. The APB read data and the RX stream
+word count only while ``s_apb_pready`` or ``m_axis_tvalid`` is high.
+
+``make gate-sim`` (``dv/gate/gate_sim.py``) runs the top-level test
+``test_oc_master_l2`` on a netlist in Verilator. The test needs the
+parameters of the test build (Sync every 4,096 cycles, DDMTD divisor 2^8),
+so the netlist comes from a third design, ``oc_test``, which is the OC top
+synthesized from ``rtl/sq_ptp_oc_test.f``. Verilator takes no UDPs, so the
+cells come from their Liberty functions, written out by yosys
+(``read_liberty`` and ``write_verilog``). The testbench passes its parameters
+to the netlist, which has none, so that warning is switched off.
+
+.. list-table::
+   :header-rows: 1
+
+   * - check
+     - netlist
+     - result
+   * - ``make gate-reset``
+     - OC, product parameters
+     - passes, about 4 minutes
+   * - ``make gate-sim``
+     - OC, test parameters
+     - not finished, see below
+
 What was not run
 ----------------
 
