@@ -154,15 +154,186 @@ of white phase noise.
    * - ``test_oc_host_streams`` (build ``top_oc_master``)
      - non-PTP frames in both directions with random ``tvalid`` gaps and ``tready`` backpressure, short frames padded to 60 bytes, a corrupt FCS and a 1,600-byte frame dropped before the host, ``tkeep`` contiguous and ``tdest`` the port
      - none
+   * - ``test_oc_host_time_refused`` (build ``top_oc_master``)
+     - with ``IRQ_MASK`` holding only TIME_REFUSED, a host set while time is not valid is accepted and makes time valid. A backward set and a backward step while time is valid are each refused, set IRQ_STATUS.TIME_REFUSED and raise ``irq``, and a W1C clears both. A forward step, and a backward step after ``CTRL.TIME_INVALIDATE``, leave the bit clear
+     - none
    * - ``test_oc_relock_faults`` (build ``top_oc_slave``)
      - after a cold lock, eight clean Sync intervals with no fault event. Then one fault at a time, four Sync intervals apart (six before the master-loss check): a Sync with a corrupt FCS (``CNT_RX_CRC_ERR`` counts and no master loss is logged), a missing Follow_Up (``CNT_FOLLOWUP_LOST``), a skipped sequenceId (``CNT_SEQ_GAP``), a t1 1 us late (``CNT_OUTLIER``), a burst of 1.5 ns RMS jitter on ``clk_rx`` for 400 cycles (a DDMTD glitch) and a master that stops (HOLDOVER). Each fault must put a record in the event log whose time is within two Sync intervals of the fault, counted for master loss from the first Sync that did not come. Finally the link drops and comes back with the word divider moved by 7 bits. The block must be LOCKED and SLAVE again within 32 Sync intervals, ``BITSLIDE`` must equal the new divider phase, time must not decrease, and the PPS mean error over the next 16 intervals must stay within +/-150 ps. Then the master stops again and comes back with its time 20 ns behind, so the block leaves holdover 20 ns ahead. That offset is below ``STEP_THRESHOLD`` and is never stepped back, so it is slewed at ``SLEW_LIMIT`` per Sync interval. Time must still never decrease, and the block must be LOCKED again within the slew time down to ``TIME_LOCK_THR`` plus ``TIME_LOCK_COUNT`` plus 32 intervals (132 intervals with 13,107 per update) with the PPS mean error within +/-150 ps. Last, another master with a UTC offset of 36 takes over the link. The block must follow it (``PARENT_ID``) and be LOCKED within 48 Sync intervals, log 0xB1, and its time of day must stay within 1 us of the master, so the UTC offset never steps it
      - DR-1, DR-2, DR-9, DR-10, DR-11
    * - ``test_oc_domain_resets`` (build ``top_oc_master``)
      - as master with the word divider 17 bits late and exchanges running, a reset of the rx domain alone for 16 cycles while a Delay_Req is on the line, then of the dmtd domain alone, then of the ref domain alone with a host frame in flight. After each one the exchanges must resume with exact t1 and bound t4. The SerDes model must have seen the rx reset, and ``BITSLIDE`` must read 17 before it and again after the block has aligned from no slip. During ``rst_ref`` the signals ``s_axis_tready``, ``m_axis_tvalid`` and ``s_apb_pready`` must stay low, and a read of ``ID`` in the first cycle after it must return the reset value
      - DR-3
-   * - ``test_bc_failover`` (build ``top_bc``)
-     - the boundary clock recovers from master A on port 0 and serves port 1, which also sees master B (priority2 129, so B loses to A and beats the block's own dataset). Port 1 must be MASTER. When A stops, the recovery moves to port 1 and the sequencer must reach LOCKED on it within 36 Sync intervals (master loss and the re-lock budget). The mean phase of the ``clk_ref`` edges against the masters' 16 ns grid, and the mean PPS error, each over 16 Sync intervals before and after, must not move by more than one DDMTD LSB (62.5 ps). The PPS catches a whole-cycle step of the time of day, which the clock phase cannot show
-     - DR-1, R2-3
+
+Boundary clock tests
+--------------------
+
+The boundary clock tests are in ``dv/tests/top_bc`` and use the BC test build
+(``rtl/sq_ptp_bc_test.f``). Each test has its own build, so the five run in
+parallel (``python3 dv/run_tests.py -k top_bc``). Port 0 has the lock link and
+port 1 a second link with own TX 18.25 ns, own RX 29.5 ns, far TX 14.5 ns, far
+RX 15.75 ns, fiber 301.9 ns slave to master, asymmetry coefficient -0.003 and
+20 ps RMS of noise.
+
+The far end of each link is a model neighbour. It can be a master, as in the
+OC slave tests, and at the same time it takes the block's service as a slave.
+It keeps every message the block sends it as master, answers each Follow_Up
+with a Delay_Req and keeps the request for the Delay_Resp check. Both masters
+run on the same timescale, so a change of master should never move the time.
+
+The service of a port is checked message by message with the rules of the OC
+master tests: t1 exact against the counted time of day, t4 within 1 ns of the
+Delay_Req's arrival, consecutive sequenceIds, Syncs exactly 4,096 cycles apart
+while the port stays MASTER, and every Sync followed by its Follow_Up. On top
+of that the sourcePortIdentity must be the block's clockIdentity with
+portNumber p + 1, originTimestamp must be zero in Sync and Announce, and the
+Announce body must be the parent's dataset with stepsRemoved one higher, with
+the flags ptpTimescale and currentUtcOffsetValid. Frames go to a pcap file per
+port that tshark must decode.
+
+We call the time error of a ``clk_ref`` edge the master's time at that edge,
+taken from the harness, minus the block's time of day at the edge, counted at
+16 ns per edge from a ``TOD_NS`` read. The count holds only while the time of
+day is never stepped, so every later ``TOD_NS`` snapshot must match it and
+every PPS edge must fall on a multiple of the period by it. A snapshot off the
+count is a step. Through a failover the change of time error from one edge to
+the next, at every ``clk_ref`` edge and at every PPS edge, must stay within one
+DDMTD LSB plus the modelled link noise. Two edges carry independent noise, so
+the allowance is three standard deviations of a difference of two 20 ps
+samples, and the bound is 62.5 + 84.9 = 147.4 ps. A step of the time of day,
+also one slewed back afterwards, or a phase step during the transition fails
+this check, which a comparison of mean phase before and after cannot promise.
+The model self-tests (``test_bc_checkers.py``) show that the monitor and the
+service checks catch each of these faults.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test (build)
+     - what it checks
+     - measured
+   * - ``test_bc_failover`` (``top_bc_failover``)
+     - the block recovers from master A on port 0 and port 1 must be MASTER, serving neighbour B, which also announces with priority2 129 (B loses to A and beats the block's own dataset). When A stops, port 1 must become the recovery port and the sequencer LOCKED on it within 36 Sync intervals (master loss and the re-lock budget). From 16 intervals before the loss to 16 intervals after the lock, every edge must meet the time error bound above, and the mean ``clk_ref`` phase and mean PPS error before and after must not differ by more than 62.5 ps. Port 0 must then serve A's link as MASTER with B's dataset and port 1 must send Delay_Req to B and no Sync. When A returns, port 0 must be LOCKED again within one announce interval plus 32 Sync intervals under the same time error bound, and port 1 must serve with A's dataset. Every message either port sent as master over the whole run, through both changes, must pass the service checks. Covers DR-1
+     - failover in 8 intervals, mean phase step -4.3 ps, PPS step -3.3 ps, largest change 0.021 ps between ``clk_ref`` edges (163,920 edges) and 26.9 ps between PPS edges (41 edges), no snapshot off the count. Return to port 0 in 10.0 intervals, largest changes 0.025 ps and 24.8 ps. Worst t4 68.7 ps, 117 and 246 frames decoded by tshark
+   * - ``test_bc_failover_ahead`` (``top_bc_ahead``)
+     - the block locks on A, then B starts on port 1 with its time 20 ns ahead of A and qualifies while port 1 stays MASTER. ``STEP_THRESHOLD`` is set to 16 ns, so only the ban on steps after a change of recovery port keeps the 20 ns from being stepped. When A stops, the block must be LOCKED on port 1 within the slew time down to ``TIME_LOCK_THR`` plus ``TIME_LOCK_COUNT`` plus 35 intervals (135 intervals with 13,107 per update). Up to that lock no snapshot may leave the anchored count, and the time error may change between two PPS edges by at most ``SLEW_LIMIT`` plus one LSB and the noise allowance (347.3 ps). The PPS mean error against B over the next 8 intervals must be within +/-150 ps. Covers R2-3
+     - LOCKED on port 1 after 116.3 intervals, no step over 476,496 edges, largest change 236.8 ps between PPS edges (119 edges), PPS mean 66.6 ps against B
+   * - ``test_bc_utc_switch`` (``top_bc_utc``)
+     - port 1 serves a pure slave while port 0 recovers from A. A stops for four intervals and a master with another clockIdentity and currentUtcOffset 36 takes over the link. Port 0 must follow it and be LOCKED within 48 Sync intervals, the time of day must stay within 1 us of the master at every poll, and 0xB1 (data 37 to 36) and 0xB0 (the new identity) must be logged. Port 1 must then announce the new dataset with UTC offset 36, and every snapshot and PPS edge from the stop to the end must sit on the anchored count, so the time of day was never stepped
+     - LOCKED on the new master after 10.0 intervals, 0xB1 with data 0x00250024, no step over 74,144 edges, 182 frames decoded
+   * - ``test_bc_relink`` (``top_bc_relink``)
+     - the link of the recovery port drops for 2,000 cycles and returns with the word divider 7 bits later. The block must be LOCKED and SLAVE again within 32 Sync intervals, within the sequencer bound, with ``BITSLIDE`` on the new divider phase and time never decreasing, and the PPS mean error over the next 16 intervals must stay within +/-150 ps. Port 1 must still be MASTER and serve with exact t1
+     - LOCKED after 10.1 intervals, ``BITSLIDE`` 8 then 15, PPS mean -8.5 ps (17 edges)
+   * - ``test_bc_domain_resets`` (``top_bc_resets``)
+     - with port 0 locked and port 1 serving, each domain is reset alone in mid-traffic, followed by an APB access in the first ``clk_ref`` cycle after the reset. ``rst_rx[1]`` for 16 cycles cuts a Delay_Req from the peer: ``LINK_UP`` must read 0, ``CNT_LOSS_OF_SYNC`` must count, the ref-side statistics must be kept, the cut Delay_Req must not be answered, no timestamp may go unbound, the recovery on port 0 must stay LOCKED with the time of day on its count, and port 1 must serve again with ``BITSLIDE`` on the divider phase. ``rst_rx[0]`` cuts a Sync from A: master loss by link down (0x70, cause 3) must be logged and the block LOCKED again within 32 intervals with the same ``BITSLIDE``. ``rst_dmtd`` must log every DDMTD channel lost (0x51 for channels 0, 1 and 2) and a lost reference (cause bit 5 or 6), then lock again. ``rst_ref`` for 20 cycles with a host frame for port 1 in flight: ``s_axis_tready``, ``m_axis_tvalid`` and ``s_apb_pready`` must stay low, ``ID`` must read its reset value in the first cycle after, and time, stage, configuration, counters and port states must be back at reset. After programming, the block must lock again and port 1 serve cleanly. Covers DR-3
+     - port 1 MASTER again 86,491 cycles after its reset, ``BITSLIDE`` 3 and 3. Re-lock after ``rst_rx[0]`` 13.2 intervals (``BITSLIDE`` 4 and 4), after ``rst_dmtd`` 5.4 intervals. No answer to the cut Delay_Req, no timestamp mismatch. Worst t4 90.6 ps
+
+A run writes the figures of each test to ``build/<build>/results.json``.
+
+The tests in ``dv/tests/top_oc_extra`` use the same OC build, one simulation
+per group. Where they need the block's own time, they take it from the
+harness: the time of day of a cycle comes from a ``TOD_NS`` snapshot and the
+count of ``clk_ref`` edges, and the time of an ``ext_event_in`` edge is the
+simulation time at which the testbench drove it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it checks
+     - review findings
+   * - ``test_oc_ext_events`` (build ``top_oc_events``)
+     - five single events placed from 1 ps to 15.999 ns after a ``clk_ref``
+       edge, then four events every other cycle across a second (3 and 1
+       cycles before, 1 and 3 after) and a fifth that must be lost, then
+       three around the edge that reads the second itself, and last three
+       with a rate trim of 4,660 (2^-16 ns per cycle), so that every edge
+       carries a fraction. Every stamp
+       (``EXT_TS_*``) must equal the time of day of the first edge that
+       sampled the input high, fraction included, with the nanoseconds below
+       10^9. ``EXT_STATUS.OVERFLOW`` must be set by the fifth event and log
+       0x42, the four held stamps must be the first four, popping must not
+       clear the flag, a later event must still be stamped, and
+       ``CTRL.EXT_OVF_CLEAR`` must clear it. ``IRQ_STATUS.EXT_EVENT`` must be
+       set by each event
+     - none
+   * - ``test_oc_irq_classes`` (build ``top_oc_events``)
+     - ``IRQ_MASK`` resets to 0 with ``irq`` low. For PPS, EXT_EVENT,
+       EVENT (link-up record 0x80), FAULT (0x42) and LOG_OVERFLOW (40 fault
+       records into the 32-entry log), the bit must be set by its condition,
+       ``irq`` must be high with only that bit in the mask and low with every
+       other bit in the mask, and a W1C must clear the bit and the line. The
+       full log must read ``LEVEL`` 32 with ``EVT_STATUS.OVERFLOW`` set and
+       ``CNT_EVT_DROP`` counting, until ``CTRL.CNT_CLEAR``
+     - none
+   * - ``test_oc_irq_w1c_same_cycle`` (build ``top_oc_events``)
+     - a W1C of ``IRQ_STATUS.PPS`` with its APB access phase swept from 10
+       cycles before to 10 cycles after a PPS tick, and the same for
+       ``EXT_EVENT`` around an ``ext_event_in`` edge. The delays from the
+       write to the clear and from the event to the bit are not specified,
+       so they are measured on ``irq`` in the trials far from the event. The
+       trial whose clear falls in the event's own cycle, and every later
+       event, must leave the bit set, and every earlier event must be
+       cleared. Because the W1C strobe acts in the access phase, the PPS
+       trial that meets the tick must be the one whose access phase is the
+       tick's cycle
+     - none
+   * - ``test_oc_master_negative_correction`` (build ``top_oc_events``)
+     - as master, with the slave peer's Delay_Req correctionField at
+       -689,362 (about -10.52 ns) and its sequenceId starting at 65532, so it
+       wraps to 0 after four requests. The master-side checks of
+       ``test_oc_master_l2`` apply, so every t4 read back through the
+       Delay_Resp correctionField must be within 1 ns of the arrival, and
+       each Delay_Resp correctionField must be the request's minus a fraction
+       from 0 to 65,535. The answered sequenceIds must include 65535 and 0
+     - none
+   * - ``test_oc_time_refused`` (build ``top_oc_events``)
+     - host sets and steps with ``IRQ_MASK.TIME_REFUSED``: a set while time is
+       not valid, a forward step and a forward set are accepted. A backward
+       set and a backward step while valid, set and step in one ``TOD_CMD``
+       write, a step or set while a step is in flight and a step while a set
+       is in flight are refused and must set ``IRQ_STATUS.TIME_REFUSED`` with
+       ``irq`` high until the W1C. After ``CTRL.TIME_INVALIDATE`` a backward
+       step and a backward set are accepted. Masked out, a refusal sets the
+       bit with ``irq`` low. After each request a snapshot must show the time
+       exactly as the running count plus any accepted step, or the set value
+       run on from the request in the cycle after the access, and the
+       epoch must move once per accepted jump
+     - none
+   * - ``test_oc_cold_start_*`` (build ``top_oc_cold_start``)
+     - seven cold starts from reset on the lock link, with the word divider at
+       0, 5, 9, 13, 17, 2 and 11 and the master's grid 0 to 13.3 ns past the
+       block's ``clk_ref`` edges at link-up, the last one with 10 us of fiber,
+       whose coarse set must leave the first valid time more than 5 us behind
+       the master for the servo to step out. The grid phase at the start of TIME_ACQUIRE is measured from the edge
+       times. STATUS.STAGE, polled every 1,024 cycles, must only move forward
+       from FREE_RUN to LOCKED, no stage timeout (0x78) may be logged, LOCKED
+       and SLAVE must come within the sum of the stage timeouts from the start
+       of acquisition, ``clk_ref`` must then sit within ``TIME_LOCK_THR`` of
+       the master's grid and ``BITSLIDE`` must equal the divider.
+       ``IRQ_STATUS.STAGE_CHANGE`` must raise ``irq`` at the first stage change
+       and be set again after a W1C by the later ones.
+       ``test_oc_cold_start_one_pass`` (build ``top_oc_cold_start``) repeats
+       the first case and also fails on a lock-lost record (0x79), so the
+       sequencer must go through the stages exactly once
+     - none
+   * - ``test_oc_relink_stale_delay`` (build ``top_oc_relink``)
+     - a master whose Follow_Up timestamp is t1 rounded up by 7 ns, with a Sync
+       correctionField of +2.5 ns and a negative Follow_Up correctionField
+       (-9.18 ns) that brings the sum back to t1. After a cold lock the PPS
+       mean error over 8 intervals must be within +/-150 ps and ``DELAY``
+       within 200 ps. Then the link drops and comes back with the divider
+       moved by 11 bits, and a second time moved by 6 more with 200 ns less
+       fiber. In both, ``DELAY_VALID`` must be low while the link is down and
+       stay low until a Delay_Req of the new link has reached the master,
+       ``OFFSET`` must not take a new value before that, at least one Sync
+       must reach the port in UNCALIBRATED or SLAVE first, the epoch must not
+       move and no forward set (0x90) may be logged, time must never decrease,
+       every PPS edge from the drop on and the ``clk_ref`` grid phase at every
+       poll must stay within ``TIME_LOCK_THR`` of the master, and after the
+       re-lock (within 48 intervals) ``BITSLIDE`` must equal the divider, the
+       PPS mean error over 16 intervals must be within +/-150 ps and ``DELAY``
+       within 200 ps of the new link
+     - R2-1
 
 Monitors
 --------
@@ -186,6 +357,84 @@ These run throughout every top-level test.
      - successive ``TOD_NS`` snapshots while ``TIME_VALID``, PPS edges never closer than half a period
    * - SerDes use
      - bit-slip pulses at least 32 cycles apart, the SFD in lane 1, clean 8B/10B on the TX port
+
+Requirements
+------------
+
+The corner cases and invariants below are required at the top level. Each
+row names the test that covers it and the assertion that fails when it is
+broken.
+
+.. list-table::
+   :header-rows: 1
+
+   * - requirement
+     - test (build)
+     - assertion
+   * - corner case: nanosecond rollover during a capture
+     - ``test_oc_ext_events`` (``top_oc_events``), ``test_oc_relink_stale_delay``
+       (``top_oc_relink``), ``test_oc_relock_faults`` (``top_oc_slave``)
+     - external event stamps taken 3 and 1 cycles before and after a second,
+       and on the second, equal the time of day of their sampling edge with
+       the seconds carried. The master's seconds roll over 3 ms into the
+       re-link test, during the first re-link, and 20 ms into the re-lock
+       test, and the lock, PPS and ``DELAY`` checks hold across it
+   * - corner case: sequenceId wrap
+     - ``test_oc_slave_lock`` (``top_oc_slave``),
+       ``test_oc_master_negative_correction`` (``top_oc_events``)
+     - the master's Sync sequenceId wraps from 65535 to 0 during the accuracy
+       run, ``CNT_SEQ_GAP`` stays 0 and the block is LOCKED at all 64 polls.
+       As master, the peer's Delay_Req sequenceId wraps and every Delay_Resp
+       names its own request (65532 to 3). The block's own sequenceId
+       counters do not wrap in any run (65,536 Syncs are 268 million cycles)
+   * - corner case: a negative correctionField
+     - ``test_oc_relink_stale_delay`` (``top_oc_relink``),
+       ``test_oc_master_negative_correction`` (``top_oc_events``)
+     - with a Follow_Up correctionField of -9.18 ns the PPS mean error stays
+       within +/-150 ps and ``DELAY`` within 200 ps. As master, with a
+       Delay_Req correctionField of -10.52 ns every t4 read back through the
+       Delay_Resp is within 1 ns of the arrival, and the Delay_Resp
+       correctionField is the request's minus the fraction of t4. Every
+       Delay_Resp of the model master also carries a negative correctionField
+   * - corner case: a master switch with a different UTC offset (OC)
+     - ``test_oc_relock_faults`` (``top_oc_slave``)
+     - the block follows the new master (``PARENT_ID``), is LOCKED within 48
+       Sync intervals, logs 0xB1 and stays within 1 us of the master
+   * - corner case: a master switch with a different UTC offset (BC)
+     - to be filled with the boundary clock tests
+     -
+   * - corner case: a bit-slide change that goes unnoticed until the next
+       delay exchange
+     - ``test_oc_relink_stale_delay`` (``top_oc_relink``)
+     - ``DELAY_VALID`` low and ``OFFSET`` unchanged until a Delay_Req of the
+       new link reaches the master, no step or set of the time of day, every
+       PPS edge within ``TIME_LOCK_THR`` of the master, ``DELAY`` within 200 ps
+       of the new link after the re-lock
+   * - invariant: the nanosecond field stays below 10^9
+     - every top-level test
+     - the monitor on every timestamp of every PTP message the block sends,
+       every ``TOD_NS`` read, every event log record and every ``EXT_TS_NS``
+       read
+   * - invariant: each timestamp is bound to exactly one frame
+     - ``test_oc_master_l2``, ``test_oc_master_udp``,
+       ``test_oc_master_l2_an_off``, ``test_oc_domain_resets``
+       (``top_oc_master``), ``test_oc_ext_events`` (``top_oc_events``)
+     - t1 equal to its own Sync's SFD edge, t4 within 1 ns of its own
+       Delay_Req's arrival with the matching sequenceId and requesting port.
+       Each external event gives exactly one stamp, that of its own sampling
+       edge, and the FIFO is empty after the last pop
+   * - invariant: DAC codes stay within range
+     - every top-level test
+     - both decoded DAC codes within the programmed ranges at every PPS edge,
+       and no SPI framing or timing violation
+   * - invariant: the re-lock sequencer reaches lock or holdover within a
+       bound
+     - ``test_oc_slave_lock``, ``test_oc_relock_faults`` (``top_oc_slave``),
+       ``test_oc_cold_start_*`` (``top_oc_cold_start``),
+       ``test_oc_cold_start_one_pass`` (``top_oc_cold_start``)
+     - every acquisition ends in LOCKED, HOLDOVER or FREE_RUN within the sum
+       of the stage timeouts. A cold start must reach LOCKED in one pass,
+       with no stage timeout and no lock-lost record
 
 Model self-tests
 ----------------
@@ -221,9 +470,9 @@ Results
 
 These figures come from ``make test`` (``python3 dv/run_tests.py``, here run
 as ``-k top_o``, ``-k top_bc`` and ``-k model_``) against the RTL as
-integrated at the time of writing. Every top-level and model test passes, and
-the open failure list (``dv/tests/top/CASES.md``) is empty. A run of a build
-writes its figures to ``build/<build>/results.json``.
+integrated at the time of writing. Every top-level and model test passes,
+and the open failure list (``dv/tests/top/CASES.md``) is empty. A run of a build writes its
+figures to ``build/<build>/results.json``.
 
 .. list-table::
    :header-rows: 1
@@ -278,8 +527,68 @@ writes its figures to ``build/<build>/results.json``.
      - ``test_oc_domain_resets`` (``top_oc_master``)
    * - boundary clock failover, ``clk_ref`` phase step and PPS step
      - at most one DDMTD LSB (62.5 ps)
-     - -6.7 ps and -6.7 ps, port 1 MASTER before the failover
-     - ``test_bc_failover`` (``top_bc``)
+     - -4.3 ps and -3.3 ps, port 1 MASTER before the failover
+     - ``test_bc_failover`` (``top_bc_failover``)
+   * - boundary clock failover, change of time error between two edges
+     - one DDMTD LSB plus the modelled link noise (147.4 ps)
+     - 0.021 ps between ``clk_ref`` edges, 26.9 ps between PPS edges, no step of the time of day
+     - ``test_bc_failover`` (``top_bc_failover``)
+   * - boundary clock failover to a master 20 ns ahead
+     - slewed, never stepped, LOCKED within the slew time plus 39 intervals (135 intervals)
+     - no step, LOCKED after 116.3 intervals, PPS mean 66.6 ps against the new master
+     - ``test_bc_failover_ahead`` (``top_bc_ahead``)
+   * - boundary clock master switch with a UTC offset of 36
+     - LOCKED within 48 intervals, 0xB1 logged, no step
+     - 10.0 intervals, 0xB1 logged, no step
+     - ``test_bc_utc_switch`` (``top_bc_utc``)
+   * - boundary clock re-link, bit-slide 8 to 15
+     - 32 Sync intervals, time never decreasing
+     - 10.1 intervals, ``BITSLIDE`` 15, PPS mean -8.5 ps over the next 16 intervals
+     - ``test_bc_relink`` (``top_bc_relink``)
+   * - external event stamps against the sampling edge (15 events, one lost)
+     - exact, nanoseconds below 10^9
+     - all exact, from 1,700,000,123.999999952 s to 1,700,000,124.000000048 s
+       across one second, 1,700,000,129.000000000 s on another, and the
+       fraction with a trim
+     - ``test_oc_ext_events`` (``top_oc_events``)
+   * - W1C in the cycle a new event sets the bit
+     - the bit stays set
+     - set in the same-cycle trial for PPS (clear 1 cycle after the access,
+       bit 1 cycle after the tick) and EXT_EVENT (bit 2 cycles after the
+       sampling edge), 15 trials each
+     - ``test_oc_irq_w1c_same_cycle`` (``top_oc_events``)
+   * - ``IRQ_STATUS.TIME_REFUSED`` on a refused host set or step
+     - set by each of 8 refusals, clear after 4 accepted requests
+     - set by all 8 with ``irq`` high while enabled and low while masked,
+       clear after all 4 accepted. The time of day is exact after all 12
+       requests
+     - ``test_oc_time_refused`` (``top_oc_events``)
+   * - cold start over sub-cycle offsets
+     - one pass to LOCKED within the sum of the stage timeouts (303,296
+       cycles) from acquisition, no stage timeout
+     - 7 of 7 in one pass with no 0x78 or 0x79. Grid phase at TIME_ACQUIRE
+       -0.84, +1.89, +4.42, +6.62, -6.17, -4.10 and +4.71 ns (the last with
+       10 us of fiber, first valid time 10,240 ns behind the master, the
+       others 512 ns), LOCKED 30,399 to 144,534 cycles after acquisition
+       began, 287 to 509 ps from the master's grid at LOCKED
+     - ``test_oc_cold_start_*`` (``top_oc_cold_start``)
+   * - re-link before the next delay exchange, bit-slide 8 to 19, then 19 to 5
+       with 200 ns less fiber
+     - no step, PPS within ``TIME_LOCK_THR`` (1 ns), LOCKED within 48
+       intervals, ``DELAY`` within 200 ps, PPS mean within +/-150 ps
+     - no step and ``DELAY_VALID`` low until the first new exchange, worst PPS
+       edge 67.1 ps and 21.3 ps, LOCKED after 10.0 intervals both times,
+       ``DELAY`` 22 ps and 44 ps from the link, PPS mean -3.3 ps and -11.1 ps
+     - ``test_oc_relink_stale_delay`` (``top_oc_relink``)
+   * - Delay_Req correctionField of -10.52 ns carried into the Delay_Resp
+     - t4 within 1 ns, correctionField the request's minus the fraction of t4
+     - worst t4 84.0 ps, 8 of 8 Delay_Resp correctionFields right, requests
+       65532 to 3 answered
+     - ``test_oc_master_negative_correction`` (``top_oc_events``)
+   * - lock with a Follow_Up correctionField of -9.18 ns
+     - PPS mean within +/-150 ps, ``DELAY`` within 200 ps
+     - 55.0 ps over 8 intervals, ``DELAY`` 19 ps from the link
+     - ``test_oc_relink_stale_delay`` (``top_oc_relink``)
    * - simulation speed
      - several thousand cycles per second
      - plant alone 20,500, one port 5,300 to 8,100, two ports 3,000 cycles per second
@@ -288,6 +597,19 @@ writes its figures to ``build/<build>/results.json``.
      - about 5 minutes together
      - 5 min 49 s for all three built from scratch at once (``top_oc_slave`` 348 s, ``top_oc_master`` 247 s, ``top_bc`` 303 s), of which the simulations take 195 s, 101 s and 131 s. The 8-core machine was shared with other jobs (load about 10), and a lone build takes about 100 s
      - ``python3 dv/run_tests.py -k top_o`` and ``-k top_bc``
+   * - wall-clock time of each boundary clock test, builds already made
+     - about 8 minutes each
+     - ``top_bc_failover`` 255 s, ``top_bc_utc`` 169 s, ``top_bc_relink`` 208 s, ``top_bc_resets`` 356 s, ``top_bc_ahead`` 344 s, two at a time on the shared 8-core machine at a load of about 34
+     - ``python3 dv/run_tests.py -j 2 -k top_bc``
+   * - wall-clock time of the ``dv/tests/top_oc_extra`` groups
+     - under 6 minutes each
+     - with their builds, two at a time at a load of about 33:
+       ``top_oc_events`` 124 s, ``top_oc_cold_start`` 371 s (of which the
+       seven cold starts, 874,000 cycles, take 103 s) and ``top_oc_relink``
+       266 s (9,300 cycles per second). The refused-jump test (270 s) and the
+       one-pass acquisition test (239 s) were measured as builds of their own
+       and now run inside ``top_oc_events`` and ``top_oc_cold_start``
+     - ``python3 dv/run_tests.py -k top_oc_events`` and the others by name
 
 Diagnostic switch
 -----------------
@@ -299,7 +621,5 @@ not set it, and a result taken with it says so.
 Not yet covered
 ---------------
 
-The top level has no test yet for a master switch with a different UTC
-offset on the boundary clock, the external event input or the interrupt
-line. DR-12 is covered by the DDMTD unit
+DR-12 is covered by the DDMTD unit
 test only.

@@ -98,14 +98,55 @@ and the stage timeouts cover a loop that never settles.
    * - 7
      - stage timeout
 
+A port that becomes a recovery port also reports a master change for its
+new parent, one cycle later than ``recovery_valid`` rises. That is the first
+cycle of the acquisition it starts, so a master change on ``ref_port`` in
+the cycle after the start of an acquisition belongs to that start and is
+not a loss. Without this rule every cold start and every re-link would log
+a lock loss (0x79 with cause bit 2) from HELPER_ACQUIRE and begin again.
+
 Each acquiring stage has its own timeout register (``cfg_helper_timeout``,
 ``cfg_main_timeout``, ``cfg_time_timeout``, in cycles). A stage that is not
 finished after its timeout falls back. The fall-back stage is HOLDOVER when
 ``freq_mem_valid`` is high and FREE_RUN otherwise, and acquisition starts
-again in the next cycle if the reference is still usable. Every stage that
-does not time out ends in one cycle, so from the start of an acquisition
-LOCKED, HOLDOVER or FREE_RUN is reached within the sum of the three
-timeouts plus three cycles. ``sq_sequencer_checker`` asserts that bound.
+again in the next cycle if the reference is still usable.
+
+In TIME_ACQUIRE the count also restarts at every ``slew_progress`` pulse of
+the servo, so the stage does not time out while the time loop is slewing at
+its limit and the offset keeps shrinking. A slew takes as long as the offset
+needs, about ``|offset| / slew_limit`` Sync intervals, and a cold start or a
+holdover that ends ahead of the master locks in one pass. A slew that stalls
+stops the pulses, and the stage times out ``cfg_time_timeout`` cycles after
+the last one. Pulses in other stages are ignored.
+
+Every stage that does not time out ends in one cycle. From the start of an
+acquisition, LOCKED, HOLDOVER or FREE_RUN is therefore reached within the sum
+of the three timeouts plus three cycles, plus the TIME_ACQUIRE cycles up to
+its last ``slew_progress`` pulse. The servo gives at most ``1 + 2 O / S``
+pulses for an offset of magnitude ``O`` at the first clamped update and a
+slew limit ``S``, and each comes within ``cfg_time_timeout`` of the one
+before, so the whole bound is
+
+``cfg_helper_timeout + cfg_main_timeout + (2 + 2 O / S) cfg_time_timeout + 3``
+
+cycles. This worst case assumes that the pulses are as far apart as the
+timeout allows. In a normal slew they come once per Sync interval, and the
+time stage lasts about ``O / S`` Sync intervals plus the few it takes to
+lock. ``sq_sequencer_checker`` asserts both forms: the whole bound with the
+credited slewing cycles, and that TIME_ACQUIRE never lasts longer than
+``cfg_time_timeout`` past its entry or its last pulse.
+
+The reset value of ``cfg_time_timeout`` is chosen so that a cold start does
+not need the credit. It is ``16 + ceil(9 ns / SLEW_LIMIT_RESET)`` Sync
+intervals, which covers a slew of 9 ns, the largest a cold start leaves
+after its steps, and 16 intervals to lock. With the reset values a cold
+start therefore reaches LOCKED within the sum of the three timeouts. The test
+build has 62 intervals (253,952 cycles) and the product 18. The credit
+matters for longer slews, such as a holdover that ends ahead of the master
+or a slew limit set below its reset value. A holdover that ends 20 ns ahead
+slews for about 100 Sync intervals in the test build and locks in one pass
+(104.3 intervals after the master returned, ``test_oc_relock_faults`` in
+``make test``), where the bound above allows 202 time timeouts.
 
 Re-engagement is bumpless. The servo loads the main loop's setpoint base
 from the measured phase on ``main_engage`` and clears the time loop's
@@ -126,7 +167,9 @@ above the threshold clears the count and the lock. The compare takes one
 cycle and the count another. The helper detector watches ``helper_err``,
 the main detector ``main_err`` and the time detector ``off_value`` of the
 recovery port, skipping offsets marked as outliers. A count of 0 or 1 locks
-on the first good update.
+on the first good update. The compare is a single 32-bit compare of the
+magnitude, with ``~err`` standing for ``|err| - 1`` below zero, so a 64-bit
+error costs no more than a 32-bit one.
 
 Event log
 ---------
@@ -293,7 +336,7 @@ with one port 32.
 Interrupts
 ----------
 
-``sts_irq_status`` holds the six sticky bits of IRQ_STATUS. A bit is set by
+``sts_irq_status`` holds the seven sticky bits of IRQ_STATUS. A bit is set by
 its condition and cleared by ``sts_w1c_strobe`` with a one in
 ``sts_w1c_value``. A condition in the same cycle as the clear leaves the bit
 set. ``irq`` is the OR of the status bits enabled in ``cfg_irq_mask``.
@@ -315,6 +358,9 @@ set. ``irq`` is the OR of the status bits enabled in ``cfg_irq_mask``.
      - ``evt_ext_event`` (an external event was timestamped)
    * - 5
      - ``pps_tick``
+   * - 6
+     - ``evt_time_refused``, the time of day refused a host set or step
+       (``host_refused`` of ``sq_tod``). It writes no log record
 
 Ports
 -----
@@ -345,7 +391,7 @@ ones are single pulses, and DDMTD events are ``evt_dmtd_glitch`` and
      - lock detector thresholds and counts (helper, main, time)
    * - ``cfg_irq_mask``
      - in
-     - 6
+     - 7
      - IRQ_MASK
    * - ``recovery_valid``, ``recovery_port``, ``link_up``
      - in
@@ -356,7 +402,8 @@ ones are single pulses, and DDMTD events are ``evt_dmtd_glitch`` and
      - P + 1
      - DDMTD ``lost`` levels
    * - ``helper_err_valid``, ``helper_err``, ``main_err_valid``,
-       ``main_err``, ``helper_sat``, ``main_sat``, ``freq_mem_valid``
+       ``main_err``, ``helper_sat``, ``main_sat``, ``freq_mem_valid``,
+       ``slew_progress``
      - in
      -
      - from the servo
@@ -370,7 +417,7 @@ ones are single pulses, and DDMTD events are ``evt_dmtd_glitch`` and
      - from the time of day
    * - ``evt_pop``, ``cnt_clear``, ``sts_w1c_value``, ``sts_w1c_strobe``
      - in
-     - 1, 1, 6, 1
+     - 1, 1, 7, 1
      - from the registers
    * - ``stage``, ``helper_ref_rx``, ``ref_port``, ``helper_run``,
        ``main_run``, ``time_run``, ``main_engage``, ``time_engage``,
@@ -396,7 +443,7 @@ ones are single pulses, and DDMTD events are ``evt_dmtd_glitch`` and
      - counters
    * - ``sts_irq_status``, ``irq``
      - out
-     - 6, 1
+     - 7, 1
      - IRQ_STATUS and the interrupt line
    * - ``sts_helper_lock``, ``sts_main_lock``, ``sts_time_lock``
      - out
@@ -425,6 +472,11 @@ The tests are in ``dv/tests/fault`` and run with
        FIFO: head, level, empty, both counters and the overflow flag, under
        light and heavy random traffic with random pops and clears. The heavy
        run has about 900 pushes into a full log with a pop and 2,000 drops
+   * - ``fault_lock_detect_32``, ``fault_lock_detect_64``
+     - ``sq_lock_detect``, 32 and 64 bits
+     - 2,400 updates against a model of ``|err| < thr`` and the count, with
+       thresholds 0, 1, 2^31, 2^32 - 1 and random, and errors at the bounds,
+       at the extremes and around 2^32
    * - ``acquire_stages``
      - ``sq_fault_mgr``, BC and OC
      - cold start through every stage with the controls of each, engage
@@ -440,6 +492,19 @@ The tests are in ``dv/tests/fault`` and run with
    * - ``recovery_port_change``
      - BC
      - ``step_allow`` stays low from the port change to LOCKED
+   * - ``time_timeout_slew_progress``
+     - BC and OC
+     - ``slew_progress`` pulses in HELPER_ACQUIRE and MAIN_ACQUIRE change
+       nothing, six pulses just inside the time timeout keep TIME_ACQUIRE
+       for more than five timeouts, the stage times out
+       ``cfg_time_timeout`` (plus at most two) cycles after the last pulse
+       and within the bound with the slewing cycles credited, and the next
+       pass locks
+   * - ``first_parent_not_a_loss``
+     - BC and OC
+     - a master change one cycle after the recovery port appears starts one
+       acquisition with no lock loss or holdover entry, and one cycle later
+       it is a loss with cause bit 2
    * - ``lock_detectors``
      - BC and OC
      - 300 random updates at and around the threshold against a counting
@@ -448,6 +513,10 @@ The tests are in ``dv/tests/fault`` and run with
      - BC and OC
      - every source once, checking code, port, data and time, then W1C
        against a new event in the same cycle, and the mask
+   * - ``time_refused_irq``
+     - BC and OC
+     - a refusal sets bit 6 without a log record, its mask bit alone
+       raises ``irq``, and a clear in the cycle of a new refusal keeps it
 
 The re-lock bound is checked by the testbench on every acquisition and by
 the bound assertion. All tests pass. The servo, time of day, port selection

@@ -175,28 +175,39 @@ An offset is taken when ``off_valid`` is high, ``off_port`` equals
 ``time_run`` and ``main_engaged`` are high, ``holdover`` is low and the base
 is loaded. The offset is then handled in one of two ways.
 
-When ``|offset| > cfg_step_threshold`` ns, ``step_allow`` is high, the
-offset is negative (slave behind) or ``time_valid`` is low, and
-``k = round(offset / 16 ns)`` is not zero, ``srv_step_ns = -16 k`` is sent
-and the time integrator is cleared. The remainder of at most half a cycle is
-not put on the setpoint. It shows up in the next offsets and is slewed by
-the PI path like any small offset, because half a cycle in one Sync interval
-would need far more frequency than the main DAC range holds. The loop takes
-no offset until ``tod_epoch`` changes or ``srv_step_refused`` or
-``srv_step_dropped`` pulses. For example, an offset of -1,000.3 ns gives a
-forward step of 1,008 ns, and the following offsets start near +7.7 ns.
+A step is sent when ``k = round(offset / 16 ns)`` is not zero,
+``step_allow`` is high, the offset is negative (slave behind) or
+``time_valid`` is low, and ``|offset|`` is above the step limit. The step
+limit is ``cfg_step_threshold`` ns, and while ``stage`` is TIME_ACQUIRE it is
+the lower of that and 9 ns. The servo then sends ``srv_step_ns = -16 k`` and
+clears the time integrator. The remainder of at most half a cycle is not put
+on the setpoint. It shows up in the next offsets and is slewed by the PI path
+like any small offset, because half a cycle in one Sync interval would need
+far more frequency than the main DAC range holds. The loop takes no offset
+until ``tod_epoch`` changes or ``srv_step_refused`` or ``srv_step_dropped``
+pulses. For example, an offset of -1,000.3 ns gives a forward step of
+1,008 ns, and the following offsets start near +7.7 ns.
+
+The lower limit during time acquisition keeps the slew of a cold start below
+about half a cycle. The coarse set rounds the time of day down to the edge
+grid, so we start up to one cycle behind the master. At 12 ns behind we step
+forward by 16 ns and slew 4 ns back, where the step threshold alone would
+have us slew all 12 ns. The limit is 1 ns above half a cycle, so that noise
+on an offset near half a cycle cannot step one way and then the other while
+time is not valid. In LOCKED only ``cfg_step_threshold`` applies, and small
+offsets are always slewed.
 
 Every other offset goes through the PI engine, and its output, clamped to
 +/-``cfg_slew_limit``, is subtracted from the correction and ramped into the
 setpoint as described above. With ``step_allow`` low (after a change of
 recovery port while time is valid) this applies to offsets of every size and
-sign. A positive offset above the
-threshold while ``time_valid`` is high is slewed in the same way and pulses
-``evt_backward_slew`` once, at the first offset of such a run. The
-correction is a 32-bit register that wraps, and only its low 20 bits reach
-the main loop, so the setpoint can be slewed through any number of cycles.
-``clk_ref`` then slips whole cycles against the recovered clock while the
-time of day keeps counting every edge, and time never runs backwards.
+sign. A positive offset above ``cfg_step_threshold`` while ``time_valid`` is
+high is slewed in the same way and pulses ``evt_backward_slew`` once, at the
+first offset of such a run. The correction is a 32-bit register that wraps,
+and only its low 20 bits reach the main loop, so the setpoint can be slewed
+through any number of cycles. ``clk_ref`` then slips whole cycles against
+the recovered clock while the time of day keeps counting every edge, and
+time never runs backwards.
 
 ``cfg_slew_limit`` is cut to 2^19 - 1 (just under half a cycle) inside the
 servo, because the main loop sees its error modulo one cycle. The limit is
@@ -204,6 +215,35 @@ also a frequency. Slewing at the limit needs ``slew_limit / sync_interval``
 of extra VCXO frequency, and that must fit in the DAC range next to the
 VCXO's own offset and the code noise. The reset value of the test build,
 13,107 (0.2 ns per 65.5 us), needs 3.05 ppm.
+
+Slew progress
+-------------
+
+A slew at the limit can take far longer than the time acquisition timeout.
+The reset value of that timeout covers the 9 ns a cold start can leave, but
+at 0.2 ns per Sync interval a holdover that ends 20 ns ahead needs 100
+intervals, and a slew limit below its reset value stretches every slew. The
+time loop therefore reports each update that shows the slew is working, and
+the sequencer restarts its TIME_ACQUIRE timeout on it (see the fault
+manager).
+
+The loop keeps a mark, the offset magnitude of the last reported update,
+saturated to 32 bits. The mark is set to 2^32 - 1 at every engagement and is
+not touched by steps. A PI update pulses ``slew_progress`` and moves the mark
+to its own magnitude when its output was clamped at the slew limit and its
+magnitude is more than half the slew limit below the mark. The first clamped
+update after an engagement therefore always pulses, and after it every pulse
+lowers the mark by more than half the limit. An offset of magnitude ``O`` at
+the first clamped update gives at most ``1 + 2 O / slew_limit`` pulses,
+which is what bounds the time acquisition. While the slew runs normally the
+offset shrinks by the full limit each interval, so a pulse comes about once
+per Sync interval. For example, a remainder of 6.0 ns in the test build
+pulses at about 6.0, 5.8, 5.6 ns and so on, and the last pulse comes near
+0.67 ns, below which the proportional term no longer reaches the limit.
+
+Unclamped updates never pulse. A loop that is clamped but whose offset does
+not shrink, because the main loop cannot follow or the reference moves,
+stops pulsing, and the sequencer times out as before.
 
 Frequency memory and holdover
 -----------------------------
@@ -337,20 +377,23 @@ and re-links with the recovered clock moved by 4 ns (five bit times).
      - test build, 20 to 50 ps, 18 runs
      - product, 20 ps, 4 runs
    * - first LOCKED, Sync intervals from link-up
-     - 11 to 45
-     - 12 to 20
+     - 11 to 44, each in one pass
+     - 10 to 17, each in one pass
+   * - stage timeouts
+     - none
+     - none
    * - PPS error mean over 64 intervals
-     - -32 to +11 ps
-     - -10 to +10 ps
+     - -32 to +15 ps
+     - -13 to +15 ps
    * - PPS error RMS over 64 intervals
-     - 27 to 57 ps
-     - 25 to 42 ps
+     - 27 to 58 ps
+     - 35 to 48 ps
    * - main codes after LOCKED
-     - 19,085 to 48,846
+     - 18,136 to 48,846
      - within +/-450 of the VCXO's own code
    * - helper codes after LOCKED
      - 22,560 to 42,944
-     - within +/-430 of the helper's own code
+     - within +/-440 of the helper's own code
    * - clamped updates and lock losses while LOCKED
      - none
      - none
@@ -358,7 +401,7 @@ and re-links with the recovered clock moved by 4 ns (five bit times).
      - 5 intervals
      - 5 to 6 intervals
    * - inside +/-150 ps for 8 intervals after the re-link
-     - 1 to 6 intervals
+     - 1 to 7 intervals
      - 7 to 8 intervals
 
 In the test build every code after LOCKED stayed at least 8,498 codes
@@ -369,12 +412,24 @@ In eight runs with 20 and 50 ps the main code stayed between 10,275 and
 with 50 ps of noise it came within 200 codes of 0xE000. At 0.3 ns per
 interval both clamps were reached.
 
-A cold start whose remaining offset is several nanoseconds needs more than
-one pass of TIME_ACQUIRE. Slewing 8 ns at 0.2 ns per interval takes 40
-intervals, longer than the 16-interval time timeout, and the sequencer
-starts again from HELPER_ACQUIRE. The slewed phase is kept across the retry
-because the main loop re-engages on the measured phase, so the second or
-third pass locks. The runs above needed up to two retries.
+Every run of the test build locked in its first pass. The runs that start
+6.3 ns ahead or 7.1 ns behind slew for about 30 Sync intervals at 0.2 ns per
+interval, inside the reset time timeout of 62 intervals. The same runs with
+the time timeout at 16 intervals also locked in one pass, carried by the
+slew progress pulses. With a 16-interval timeout and no progress rule they
+needed up to two retries of the whole acquisition.
+
+In the product the main loop engages while the VCXO is still 2 ppm off, and
+the phase it gathers while it pulls in (about 42 ns over the first Sync
+interval of 1 s) stays in the offset, because the engagement is bumpless.
+With the VCXO 2 ppm fast, the run that starts 6.3 ns ahead therefore sees
+its first offsets near 48 ns ahead, which is below the step threshold and
+may not be stepped back. They are slewed at 8 ns per update for three
+updates and then decay by 30 % per update, and LOCKED comes 17 intervals
+after link-up. Before the progress rule that run timed out once and locked
+in its second pass, 20 intervals after link-up. With the VCXO 2 ppm slow the
+same pull-in leaves us behind, the offset is stepped, and the run locks
+after 10 intervals.
 
 These are simulation results of the loops alone and not a measurement of the
 block. At the top level, ``test_oc_slave_lock`` and ``test_oc_relock_faults``
@@ -413,7 +468,8 @@ reset ``rst``. ``ref_port`` and ``off_port`` are one bit and are ignored when
    * - ``stage``
      - in
      - 3
-     - sequencer stage, frequency memory runs in LOCKED
+     - sequencer stage, the frequency memory runs in LOCKED and the lower
+       step limit applies in TIME_ACQUIRE
    * - ``helper_ref_rx``, ``ref_port``
      - in
      - 1, 1
@@ -470,6 +526,11 @@ reset ``rst``. ``ref_port`` and ``off_port`` are one bit and are ignored when
      - out
      - 1
      - pulse, a backward offset above the threshold is being slewed
+   * - ``slew_progress``
+     - out
+     - 1
+     - pulse, a time update clamped at the slew limit lowered the mark by
+       more than half the limit
    * - ``main_dac_sclk``, ``main_dac_mosi``, ``main_dac_cs_n``
      - out
      - 1 each
@@ -512,7 +573,7 @@ reset ``rst``. ``ref_port`` and ``off_port`` are one bit and are ignored when
      - largest correction change per time update, 2^-16 ns
    * - ``cfg_step_threshold``
      - 32
-     - 1,024
+     - 64
      - offsets above this many ns are stepped where allowed
    * - ``sts_helper_dac``, ``sts_main_dac``
      - 16 each
@@ -543,9 +604,24 @@ the saturation events with the model. ``sq_servo_checker``,
 ``sq_servo_pi_checker``, ``sq_servo_ramp_checker`` and
 ``sq_servo_spi_checker`` are bound in every run, and ``sq_servo_checker``
 keeps its own count of clamped responses to check both levels and events.
-``servo_unit`` builds the default ``SAT_COUNT`` of 16 and runs every test
-below. ``servo_sat_single`` builds ``SAT_COUNT`` = 1 and runs
-``saturation_sustained`` alone. Run both with
+Every model-checked offset also compares ``slew_progress``, and
+``sq_servo_time_checker`` asserts that each pulse follows a clamped update
+and lowers the mark by more than half the limit. ``servo_unit`` builds the
+default ``SAT_COUNT`` of 16 and runs every test of the first table.
+``servo_sat_single`` builds ``SAT_COUNT`` = 1 and runs
+``saturation_sustained`` alone.
+
+``servo_loop`` closes the loops. It builds ``sq_servo`` and ``sq_fault_mgr``
+wired as in the top level (one port) and runs them on a plant in Python that
+advances once per beat. The VCXO (+2 ppm) and the helper (-1.5 ppm) follow
+the codes the servo sends, the tags and the phase come from the edge
+positions with 35 ps RMS of noise on the recovered clock, and an offset with
+the noise of two measurements arrives once per Sync interval of 16 beats.
+A requested step lands on the time error and advances the epoch, and offsets
+resume two intervals later. The registers hold the test-build reset values,
+with ``cfg_step_threshold`` at 64 ns and the DAC range 0x2000 to 0xE000,
+except that the time timeout is kept at 16 Sync intervals, so every slew
+longer than that relies on the progress restart. Run all three with
 ``python3 dv/run_tests.py -k servo_``.
 
 .. list-table::
@@ -607,6 +683,47 @@ below. ``servo_sat_single`` builds ``SAT_COUNT`` = 1 and runs
        2 ppm off with 50 ps RMS noise and the range 0x2000 to 0xE000, no
        clamp and codes inside 0x3000 to 0xD000 over 16 locked intervals
      - pass
+   * - ``acquire_step_limit``
+     - in TIME_ACQUIRE 12 ns behind steps 16 ns, 9 ns is slewed and one unit
+       more is stepped, ahead with time valid is slewed without an event,
+       ahead with time not valid steps back, ``step_allow`` low slews 40 ns,
+       and in LOCKED only the threshold counts
+     - pass
+   * - ``slew_progress_pulses``
+     - the first clamped update pulses, the same offset and one exactly half
+       the limit lower do not, one unit lower does, the other sign, an
+       unclamped update and a step do not, and an engagement resets the mark
+     - pass
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``servo_loop`` test
+     - what it checks
+     - result
+   * - ``cold_start_one_pass``
+     - cold starts 0, 4, 8, 12 and 15 ns behind with time valid (as the
+       coarse set leaves them), 545.7 ns behind, and 9.5 and 300.2 ns ahead
+       with time not valid, each from reset with its own recovered clock
+       phase. Each must pass HELPER_ACQUIRE, MAIN_ACQUIRE and TIME_ACQUIRE
+       once, log no stage timeout or lock loss, reach LOCKED within the
+       acquisition bound with the slewing cycles credited, step only whole
+       cycles forward while time is valid and leave at most 9.5 ns, and
+       stay LOCKED with a mean error below 150 ps for 8 intervals
+     - pass, LOCKED 5.8 to 39.8 Sync intervals after link-up (8 ns behind
+       is the slowest, 37.8 intervals in TIME_ACQUIRE)
+   * - ``holdover_ahead_one_pass``
+     - after a first lock and 4 intervals of holdover the time error is
+       moved 20 ns ahead and the link returns. The offset must be slewed
+       with no step, and LOCKED reached in one pass with no stage timeout
+       and within the credited bound
+     - pass, LOCKED 101.9 Sync intervals after the re-link with 94 progress
+       pulses
+
+Both ``servo_loop`` tests fail when the sequencer ignores
+``slew_progress``. The cold start 4 ns behind then times out once in
+TIME_ACQUIRE and locks in its second pass, and the holdover 20 ns ahead
+times out again and again.
 
 ``setpoint_ramp`` fails on the servo without the ramp (the first main error
 after the output is the whole 19,661 units), and ``locked_on_plant`` fails

@@ -2,8 +2,8 @@
 // acquisition to LOCKED, each acquiring stage under its own timeout, and on a
 // loss of reference or a timeout falls back to HOLDOVER when the frequency
 // memory is valid and to FREE_RUN otherwise. Acquisition restarts as soon as
-// the reference is usable again, so from any start of acquisition LOCKED,
-// HOLDOVER or FREE_RUN is reached within the sum of the three timeouts.
+// the reference is usable again. The time timeout restarts on every slew
+// progress pulse of the servo, so a long slew at the limit ends in one pass.
 module sq_sequencer #(
     parameter integer NUM_PORTS = 1
 ) (
@@ -24,6 +24,7 @@ module sq_sequencer #(
     input  wire                 main_err_valid,
     input  wire [         31:0] main_err,
     input  wire                 freq_mem_valid,
+    input  wire                 slew_progress,
     input  wire                 helper_locked,
     input  wire                 main_locked,
     input  wire                 time_locked,
@@ -74,6 +75,7 @@ module sq_sequencer #(
   reg step_allow_reg;
   reg last_port_valid_reg;
   reg last_port_reg;
+  reg started_reg;
 
   wire                  acquiring = (stage_reg == SQ_STAGE_HELPER_ACQUIRE) ||
       (stage_reg == SQ_STAGE_MAIN_ACQUIRE) || (stage_reg == SQ_STAGE_TIME_ACQUIRE);
@@ -106,13 +108,16 @@ module sq_sequencer #(
   wire                 reference_ok = recovery_valid && ((link_up & start_mask) != 0) &&
       !dmtd_lost[0] && ((dmtd_lost[NUM_PORTS:1] & start_mask) == 0);
 
+  // Port selection reports the new parent of a port one cycle after the port
+  // becomes a recovery port, so that master change belongs to the start of the
+  // acquisition and is ignored in its first cycle.
   reg [7:0] cause;
   always @(*) begin
     cause = 8'd0;
     cause[CAUSE_LINK_DOWN] = recovery_valid && !link_ok;
     cause[CAUSE_MASTER_LOSS] = !recovery_valid || ((master_loss & port_mask) != 0);
     cause[CAUSE_MASTER_CHANGE]   = (recovery_valid && (recovery_port != ref_port_reg)) ||
-        ((master_change & port_mask) != 0);
+        (((master_change & port_mask) != 0) && !started_reg);
     cause[CAUSE_PHASE_JUMP] = (stage_reg == SQ_STAGE_LOCKED) && phase_jump_reg;
     cause[CAUSE_SATURATION] = (stage_reg == SQ_STAGE_LOCKED) && (helper_sat || main_sat);
     cause[CAUSE_REF_CHANNEL] = (dmtd_lost[NUM_PORTS:1] & port_mask) != 0;
@@ -129,6 +134,7 @@ module sq_sequencer #(
     endcase
   end
   wire timeout = acquiring && !lost && (stage_cycles_reg >= timeout_limit);
+  wire time_progress = slew_progress && (stage_reg == SQ_STAGE_TIME_ACQUIRE);
   wire fall_back = lost || timeout;
   wire engage_main = (stage_reg == SQ_STAGE_MAIN_ACQUIRE) && !main_engaged_reg && on_grid && !fall_back;
 
@@ -183,10 +189,12 @@ module sq_sequencer #(
       step_allow_reg      <= 1'b1;
       last_port_valid_reg <= 1'b0;
       last_port_reg       <= 1'b0;
+      started_reg         <= 1'b0;
     end else begin
-      stage_reg <= stage_next;
+      stage_reg   <= stage_next;
+      started_reg <= start_acquire;
 
-      if (stage_next != stage_reg) begin
+      if (stage_next != stage_reg || time_progress) begin
         stage_cycles_reg <= 32'd0;
       end else if (stage_cycles_reg != 32'hFFFF_FFFF) begin
         stage_cycles_reg <= stage_cycles_reg + 32'd1;

@@ -3,8 +3,11 @@
 PORT_SEL = [
     "rtl/ctrl/sq_port_sel_compare.v",
     "rtl/ctrl/sq_port_sel_table.v",
+    "rtl/ctrl/sq_port_sel_run.v",
     "rtl/ctrl/sq_port_sel.v",
     "rtl/sva/sq_port_sel_checker.sv",
+    "rtl/sva/sq_port_sel_run_checker.sv",
+    "rtl/sva/sq_port_sel_table_checker.sv",
 ]
 
 TESTS = [
@@ -15,5 +18,11 @@ TESTS += [
     dict(name="portsel_bc", toplevel="sq_port_sel", sources=PORT_SEL, test_module="test_portsel,test_failover",
          parameters={"NUM_PORTS": 2}),
     dict(name="portsel_oc", toplevel="sq_port_sel", sources=PORT_SEL, test_module="test_portsel",
+         parameters={"NUM_PORTS": 1}),
+]
+TESTS += [
+    dict(name="portsel_run_bc", toplevel="sq_port_sel", sources=PORT_SEL, test_module="test_run",
+         parameters={"NUM_PORTS": 2}),
+    dict(name="portsel_run_oc", toplevel="sq_port_sel", sources=PORT_SEL, test_module="test_run",
          parameters={"NUM_PORTS": 1}),
 ]

@@ -1,0 +1,603 @@
+"""Boundary clock: recovery on one port, service on the other, failover, re-link and resets."""
+
+import random
+import sys
+from pathlib import Path
+
+import cocotb
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+
+from bcenv import (CYCLE_FS, FRAC, FS_PER_NS, NS_PER_SEC, PS_MASTER, PS_SLAVE,  # noqa: E402
+                   PS_UNCALIBRATED, STAGES, STAGE_LOCKED, SYNC_CYCLES, anchor, bring_up,
+                   check_error_changes, check_service, close_and_decode, cold_lock, count,
+                   drain_events, error_changes, make_env, open_pcap, parent_dataset,
+                   program_port, ptp, state_of, take_service, write_results)
+from env import now_fs  # noqa: E402
+from hoststreams import HostStreams  # noqa: E402
+
+DDMTD_LSB_PS = 16_000 / 256
+
+
+def mean(values):
+    return sum(values) / len(values) if values else None
+
+
+async def wait_for(env, done, limit, step=2):
+    """Poll every `step` Sync intervals, reading the time of day, until done(state) holds."""
+    start = env.cycles()
+    trace = []
+    while env.cycles() - start < limit * SYNC_CYCLES:
+        await env.wait_cycles(step * SYNC_CYCLES)
+        await env.read_tod()
+        state = await state_of(env)
+        trace.append((STAGES.get(state["stage"]), state["recovery"], state["ports"]))
+        if done(state):
+            return env.cycles() - start, trace
+    return None, trace
+
+
+def recovering_on(port):
+    return lambda s: s["recovery_valid"] and s["recovery"] == port and \
+        s["stage"] == STAGE_LOCKED and s["ports"][port] == PS_SLAVE
+
+
+async def parent_of(env, port):
+    return await env.regs.read("PARENT_ID_LO", port) | (await env.regs.read("PARENT_ID_HI", port) << 32)
+
+
+@cocotb.test(timeout_time=60, timeout_unit="ms")
+async def test_bc_failover(dut):
+    env = make_env(dut, 51)
+    first, second = env.far
+    second.clock_identity = 0x001122FFFE990001
+    # B loses to A on priority2 and beats the block's own default dataset
+    second.announce_fields = dict(priority2=129)
+    pcaps = [open_pcap(far, f"bc_failover_port{port}") for port, far in enumerate(env.far)]
+    await env.start()
+    results, bound, divider = await bring_up(env, "bc_failover")
+    await env.wait_cycles(4 * SYNC_CYCLES)
+    state1 = await env.port_state(1)
+    results["port1_state"] = state1
+    if state1 != PS_MASTER:
+        env.fail(f"port 1 in state {state1} while port 0 recovers, expected MASTER")
+    first_read = await anchor(env)
+    anchored = now_fs()
+
+    # port 1 serves B while we recover from A
+    requests = len(second.delay_reqs)
+    since = await take_service(env, second)
+    results["service_port1_before"] = check_service(env, second, 1, parent_dataset(first),
+                                                    "port 1 before failover", since_fs=since)
+    if len(second.delay_reqs) > requests:
+        env.fail(f"port 1 sent {len(second.delay_reqs) - requests} Delay_Req to B while MASTER")
+
+    # phase and PPS before the loss of the first master
+    start = len(env.clock.edges)
+    window_first = env.clock.base() + start
+    since = now_fs()
+    await env.wait_cycles(16 * SYNC_CYCLES)
+    before = env.edge_errors_ps(start, len(env.clock.edges))
+    before_mean = sum(before) / len(before)
+    pps_before = env.pps_errors_ps(since)
+
+    first.running = False
+    stages = []
+    # master loss takes 2.5 intervals, then the re-lock budget of 32
+    for _ in range(18):
+        await env.wait_cycles(2 * SYNC_CYCLES)
+        status = await env.status()
+        await env.read_tod()
+        stages.append(status["STAGE"])
+        if status["RECOVERY_PORT"] == 1 and status["STAGE"] == STAGE_LOCKED and \
+                await env.port_state(1) == PS_SLAVE:
+            break
+    else:
+        raise AssertionError(f"no failover to port 1: stages {[STAGES.get(s) for s in stages]}")
+    failover_cycles = len(stages) * 2 * SYNC_CYCLES
+    start = len(env.clock.edges)
+    since = now_fs()
+    await env.wait_cycles(16 * SYNC_CYCLES)
+    after = env.edge_errors_ps(start, len(env.clock.edges))
+    after_mean = sum(after) / len(after)
+    step = after_mean - before_mean
+
+    # a whole-cycle step of the time of day hides in the clock phase, not in the PPS
+    pps_after = env.pps_errors_ps(since)
+    if not pps_before or not pps_after:
+        raise AssertionError(f"no PPS edge to compare: {len(pps_before)} before, {len(pps_after)} after")
+    pps_step = sum(pps_after) / len(pps_after) - sum(pps_before) / len(pps_before)
+
+    # every edge through the failover, from the start of the window before to the end of the one after
+    await env.read_tod()
+    window_last = env.clock.base() + len(env.clock.edges)
+    figures = error_changes(env, window_first, window_last, first_read)
+    check_error_changes(env, figures, "failover")
+    results.update(before_ps=before_mean, after_ps=after_mean, step_ps=step,
+                   pps_step_ps=pps_step, pps_edges=[len(pps_before), len(pps_after)],
+                   failover_stages=[STAGES.get(s) for s in stages],
+                   failover_cycles=failover_cycles, failover_edges=figures)
+    dut._log.info(f"clk_ref phase {before_mean:.1f} ps before, {after_mean:.1f} ps after failover; "
+                  f"largest change {figures['edge_worst_ps']:.3f} ps per edge, "
+                  f"{figures['pps_worst_ps']:.1f} ps per PPS edge over {figures['edges']} edges")
+    if abs(step) > DDMTD_LSB_PS:
+        env.fail(f"failover moved the clk_ref phase by {step:.1f} ps, over one DDMTD LSB")
+    if abs(pps_step) > DDMTD_LSB_PS:
+        env.fail(f"failover moved the PPS by {pps_step:.1f} ps, over one DDMTD LSB")
+    parent = await parent_of(env, 1)
+    if parent != second.clock_identity:
+        env.fail(f"port 1 parent {parent:#x} after failover, expected B {second.clock_identity:#x}")
+
+    # port 0 serves A's link once it has no master there
+    served, trace = await wait_for(env, lambda s: s["ports"][0] == PS_MASTER and s["recovery"] == 1,
+                                   40)
+    results["port0_master_cycles"] = served
+    if served is None:
+        env.fail(f"port 0 not MASTER within 40 intervals after failover: {trace[-4:]}")
+    else:
+        requests = len(second.delay_reqs)
+        since = await take_service(env, first)
+        results["service_port0_after"] = check_service(env, first, 0, parent_dataset(second),
+                                                       "port 0 after failover", since_fs=since)
+        if count(second, ptp.SYNC, since):
+            env.fail("port 1 still sends Sync while it recovers from B")
+        if len(second.delay_reqs) <= requests:
+            env.fail("port 1 sends no Delay_Req to B after the failover")
+
+    # A comes back and wins again, so the recovery returns to port 0
+    start = len(env.clock.edges)
+    return_first = env.clock.base() + start
+    first.running = True
+    first.next_announce = None
+    # qualification needs A's second Announce, one announce interval after the first
+    limit = env.parameters["ANNOUNCE_INTERVAL_RESET"] // SYNC_CYCLES + 32
+    back, trace = await wait_for(env, recovering_on(0), limit)
+    results.update(return_cycles=back, return_limit_intervals=limit)
+    if back is None:
+        env.fail(f"no lock on port 0 within {limit} intervals after A returned: {trace[-6:]}")
+    else:
+        results["return_intervals"] = back / SYNC_CYCLES
+        master, trace = await wait_for(env, lambda s: s["ports"][1] == PS_MASTER, 16, step=1)
+        if master is None:
+            env.fail(f"port 1 not MASTER again after A returned: {trace[-4:]}")
+        else:
+            since = await take_service(env, second)
+            results["service_port1_return"] = check_service(
+                env, second, 1, parent_dataset(first), "port 1 after A returned", since_fs=since)
+    await env.read_tod()
+    figures = error_changes(env, return_first, env.clock.base() + len(env.clock.edges), first_read)
+    check_error_changes(env, figures, "return to port 0")
+    results["return_edges"] = figures
+
+    # every message either port sent as master, through both changes of the recovery port
+    results["service_whole_run"] = [
+        check_service(env, far, port, None, f"port {port} over the whole run", since_fs=anchored,
+                      steady=False) for port, far in enumerate(env.far)]
+    results["packets"] = [close_and_decode(env, far, path) for far, path in zip(env.far, pcaps)]
+    results["cycles_per_second"] = env.cycles_per_second()
+    results["simulated_cycles"] = env.cycles() - env.sim_start
+    write_results("bc_failover", results)
+    assert not env.failures, "; ".join(env.failures[:10])
+
+
+def has_event(records, code, port=None, data=None):
+    return any(r["code"] == code and (port is None or r["port"] == port) and
+               (data is None or r["data"] == data) for r in records)
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def test_bc_utc_switch(dut):
+    env = make_env(dut, 61, masters=(True, False))
+    first, peer = env.far
+    pcap = open_pcap(peer, "bc_utc_port1")
+    await env.start()
+    results, bound, divider = await bring_up(env, "bc_utc_switch")
+    await env.wait_cycles(4 * SYNC_CYCLES)
+    first_read = await anchor(env)
+    since = await take_service(env, peer)
+    results["service_before"] = check_service(env, peer, 1, parent_dataset(first),
+                                              "port 1 before the master switch", since_fs=since)
+    await drain_events(env)
+
+    # another master with a UTC offset of 36 takes over the link of port 0
+    window_first = env.clock.base() + len(env.clock.edges)
+    old_offset = first.utc_offset
+    first.running = False
+    await env.wait_cycles(4 * SYNC_CYCLES)
+    first.clock_identity = 0x00AABBFFFECCDD01
+    first.utc_offset = 36
+    first.running = True
+    first.next_announce = None
+    start = env.cycles()
+    switched = None
+    trace = []
+    while env.cycles() - start < 48 * SYNC_CYCLES:
+        await env.wait_cycles(2 * SYNC_CYCLES)
+        cycle, tod, _ = await env.read_tod()
+        master_ns = (env.master_epoch_fs + await env.edge_time(cycle)) // FS_PER_NS
+        if abs(tod.sec * NS_PER_SEC + tod.ns - master_ns) > 1000:
+            env.fail(f"time of day {tod} moved away from the master after the switch")
+            break
+        state = await state_of(env)
+        trace.append((STAGES.get(state["stage"]), state["ports"]))
+        if recovering_on(0)(state) and await parent_of(env, 0) == first.clock_identity:
+            switched = env.cycles() - start
+            break
+    results.update(switch_cycles=switched, switch_trace=trace)
+    if switched is None:
+        env.fail(f"no lock on the new master within 48 Sync intervals: {trace[-6:]}")
+    records = await drain_events(env)
+    results["switch_events"] = [(hex(r["code"]), r["port"], hex(r["data"])) for r in records]
+    change = (old_offset << 16) | first.utc_offset
+    if not has_event(records, 0xB1, data=change):
+        env.fail(f"no UTC offset change (0xB1, data {change:#x}) logged: {results['switch_events']}")
+    if not has_event(records, 0xB0, port=0, data=first.clock_identity & 0xFFFFFFFF):
+        env.fail(f"no master change (0xB0) for the new master on port 0: {results['switch_events']}")
+
+    # port 1 serves the new parent dataset, and the time of day was never stepped
+    since = await take_service(env, peer)
+    results["service_after"] = check_service(env, peer, 1, parent_dataset(first),
+                                             "port 1 after the master switch", since_fs=since)
+    await env.read_tod()
+    figures = error_changes(env, window_first, env.clock.base() + len(env.clock.edges), first_read)
+    results["switch_edges"] = {k: v for k, v in figures.items() if k != "pps_errors_ps"}
+    if figures["tod_steps"]:
+        env.fail(f"time of day stepped across the master switch (cycle, ns): {figures['tod_steps']}")
+    if figures["pps_off_count"]:
+        env.fail(f"PPS edges at cycles {figures['pps_off_count']} off the counted time of day")
+    results["packets"] = close_and_decode(env, peer, pcap)
+    results["cycles_per_second"] = env.cycles_per_second()
+    write_results("bc_utc_switch", results)
+    assert not env.failures, "; ".join(env.failures[:10])
+
+
+@cocotb.test(timeout_time=30, timeout_unit="ms")
+async def test_bc_relink(dut):
+    env = make_env(dut, 71, masters=(True, False))
+    first, peer = env.far
+    await env.start()
+    results, bound, divider = await bring_up(env, "bc_relink")
+    await env.wait_cycles(4 * SYNC_CYCLES)
+    await anchor(env)
+    since = await take_service(env, peer)
+    results["service_before"] = check_service(env, peer, 1, parent_dataset(first),
+                                              "port 1 before the re-link", since_fs=since)
+
+    # the recovery port's link drops and comes back with the word divider 7 bits later
+    env.disconnect(0)
+    await env.wait_cycles(2000)
+    first.next_announce = None
+    new_divider = (divider + 7) % 20
+    env.connect(0, new_divider)
+    relink = env.cycles()
+    relock = await cold_lock_bc(env, bound, new_divider)
+    relock_cycles = env.cycles() - relink
+    results.update(divider=divider, new_divider=new_divider, relock_bitslide=relock["bitslide"],
+                   relock_cycles=relock_cycles, relock_intervals=relock_cycles / SYNC_CYCLES)
+    since = now_fs()
+    await env.wait_cycles(16 * SYNC_CYCLES)
+    errors = env.pps_errors_ps(since)
+    results["relock_pps_mean_ps"] = mean(errors)
+    results["relock_pps_edges"] = len(errors)
+    if not errors or abs(mean(errors)) > 150:
+        env.fail(f"PPS mean error {mean(errors)} ps over {len(errors)} edges after the re-link")
+
+    # port 1 still serves, with the parent dataset of port 0
+    await anchor(env)
+    if await env.port_state(1) != PS_MASTER:
+        env.fail("port 1 not serving after the re-link of port 0")
+    since = await take_service(env, peer)
+    results["service_after"] = check_service(env, peer, 1, parent_dataset(first),
+                                             "port 1 after the re-link", since_fs=since)
+    results["cycles_per_second"] = env.cycles_per_second()
+    write_results("bc_relink", results)
+    assert not env.failures, "; ".join(env.failures[:10])
+
+
+async def cold_lock_bc(env, bound, divider, intervals=32):
+    """Back to LOCKED on port 0 within `intervals` Sync intervals, time never decreasing."""
+    return await cold_lock(env, bound, divider, limit=intervals * SYNC_CYCLES, name="bc_relock")
+
+
+# resets of one domain alone
+
+RX_STATISTICS = ("CNT_RX_FRAMES", "CNT_TX_FRAMES", "CNT_RX_PTP", "CNT_TX_PTP")
+
+
+async def frame_arriving(env, far, limit=2 * SYNC_CYCLES):
+    """Wait for the far end's next event frame and return once its SFD has reached the block.
+
+    Returns the frame's kind and sequenceId. A reset that starts now cuts the frame.
+    """
+    sent = far.sent_syncs if far.running else far.requests
+    known = set(sent)
+    start = env.cycles()
+    while env.cycles() - start < limit:
+        await RisingEdge(env.dut.clk_ref)
+        new = set(sent) - known
+        if new:
+            seq = new.pop()
+            if far.running:
+                arrival_fs = sent[seq][0] + far.to_block_fs()
+            else:
+                arrival_fs = sent[seq]["arrival_fs"]
+            await Timer(max(1, arrival_fs + 2 * CYCLE_FS - now_fs()), "fs")
+            return ("Sync" if far.running else "Delay_Req"), seq
+    return None, None
+
+
+async def pulse(env, signal, clock, value, cycles=16):
+    await RisingEdge(clock)
+    signal.value = value
+    for _ in range(cycles):
+        await RisingEdge(clock)
+    await FallingEdge(clock)
+    signal.value = 0
+
+
+async def reset_rx(env, port, results):
+    """rst_rx of one port, then a PORT_STATUS read in the first clk_ref cycle after it."""
+    dut = env.dut
+    far = env.far[port]
+    regs = env.regs
+    before = {name: await regs.read(name, port) for name in RX_STATISTICS}
+    losses = await regs.read("CNT_LOSS_OF_SYNC", port)
+    mismatches = await regs.read("CNT_TS_MISMATCH", port)
+    resets = len(far.serdes.resets)
+    kind, seq = await frame_arriving(env, far)
+    if kind is None:
+        env.fail(f"no frame on the line of port {port} to cut")
+    cut_fs = now_fs()
+    await pulse(env, dut.rst_rx, dut.g_port[port].clk, 1 << port)
+    word = await env.apb.read(regs.map.address("PORT_STATUS", port))
+    link = regs.map.extract("PORT_STATUS", "LINK_UP", word, port)
+    errors = list(env.apb.errors)
+    await env.wait_cycles(64)
+    link_later = await regs.field("PORT_STATUS", "LINK_UP", port)
+    phase = dict(first_read=hex(word), link_up_after_64=link_later, cut=(kind, seq, cut_fs),
+                 serdes_reset=len(far.serdes.resets) > resets)
+    if errors:
+        env.fail(f"rst_rx[{port}]: APB error on the read right after the reset: {errors}")
+    if link and link_later:
+        env.fail(f"rst_rx[{port}]: LINK_UP still high after the reset")
+    if len(far.serdes.resets) == resets:
+        env.fail(f"rst_rx[{port}]: the SerDes model never saw the reset")
+    after = {name: await regs.read(name, port) for name in RX_STATISTICS}
+    kept = {name: (before[name], after[name]) for name in RX_STATISTICS if after[name] < before[name]}
+    if kept:
+        env.fail(f"rst_rx[{port}]: ref-side statistics not kept (before, after): {kept}")
+    phase["losses"] = (losses, await regs.read("CNT_LOSS_OF_SYNC", port))
+    if phase["losses"][1] <= losses:
+        env.fail(f"rst_rx[{port}]: CNT_LOSS_OF_SYNC stayed at {losses}")
+    results[f"rx{port}"] = phase
+    return mismatches
+
+
+@cocotb.test(timeout_time=50, timeout_unit="ms")
+async def test_bc_domain_resets(dut):
+    env = make_env(dut, 81, masters=(True, False))
+    first, peer = env.far
+    await env.start()
+    results, bound, divider = await bring_up(env, "bc_domain_resets")
+    await env.wait_cycles(4 * SYNC_CYCLES)
+    first_read = await anchor(env)
+    since = await take_service(env, peer)
+    check_service(env, peer, 1, parent_dataset(first), "port 1 before the resets", since_fs=since)
+    await drain_events(env)
+    divider1 = peer.serdes.divider
+    phases = {}
+
+    # rx of the serving port alone, while the peer's Delay_Req is on the line
+    window_first = env.clock.base() + len(env.clock.edges)
+    mismatches = await reset_rx(env, 1, phases)
+    served, trace = await wait_for(env, lambda s: s["ports"][1] == PS_MASTER, 40, step=1)
+    stages = {t[0] for t in trace}
+    if stages != {"LOCKED"}:
+        env.fail(f"recovery on port 0 left LOCKED during a reset of port 1: {sorted(stages)}")
+    if served is None:
+        env.fail(f"port 1 not MASTER within 40 intervals after its rx reset: {trace[-4:]}")
+    since = await take_service(env, peer)
+    phases["rx1"]["service"] = check_service(env, peer, 1, parent_dataset(first),
+                                             "port 1 after its rx reset", since_fs=since)
+    phases["rx1"]["master_cycles"] = served
+    kind, seq, cut_fs = phases["rx1"]["cut"]
+    if any(m.msg_type == ptp.DELAY_RESP and m.sequence_id == seq and t > cut_fs
+           for t, m in peer.messages):
+        env.fail(f"the Delay_Req seq {seq} cut by rst_rx[1] was answered")
+    slide = await env.regs.field("PORT_STATUS", "BITSLIDE", 1)
+    phases["rx1"]["bitslide"] = (divider1, slide)
+    if slide != divider1:
+        env.fail(f"BITSLIDE of port 1 reads {slide} after its rx reset, the link needs {divider1}")
+    # the recovery was not touched, so the time of day still runs on the anchored count
+    figures = error_changes(env, window_first, env.clock.base() + len(env.clock.edges), first_read)
+    if figures["tod_steps"]:
+        env.fail(f"time of day stepped during the rx reset of port 1: {figures['tod_steps']}")
+    if await env.regs.read("CNT_TS_MISMATCH", 1) != mismatches:
+        env.fail("rst_rx[1] left an RX timestamp unbound (CNT_TS_MISMATCH counted)")
+    records = await drain_events(env)
+    phases["rx1"]["events"] = sorted({hex(r["code"]) for r in records})
+    if has_event(records, 0x11):
+        env.fail("rst_rx[1] logged an RX timestamp mismatch (0x11)")
+
+    # rx of the recovery port alone, while the master's frame is on the line
+    mismatches = await reset_rx(env, 0, phases)
+    start = env.cycles()
+    relock = await cold_lock_bc(env, bound, divider)
+    phases["rx0"]["relock_intervals"] = (env.cycles() - start) / SYNC_CYCLES
+    phases["rx0"]["bitslide"] = (divider, relock["bitslide"])
+    records = await drain_events(env)
+    phases["rx0"]["events"] = sorted({hex(r["code"]) for r in records})
+    if not has_event(records, 0x70, port=0, data=3):
+        env.fail(f"rst_rx[0] logged no master loss by link down (0x70, cause 3): {phases['rx0']['events']}")
+    if has_event(records, 0x11) or await env.regs.read("CNT_TS_MISMATCH", 0) != mismatches:
+        env.fail("rst_rx[0] left an RX timestamp unbound")
+    await anchor(env)
+    since = await take_service(env, peer)
+    phases["rx0"]["service"] = check_service(env, peer, 1, parent_dataset(first),
+                                             "port 1 after the rx reset of port 0", since_fs=since, steady=False)
+
+    # dmtd alone
+    await pulse(env, dut.rst_dmtd, dut.clk_dmtd, 1)
+    word = await env.apb.read(env.regs.map.address("STATUS"))
+    if env.apb.errors:
+        env.fail(f"APB error on the read right after rst_dmtd: {env.apb.errors}")
+    start = env.cycles()
+    await env.wait_cycles(2 * SYNC_CYCLES)
+    relock = await cold_lock_bc(env, bound, divider)
+    records = await drain_events(env)
+    lost = sorted({r["port"] for r in records if r["code"] == 0x51})
+    phases["dmtd"] = dict(first_status=hex(word), relock_intervals=(env.cycles() - start) / SYNC_CYCLES,
+                          channels_lost=lost, events=sorted({hex(r["code"]) for r in records}))
+    if lost != [0, 1, 2]:
+        env.fail(f"rst_dmtd: channels {lost} logged as lost (0x51), expected 0, 1 and 2")
+    if not any(r["code"] in (0x79, 0xC0) and r["data"] & 0x60 for r in records):
+        env.fail(f"rst_dmtd: the sequencer logged no lost reference (0x79 or 0xC0 with cause bit "
+                 f"5 or 6): {phases['dmtd']['events']}")
+    await anchor(env)
+    since = await take_service(env, peer)
+    phases["dmtd"]["service"] = check_service(env, peer, 1, parent_dataset(first),
+                                              "port 1 after the dmtd reset", since_fs=since, steady=False)
+
+    # ref alone, with a host frame for port 1 in flight, then an access in the first cycle after it
+    sender = cocotb.start_soon(HostStreams(env, random.Random(8)).send(bytes(range(200)), 1))
+    await env.wait_cycles(10)
+    await RisingEdge(dut.clk_ref)
+    dut.rst_ref.value = 1
+    held = []
+    for _ in range(20):
+        await RisingEdge(dut.clk_ref)
+        await ReadOnly()
+        held.append((int(dut.s_axis_tready.value), int(dut.m_axis_tvalid.value),
+                     int(dut.s_apb_pready.value)))
+    sender.cancel()
+    env.spi_base = int(dut.u_plant.spi_violations.value)
+    await FallingEdge(dut.clk_ref)
+    dut.rst_ref.value = 0
+    dut.s_axis_tvalid.value = 0
+    # the PCS sends no valid code groups while it is in reset, so the far ends' line errors
+    # count from a few cycles after it on
+    settled_fs = now_fs() + 16 * 16 * FS_PER_NS
+    if any(any(h) for h in held[1:]):
+        env.fail(f"tready, tvalid or pready high during rst_ref: {held}")
+    ident = await env.apb.read(env.regs.map.address("ID"))
+    if ident != env.regs.map.reset_value("ID", "ID") or env.apb.errors:
+        env.fail(f"ID read in the first cycle after rst_ref: {ident:#x}, errors {env.apb.errors}")
+    status = await env.status()
+    delays = [await env.regs.read("TX_DELAY_LOCAL", port) for port in range(2)]
+    sent = [await env.regs.read("CNT_TX_PTP", port) for port in range(2)]
+    states = [await env.port_state(port) for port in range(2)]
+    phases["ref"] = dict(status_after=dict(stage=status["STAGE"], time_valid=status["TIME_VALID"]),
+                         tx_delay_local=delays, tx_ptp=sent, port_states=states)
+    if status["TIME_VALID"] or status["STAGE"] != 0 or any(delays) or any(sent):
+        env.fail(f"after rst_ref: TIME_VALID {status['TIME_VALID']}, stage "
+                 f"{STAGES.get(status['STAGE'])}, TX_DELAY_LOCAL {delays}, CNT_TX_PTP {sent}, "
+                 f"not the reset state")
+    if any(state in (PS_MASTER, PS_SLAVE, PS_UNCALIBRATED) for state in states):
+        env.fail(f"port states {states} right after rst_ref")
+    env.tod_reads.clear()
+    if not env.an:
+        for port in range(2):
+            await env.regs.update("PORT_CTRL", port, AN_ENABLE=0)
+    relock, bound, _ = await bring_up_again(env)
+    phases["ref"]["lock_cycle"] = relock["lock_cycle"]
+    for far in env.far:
+        phases["ref"][f"line_errors_in_reset_port{far.port}"] = sum(t <= settled_fs for t, _ in far.errors)
+        far.errors[:] = [(t, e) for t, e in far.errors if t > settled_fs]
+    await anchor(env)
+    served, trace = await wait_for(env, lambda s: s["ports"][1] == PS_MASTER, 32, step=1)
+    if served is None:
+        env.fail(f"port 1 not MASTER within 32 intervals after the ref reset: {trace[-4:]}")
+    since = await take_service(env, peer)
+    phases["ref"]["service"] = check_service(env, peer, 1, parent_dataset(first),
+                                             "port 1 after the ref reset", since_fs=since, steady=False)
+    for when, error in first.errors[:5]:
+        env.fail(f"port 0 link from the block: {error}")
+    results.update(phases=phases, cycles_per_second=env.cycles_per_second(),
+                   simulated_cycles=env.cycles() - env.sim_start)
+    write_results("bc_domain_resets", results)
+    assert not env.failures, "; ".join(env.failures[:10])
+
+
+async def bring_up_again(env):
+    """After rst_ref: program both ports again and lock on port 0 with the links still up."""
+    for port in range(2):
+        await program_port(env, port, link=env.links[port])
+    await env.commit()
+    bound = sum([await env.regs.read(reg) for reg in
+                 ("HELPER_TIMEOUT", "MAIN_TIMEOUT", "TIME_TIMEOUT")])
+    divider = env.far[0].serdes.divider
+    results = await cold_lock(env, bound, divider, name="bc_domain_resets")
+    return results, bound, divider
+
+
+@cocotb.test(timeout_time=60, timeout_unit="ms")
+async def test_bc_failover_ahead(dut):
+    env = make_env(dut, 91)
+    first, second = env.far
+    second.clock_identity = 0x001122FFFE990001
+    second.announce_fields = dict(priority2=129)
+    ahead_ns = 20
+    second.epoch_fs = env.master_epoch_fs + ahead_ns * FS_PER_NS
+    # B starts after the lock on A. A B that qualifies first would be recovered from first,
+    # and the change to A would then have to slew the 20 ns as well.
+    second.running = False
+    await env.start()
+    results, bound, divider = await bring_up(env, "bc_failover_ahead")
+
+    # One cycle of step threshold, so the 20 ns to B would be stepped if steps were allowed.
+    await env.regs.write("STEP_THRESHOLD", 16)
+    await env.commit()
+    second.running = True
+    second.next_announce = None
+    qualified, trace = await wait_for(env, lambda s: False, 3 * env.parameters["ANNOUNCE_INTERVAL_RESET"] // SYNC_CYCLES)
+    if {t[0] for t in trace} != {"LOCKED"} or any(t[2] != [PS_SLAVE, PS_MASTER] for t in trace):
+        env.fail(f"lock on A or service of port 1 lost while B qualified: {trace}")
+    first_read = await anchor(env)
+    window_first = env.clock.base() + len(env.clock.edges)
+
+    # B is 20 ns ahead, so the failover is slewed at SLEW_LIMIT per Sync, never stepped
+    first.running = False
+    slew = await env.regs.read("SLEW_LIMIT")
+    lock_thr = await env.regs.read("TIME_LOCK_THR")
+    lock_count = await env.regs.read("TIME_LOCK_COUNT")
+    slew_intervals = -(-(ahead_ns * FRAC - lock_thr) // slew)
+    limit = 3 + slew_intervals + lock_count + 32
+    locked, trace = await wait_for(env, recovering_on(1), limit)
+    results.update(ahead_ns=ahead_ns, limit_intervals=limit,
+                   failover_intervals=None if locked is None else locked / SYNC_CYCLES,
+                   trace=trace[-8:])
+    if locked is None:
+        env.fail(f"no lock on port 1 within {limit} Sync intervals of losing A: {trace[-6:]}")
+
+    await env.read_tod()
+    figures = error_changes(env, window_first, env.clock.base() + len(env.clock.edges), first_read)
+    slew_ps = slew * 1000 / FRAC
+    lsb_ps = 16_000 / (1 << env.parameters["DMTD_LOG2N"])
+    pps_bound = slew_ps + lsb_ps + 3 * 2 ** 0.5 * env.links[1].noise_sigma_fs / 1000
+    results.update(slew_edges={k: v for k, v in figures.items() if k != "pps_errors_ps"},
+                   pps_change_bound_ps=pps_bound)
+    if figures["tod_steps"]:
+        env.fail(f"time of day stepped after the change of recovery port (cycle, ns): "
+                 f"{figures['tod_steps']}")
+    if figures["pps_off_count"]:
+        env.fail(f"PPS edges at cycles {figures['pps_off_count']} off the counted time of day")
+    if abs(figures["pps_worst_ps"]) > pps_bound:
+        env.fail(f"PPS time error changed by {figures['pps_worst_ps']:.1f} ps from one PPS edge to "
+                 f"the next at cycle {figures['pps_worst_cycle']}, over SLEW_LIMIT plus one LSB and "
+                 f"the noise ({pps_bound:.1f} ps)")
+    if figures["edge_worst_ps"] > pps_bound:
+        env.fail(f"time error changed by {figures['edge_worst_ps']:.1f} ps between two clk_ref edges")
+
+    # on B's time once locked
+    env.master_epoch_fs = second.epoch_fs
+    since = now_fs()
+    await env.wait_cycles(8 * SYNC_CYCLES)
+    errors = env.pps_errors_ps(since)
+    results["pps_mean_after_ps"] = mean(errors)
+    if not errors or abs(mean(errors)) > 150:
+        env.fail(f"PPS mean error {mean(errors)} ps against B after the failover")
+    results["cycles_per_second"] = env.cycles_per_second()
+    results["simulated_cycles"] = env.cycles() - env.sim_start
+    write_results("bc_failover_ahead", results)
+    assert not env.failures, "; ".join(env.failures[:10])
