@@ -254,8 +254,13 @@ finding paths that are too deep for one cycle, and not a sign-off.
 Results
 -------
 
+Units alone
+~~~~~~~~~~~
+
 Every figure below was measured with ``syn/synth.sh <design>`` on the RTL
-of the repository at the time of the run, with ``NUM_CORES=2``. Slack is the
+of the repository at the time of the run, with ``NUM_CORES=2``, and before
+the crossing bound replaced the clock groups, so the rows give no crossing
+slack. Slack is the
 worst setup slack at the slow corner in ns. The first figure of each clock
 covers all paths including the ports, the second only paths between
 registers. Cells are counted after synthesis, before the buffers of the
@@ -704,14 +709,26 @@ to the netlist, which has none, so that warning is switched off.
      - passes, about 4 minutes
    * - ``make gate-sim``
      - OC, test parameters
-     - not finished, see below
+     - not finished (see what was not run)
 
 What was not run
 ----------------
 
-Only synthesis and the timing estimate of the units above were run.
-Placement, clock tree synthesis, routing and parasitic extraction were not,
-so nothing here is timed with real wires or real clock skew. Hold was not
-checked at either corner, and the fast corner was not timed at all. The
-synthesized netlist was not simulated. Layout (``make pnr``) and its sign-off
-at both corners remain to be done.
+Layout was run for the units in the table of layout results only. The other
+units and both whole tops were not laid out. On this machine, shared with
+other jobs, a unit of 5,000 cells took about 90 minutes through routing, most
+of it in pin access and detailed routing, so the remaining units (about
+160,000 cells) did not fit in the time available. ``make pnr`` was therefore
+never run over its whole list in one go.
+
+``make gate-sim`` was started but not finished. Verilator turned the netlist
+into 1,181 C++ files, because cocotb builds with ``--public-flat-rw``, which
+keeps every net of the netlist visible, and the precompiled header alone
+compiled for more than nine minutes. The build was stopped after 40 minutes,
+so the top-level test has not run on a netlist.
+
+The whole tops are timed from their netlist only, with wire-load estimates
+and ideal clocks, and only for setup at the slow corner. Hold and the fast
+corner are checked only in the unit layouts. The layout checks are those of
+``pnr.sh``. The flow's IR drop analysis was skipped (no supply voltages are
+set), and no LVS, KLayout DRC or antenna sign-off was run.

@@ -93,7 +93,7 @@ sq_keep = $(word 1,$(subst :, ,$(1)))$$sq_ptp_top.$(2)$(word 2,$(subst :, ,$(1))
 ifeq ($(SQ_UNIT.$(DESIGN)),top)
   export SYNTH_HIERARCHICAL = 1
   export SYNTH_KEEP_MODULES = \
-    $(foreach port,$(SQ_PORTS.$(DESIGN)),$(foreach unit,$(SQ_PORT_UNITS),$(call sq_keep,$(unit),g_port[$(port)].))) \
+    $(foreach port,$(SQ_PORTS.$(DESIGN)),$(foreach unit,$(SQ_PORT_UNITS),$(call sq_keep,$(unit),g_port[$(port)].u_port.))) \
     $(foreach unit,$(SQ_BLOCK_UNITS),$(call sq_keep,$(unit),))
   export SYNTH_MINIMUM_KEEP_SIZE = 1000
 endif
