@@ -245,7 +245,7 @@ buffers them after placement, so the step first runs ``repair_design
 
 The tops are timed the same way. On the flat netlist of the OC top (301,429
 cells) this ``repair_design`` had not finished after 27 minutes. On the
-hierarchical netlist (168,334 cells) it takes about four minutes, so the tops
+hierarchical netlist (158,812 cells) it takes about four minutes, so the tops
 need no placement to be timed.
 
 Clocks are ideal. The figures are an estimate, good for
@@ -419,10 +419,11 @@ Whole tops
 ~~~~~~~~~~
 
 Both tops were synthesized and timed with ``make synth`` (``syn/synth.sh
-oc`` and ``syn/synth.sh bc``) with the product parameters. Yosys took 12 and
-18 minutes on a loaded machine, and each timing step about five minutes.
-Cells are counted per kept unit, as listed in ``units.txt``. The top level
-itself holds only the 5 (OC) and 11 (BC) cells outside any unit.
+oc`` and ``syn/synth.sh bc``) with the product parameters. Yosys took 7 and
+11 minutes, and each timing step 4 to 5 minutes. Cells are counted per kept
+unit, as listed in ``units.txt``. The port wrapper ``sq_ptp_port`` and the
+top level itself are flattened and hold only the 5 (OC) and 13 (BC) cells
+outside any unit.
 
 .. list-table::
    :header-rows: 1
@@ -433,78 +434,80 @@ itself holds only the 5 (OC) and 11 (BC) cells outside any unit.
      - in the BC top
    * - ``pcs``, per port
      - 5,065
-     - 4,801
-     - 4,747 and 4,734
+     - 4,851
+     - 4,692 and 4,743
    * - ``mac``, per port
      - 12,927
-     - 12,797
-     - 12,962 and 12,895
+     - 12,788
+     - 12,888 and 12,946
    * - ``ptp``, per port
      - 16,375
-     - 16,187
-     - 16,250 and 16,361
+     - 16,052
+     - 16,527 and 16,520
    * - ``tod``
      - 9,950
-     - 10,017
-     - 9,900
+     - 9,944
+     - 9,717
    * - ``dmtd``
      - 4,573
      - 3,135
-     - 4,528
+     - 4,462
    * - ``delay``
-     - 46,749
-     - 39,762
-     - 46,598
+     - 38,805
+     - 32,220
+     - 38,845
    * - ``servo``
      - 15,464
-     - 17,214
-     - 17,052
+     - 17,582
+     - 17,707
    * - ``regs``
-     - 18,216
-     - 13,702
-     - 17,857
+     - 17,505
+     - 14,581
+     - 17,607
    * - ``host_tx``
      - 6,801
-     - 3,840
-     - 6,113
+     - 4,032
+     - 6,080
    * - ``host_rx``
      - 8,562
-     - 4,397
-     - 8,585
+     - 4,410
+     - 8,503
    * - ``fault_mgr``
-     - 20,695
-     - 18,947
-     - 20,720
+     - 20,630
+     - 18,145
+     - 20,493
    * - ``port_sel``
-     - 75,994
-     - 19,878
-     - 75,156
+     - 31,483
+     - 17,415
+     - 32,833
    * - ``sq_xr_arbiter`` (top level)
      - not synthesized alone
      - 3,652
      - 6,493
    * - whole top
-     - 241,371 (sum of the units alone)
-     - 168,334 and 2 macros
-     - 280,962 and 4 macros
+     - 188,140 (sum of the units alone)
+     - 158,812 and 2 macros
+     - 231,069 and 4 macros
 
 The units alone are built with two ports and three DDMTD channels, so the
 OC top, with one port and two channels, comes out smaller than their sum.
-Its port selection is a quarter of the two-port one (19,878 against 75,994
-cells), and the host streams, registers, delay engine and DDMTD shrink too.
-Only the servo is larger in the tops than alone, by about 1,700 cells. It
-gets product parameters there that differ from its defaults, and which of
-them costs the cells was not traced.
-The BC top matches the two-port units within 2 % each.
+The per-port tables of port selection, the host queues, the registers, the
+delay engine and the DDMTD all shrink. The BC top matches the two-port
+units within 5 % each. Only the servo is larger in the tops than alone, by
+about 2,100 cells. It gets product parameters there that differ from its
+defaults, and which of them costs the cells was not traced.
 
-The figure of 301,429 cells given earlier for the OC top came from a flat
-synthesis of the same RTL. We ran that flat synthesis again with
-``SYNTH_HIERARCHICAL=0`` and got 301,121 cells. The difference to the
-hierarchical run is almost entirely buffers: the flat netlist holds 162,043
-``sg13g2_buf_1`` against 21,275, and all other cell types together differ by
-less than 8,000. So the flat run is larger because of buffering, not because
-of logic. Which pass of the flat run inserts them was not traced. The
-hierarchical netlist is the one timed, simulated and reported here.
+The OC top had been reported at 301,429 cells from a flat synthesis, more
+than the sum of the units. On the RTL before the area work (one merge
+earlier than the table above), we ran the flat synthesis again with
+``SYNTH_HIERARCHICAL=0`` and got 301,121 cells, against 168,334 for the
+hierarchical run of the same RTL. The difference is almost entirely buffers:
+the flat netlist holds 162,043 ``sg13g2_buf_1`` against 21,275, and all other
+cell types together differ by less than 8,000. So the flat run is larger
+because of buffering, not because of logic, and this is also why its unplaced
+``repair_design`` did not finish. Which pass of the flat run inserts them
+was not traced. The hierarchical netlist is the one timed, simulated and
+reported here.
 
 Worst setup slack at the slow corner in ns, from ``make synth``:
 
@@ -518,14 +521,14 @@ Worst setup slack at the slow corner in ns, from ``make synth``:
      - worst path (logic depth)
    * - OC
      - ``clk_ref``
-     - 1.64
-     - 4.06
+     - 1.61
+     - 3.99
      - ``rst_ref`` to the falling-edge flop of the MAC's SFD toggle sampler
        (7)
    * -
      - ``clk_rx0``
-     - 7.22
-     - 10.34
+     - 7.39
+     - 10.38
      - ``rst_rx`` to ``u_mac/rx.a_info_reg[4]`` (21)
    * -
      - ``clk_dmtd``
@@ -539,36 +542,37 @@ Worst setup slack at the slow corner in ns, from ``make synth``:
      - ``rst_dmtd`` to the DDMTD reset synchronizer in ``clk_ref`` (5)
    * - BC
      - ``clk_ref``
-     - 0.98
-     - 4.27
+     - 1.60
+     - 3.94
      - ``rst_ref`` to the falling-edge flop of the port 0 SFD toggle sampler
-       (10)
+       (7)
    * -
      - ``clk_rx0``
-     - 8.02
-     - 9.78
-     - ``rst_rx[0]`` to ``u_mac/rx.sfd_num_reg[0]`` (19)
+     - 7.99
+     - 10.05
+     - ``rst_rx[0]`` to a MAC RX register (17)
    * -
      - ``clk_rx1``
-     - 7.40
-     - 10.05
-     - ``rst_rx[1]`` to ``u_mac/rx.a_info_reg[4]`` (21)
+     - 7.74
+     - 10.52
+     - ``rst_rx[1]`` to ``u_mac/rx.sfd_toggle`` (20)
    * -
      - ``clk_dmtd``
-     - 8.85
-     - 10.99
-     - ``rst_dmtd`` to a deglitcher run counter (13)
+     - 9.02
+     - 10.49
+     - ``rst_dmtd`` to a deglitcher run counter (11)
    * -
      - crossing
-     - 2.01
+     - 2.57
      -
-     - ``rst_dmtd`` to the DDMTD reset synchronizer in ``clk_ref`` (7)
+     - ``rst_dmtd`` to the DDMTD reset synchronizer in ``clk_ref`` (3)
 
 Both tops meet 62.5 MHz in every domain with this estimate, and no path
 needed an RTL change. The tightest path in both is the half-cycle path from
 ``rst_ref`` to the falling-edge sampler of the MAC, as in the MAC alone, and
 the worst internal path runs from the host TX SRAM read data into the MAC
-CRC. ``timing_domains.txt`` of both tops lists only reset synchronizers.
+FCS register. ``timing_domains.txt`` of both tops lists only reset
+synchronizers, and ``check_setup`` finds nothing.
 
 Layout
 ------
