@@ -58,6 +58,9 @@ larger form.
    * - ``oc``, ``bc``
      - ``sq_ptp_top``
      - from the file list (``NUM_PORTS`` 1 or 2)
+   * - ``oc_test``
+     - ``sq_ptp_top``
+     - from ``rtl/sq_ptp_oc_test.f``, for the gate-level test only
    * - ``pcs``
      - ``sq_pcs``
      - defaults
@@ -102,9 +105,12 @@ writes ``timing/``:
    * - file
      - contents
    * - ``summary.txt``
-     - cell count, SRAM macros, area, and per clock the worst setup slack with
-       its start, end and logic depth, over all paths and between registers
-       only
+     - cell count, SRAM macros, area, the cells of each kept unit (tops
+       only), and per clock the worst setup slack with its start, end and
+       logic depth, over all paths and between registers only, and the worst
+       crossing
+   * - ``units.txt``
+     - the cells of each kept unit
    * - ``timing_paths.txt``
      - the 10 worst setup paths of each clock, in full
    * - ``timing_ends.txt``
@@ -133,13 +139,12 @@ still end up in flops. The host FIFOs are the only macro users today, one
 macro per port in each direction.
 
 The two tops are synthesized hierarchically. Every unit instance is kept as
-its own module (``SYNTH_KEEP_MODULES``), along with any other module of more
-than 1,000 NAND2 equivalents, and everything else is flattened into its
-parent. The slang front end names each module after its instance path, for
-example ``sq_mac$sq_ptp_top.g_port[0].u_mac``, so the statistics give the
-cells of each unit directly. Logic is not optimized across a kept boundary,
-which costs little here because the units talk over registered ports. The
-units on their own are synthesized flat.
+its own module (``SYNTH_KEEP_MODULES``), and everything inside a unit, as
+well as the port wrapper and the top level, is flattened. The slang front end
+names each module after its instance path, for example
+``sq_mac$sq_ptp_top.g_port[0].u_port.u_mac``, so the statistics give the
+cells of each unit directly. Logic is not optimized across a kept boundary.
+The units on their own are synthesized flat.
 
 Constraints
 -----------
@@ -494,7 +499,7 @@ OC top, with one port and two channels, comes out smaller than their sum.
 The per-port tables of port selection, the host queues, the registers, the
 delay engine and the DDMTD all shrink. The BC top matches the two-port
 units within 5 % each. Only the servo is larger in the tops than alone, by
-about 2,100 cells. It gets product parameters there that differ from its
+2,100 to 2,250 cells. It gets product parameters there that differ from its
 defaults, and which of them costs the cells was not traced.
 
 The OC top had been reported at 301,429 cells from a flat synthesis, more
@@ -504,9 +509,8 @@ earlier than the table above), we ran the flat synthesis again with
 hierarchical run of the same RTL. The difference is almost entirely buffers:
 the flat netlist holds 162,043 ``sg13g2_buf_1`` against 21,275, and all other
 cell types together differ by less than 8,000. So the flat run is larger
-because of buffering, not because of logic, and this is also why its unplaced
-``repair_design`` did not finish. Which pass of the flat run inserts them
-was not traced. The hierarchical netlist is the one timed, simulated and
+because of buffering, not because of logic. Which pass of the flat run
+inserts them was not traced. The hierarchical netlist is the one timed, simulated and
 reported here.
 
 Worst setup slack at the slow corner in ns, from ``make synth``:
