@@ -657,6 +657,14 @@ shared with other jobs, so the run times are long.
      - 1.30 / 2.45
      - 0.30 / 0.14
      - 87 min
+   * - ``host_tx``
+     - 1,100 x 1,000
+     - 9,800
+     - 0
+     - 0
+     - 1.22 / 5.60
+     - 0.08 / 0.03
+     - 84 min
 
 The ``dmtd`` layout was run with the flow before the crossing bound replaced
 the clock groups, and its sign-off then read the current constraints. The
@@ -667,6 +675,20 @@ platform limit of 8 on 36 pins, all of them clock tree leaf buffers, and no
 slew or capacitance violation. Detailed routing took 63 minutes and went
 from 3,014 violations to none in seven passes, and global and detailed
 routing each spent about 21 minutes on pin access.
+
+The ``host_tx`` layout ran with the current constraints and ``syn/pdn.tcl``.
+The flow's macro placer put the two SRAM macros in the fixed die (it could
+align only 7 of the 376 pins of each macro with the routing tracks, which
+the router handled). Both macros have ``VDD!`` and ``VDDARRAY!`` on ``VDD``
+and ``VSS!`` on ``VSS`` in the final database, with the Metal5 straps in
+place. The worst setup path runs from the SRAM read data to the output port
+``m_tx_data``, and the worst hold path from a drop counter to its output
+port, where the -0.5 ns output delay leaves 0.03 ns at the fast corner. That
+is positive but short of the 0.2 ns margin the flow aims its hold repair at.
+The router needed two rounds of antenna repair (eight diodes) and ended with
+no violation. The check was run with the current ``pnr.sh`` after the flow,
+because the copy of the tree held an earlier version whose pattern for the
+router's violation count did not match.
 
 Gate-level checks
 -----------------
