@@ -582,8 +582,8 @@ Layout
 ------
 
 ``syn/pnr.sh <unit>`` runs the stock flow through ``finish`` with the same
-configuration and constraints, on a copy of the tree outside the repository
-so that a long run never blocks other work. The configuration sets what a
+configuration and constraints. We run it on a copy of the tree outside the
+repository, so that a long run never blocks other work. The configuration sets what a
 layout needs:
 
 .. list-table::
@@ -748,7 +748,7 @@ Layout was run for the units in the table of layout results only. The other
 units and both whole tops were not laid out. On this machine, shared with
 other jobs, a unit of 5,000 cells took about 90 minutes through routing, most
 of it in pin access and detailed routing, so the remaining units (about
-160,000 cells) did not fit in the time available. ``make pnr`` was therefore
+177,000 cells) did not fit in the time available. ``make pnr`` was therefore
 never run over its whole list in one go.
 
 ``make gate-sim`` was started but not finished. Verilator turned the netlist
