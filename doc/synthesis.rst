@@ -10,9 +10,9 @@ One configuration (``syn/config.mk``) and one constraint file
 (``syn/constraint.sdc``) serve the whole top in either build and every unit
 on its own. ``syn/synth.sh`` runs the stock flow up to synthesis and then
 times the result in OpenROAD with ``syn/timing.tcl``. ``syn/pnr.sh`` runs the
-same flow through routing and checks the routed layout. The block is larger
-than one layout run can take here (about 30,000 cells route in an hour), so
-it is laid out unit by unit.
+same flow through routing and checks the routed layout. The block is far
+larger than one layout run can take here (a unit of 5,000 to 10,000 cells
+took about 85 minutes), so it is laid out unit by unit.
 
 Running it
 ----------
