@@ -9,20 +9,39 @@ clock, and every timing exception in the constraints carries its reason.
 One configuration (``syn/config.mk``) and one constraint file
 (``syn/constraint.sdc``) serve the whole top in either build and every unit
 on its own. ``syn/synth.sh`` runs the stock flow up to synthesis and then
-times the netlist in OpenROAD with ``syn/timing.tcl``.
+times the result in OpenROAD with ``syn/timing.tcl``. ``syn/pnr.sh`` runs the
+same flow through routing and checks the routed layout. The block is far
+larger than one layout run can take here (a unit of 5,000 to 10,000 cells
+took about 85 minutes), so it is laid out unit by unit.
 
 Running it
 ----------
 
 The flow must be installed at ``$FLOW_HOME`` and the PDK at ``$PDK_ROOT``.
-From the repository root:
+The make targets are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - runs
+   * - ``make synth``
+     - ``syn/synth.sh oc`` and ``syn/synth.sh bc``, both whole tops
+   * - ``make synth-units``
+     - ``syn/synth.sh`` for every unit
+   * - ``make pnr``
+     - ``syn/pnr.sh`` for the units in ``PNR_UNITS``, smallest first
+   * - ``make gate``
+     - the two gate-level checks, ``gate-sim`` and ``gate-reset``
+
+One design at a time, from the repository root:
 
 .. code-block:: sh
 
    syn/synth.sh oc          # whole block, ordinary clock
-   syn/synth.sh bc          # whole block, boundary clock
    syn/synth.sh delay       # one unit
-   NUM_CORES=2 syn/synth.sh port_sel
+   NUM_CORES=2 syn/pnr.sh dmtd
+   make pnr PNR_UNITS="dmtd pcs"
 
 The argument selects the design. The top-level builds read
 ``rtl/sq_ptp_oc.f`` or ``rtl/sq_ptp_bc.f`` with the product parameters. A unit
@@ -39,6 +58,9 @@ larger form.
    * - ``oc``, ``bc``
      - ``sq_ptp_top``
      - from the file list (``NUM_PORTS`` 1 or 2)
+   * - ``oc_test``
+     - ``sq_ptp_top``
+     - from ``rtl/sq_ptp_oc_test.f``, for the gate-level test only
    * - ``pcs``
      - ``sq_pcs``
      - defaults
@@ -83,9 +105,12 @@ writes ``timing/``:
    * - file
      - contents
    * - ``summary.txt``
-     - cell count, SRAM macros, area, and per clock the worst setup slack with
-       its start, end and logic depth, over all paths and between registers
-       only
+     - cell count, SRAM macros, area, the cells of each kept unit (tops
+       only), and per clock the worst setup slack with its start, end and
+       logic depth, over all paths and between registers only, and the worst
+       crossing
+   * - ``units.txt``
+     - the cells of each kept unit
    * - ``timing_paths.txt``
      - the 10 worst setup paths of each clock, in full
    * - ``timing_ends.txt``
@@ -96,8 +121,9 @@ writes ``timing/``:
      - ``check_setup`` findings (unclocked registers, unconstrained
        endpoints, loops)
 
-The script exits with 0 when every clock meets setup, with 2 when a clock
-fails, and with 1 when any step did not run or left a report missing.
+``synth.sh`` exits with 0 when every clock and every crossing meets setup,
+with 2 when one fails, and with 1 when any step did not run or left a report
+missing.
 
 Synthesis settings
 ------------------
@@ -111,6 +137,14 @@ Liberty files for all three corners are added to the flow, and the flow's
 ``SYNTH_MEMORY_MAX_BITS`` limit of 4,096 bits catches any array that would
 still end up in flops. The host FIFOs are the only macro users today, one
 macro per port in each direction.
+
+The two tops are synthesized hierarchically. Every unit instance is kept as
+its own module (``SYNTH_KEEP_MODULES``), and everything inside a unit, as
+well as the port wrapper and the top level, is flattened. The slang front end
+names each module after its instance path, for example
+``sq_mac$sq_ptp_top.g_port[0].u_port.u_mac``, so the statistics give the
+cells of each unit directly. Logic is not optimized across a kept boundary.
+The units on their own are synthesized flat.
 
 Constraints
 -----------
@@ -135,11 +169,23 @@ The helper clock runs at 62.5 MHz x 16,384/16,385, which is 16.001 ns to
 the nearest picosecond. All clocks get 0.2 ns of setup uncertainty and a
 0.2 ns ideal transition.
 
-The three kinds of domain are asynchronous to each other and are declared
-so with one ``set_clock_groups -asynchronous``. This is safe because every
-crossing goes through a wrapper in ``rtl/common`` (level synchronizer,
-handshake or Gray-coded FIFO), and it also covers the DDMTD samplers, which
-take ``clk_ref`` and ``clk_rx[p]`` as data in the helper domain.
+The three kinds of domain are asynchronous to each other, and every crossing
+goes through a wrapper in ``rtl/common`` (level synchronizer, held-word
+handshake or Gray-coded FIFO). A crossing still needs some timing. The bits
+of a Gray pointer must arrive within one destination cycle of each other, or
+the reader can see two bits change at once, and the held word of a handshake
+must have settled before the request toggle is seen. So instead of cutting
+the domains apart, the SDC bounds every path from one clock to another with
+``set_max_delay -ignore_clock_latency`` of 8 ns, half a destination cycle.
+OpenSTA has no ``-datapath_only``, and ignoring the clock latency on both
+ends gives the same check. The DDMTD samplers, which take ``clk_ref`` and
+``clk_rx[p]`` as data in the helper domain, fall under the same bound.
+
+Note that a clock group or a false path between two clocks overrides a max
+delay, so the SDC has neither for setup. Only hold is cut between domains,
+since the edges of two asynchronous clocks have no fixed relation. The
+crossing paths form their own path group (``path delay`` in OpenSTA), and
+the timing summary reports its worst slack as ``crossing``.
 
 Every port other than a clock gets a maximum delay of 4.8 ns (30 % of the
 cycle) and a minimum delay of 0.5 ns against its own clock. Outputs get
@@ -162,36 +208,64 @@ belongs to ``clk_ref`` unless its name says otherwise:
    * - ``ext_event_in``
      - none, false path
 
-``ext_event_in`` is asynchronous and only enters through a two-flop
-synchronizer, so its input delay is not timed. That is the only timing
-exception.
+Every timing exception is listed here with its reason:
 
-A port put in the wrong domain would have its paths cut by the clock groups
-without a word. The timing step therefore lifts the clock groups at the end
-and lists every port whose logic reaches a register of another clock in
-``timing_domains.txt``. The list must hold only synchronizer inputs. In the
-runs below it holds only the reset synchronizers inside the common
-wrappers.
+.. list-table::
+   :header-rows: 1
+
+   * - exception
+     - paths
+     - reason
+   * - ``set_max_delay -ignore_clock_latency 8.0``
+     - from each clock to each other clock
+     - asynchronous domains, bounded so that multi-bit crossings stay
+       within one destination cycle
+   * - ``set_false_path -hold``
+     - from each clock to each other clock
+     - hold between unrelated edges has no meaning, and the synchronizer
+       takes care of the sampling
+   * - ``set_false_path -from ext_event_in``
+     - the external event input
+     - asynchronous, only read through a two-flop synchronizer
+
+A port put in the wrong domain would have its paths timed against the
+crossing bound rather than a full cycle, which could hide it. The timing
+step therefore lists every port whose logic reaches a register of another
+clock in ``timing_domains.txt``. The list must hold only synchronizer
+inputs. In the runs below it holds only the reset synchronizers inside the
+common wrappers.
 
 How the netlist is timed
 ------------------------
 
-``syn/timing.tcl`` reads the slow-corner libraries of the cells and the
-macro, the synthesized netlist and ``syn/constraint.sdc``. The netlist is not
-placed, so wire load comes from the library's default model (``1k``).
-We do not use the library's area-selected models, because for any block
-above about 320,000 um2 they give even a single-fanout net 44 fF, which would
-swamp every path. Yosys leaves register outputs unbuffered whatever their
-fanout, and the flow only buffers them after placement, so the step first
-runs ``repair_design -pre_placement`` to build those buffer trees. Clocks are
-ideal. The figures are therefore an estimate before placement, good for
+A unit is timed from its netlist. ``syn/timing.tcl`` reads the slow-corner
+libraries of the cells and the macro, the synthesized netlist and
+``syn/constraint.sdc``. The netlist is not placed, so wire load comes from
+the library's default model (``1k``). We do not use the library's
+area-selected models, because for any block above about 320,000 um2 they
+give even a single-fanout net 44 fF, which would swamp every path. Yosys
+leaves register outputs unbuffered whatever their fanout, and the flow only
+buffers them after placement, so the step first runs ``repair_design
+-pre_placement`` to build those buffer trees.
+
+The tops are timed the same way. On the flat netlist of the OC top (301,429
+cells) this ``repair_design`` had not finished after 27 minutes. On the
+hierarchical netlist (158,812 cells) it takes about four minutes, so the tops
+need no placement to be timed.
+
+Clocks are ideal. The figures are an estimate, good for
 finding paths that are too deep for one cycle, and not a sign-off.
 
 Results
 -------
 
+Units alone
+~~~~~~~~~~~
+
 Every figure below was measured with ``syn/synth.sh <design>`` on the RTL
-of the repository at the time of the run, with ``NUM_CORES=2``. Slack is the
+of the repository at the time of the run, with ``NUM_CORES=2``, and before
+the crossing bound replaced the clock groups, so the rows give no crossing
+slack. Slack is the
 worst setup slack at the slow corner in ns. The first figure of each clock
 covers all paths including the ports, the second only paths between
 registers. Cells are counted after synthesis, before the buffers of the
@@ -346,17 +420,345 @@ of day to the stored set time and carries into the 48-bit seconds in the same
 cycle, and the MAC, whose reset reaches the falling-edge flop of the SFD
 toggle sampler in half a cycle.
 
-The ordinary clock top (``syn/synth.sh oc``) synthesizes to 301,429 cells
-with two SRAM macros, in about 16 minutes of yosys time. Its timing step was
-stopped after 27 minutes in ``repair_design``, so no slack is given for the
-top yet. The boundary clock top was not synthesized.
+Whole tops
+~~~~~~~~~~
+
+Both tops were synthesized and timed with ``make synth`` (``syn/synth.sh
+oc`` and ``syn/synth.sh bc``) with the product parameters. Yosys took 7 and
+11 minutes, and each timing step 4 to 5 minutes. Cells are counted per kept
+unit, as listed in ``units.txt``. The port wrapper ``sq_ptp_port`` and the
+top level itself are flattened and hold only the 5 (OC) and 13 (BC) cells
+outside any unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - alone
+     - in the OC top
+     - in the BC top
+   * - ``pcs``, per port
+     - 5,065
+     - 4,851
+     - 4,692 and 4,743
+   * - ``mac``, per port
+     - 12,927
+     - 12,788
+     - 12,888 and 12,946
+   * - ``ptp``, per port
+     - 16,375
+     - 16,052
+     - 16,527 and 16,520
+   * - ``tod``
+     - 9,950
+     - 9,944
+     - 9,717
+   * - ``dmtd``
+     - 4,573
+     - 3,135
+     - 4,462
+   * - ``delay``
+     - 38,805
+     - 32,220
+     - 38,845
+   * - ``servo``
+     - 15,464
+     - 17,582
+     - 17,707
+   * - ``regs``
+     - 17,505
+     - 14,581
+     - 17,607
+   * - ``host_tx``
+     - 6,801
+     - 4,032
+     - 6,080
+   * - ``host_rx``
+     - 8,562
+     - 4,410
+     - 8,503
+   * - ``fault_mgr``
+     - 20,630
+     - 18,145
+     - 20,493
+   * - ``port_sel``
+     - 31,483
+     - 17,415
+     - 32,833
+   * - ``sq_xr_arbiter`` (top level)
+     - not synthesized alone
+     - 3,652
+     - 6,493
+   * - whole top
+     - 188,140 (sum of the units alone)
+     - 158,812 and 2 macros
+     - 231,069 and 4 macros
+
+The units alone are built with two ports and three DDMTD channels, so the
+OC top, with one port and two channels, comes out smaller than their sum.
+The per-port tables of port selection, the host queues, the registers, the
+delay engine and the DDMTD all shrink. The BC top matches the two-port
+units within 5 % each. Only the servo is larger in the tops than alone, by
+2,100 to 2,250 cells. It gets product parameters there that differ from its
+defaults, and which of them costs the cells was not traced.
+
+The OC top had been reported at 301,429 cells from a flat synthesis, more
+than the sum of the units. On the RTL before the area work (one merge
+earlier than the table above), we ran the flat synthesis again with
+``SYNTH_HIERARCHICAL=0`` and got 301,121 cells, against 168,334 for the
+hierarchical run of the same RTL. The difference is almost entirely buffers:
+the flat netlist holds 162,043 ``sg13g2_buf_1`` against 21,275, and all other
+cell types together differ by less than 8,000. So the flat run is larger
+because of buffering, not because of logic. Which pass of the flat run
+inserts them was not traced. The hierarchical netlist is the one timed, simulated and
+reported here.
+
+Worst setup slack at the slow corner in ns, from ``make synth``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - top
+     - clock
+     - slack, all
+     - slack, internal
+     - worst path (logic depth)
+   * - OC
+     - ``clk_ref``
+     - 1.61
+     - 3.99
+     - ``rst_ref`` to the falling-edge flop of the MAC's SFD toggle sampler
+       (7)
+   * -
+     - ``clk_rx0``
+     - 7.39
+     - 10.38
+     - ``rst_rx`` to ``u_mac/rx.a_info_reg[4]`` (21)
+   * -
+     - ``clk_dmtd``
+     - 8.43
+     - 10.23
+     - ``rst_dmtd`` to a deglitcher run counter (16)
+   * -
+     - crossing
+     - 2.36
+     -
+     - ``rst_dmtd`` to the DDMTD reset synchronizer in ``clk_ref`` (5)
+   * - BC
+     - ``clk_ref``
+     - 1.60
+     - 3.94
+     - ``rst_ref`` to the falling-edge flop of the port 0 SFD toggle sampler
+       (7)
+   * -
+     - ``clk_rx0``
+     - 7.99
+     - 10.05
+     - ``rst_rx[0]`` to a MAC RX register (17)
+   * -
+     - ``clk_rx1``
+     - 7.74
+     - 10.52
+     - ``rst_rx[1]`` to ``u_mac/rx.sfd_toggle`` (20)
+   * -
+     - ``clk_dmtd``
+     - 9.02
+     - 10.49
+     - ``rst_dmtd`` to a deglitcher run counter (11)
+   * -
+     - crossing
+     - 2.57
+     -
+     - ``rst_dmtd`` to the DDMTD reset synchronizer in ``clk_ref`` (3)
+
+Both tops meet 62.5 MHz in every domain with this estimate, and no path
+needed an RTL change. The tightest path in both is the half-cycle path from
+``rst_ref`` to the falling-edge sampler of the MAC, as in the MAC alone, and
+the worst internal path runs from the host TX SRAM read data into the MAC
+FCS register. ``timing_domains.txt`` of both tops lists only reset
+synchronizers, and ``check_setup`` finds nothing.
+
+Layout
+------
+
+``syn/pnr.sh <unit>`` runs the stock flow through ``finish`` with the same
+configuration and constraints. We run it on a copy of the tree outside the
+repository, so that a long run never blocks other work. The configuration sets what a
+layout needs:
+
+.. list-table::
+   :header-rows: 1
+
+   * - setting
+     - value
+   * - floorplan
+     - ``CORE_UTILIZATION`` 35 % with ``CORE_MARGIN`` 20 um for the power
+       ring, so even the smallest unit gets a core well over 100 um. The host
+       units get a fixed die of 1,100 x 1,000 um instead, for their two
+       685 x 385 um macros
+   * - placement density
+     - ``PLACE_DENSITY`` 0.60
+   * - corners
+     - ``CORNERS = slow fast``
+   * - hold
+     - ``HOLD_SLACK_MARGIN`` 0.2 ns, the target of the flow's hold repair
+   * - power grid
+     - ``syn/pdn.tcl`` for the host units and the tops, otherwise the
+       platform's grid
+   * - synthesis
+     - ``SYNTH_ARGS = -noabc`` and ``SYNTH_HDL_FRONTEND = slang``, as above
+
+The SRAM macros have their own supply pins, ``VDD!``, ``VDDARRAY!`` and
+``VSS!``, as vertical Metal4 bars. ``syn/pdn.tcl`` connects ``VDD!`` and
+``VDDARRAY!`` to ``VDD`` and ``VSS!`` to ``VSS``, and adds a macro grid of
+horizontal Metal5 straps (2.2 um wide, 15.12 um pitch) over each macro,
+joined to the Metal4 bars below and to the TopMetal1 stripes of the core grid
+above. The macros are placed by the flow's macro placer with its default
+40 um halo.
+
+After the flow, ``pnr.sh`` reads the flow's results and fails if any figure
+is missing or does not parse. It then fails on any of the following:
+
+* a signal net with two or more pins and no wire in ``6_final.odb``,
+* a nonzero final violation count of the detailed router in
+  ``5_2_route.log``,
+* negative setup or hold slack at the slow or the fast corner.
+
+The slack comes from ``syn/signoff.tcl``, which reads ``6_final.odb``, the
+parasitics that the flow extracted with OpenRCX (``6_final.spef``), the
+Liberty files of both corners and the tree's ``syn/constraint.sdc``, with
+propagated clocks. The minimum and maximum port delays of the SDC are part of
+both checks. ``build/syn_<unit>/signoff/summary.txt`` holds the figures and
+the clock periods, and ``setup_<corner>.txt`` and ``hold_<corner>.txt`` the
+worst paths.
+
+Results per unit
+~~~~~~~~~~~~~~~~
+
+Slack in ns, from ``syn/pnr.sh <unit>`` with ``NUM_CORES=2`` on a machine
+shared with other jobs, so the run times are long.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - die, um
+     - signal nets
+     - unrouted
+     - router violations
+     - setup slow / fast
+     - hold slow / fast
+     - run time
+   * - ``dmtd``
+     - 477 x 477
+     - 5,135
+     - 0
+     - 0
+     - 1.30 / 2.45
+     - 0.30 / 0.14
+     - 87 min
+   * - ``host_tx``
+     - 1,100 x 1,000
+     - 9,800
+     - 0
+     - 0
+     - 1.22 / 5.60
+     - 0.08 / 0.03
+     - 84 min
+
+The ``dmtd`` layout was run with the flow before the crossing bound replaced
+the clock groups, and its sign-off then read the current constraints. The
+worst setup path is a crossing, from ``dmtd_rst`` to the reset synchronizer
+in ``clk_ref``, 1.30 ns inside the 8 ns bound. Inside each domain the worst
+setup slack is far larger. The flow's own report lists fanout above the
+platform limit of 8 on 36 pins, all of them clock tree leaf buffers, and no
+slew or capacitance violation. Detailed routing took 63 minutes and went
+from 3,014 violations to none in seven passes, and global and detailed
+routing each spent about 21 minutes on pin access.
+
+The ``host_tx`` layout ran with the current constraints and ``syn/pdn.tcl``.
+The flow's macro placer put the two SRAM macros in the fixed die (it could
+align only 7 of the 376 pins of each macro with the routing tracks, which
+the router handled). Both macros have ``VDD!`` and ``VDDARRAY!`` on ``VDD``
+and ``VSS!`` on ``VSS`` in the final database, with the Metal5 straps in
+place. The worst setup path runs from the SRAM read data to the output port
+``m_tx_data``, and the worst hold path from a drop counter to its output
+port, where the -0.5 ns output delay leaves 0.03 ns at the fast corner. That
+is positive but short of the 0.2 ns margin the flow aims its hold repair at.
+The router needed two rounds of antenna repair (eight diodes) and ended with
+no violation. The check was run with the current ``pnr.sh`` after the flow,
+because the copy of the tree held an earlier version whose pattern for the
+router's violation count did not match.
+
+Gate-level checks
+-----------------
+
+``make gate`` runs two checks on synthesized netlists, with the files in
+``dv/gate/``.
+
+``make gate-reset`` (``dv/gate/run_gate_reset.sh``) takes the netlist of the
+OC top with the product parameters, as ``make synth`` leaves it, and runs it
+in Icarus Verilog with ``-gno-specify``, the PDK's cell models and the SRAM
+macro's functional model. Every flop starts at X. The testbench
+``sq_gate_reset_tb.v`` runs the three clocks (``clk_ref`` and ``clk_rx`` at
+16 ns, a quarter cycle apart, and ``clk_dmtd`` at 16.001 ns), holds all
+resets together for the specified minimum of 8 ``clk_dmtd`` cycles and then
+releases them. It checks that:
+
+* the control outputs are unknown before the first clock edge, so the test
+  really starts from X,
+* in the last reset cycle ``s_axis_tready``, ``m_axis_tvalid`` and
+  ``s_apb_pready`` are low and every control output is known,
+* for 256 ``clk_ref`` cycles after reset every control output stays known,
+  and the RX stream word is known whenever ``m_axis_tvalid`` is high,
+* ``ID`` reads 0x53510100, ``BUILD`` reads 0x00000E01 (one port, DDMTD divisor
+  2^14), and a word written to ``TOD_SET_SEC_LO`` reads back.
+
+The control outputs are ``serdes_tx_data``, ``serdes_rx_bitslip``, the six
+DAC lines, ``pps_out``, ``s_apb_pready``, ``s_apb_pslverr``, ``irq``,
+``s_axis_tready`` and ``m_axis_tvalid``. The APB read data and the RX stream
+word count only while ``s_apb_pready`` or ``m_axis_tvalid`` is high.
+
+``make gate-sim`` (``dv/gate/gate_sim.py``) runs the top-level test
+``test_oc_master_l2`` on a netlist in Verilator. The test needs the
+parameters of the test build (Sync every 4,096 cycles, DDMTD divisor 2^8),
+so the netlist comes from a third design, ``oc_test``, which is the OC top
+synthesized from ``rtl/sq_ptp_oc_test.f``. Verilator takes no UDPs, so the
+cells come from their Liberty functions, written out by yosys
+(``read_liberty`` and ``write_verilog``). The testbench passes its parameters
+to the netlist, which has none, so that warning is switched off.
+
+.. list-table::
+   :header-rows: 1
+
+   * - check
+     - netlist
+     - result
+   * - ``make gate-reset``
+     - OC, product parameters
+     - passes, about 4 minutes
+   * - ``make gate-sim``
+     - OC, test parameters
+     - not finished (see what was not run)
 
 What was not run
 ----------------
 
-Only synthesis and the timing estimate of the units above were run.
-Placement, clock tree synthesis, routing and parasitic extraction were not,
-so nothing here is timed with real wires or real clock skew. Hold was not
-checked at either corner, and the fast corner was not timed at all. The
-synthesized netlist was not simulated. Layout (``make pnr``) and its sign-off
-at both corners remain to be done.
+Layout was run for the units in the table of layout results only. The other
+units and both whole tops were not laid out. On this machine, shared with
+other jobs, a unit of 5,000 cells took about 90 minutes through routing, most
+of it in pin access and detailed routing, so the remaining units (about
+177,000 cells) did not fit in the time available. ``make pnr`` was therefore
+never run over its whole list in one go.
+
+``make gate-sim`` was started but not finished. Verilator turned the netlist
+into 1,181 C++ files, because cocotb builds with ``--public-flat-rw``, which
+keeps every net of the netlist visible, and the precompiled header alone
+compiled for more than nine minutes. The build was stopped after 40 minutes,
+so the top-level test has not run on a netlist.
+
+The whole tops are timed from their netlist only, with wire-load estimates
+and ideal clocks, and only for setup at the slow corner. Hold and the fast
+corner are checked only in the unit layouts. The layout checks are those of
+``pnr.sh``. The flow's IR drop analysis was skipped (no supply voltages are
+set), and no LVS, KLayout DRC or antenna sign-off was run.

@@ -14,7 +14,8 @@ flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG=syn/config.mk DESIGN="$design"
 "${flow[@]}" synth || exit 1
 
 # flow settings of this design
-settings=$("${flow[@]}" -s print-DESIGN_NAME print-TECH_LEF print-SC_LEF print-ADDITIONAL_LEFS print-SLOW_LIB_FILES print-RESULTS_DIR print-REPORTS_DIR) || exit 1
+settings=$("${flow[@]}" -s print-DESIGN_NAME print-TECH_LEF print-SC_LEF print-ADDITIONAL_LEFS \
+  print-SLOW_LIB_FILES print-RESULTS_DIR print-REPORTS_DIR) || exit 1
 setting() { sed -n "s/^$1: //p" <<<"$settings"; }
 
 export SQ_TOP=$(setting DESIGN_NAME)
@@ -28,6 +29,7 @@ stat=$(setting REPORTS_DIR)/synth_stat.txt
 for file in "$SQ_NETLIST" "$stat"; do
   [[ -s $file ]] || { echo "synth.sh: $file missing" >&2; exit 1; }
 done
+
 mkdir -p "$SQ_REPORTS"
 cp "$stat" "$SQ_REPORTS/synth_stat.txt"
 
@@ -39,11 +41,25 @@ openroad -no_splash -exit syn/timing.tcl >"$SQ_REPORTS/timing.log" 2>&1 || {
 summary=$SQ_REPORTS/timing_summary.txt
 [[ -s $summary ]] || { echo "synth.sh: $summary missing" >&2; exit 1; }
 
-cells=$(awk '/ cells$/ {print $1; exit}' "$stat")
-macros=$(awk '/RM_IHPSG13_/ {count += $1} END {print count + 0}' "$stat")
+# A hierarchical run ends its statistics with the totals of the whole
+# design, after the per-module sections.
+totals=$SQ_REPORTS/synth_totals.txt
+awk '/=== design hierarchy ===/ {block = ""} {block = block $0 "\n"}
+  END {printf "%s", block}' "$stat" >"$totals"
+cells=$(awk '/ cells$/ {value = $1} END {print value}' "$totals")
+macros=$(awk '/RM_IHPSG13_/ {count += $1} END {print count + 0}' "$totals")
 area=$(awk '/Chip area for (top )?module/ {value = $NF} END {print value}' "$stat")
+[[ -n $cells && -n $area ]] || { echo "synth.sh: no cell count or area in $stat" >&2; exit 1; }
+
+# cells of each kept unit
+units=$SQ_REPORTS/units.txt
+awk '/=== design hierarchy ===/ {hier = 1; next} / wires$/ {hier = 0}
+  hier && /^ +[0-9]+ +[0-9.E+-]+ +[a-z_]+\$/ {print $1, $3}' \
+  "$stat" >"$units"
+
 {
   echo "design $design top $SQ_TOP cells $cells macros $macros area $area"
+  cat "$units"
   cat "$summary"
 } | tee "$SQ_REPORTS/summary.txt"
 

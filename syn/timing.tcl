@@ -61,7 +61,8 @@ proc path_depth {pins} {
 
 # worst setup path per clock, over all paths and between registers only
 proc report_worst {file clock kind args} {
-  set ends [find_timing_paths {*}$args -path_delay max -group_path_count 1 -path_group $clock]
+  set group [expr {$clock eq "crossing" ? "path delay" : $clock}]
+  set ends [find_timing_paths {*}$args -path_delay max -group_path_count 1 -path_group [list $group]]
   if {[llength $ends] == 0} {
     puts $file [format "%-10s %-9s %9s  %s" $clock $kind - "no constrained path"]
     return ""
@@ -89,6 +90,14 @@ foreach clock [all_clocks] {
       -to [all_registers -data_pins]
   }
 }
+
+# crossings between domains, under their max delay bound
+if {[llength [all_clocks]] > 1} {
+  set slack [report_worst $summary crossing all]
+  if {$slack ne "" && ($worst eq "" || $slack < $worst)} {
+    set worst $slack
+  }
+}
 if {$worst ne ""} {
   puts $summary [format "worst %.3f" $worst]
 }
@@ -101,8 +110,8 @@ report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 \
 check_setup -verbose > $reports/timing_check.txt
 report_tns > $reports/timing_tns.txt
 
-# Ports that also reach another domain. With the clock groups removed, such
-# paths show up as timed crossings. A synchronizer input is expected here,
+# Ports that also reach another domain, where the crossing bound of the SDC
+# times them. A synchronizer input is expected here,
 # anything else means the port is in the wrong domain in the SDC, whose
 # port_clock is used here.
 proc report_crossings {file from_clock to_clock args} {
@@ -115,9 +124,6 @@ proc report_crossings {file from_clock to_clock args} {
   }
 }
 
-if {[llength [all_clocks]] > 1} {
-  unset_clock_groups -asynchronous -name domains
-}
 set domains [open $reports/timing_domains.txt w]
 puts $domains [format "%-10s %-10s %s" port_clock other_clock "start -> end"]
 foreach clock [all_clocks] {
