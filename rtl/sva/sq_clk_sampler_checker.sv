@@ -15,7 +15,14 @@ module sq_clk_sampler_checker (
     else if (settled != 2'd3) settled <= settled + 2'd1;
   end
 
-  assert property (@(posedge clk) disable iff (rst) settled == 2'd3 |-> q == $past(clk_in, 2))
+  // An edge of clk_in in the same time step as the sampling edge may be taken
+  // either way, so we compare against the value a flop of our own took at
+  // that edge rather than against the preponed sample.
+  logic taken_reg;
+
+  always @(posedge clk) taken_reg <= clk_in;
+
+  assert property (@(posedge clk) disable iff (rst) settled == 2'd3 |-> q == $past(taken_reg))
   else $error("sq_clk_sampler: q is not clk_in delayed by two cycles");
 
 endmodule

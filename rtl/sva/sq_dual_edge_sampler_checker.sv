@@ -20,7 +20,13 @@ module sq_dual_edge_sampler_checker (
   end
 
   // rising sample of edge m on q_rise from edge m + 3
-  assert property (@(posedge clk) disable iff (rst) settled == 3'd5 |-> q_rise == $past(d, 4))
+  // A change of d in the same time step as the edge may be taken either way,
+  // so the reference is a flop of our own rather than the preponed sample.
+  logic rise_sample;
+
+  always @(posedge clk) rise_sample <= d;
+
+  assert property (@(posedge clk) disable iff (rst) settled == 3'd5 |-> q_rise == $past(rise_sample, 3))
   else $error("sq_dual_edge_sampler: q_rise latency");
 
   // falling sample half a cycle after edge m on q_fall from edge m + 3

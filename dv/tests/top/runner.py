@@ -9,17 +9,22 @@ ARGS = ["--timing", "-Wno-ZERODLY", "-Wno-BLKSEQ"]
 
 
 def checker_lists(build_list):
-    """sva.f of every unit whose files.f the build list pulls in."""
+    """sva.f of every unit whose files.f the build list pulls in, at any depth."""
     path = ROOT / build_list
     if not path.exists():
         return []
     lists = []
     for line in path.read_text().splitlines():
         line = line.split("//")[0].strip()
-        if line.startswith("-f ") and line.endswith("files.f"):
-            sva = Path(line[3:].strip()).parent / "sva.f"
+        if not line.startswith("-f "):
+            continue
+        nested = line[3:].strip()
+        if nested.endswith("files.f"):
+            sva = Path(nested).parent / "sva.f"
             if (ROOT / sva).exists():
                 lists.append(str(sva))
+        else:
+            lists += checker_lists(nested)
     return lists
 
 
