@@ -190,12 +190,34 @@ after that, so a frame never looks for its entry too early. ``m_rx_ts_valid``
 is low when:
 
 * no entry has the frame's number, which counts in ``cnt_ts_mismatch`` and
-  pulses ``evt_ts_mismatch``. The queue is then emptied and the frame's
-  number is taken as the last event seen, so binding resumes with the next
-  frame instead of staying off by one.
+  pulses ``evt_ts_mismatch``. What happens to the queue then depends on why
+  the entry is missing, as described below.
 * ``dmtd_phase_valid`` was low when the phase in use was loaded. This is not
   a mismatch and is not counted.
 * the bit-slide is above 19.
+
+A full queue makes room for a new capture by dropping its oldest entry. We
+remember the numbers dropped this way that no frame has passed yet, up to the
+four numbers just behind the head. A frame that misses falls in one of two
+cases:
+
+* its number is one of those remembered numbers. The frame came more than
+  three SFD events late and its entry was pushed out. The queue keeps its
+  entries and its numbering, because the captures after the frame's are still
+  numbered right, and only the remembered numbers up to the frame's own are
+  forgotten. For example, with entries 4 to 7 in the queue after 2 and 3 were
+  pushed out, frame 2 misses and frame 3 misses, and frame 4 then binds to
+  entry 4.
+* any other number, ahead of the queue or behind it. The captures and the
+  frames no longer agree, for example after a toggle change was lost. The
+  queue is emptied and the frame's number is taken as the last event seen,
+  so the next capture is numbered as the next frame and binding resumes
+  instead of staying off by one.
+
+A capture is therefore bound only to the frame that carries its own SFD
+number, unless the numbering has been lost. Because the numbers have three
+bits, this holds for frames up to seven events behind the newest SFD. A frame
+eight or more events late would alias with a current number.
 
 Frame checks and output
 -----------------------

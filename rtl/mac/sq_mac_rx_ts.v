@@ -92,6 +92,11 @@ module sq_mac_rx_ts #(
   wire    [       SQ_SFD_NUM_W-1:0] offset;
   wire                              match;
   wire                              mismatch;
+  wire    [       SQ_SFD_NUM_W-1:0] lag;
+  reg     [                    2:0] pushed_count_reg;
+  wire    [                    2:0] pushed_after_pop;
+  wire                              pushed_out;
+  wire                              renumber;
   wire    [       SQ_SFD_NUM_W-1:0] head_num_after_pop;
   wire    [                    2:0] pop_count;
   wire    [                    2:0] count_after_pop;
@@ -247,13 +252,20 @@ module sq_mac_rx_ts #(
   assign bind_lane = delay2_word_reg[ENTRY_LANE];
   assign bind_slide = delay2_word_reg[ENTRY_SLIDE_LSB+:SQ_SLIDE_W];
 
-  // A frame without its entry empties the queue and takes its own number as
-  // the last event seen, so binding resumes with the next frame.
+  // A frame whose entry was pushed out of the full queue misses, and the queue
+  // keeps its numbering because its later entries are still right. Any other
+  // miss means captures and frames no longer agree, so the queue is emptied
+  // and the next capture takes the number after the frame's.
   assign offset = bind_num - head_num_reg;
+  assign lag = head_num_reg - bind_num;
   assign match = bind_first && (offset < count_reg);
   assign mismatch = bind_first && !match;
-  assign pop_count = match ? offset + 1'b1 : (mismatch ? count_reg : 3'd0);
-  assign head_num_after_pop = mismatch ? bind_num + 1'b1 : head_num_reg + pop_count;
+  assign pushed_out = (lag - 1'b1) < pushed_count_reg;
+  assign renumber = mismatch && !pushed_out;
+  assign pop_count = match ? offset + 1'b1 : (renumber ? count_reg : 3'd0);
+  assign head_num_after_pop = renumber ? bind_num + 1'b1 : head_num_reg + pop_count;
+  assign pushed_after_pop = (mismatch && pushed_out) ? lag - 1'b1 :
+      (bind_first ? 3'd0 : pushed_count_reg);
   assign match_index = head_reg + offset[1:0];
   assign match_entry = queue_reg[match_index*QUEUE_W+:QUEUE_W];
 
@@ -266,17 +278,23 @@ module sq_mac_rx_ts #(
       head_reg <= 2'd0;
       count_reg <= 3'd0;
       head_num_reg <= {SQ_SFD_NUM_W{1'b0}};
+      pushed_count_reg <= 3'd0;
       queue_reg <= {(QUEUE_DEPTH * QUEUE_W) {1'b0}};
     end else begin
       head_reg <= head_after_pop;
       count_reg <= count_after_pop;
       head_num_reg <= head_num_after_pop;
+      pushed_count_reg <= pushed_after_pop;
       if (capture) begin
         queue_reg[write_index*QUEUE_W+:QUEUE_W] <= {phase_valid_reg, phase_reg, tod_base};
         if (count_after_pop == QUEUE_FULL) begin
-          // full, the oldest entry gives way
+          // Full, the oldest entry gives way. We remember at most four numbers
+          // pushed out, because a frame further behind aliases with three bits.
           head_reg <= head_after_pop + 1'b1;
           head_num_reg <= head_num_after_pop + 1'b1;
+          if (pushed_after_pop != 3'd4) begin
+            pushed_count_reg <= pushed_after_pop + 1'b1;
+          end
         end else begin
           count_reg <= count_after_pop + 1'b1;
         end

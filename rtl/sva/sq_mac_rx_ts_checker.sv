@@ -49,14 +49,28 @@ module sq_mac_rx_ts_checker #(
   end
 
   // Every capture is kept here under the number the queue gives it, and
-  // stays valid until a frame takes it, a later frame or a mismatch drops
-  // it, or the full queue pushes it out.
+  // stays valid until a frame takes it, a later frame or a renumbering miss
+  // drops it, or the full queue pushes it out.
   reg  [TOD_W-1:0] shadow_tod_reg   [0:7];
   reg  [      7:0] shadow_valid_reg;
   wire [      2:0] write_num;
   reg  [      7:0] dropped;
+  wire             late_frame;
+  wire             push_out;
+  wire [      2:0] head_num_next;
 
   assign write_num = head_num_after_pop + count_after_pop;
+  assign push_out = capture && count_after_pop == 3'd4;
+  assign head_num_next = head_num_after_pop + {2'b00, push_out};
+
+  // Numbers pushed out of the full queue that no frame has passed yet. A
+  // frame carrying one of them is late, and its miss must keep the numbering.
+  // Only the four numbers behind the head can be told apart.
+  reg [7:0] pushed_reg;
+  reg [7:0] pushed_next;
+  reg [2:0] distance;
+
+  assign late_frame = pushed_reg[bind_num];
 
   always @* begin
     dropped = 8'd0;
@@ -64,21 +78,41 @@ module sq_mac_rx_ts_checker #(
       for (integer k = 0; k < 8; k = k + 1) begin
         dropped[k] = (k[2:0] - head_num) <= (bind_num - head_num);
       end
-    end else if (bind_first) begin
+    end else if (bind_first && !late_frame) begin
       dropped = 8'hFF;
     end
-    if (capture && count_after_pop == 3'd4) begin
+    if (push_out) begin
       dropped[head_num_after_pop] = 1'b1;
+    end
+  end
+
+  always @* begin
+    pushed_next = pushed_reg;
+    if (bind_first && (match || !late_frame)) begin
+      pushed_next = 8'd0;
+    end else if (bind_first) begin
+      for (integer k = 0; k < 8; k = k + 1) begin
+        if (3'(head_num - k[2:0]) >= 3'(head_num - bind_num)) pushed_next[k] = 1'b0;
+      end
+    end
+    if (push_out) begin
+      pushed_next[head_num_after_pop] = 1'b1;
+    end
+    for (integer k = 0; k < 8; k = k + 1) begin
+      distance = head_num_next - k[2:0];
+      if (distance == 3'd0 || distance > 3'd4) pushed_next[k] = 1'b0;
     end
   end
 
   always @(posedge clk) begin
     if (rst || !fifo_rd_active) begin
       shadow_valid_reg <= 8'd0;
+      pushed_reg <= 8'd0;
     end else begin
       shadow_valid_reg <= shadow_valid_reg & ~dropped;
+      pushed_reg <= pushed_next;
       if (capture) begin
-        shadow_tod_reg[write_num] <= tod_base;
+        shadow_tod_reg[write_num]   <= tod_base;
         shadow_valid_reg[write_num] <= 1'b1;
       end
     end
@@ -90,7 +124,7 @@ module sq_mac_rx_ts_checker #(
 
   always @(posedge clk) begin
     if (rst) begin
-      first_pipe_reg <= {PIPE{1'b0}};
+      first_pipe_reg   <= {PIPE{1'b0}};
       excused_pipe_reg <= 3'd0;
     end else begin
       first_pipe_reg <= {first_pipe_reg[PIPE-2:0], fifo_rd_valid && fifo_rd_data[32]};
@@ -128,6 +162,8 @@ module sq_mac_rx_ts_checker #(
       |-> shadow_valid_reg[bind_num] && entry_tod == shadow_tod_reg[bind_num]);
   a_bind_present :
   assert property (bind_first && shadow_valid_reg[bind_num] |-> match);
+  a_late_keeps_numbering :
+  assert property (bind_first && !match && late_frame |-> head_num_after_pop == head_num);
   a_queue_count :
   assert property (queue_count == 3'($countones(shadow_valid_reg)));
   a_first_latency :
@@ -143,30 +179,30 @@ endmodule
 bind sq_mac_rx_ts sq_mac_rx_ts_checker #(
     .TOD_W(TOD_W)
 ) checker_inst (
-    .clk              (clk),
-    .rst              (rst),
-    .fifo_rd_valid    (fifo_rd_valid),
-    .fifo_rd_data     (fifo_rd_data),
-    .fifo_rd_active   (fifo_rd_active),
-    .fifo_rd_ready    (fifo_rd_ready),
-    .capture          (capture),
-    .tod_base         (tod_base),
-    .bind_first       (bind_first),
-    .bind_num         (bind_num),
-    .head_num         (head_num_reg),
+    .clk               (clk),
+    .rst               (rst),
+    .fifo_rd_valid     (fifo_rd_valid),
+    .fifo_rd_data      (fifo_rd_data),
+    .fifo_rd_active    (fifo_rd_active),
+    .fifo_rd_ready     (fifo_rd_ready),
+    .capture           (capture),
+    .tod_base          (tod_base),
+    .bind_first        (bind_first),
+    .bind_num          (bind_num),
+    .head_num          (head_num_reg),
     .head_num_after_pop(head_num_after_pop),
-    .count_after_pop  (count_after_pop),
-    .bind_slide       (bind_slide),
-    .match            (match),
-    .entry_phase_valid(match_entry[QUEUE_W-1]),
-    .entry_tod        (match_entry[TOD_W-1:0]),
-    .evt_ts_mismatch  (evt_ts_mismatch),
-    .m_rx_valid       (m_rx_valid),
-    .m_rx_first       (m_rx_first),
-    .m_rx_last        (m_rx_last),
-    .m_rx_keep        (m_rx_keep),
-    .m_rx_status      (m_rx_status),
-    .m_rx_ts          (m_rx_ts),
-    .m_rx_ts_valid    (m_rx_ts_valid),
-    .queue_count      (count_reg)
+    .count_after_pop   (count_after_pop),
+    .bind_slide        (bind_slide),
+    .match             (match),
+    .entry_phase_valid (match_entry[QUEUE_W-1]),
+    .entry_tod         (match_entry[TOD_W-1:0]),
+    .evt_ts_mismatch   (evt_ts_mismatch),
+    .m_rx_valid        (m_rx_valid),
+    .m_rx_first        (m_rx_first),
+    .m_rx_last         (m_rx_last),
+    .m_rx_keep         (m_rx_keep),
+    .m_rx_status       (m_rx_status),
+    .m_rx_ts           (m_rx_ts),
+    .m_rx_ts_valid     (m_rx_ts_valid),
+    .queue_count       (count_reg)
 );
