@@ -446,8 +446,9 @@ binder's ``capture`` and ``tod_base``. It asserts that:
 * a first word without a timestamp pulses ``evt_ts_mismatch``, unless
   ``dmtd_phase_valid`` has been low or the bit-slide is above 19, and a
   frame that pulses it has no timestamp,
-* every frame is found in the queue, unless the read side turns inactive
-  before its lookup (``must_bind`` in the wrapper).
+* every frame no more than two events behind the newest is found in the
+  queue, whatever happened to the frames before it, unless the read side
+  turns inactive before its lookup (``must_bind`` in the wrapper).
 
 Without ``multiclock`` the falling-edge flops of the sampler would stop the
 flow, so the ``bmc``, ``late`` and ``cover`` tasks turn them into
@@ -576,18 +577,30 @@ frame (the tests catch it on host frames through their counters).
 Finding
 ^^^^^^^
 
-6. ``sq_mac_rx_ts`` can bind a frame to the capture of a later SFD event
-   when a frame reaches its lookup more than three events late (task
-   ``late``). In the trace the queue is full and the oldest capture, that of
-   frame 0, has been pushed out. Frame 0 then misses, which is right, and the
-   mismatch empties the queue and takes 0 as the last event seen, as the
-   RX timestamps section of the MAC document says. The captures of the frames
-   after it are dropped with it, and the next capture, which belongs to a later SFD, is
-   numbered 1. Frame 1 finds it and leaves with a valid timestamp taken at
-   another frame's SFD. Four more SFDs must be captured before a frame's first
-   word reaches the lookup, so only a burst of runts or false carriers far
-   shorter than a minimum frame can cause it. With at most two events of lag
-   (task ``bmc``) every frame is bound to its own capture.
+6. ``sq_mac_rx_ts`` could bind a frame to the capture of a later SFD event
+   when a frame reached its lookup more than three events late (task
+   ``late``). In the trace the queue was full and the oldest capture, that of
+   frame 0, had been pushed out. Frame 0 then missed, which is right, but the
+   mismatch emptied the queue and took 0 as the last event seen, as the RX
+   timestamps section of the MAC document said at the time. The captures of
+   the frames after it were dropped with it, and the next capture, which
+   belonged to a later SFD, was numbered 1. Frame 1 found it and left with a
+   valid timestamp taken at another frame's SFD. Four more SFDs must be
+   captured before a frame's first word reaches the lookup, so only a burst of
+   runts or false carriers far shorter than a minimum frame could cause it.
+
+   Fixed in the MAC document and the RTL. The binder now remembers the
+   numbers that the full queue pushed out and no frame has passed yet, up to
+   the four just behind the head. A frame carrying one of them misses and
+   leaves the queue and its numbering alone. Only a miss with any other
+   number, which means captures and frames no longer agree, empties the queue
+   and renumbers it from the frame's number. The wrapper's ``must_bind`` used
+   to excuse every frame after a miss, because the renumbering could cost
+   them their entries. It now requires every frame no more than two events
+   behind to bind, whatever came before it. ``late`` passes, and the bound
+   checker follows the same rule (``a_queue_count``, and
+   ``a_late_keeps_numbering`` for the numbering). The slipped numbering of
+   the mismatch test still renumbers, because no entry was pushed out there.
 
 Concurrent assertions
 ^^^^^^^^^^^^^^^^^^^^^
@@ -617,9 +630,10 @@ in ``top_oc_master``.
        zero timestamp
      - ``a_whole_frame``, ``a_whole_frame_end``, ``a_abort_zero``
    * - a frame takes the capture of its own number and drops the older ones,
-       present captures are found, queue count
-     - ``a_bind_own_number``, ``a_bind_present``, ``a_queue_count`` in
-       ``sq_mac_rx_ts_checker``
+       present captures are found, queue count, a late frame's miss keeps the
+       numbering
+     - ``a_bind_own_number``, ``a_bind_present``, ``a_queue_count``,
+       ``a_late_keeps_numbering`` in ``sq_mac_rx_ts_checker``
    * - first word 5 cycles from FIFO to bus, an unbound first word is a
        counted mismatch or has a known excuse
      - ``a_first_latency``, ``a_mismatch_unbound``, ``a_unbound_counted``

@@ -210,26 +210,18 @@ module sq_mac_rx_ts_props #(
     end
   end
 
-  // Frames that must bind: in order after a frame that bound, or the first
-  // frame of an activation, and no more than two events behind the newest.
-  logic       any_first;
-  logic [2:0] prev_num;
-  logic       prev_must;
-  logic       must_bind;
+  // Frames that must bind: no more than two events behind the newest,
+  // whatever happened to the frames before them. A late frame's miss keeps
+  // the queue's numbering, so it cannot cost the frames after it their entries.
+  logic must_bind;
 
-  assign must_bind = head_first && distance <= 3'd2
-      && (!any_first || (prev_must && head_num == prev_num + 3'd1));
+  assign must_bind = head_first && distance <= 3'd2;
 
   always @(posedge clk) begin
     if (rst || !fifo_rd_active) begin
-      next_num  <= '0;
-      any_first <= 1'b0;
-      prev_must <= 1'b0;
+      next_num <= '0;
     end else if (head_first) begin
-      next_num  <= head_num + 3'd1;
-      any_first <= 1'b1;
-      prev_num  <= head_num;
-      prev_must <= must_bind;
+      next_num <= head_num + 3'd1;
     end
   end
 
