@@ -488,31 +488,31 @@ Results
      - abc bmc3
      - 40
      - pass
-     - 3 to 7 min
+     - 3.2 min
    * - ``sq_mac_rx_ts``
      - ``late``
      - abc bmc3
      - 40
-     - fail (finding 6)
-     - 20 s
+     - pass (finding 6, fixed)
+     - 10.8 min
    * - ``sq_mac_rx_ts``
      - ``cover``
      - smtbmc yices
      - 40
      - every cover reached
-     - 35 s
+     - 24 s
    * - ``sq_mac_rx_ts``
      - ``edges``
      - abc bmc3
      - 64 half cycles
      - pass
-     - 6.5 min
+     - 3.8 min
    * - ``sq_mac_rx_ts``
      - ``edges_cover``
      - smtbmc yices
      - 48 half cycles
      - every cover reached
-     - 65 s
+     - 43 s
 
 The ``sq_mac_tx`` cover task reaches a whole completion at step 38, an abort
 after a link drop in each of the preamble (step 5), data, padding and FCS
@@ -521,7 +521,9 @@ tagged frame without a reset in between (step 46), and a completion after a
 reset.
 
 abc pdr did not close the RX proof within 15 minutes, so the RX tasks are
-bounded. The 40 cycles of the ``bmc`` task include a reset, a flush of 5 cycles and the activation, the
+bounded. The RX times were measured one task at a time, with at most one
+other solver or simulation running. ``late`` used about 70 % of its 900 s
+timeout. The 40 cycles of the ``bmc`` task include a reset, a flush of 5 cycles and the activation, the
 first bound frame (reached at cycle 19), a frame whose queue is cleared before
 its lookup (19), three entries in the queue (19), a third bound frame (23)
 and the numbering passing 7 (23). With half cycles the first bound frame
@@ -597,7 +599,8 @@ Finding
    and renumbers it from the frame's number. The wrapper's ``must_bind`` used
    to excuse every frame after a miss, because the renumbering could cost
    them their entries. It now requires every frame no more than two events
-   behind to bind, whatever came before it. ``late`` passes, and the bound
+   behind to bind, whatever came before it. ``late`` passes at depth 40, and
+   so do ``bmc`` and ``edges`` with the stronger ``must_bind``. The bound
    checker follows the same rule (``a_queue_count``, and
    ``a_late_keeps_numbering`` for the numbering). The slipped numbering of
    the mismatch test still renumbers, because no entry was pushed out there.
@@ -614,7 +617,9 @@ keeps every capture under the number the queue gives it, with its time, and
 drops it as the RX timestamps section of the MAC document drops queue
 entries. The RX numbering itself (capture
 n for SFD event n) is checked only by the proof, because the mismatch test
-slips the numbering on purpose. All of them hold in both MAC test builds and
+slips the numbering on purpose. No test delivers a frame late enough to
+lose its entry, so ``a_late_keeps_numbering`` is never triggered in
+simulation and the late case rests on the ``late`` proof. All of them hold in both MAC test builds and
 in ``top_oc_master``.
 
 .. list-table::
