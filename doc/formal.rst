@@ -446,8 +446,9 @@ binder's ``capture`` and ``tod_base``. It asserts that:
 * a first word without a timestamp pulses ``evt_ts_mismatch``, unless
   ``dmtd_phase_valid`` has been low or the bit-slide is above 19, and a
   frame that pulses it has no timestamp,
-* every frame is found in the queue, unless the read side turns inactive
-  before its lookup (``must_bind`` in the wrapper).
+* every frame no more than two events behind the newest is found in the
+  queue, whatever happened to the frames before it, unless the read side
+  turns inactive before its lookup (``must_bind`` in the wrapper).
 
 Without ``multiclock`` the falling-edge flops of the sampler would stop the
 flow, so the ``bmc``, ``late`` and ``cover`` tasks turn them into
@@ -487,31 +488,31 @@ Results
      - abc bmc3
      - 40
      - pass
-     - 3 to 7 min
+     - 3.2 min
    * - ``sq_mac_rx_ts``
      - ``late``
      - abc bmc3
      - 40
-     - fail (finding 6)
-     - 20 s
+     - pass (finding 6, fixed)
+     - 10.8 min
    * - ``sq_mac_rx_ts``
      - ``cover``
      - smtbmc yices
      - 40
      - every cover reached
-     - 35 s
+     - 24 s
    * - ``sq_mac_rx_ts``
      - ``edges``
      - abc bmc3
      - 64 half cycles
      - pass
-     - 6.5 min
+     - 3.8 min
    * - ``sq_mac_rx_ts``
      - ``edges_cover``
      - smtbmc yices
      - 48 half cycles
      - every cover reached
-     - 65 s
+     - 43 s
 
 The ``sq_mac_tx`` cover task reaches a whole completion at step 38, an abort
 after a link drop in each of the preamble (step 5), data, padding and FCS
@@ -520,7 +521,9 @@ tagged frame without a reset in between (step 46), and a completion after a
 reset.
 
 abc pdr did not close the RX proof within 15 minutes, so the RX tasks are
-bounded. The 40 cycles of the ``bmc`` task include a reset, a flush of 5 cycles and the activation, the
+bounded. The RX times were measured one task at a time, with at most one
+other solver or simulation running. ``late`` used about 70 % of its 900 s
+timeout. The 40 cycles of the ``bmc`` task include a reset, a flush of 5 cycles and the activation, the
 first bound frame (reached at cycle 19), a frame whose queue is cleared before
 its lookup (19), three entries in the queue (19), a third bound frame (23)
 and the numbering passing 7 (23). With half cycles the first bound frame
@@ -576,18 +579,31 @@ frame (the tests catch it on host frames through their counters).
 Finding
 ^^^^^^^
 
-6. ``sq_mac_rx_ts`` can bind a frame to the capture of a later SFD event
-   when a frame reaches its lookup more than three events late (task
-   ``late``). In the trace the queue is full and the oldest capture, that of
-   frame 0, has been pushed out. Frame 0 then misses, which is right, and the
-   mismatch empties the queue and takes 0 as the last event seen, as the
-   RX timestamps section of the MAC document says. The captures of the frames
-   after it are dropped with it, and the next capture, which belongs to a later SFD, is
-   numbered 1. Frame 1 finds it and leaves with a valid timestamp taken at
-   another frame's SFD. Four more SFDs must be captured before a frame's first
-   word reaches the lookup, so only a burst of runts or false carriers far
-   shorter than a minimum frame can cause it. With at most two events of lag
-   (task ``bmc``) every frame is bound to its own capture.
+6. ``sq_mac_rx_ts`` could bind a frame to the capture of a later SFD event
+   when a frame reached its lookup more than three events late (task
+   ``late``). In the trace the queue was full and the oldest capture, that of
+   frame 0, had been pushed out. Frame 0 then missed, which is right, but the
+   mismatch emptied the queue and took 0 as the last event seen, as the RX
+   timestamps section of the MAC document said at the time. The captures of
+   the frames after it were dropped with it, and the next capture, which
+   belonged to a later SFD, was numbered 1. Frame 1 found it and left with a
+   valid timestamp taken at another frame's SFD. Four more SFDs must be
+   captured before a frame's first word reaches the lookup, so only a burst of
+   runts or false carriers far shorter than a minimum frame could cause it.
+
+   Fixed in the MAC document and the RTL. The binder now remembers the
+   numbers that the full queue pushed out and no frame has passed yet, up to
+   the four just behind the head. A frame carrying one of them misses and
+   leaves the queue and its numbering alone. Only a miss with any other
+   number, which means captures and frames no longer agree, empties the queue
+   and renumbers it from the frame's number. The wrapper's ``must_bind`` used
+   to excuse every frame after a miss, because the renumbering could cost
+   them their entries. It now requires every frame no more than two events
+   behind to bind, whatever came before it. ``late`` passes at depth 40, and
+   so do ``bmc`` and ``edges`` with the stronger ``must_bind``. The bound
+   checker follows the same rule (``a_queue_count``, and
+   ``a_late_keeps_numbering`` for the numbering). The slipped numbering of
+   the mismatch test still renumbers, because no entry was pushed out there.
 
 Concurrent assertions
 ^^^^^^^^^^^^^^^^^^^^^
@@ -601,7 +617,9 @@ keeps every capture under the number the queue gives it, with its time, and
 drops it as the RX timestamps section of the MAC document drops queue
 entries. The RX numbering itself (capture
 n for SFD event n) is checked only by the proof, because the mismatch test
-slips the numbering on purpose. All of them hold in both MAC test builds and
+slips the numbering on purpose. No test delivers a frame late enough to
+lose its entry, so ``a_late_keeps_numbering`` is never triggered in
+simulation and the late case rests on the ``late`` proof. All of them hold in both MAC test builds and
 in ``top_oc_master``.
 
 .. list-table::
@@ -617,9 +635,10 @@ in ``top_oc_master``.
        zero timestamp
      - ``a_whole_frame``, ``a_whole_frame_end``, ``a_abort_zero``
    * - a frame takes the capture of its own number and drops the older ones,
-       present captures are found, queue count
-     - ``a_bind_own_number``, ``a_bind_present``, ``a_queue_count`` in
-       ``sq_mac_rx_ts_checker``
+       present captures are found, queue count, a late frame's miss keeps the
+       numbering
+     - ``a_bind_own_number``, ``a_bind_present``, ``a_queue_count``,
+       ``a_late_keeps_numbering`` in ``sq_mac_rx_ts_checker``
    * - first word 5 cycles from FIFO to bus, an unbound first word is a
        counted mismatch or has a known excuse
      - ``a_first_latency``, ``a_mismatch_unbound``, ``a_unbound_counted``
