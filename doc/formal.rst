@@ -22,8 +22,9 @@ file without one is a single task), so a proof added later, such as the
 task as it ends (file, task, result, SymbiYosys status, seconds, mode and
 engine) and a closing summary line, and exits non-zero unless every task
 passed: a failed, undecided (``UNKNOWN``), errored or timed-out task fails
-the run. Each task keeps its timeout from its ``.sby`` file (600 s), and
-``FORMAL_TIMEOUT`` (default 1200 s) stops a task that overruns it anyway.
+the run. Each task keeps its timeout from its ``.sby`` file (600 s to
+2,400 s), and ``FORMAL_TIMEOUT`` (default 3,000 s) stops a task that overruns
+it anyway.
 Logs and work directories go to ``build/formal``.
 
 Runtime: ``make formal`` took 84 s wall clock (105 s of CPU) for the 13
@@ -522,8 +523,8 @@ reset.
 
 abc pdr did not close the RX proof within 15 minutes, so the RX tasks are
 bounded. The RX times were measured one task at a time, with at most one
-other solver or simulation running. ``late`` used about 70 % of its 900 s
-timeout. The 40 cycles of the ``bmc`` task include a reset, a flush of 5 cycles and the activation, the
+other solver or simulation running. ``late`` took 645 s, so the RX tasks
+have a timeout of 2,400 s to leave room on a loaded machine. The 40 cycles of the ``bmc`` task include a reset, a flush of 5 cycles and the activation, the
 first bound frame (reached at cycle 19), a frame whose queue is cleared before
 its lookup (19), three entries in the queue (19), a third bound frame (23)
 and the numbering passing 7 (23). With half cycles the first bound frame

@@ -6,12 +6,12 @@
 # and a summary line, and exits non-zero unless every task passed: a failed,
 # undecided (UNKNOWN), errored or timed-out task fails the run. Each task
 # keeps its own timeout from its .sby file, and FORMAL_TIMEOUT (seconds,
-# default 1200) stops a task that overruns it anyway.
+# default 3000) stops a task that overruns it anyway.
 set -u
 here=$(cd "$(dirname "$0")" && pwd)
 build=$(cd "$here/../.." && pwd)/build/formal
 jobs=${FORMAL_JOBS:-$(nproc 2>/dev/null || echo 4)}
-limit=${FORMAL_TIMEOUT:-1200}
+limit=${FORMAL_TIMEOUT:-3000}
 mkdir -p "$build"
 
 # one "file task" pair per line; task "-" for a file without tasks

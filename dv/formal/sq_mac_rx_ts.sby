@@ -6,7 +6,7 @@ edges half
 edges_cover half
 
 [options]
-timeout 900
+timeout 2400
 bmc: mode bmc
 bmc: depth 40
 late: mode bmc
