@@ -222,3 +222,43 @@ to ``dv/run_tests.py -k``). Every test named here passes.
        ``fault_mgr_oc::first_parent_not_a_loss``. Top level:
        ``top_oc_cold_start::test_oc_cold_start_one_pass`` fails on any lock-loss
        record
+   * - F-3
+     - The source of a held-word crossing is reset again while the
+       destination is still in reset after power-up. A stale synchronized
+       copy of the other side's reset let a toggle be cleared after the other
+       side had left reset, so a word was delivered twice or lost. The pulse
+       synchronizer gave a phantom pulse in the same case
+     - high
+     - no reset moves a toggle. The acknowledge only copies the synchronized
+       request, waits in a destination reset alone, and discards the word
+       only when the destination also sees the source in reset
+     - formal ``sq_sync_handshake:overlap``, ``:powerup``, ``:stall``,
+       ``sq_sync_pulse:overlap``; ``common_reset_orders`` (random resets in
+       every order against a scoreboard), ``common_wrappers::sync_handshake_resets``.
+       Top level: ``top_oc_master::test_oc_domain_resets``,
+       ``top_bc_resets::test_bc_domain_resets``
+   * - F-4
+     - A write reset of the async FIFO while the read side is still finishing
+       the previous flush. The write side took the old acknowledge for its
+       new request, went active for a few cycles, wrote a word and left it
+       unflushed, and the read side read it later
+     - high
+     - a flush request rises only once the previous acknowledge is low
+       again, a hold level tells the other side of a reset at once, the
+       acknowledge follows the request also in reset, and the handshake
+       synchronizers are never reset
+     - formal ``sq_async_fifo:strict``, ``:live``, ``:cover``;
+       ``common_reset_orders``, ``common_wrappers::async_fifo_traffic_and_resets``,
+       ``mac::rx_reset_rx_domain``, ``mac::rx_reset_ref_domain``. Top level:
+       ``top_oc_master::test_oc_domain_resets``
+   * - F-5
+     - A frame reaches the RX timestamp lookup more than three SFD events
+       late (a burst of runts or false carriers). Its capture has left the
+       full queue, and the renumbering after the miss bound the next frame to
+       a later SFD's capture with a valid timestamp
+     - high
+     - a miss on a number that the full queue pushed out keeps the queue and
+       its numbering, and only other misses renumber
+     - formal ``sq_mac_rx_ts:late``, ``:bmc``, ``:edges``; the checker's
+       ``a_late_keeps_numbering``; ``mac::rx_mismatch_and_recovery`` for the
+       renumbering path. No simulation test makes a frame late
