@@ -23,7 +23,7 @@ list_tasks() {
       /^\[/ { in_tasks = ($0 ~ /^\[tasks\]/); next }
       in_tasks {
         sub(/#.*/, ""); sub(/:.*/, "")
-        for (i = 1; i <= NF; i++) print $i
+        if (NF > 0) print $1
       }' "$sby")
     if [ -z "$tasks" ]; then
       echo "$name -"
