@@ -14,25 +14,14 @@ Failing or incomplete checks
 
    * - check
      - status and reason
-   * - ``make formal``, task ``sq_sync_handshake:overlap``
-     - fails. When the source is reset again while the destination is still
-       in reset (resets that overlap after power-up), the source can clear
-       its request after the destination has left reset, so a word can be
-       delivered twice or lost. Resets that do not overlap pass. Not fixed yet
-   * - ``make formal``, task ``sq_async_fifo:strict``
-     - fails. A reset that starts while the other side is still finishing the
-       previous flush handshake lets that side report active for a few
-       cycles before it drops out again. No data is exposed, but the rule in
-       ``internal.rst`` (both sides inactive until both are out of reset) is
-       broken. Not fixed yet
    * - formal depth
-     - the async FIFO and event log proofs are bounded (50 and 48 steps), and
-       depth 50 does not reach a pop, a flush and a refill to full. The MAC
-       TX tag completion has no proof yet
-   * - concurrent assertions
-     - the formal properties of delivery latency, data order after a flush
-       and the event log balance have no concurrent SVA counterpart in the
-       bound checkers yet
+     - the MAC RX timestamp binding proof is bounded (40 cycles, 64 half
+       cycles for the task with both sampling edges), and it takes MAC RX and
+       the CDC FIFO as free inputs under the timing assumptions listed in
+       ``doc/formal.rst``. Every other task is a full proof
+   * - power-up from random contents
+     - proved for the handshake only. The async FIFO, the event log and the
+       MAC proofs start from reset
    * - ``make formal``, ``make synth``
      - not part of the test command
    * - mutants
@@ -54,13 +43,21 @@ Targets not yet met or not yet measured
    * - target
      - status
    * - 62.5 MHz at the SG13G2 slow corner
-     - every unit meets 16 ns on a pre-placement wire-load estimate
-       (``make synth``). The whole top was synthesized for the OC but its
-       timing run did not finish in 27 minutes, the BC top was not
-       synthesized, and place and route (``make pnr``) has not been run, so
-       there is no hold, fast-corner or routed figure
-   * - gate-level check
-     - the synthesized netlist has not been simulated, from X or otherwise
+     - both tops meet 16 ns on a netlist estimate (worst slack 1.61 ns OC,
+       1.60 ns BC, ``make synth``). Only the DDMTD and host TX units are laid
+       out (``syn/pnr.sh``), with no router violation and positive setup and
+       hold at both corners. The other ten units and the tops were not laid
+       out, so ``make pnr`` has not run over its whole list
+   * - hold margin of the host TX layout
+     - 0.03 ns at the fast corner, from a drop counter to its output port,
+       short of the 0.2 ns repair target
+   * - layout run time
+     - a unit of 5,000 to 10,000 cells took about 85 minutes on the shared
+       machine, about 20 minutes of it per routing step in pin access
+   * - gate-level test
+     - the top-level test on a netlist (``make gate-sim``) did not finish its
+       Verilator build (1,181 C++ files, stopped after 40 minutes), so no
+       top-level test has run on a netlist
    * - sequenceId wrap of the block's own messages
      - the block's own Sync and Delay_Req sequenceId counters never wrap in a
        top-level run, because 65,536 Syncs take 268 million cycles. The wrap
@@ -87,6 +84,17 @@ Limitations of the units
      - a gap of the source inside a PTP frame shows only as an abort and no
        counter records it. The 8-cycle SFD guard after the FIFO becomes
        active is not exercised by any test
+   * - MAC
+     - SFD event numbers are 3 bits wide, so a frame that reached the RX
+       timestamp lookup eight or more SFD events late would alias. The
+       16-word CDC FIFO and the shortest preamble keep the lag well below
+       that, but no proof covers a lag beyond six events, and no simulation
+       test makes a frame late at all (the case rests on the ``late`` proof)
+   * - crossings
+     - the request and acknowledge toggles of ``sq_sync_handshake`` and the
+       toggle of ``sq_sync_pulse`` have no reset value, because no reset may
+       move them. A power-up with all resets asserted together lines them up
+       (proved from random contents by ``sq_sync_handshake:powerup``)
    * - PTP frame engine
      - one-step masters are not supported (their Sync reports a lost
        Follow_Up), 802.1Q tags and IPv4 options send the frame to the host,
@@ -98,8 +106,7 @@ Limitations of the units
    * - time of day
      - rate trim saturates at 2^19 units (8 ns) per cycle in either direction
    * - delay engine
-     - the asymmetry factor is 0 for a coefficient at or below -1. The
-       coarse-set stage has the least timing margin (1.42 ns)
+     - the asymmetry factor is 0 for a coefficient at or below -1
    * - DDMTD
      - the deglitch threshold must be at least 8 times the RMS jitter in
        detector LSBs, or clean beats can be flagged. Lowering the threshold
@@ -128,8 +135,7 @@ Limitations of the units
      - phase jump and servo saturation count as loss of reference only in
        LOCKED. During acquisition the stage timeouts cover them
    * - RAM wrapper
-     - the mapping onto SG13G2 macros (define ``SQ_SRAM_MACROS``) is
-       simulated on the PDK's macro model but has not been through place and
-       route
+     - the mapping onto SG13G2 macros (define ``SQ_SRAM_MACROS``) has been
+       through place and route in the host TX unit only
    * - counters
      - saturation at 2^32 - 1 is not tested
