@@ -86,9 +86,9 @@ Limitations of the units
        active is not exercised by any test
    * - MAC
      - SFD event numbers are 3 bits wide, so a frame that reached the RX
-       timestamp lookup eight or more SFD events late would alias. The
-       16-word CDC FIFO and the shortest preamble keep the lag well below
-       that, but no proof covers a lag beyond six events, and no simulation
+       timestamp lookup eight or more SFD events late would alias. A 16-word CDC FIFO and a
+       preamble of several words should keep the lag well below that, but
+       this is an argument, and no proof covers a lag beyond six events, and no simulation
        test makes a frame late at all (the case rests on the ``late`` proof)
    * - crossings
      - the request and acknowledge toggles of ``sq_sync_handshake`` and the
