@@ -5,7 +5,7 @@ JOBS ?= $(shell nproc)
 BUILDS := oc bc
 LINT_WAIVERS := -Wno-DECLFILENAME
 
-.PHONY: all lint test elab mutants mutants-ci formal synth synth-top clean
+.PHONY: all lint test coverage elab mutants mutants-ci formal synth synth-top clean
 
 SYNTH_UNITS := pcs mac ptp tod dmtd delay servo regs host_tx host_rx fault_mgr port_sel
 
@@ -21,6 +21,10 @@ lint:
 
 test:
 	$(PYTHON) dv/run_tests.py -j $(JOBS)
+
+# reads the coverage data of the last make test, so it runs after it
+coverage:
+	$(PYTHON) dv/coverage.py
 
 elab:
 	@for b in $(BUILDS); do \

@@ -8,6 +8,7 @@ reported, but their failure does not fail the run.
 
 import argparse
 import importlib.util
+import json
 import os
 import sys
 import time
@@ -91,6 +92,13 @@ def main():
         print("no tests selected")
         return 1
     known = known_failures()
+    # the stamp tells make coverage which run its data files must come from
+    sim.BUILD.mkdir(parents=True, exist_ok=True)
+    (sim.BUILD / "test_run.json").write_text(json.dumps({
+        "start": time.time(),
+        "coverage": sim.coverage_enabled(),
+        "tests": [t["name"] for t in tests],
+    }))
     results = []
     with ProcessPoolExecutor(max_workers=args.jobs) as pool:
         futures = [pool.submit(run_one, t) for t in tests]

@@ -22,6 +22,15 @@ VERILATOR_ARGS = [
     "--x-initial", "unique",
 ]
 
+# Line, branch and covergroup coverage is on unless SQ_COVERAGE=0. Each test writes
+# build/<name>/coverage.dat, which make coverage merges.
+COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
+COVER_LIST = "rtl/sva/cover.f"
+
+
+def coverage_enabled():
+    return os.environ.get("SQ_COVERAGE", "1") != "0"
+
 
 def read_filelist(path):
     """Expand a .f file into source paths and -G parameters."""
@@ -59,6 +68,9 @@ def run(name, toplevel, sources, test_module, test_dir, parameters=None,
         params.update(p)
         incdirs += i
     srcs += [str(ROOT / s) for s in sources]
+    coverage = coverage_enabled()
+    if coverage:
+        srcs += read_filelist(ROOT / COVER_LIST)[0]
     params.update(parameters or {})
     seen, ordered = set(), []
     for s in srcs:
@@ -66,6 +78,9 @@ def run(name, toplevel, sources, test_module, test_dir, parameters=None,
             seen.add(s)
             ordered.append(s)
     build_dir = BUILD / name
+    coverage_file = build_dir / "coverage.dat"
+    if coverage_file.exists():
+        coverage_file.unlink()
     runner = get_runner("verilator")
     runner.build(
         sources=ordered,
@@ -73,7 +88,7 @@ def run(name, toplevel, sources, test_module, test_dir, parameters=None,
         includes=incdirs,
         parameters=params,
         build_dir=str(build_dir),
-        build_args=VERILATOR_ARGS + list(extra_args),
+        build_args=VERILATOR_ARGS + (COVERAGE_ARGS if coverage else []) + list(extra_args),
         timescale=timescale,
         always=False,
     )
@@ -88,6 +103,7 @@ def run(name, toplevel, sources, test_module, test_dir, parameters=None,
         testcase=testcase,
         extra_env=env,
         results_xml=str(build_dir / f"results_{test_module}.xml"),
+        plusargs=[f"+verilator+coverage+file+{coverage_file}"] if coverage else [],
     )
     check_results(results)
     return results
