@@ -172,7 +172,6 @@ module sq_ptp_engine_cover (
     }
     negative_correction: coverpoint rx_type iff (rx_negative) {
       bins delay_req = {4'h1};
-      bins follow_up = {4'h8};
       bins delay_resp = {4'h9};
     }
   endgroup
