@@ -16,5 +16,15 @@ gone.
 A later draw only adds rows. A build error or a wall-clock time-out is never
 counted as a kill. The testbench's own cycle watchdog is.
 
-``make mutants`` runs every row. The ``ci`` column marks the rows whose unit
-tests pass, which CI runs with ``dv/mutants/run_mutants.py --ci``.
+``make mutants`` runs every row and is the CI target. A row fails the run
+when it is not killed. That includes a row whose copy did not build and a
+row with a test that could not run or ran out of time. The only exception is a row listed
+in ``dv/mutants/known_survivors.txt`` that ran and survived. Those rows are
+proved equivalent to the original with eqy (``dv/mutants/equivalence``), so
+no test can kill them, and the run reports them as known survivors. The
+``ci`` column marks the rows whose unit tests pass on the original RTL, and
+``make mutants-ci`` (``run_mutants.py --ci``) runs only those. Every row is
+marked at present.
+
+The mutant builds turn coverage off (``SQ_COVERAGE=0``), because it only
+slows them.

@@ -1,13 +1,16 @@
 #!/usr/bin/env python3
 """Apply each mutant of the table to a copy of the tree and run its test.
 
-A mutant is killed when its test runs and fails, including by the
-testbench's cycle watchdog. A copy that does not build, or a wall-clock
-time-out, is reported as such and never counted as a kill.
+A mutant is killed when its tests run and one fails, including by the
+testbench's cycle watchdog. A copy that does not build, a test that could
+not run and a wall-clock time-out are reported as such and never counted as
+a kill. The run fails on every row that is not killed, except a row of
+known_survivors.txt that ran and survived.
 """
 
 import argparse
 import csv
+import os
 import shutil
 import subprocess
 import sys
@@ -58,37 +61,57 @@ def prepare(row):
     return copy
 
 
-def outcome(copy):
-    """'killed', 'survived' or 'no-build' from the results files of the copy."""
-    results = list((copy / "build").glob("*/results_*.xml"))
-    if not results:
+def selected(copy, test):
+    """Names of the tests that run_tests.py -k test runs in the copy."""
+    listing = subprocess.run([sys.executable, str(copy / "dv" / "run_tests.py"), "--list", "-k", test],
+                             cwd=copy, capture_output=True, text=True)
+    return listing.stdout.split() if listing.returncode == 0 else []
+
+
+def outcome(copy, names):
+    """'killed', 'survived' or 'no-build' from the results files of the named tests.
+
+    A test with no results file could not run, and then the row is not
+    counted as killed even when another of its tests failed.
+    """
+    if not names:
         return "no-build"
-    for path in results:
-        tree = ET.parse(path)
-        for case in tree.iter("testcase"):
-            if case.find("failure") is not None or case.find("error") is not None:
-                return "killed"
-    return "survived"
+    killed = False
+    for name in names:
+        results = list((copy / "build" / name).glob("results_*.xml"))
+        if not results:
+            return "no-build"
+        for path in results:
+            cases = list(ET.parse(path).iter("testcase"))
+            if not cases:
+                return "no-build"
+            if any(case.find("failure") is not None or case.find("error") is not None
+                   for case in cases):
+                killed = True
+    return "killed" if killed else "survived"
 
 
 def run(row):
     copy = prepare(row)
     if copy is None:
         return row["id"], "line-gone"
+    # coverage is not needed here and only slows the builds
+    env = dict(os.environ, SQ_COVERAGE="0")
     verdicts = []
     for test in row["test"].split():
+        names = selected(copy, test)
         try:
             subprocess.run([sys.executable, str(copy / "dv" / "run_tests.py"), "-j", "1", "-k", test],
-                           cwd=copy, capture_output=True, text=True, timeout=TIMEOUT)
+                           cwd=copy, capture_output=True, text=True, timeout=TIMEOUT, env=env)
         except subprocess.TimeoutExpired:
             verdicts.append("timeout")
             continue
-        verdicts.append(outcome(copy))
-    if "killed" in verdicts:
-        return row["id"], "killed"
-    for verdict in ("timeout", "no-build", "survived"):
+        verdicts.append(outcome(copy, names))
+    for verdict in ("timeout", "no-build"):
         if verdict in verdicts:
             return row["id"], verdict
+    if "killed" in verdicts:
+        return row["id"], "killed"
     return row["id"], "survived"
 
 
@@ -112,12 +135,14 @@ def main():
         verdict = results[row["id"]]
         note = f"  known: {known[row['id']]}" if row["id"] in known else ""
         print(f"{row['id']} {verdict:10s} {row['file']}  ({row['test']}){note}")
-        if verdict != "killed" and row["ci"] == "yes" and row["id"] not in known:
+        # a known survivor is excused only when it ran and survived
+        if verdict != "killed" and not (verdict == "survived" and row["id"] in known):
             bad += 1
         if verdict == "killed" and row["id"] in known:
             print(f"{row['id']} is listed as a known survivor but was killed")
     killed = sum(v == "killed" for v in results.values())
-    print(f"{killed} of {len(rows)} killed")
+    excused = sum(results[r["id"]] == "survived" and r["id"] in known for r in rows)
+    print(f"{killed} of {len(rows)} killed, {excused} known survivors, {bad} failed")
     return 1 if bad else 0
 
 
