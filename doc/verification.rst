@@ -12,11 +12,12 @@ Testbench
 
 The testbench is split between a small Verilog harness and a Python model.
 
-The harness (``dv/tb/sq_tb_top.sv`` with ``sq_tb_plant.sv``,
-``sq_tb_serdes.sv`` and ``sq_tb_spi_dac.sv``) instantiates ``sq_ptp_top`` and makes every clock edge.
+The harness (``dv/tb/sq_tb_top.sv``) instantiates ``sq_ptp_top`` on the plant
+and SerDes models of ``sq_tb_loop.sv`` (``sq_tb_plant.sv``,
+``sq_tb_serdes.sv`` and ``sq_tb_spi_dac.sv``), which make every clock edge.
 It runs at a 1 fs precision so that sub-picosecond phases survive. We keep the
 edges in Verilog because a Python callback per edge would be far too slow for
-the run lengths we need.
+the run lengths we need. The model self-tests run ``sq_tb_loop`` on its own.
 
 .. list-table::
    :header-rows: 1
@@ -130,9 +131,10 @@ Every top-level test uses the test build (``DMTD_LOG2N`` 8, Sync interval
 4,096 cycles, PPS period 64,000 ns) from register reset values, except for
 the link delays, the asymmetry coefficient, the transport and the DAC ranges
 that a test programs. The testbench takes every parameter, the gain, slew,
-deglitch and frequency memory values included, from the build's file list
-(``rtl/sq_ptp_oc_test.f`` or ``rtl/sq_ptp_bc_test.f``), and the tests read the
-reset values they depend on from the same list.
+deglitch and frequency memory values included, from the test build's file
+list (``rtl/sq_ptp_test.f``), and the tests read the reset values they depend
+on from the same list. The list leaves out ``NUM_PORTS``, which the runner
+sets to 1 for the OC builds and 2 for ``top_bc``.
 
 The lock link has these delays (beyond the SerDes ports): own TX 20.5 ns, own
 RX 31.25 ns, master TX 12.75 ns, master RX 17 ns, fiber 487.3 ns slave to

@@ -603,7 +603,7 @@ below. ``servo_sat_single`` builds ``SAT_COUNT`` = 1 and runs
        outputs with no beat between, engagement in mid-ramp
      - pass
    * - ``locked_on_plant``
-     - the test-build reset gains of ``rtl/sq_ptp_oc_test.f`` on a VCXO
+     - the test-build reset gains of ``rtl/sq_ptp_test.f`` on a VCXO
        2 ppm off with 50 ps RMS noise and the range 0x2000 to 0xE000, no
        clamp and codes inside 0x3000 to 0xD000 over 16 locked intervals
      - pass

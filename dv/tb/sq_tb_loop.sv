@@ -1,4 +1,4 @@
-// Plant-only testbench for the model self-tests
+// Plant and SerDes models, the top of the model self-tests and the clock side of sq_tb_top
 `timescale 1ns / 1fs
 
 module sq_tb_loop #(

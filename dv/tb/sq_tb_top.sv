@@ -1,4 +1,4 @@
-// Top-level testbench: the block, its plant and the sampling points of the SerDes
+// Top-level testbench: the block on the plant and SerDes models of sq_tb_loop
 `timescale 1ns / 1fs
 
 module sq_tb_top #(
@@ -66,40 +66,29 @@ module sq_tb_top #(
   logic                    helper_dac_mosi;
   logic                    helper_dac_cs_n;
 
-  logic [            63:0] ref_time_fs;
-
   // per-port clock, for resets from Python
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     logic clk;
     assign clk = clk_rx[p];
   end
 
-  sq_tb_serdes #(
-      .NUM_PORTS(NUM_PORTS)
-  ) u_serdes (
-      .clk_ref          (clk_ref),
-      .clk_rx           (clk_rx),
-      .rst_rx           (rst_rx),
-      .ref_time_fs      (ref_time_fs),
-      .serdes_tx_data   (serdes_tx_data),
-      .serdes_rx_data   (serdes_rx_data),
-      .serdes_rx_bitslip(serdes_rx_bitslip)
-  );
-
-  sq_tb_plant #(
+  sq_tb_loop #(
       .NUM_PORTS (NUM_PORTS),
       .DMTD_LOG2N(DMTD_LOG2N)
-  ) u_plant (
-      .clk_ref        (clk_ref),
-      .clk_dmtd       (clk_dmtd),
-      .clk_rx         (clk_rx),
-      .ref_time_fs    (ref_time_fs),
-      .main_dac_sclk  (main_dac_sclk),
-      .main_dac_mosi  (main_dac_mosi),
-      .main_dac_cs_n  (main_dac_cs_n),
-      .helper_dac_sclk(helper_dac_sclk),
-      .helper_dac_mosi(helper_dac_mosi),
-      .helper_dac_cs_n(helper_dac_cs_n)
+  ) u_loop (
+      .clk_ref          (clk_ref),
+      .clk_dmtd         (clk_dmtd),
+      .clk_rx           (clk_rx),
+      .rst_rx           (rst_rx),
+      .serdes_tx_data   (serdes_tx_data),
+      .serdes_rx_data   (serdes_rx_data),
+      .serdes_rx_bitslip(serdes_rx_bitslip),
+      .main_dac_sclk    (main_dac_sclk),
+      .main_dac_mosi    (main_dac_mosi),
+      .main_dac_cs_n    (main_dac_cs_n),
+      .helper_dac_sclk  (helper_dac_sclk),
+      .helper_dac_mosi  (helper_dac_mosi),
+      .helper_dac_cs_n  (helper_dac_cs_n)
   );
 
   sq_ptp_top #(

@@ -745,10 +745,10 @@ async def setpoint_ramp(dut):
 
 
 def shipped_parameters():
-    """Reset values of the test build, as the OC test file list sets them."""
+    """Reset values of the test build, as its file list sets them."""
     root = Path(__file__).resolve().parents[3]
     params = {}
-    for line in (root / "rtl" / "sq_ptp_oc_test.f").read_text().splitlines():
+    for line in (root / "rtl" / "sq_ptp_test.f").read_text().splitlines():
         if line.startswith("-G"):
             key, value = line[2:].split("=", 1)
             params[key] = int(value, 0)

@@ -69,7 +69,7 @@ class Apb:
                 await RisingEdge(self.clk)
             else:
                 raise AssertionError(f"APB access to {addr:#x} never completed")
-            self.access_cycle = int(dut.u_plant.ref_cycles.value) - 1
+            self.access_cycle = int(dut.u_loop.u_plant.ref_cycles.value) - 1
             self.setup_cycle = self.access_cycle - 1
             value = int(dut.s_apb_prdata.value) if not write else 0
             if dut.s_apb_pslverr.value == 1:
@@ -153,8 +153,9 @@ class Env:
         self.role = role
         self.num_ports = num_ports
         self.rng = random.Random(seed)
-        default_list = "rtl/sq_ptp_oc_test.f" if num_ports == 1 else "rtl/sq_ptp_bc_test.f"
-        self.parameters = build_parameters(os.environ.get("SQ_BUILD_LIST", default_list))
+        self.parameters = build_parameters(os.environ.get("SQ_BUILD_LIST", "rtl/sq_ptp_test.f"))
+        # the test build list leaves the port count to the runner
+        self.parameters.setdefault("NUM_PORTS", int(dut.NUM_PORTS.value))
         self.parameters.update(parameters or {})
         if self.parameters["NUM_PORTS"] != num_ports:
             raise ValueError(f"build has {self.parameters['NUM_PORTS']} ports, test wants {num_ports}")
@@ -205,7 +206,7 @@ class Env:
     # bring-up
     async def start(self):
         dut = self.dut
-        plant = dut.u_plant
+        plant = dut.u_loop.u_plant
         plant.main_offset_ppt.value = int(self.vcxo_ppm * 1e6)
         plant.helper_offset_ppt.value = int(self.helper_ppm * 1e6)
         plant.noise_sigma_fs.value = self.link.noise_sigma_fs
@@ -225,7 +226,7 @@ class Env:
         dut.m_axis_tready.value = 1
         self.regs.apb = Apb(dut)
         self.apb = self.regs.apb
-        self.pump = WordPump(dut.u_serdes, self.far, self.clock.edges)
+        self.pump = WordPump(dut.u_loop.u_serdes, self.far, self.clock.edges)
         self.clock.pump = self.pump
         cocotb.start_soon(self.pump.tx_loop())
         for port in range(self.num_ports):
@@ -254,15 +255,15 @@ class Env:
     def connect(self, port=0, divider=None):
         far = self.far[port]
         phase = far.connect(divider)
-        self.dut.u_plant.rx_phase_fs[port].value = phase
+        self.dut.u_loop.u_plant.rx_phase_fs[port].value = phase
         self.rx_locked_mask |= 1 << port
-        self.dut.u_plant.rx_locked.value = self.rx_locked_mask
+        self.dut.u_loop.u_plant.rx_locked.value = self.rx_locked_mask
         return far.serdes.divider
 
     def disconnect(self, port=0):
         self.far[port].disconnect()
         self.rx_locked_mask &= ~(1 << port)
-        self.dut.u_plant.rx_locked.value = self.rx_locked_mask
+        self.dut.u_loop.u_plant.rx_locked.value = self.rx_locked_mask
 
     async def _pps_loop(self):
         while True:
@@ -274,7 +275,7 @@ class Env:
             self._check_dacs()
 
     def _check_dacs(self):
-        plant = self.dut.u_plant
+        plant = self.dut.u_loop.u_plant
         for name, code in (("main", int(plant.main_dac_code.value)),
                            ("helper", int(plant.helper_dac_code.value))):
             low, high = self.dac_range[name]
@@ -336,7 +337,7 @@ class Env:
         return self.clock.time_of(cycle)
 
     def cycles(self):
-        return int(self.dut.u_plant.ref_cycles.value)
+        return int(self.dut.u_loop.u_plant.ref_cycles.value)
 
     def cycles_per_second(self):
         wall = time.time() - self.wall_start

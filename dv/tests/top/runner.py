@@ -1,10 +1,10 @@
-"""Top-level tests of the ordinary clock build."""
+"""Top-level tests of the ordinary and boundary clock test builds."""
 
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[3]
 TB = ["dv/tb/sq_tb_spi_dac.sv", "dv/tb/sq_tb_plant.sv", "dv/tb/sq_tb_serdes.sv",
-      "dv/tb/sq_tb_top.sv"]
+      "dv/tb/sq_tb_loop.sv", "dv/tb/sq_tb_top.sv"]
 ARGS = ["--timing", "-Wno-ZERODLY", "-Wno-BLKSEQ"]
 
 
@@ -23,10 +23,11 @@ def checker_lists(build_list):
     return lists
 
 
-def entry(name, testcase, build_list="rtl/sq_ptp_oc_test.f", module="test_top"):
+def entry(name, testcase, num_ports=1, module="test_top"):
+    build_list = "rtl/sq_ptp_test.f"
     return dict(name=name, toplevel="sq_tb_top", sources=TB, test_module=module,
                 filelists=[build_list] + checker_lists(build_list), extra_args=ARGS,
-                testcase=testcase, seed=20261,
+                parameters={"NUM_PORTS": num_ports}, testcase=testcase, seed=20261,
                 extra_env={"SQ_BUILD_DIR": str(ROOT / "build" / name),
                            "SQ_BUILD_LIST": build_list})
 
@@ -35,5 +36,5 @@ TESTS = [
     entry("top_oc_slave", ["test_oc_slave_lock", "test_oc_relock_faults"]),
     entry("top_oc_master", ["test_oc_master_l2", "test_oc_master_udp", "test_oc_master_l2_an_off",
                             "test_oc_host_streams", "test_oc_domain_resets"]),
-    entry("top_bc", ["test_bc_failover"], "rtl/sq_ptp_bc_test.f", "test_bc"),
+    entry("top_bc", ["test_bc_failover"], 2, "test_bc"),
 ]

@@ -586,11 +586,11 @@ async def test_oc_relock_faults(dut):
 
     def jitter_burst():
         glitch["fs"] = now_fs()
-        env.dut.u_plant.noise_sigma_fs.value = 1_500_000
+        env.dut.u_loop.u_plant.noise_sigma_fs.value = 1_500_000
 
     async def calm():
         await env.wait_cycles(400)
-        env.dut.u_plant.noise_sigma_fs.value = link.noise_sigma_fs
+        env.dut.u_loop.u_plant.noise_sigma_fs.value = link.noise_sigma_fs
     cocotb.start_soon(calm())
     faults.append(await inject(env, "DDMTD glitch", jitter_burst, lambda: glitch.get("fs")))
 
@@ -799,7 +799,7 @@ async def test_oc_domain_resets(dut):
                      int(dut.s_apb_pready.value)))
     sender.cancel()
     # the reset may cut a DAC frame short, which the DAC receiver counts
-    env.spi_base = int(dut.u_plant.spi_violations.value)
+    env.spi_base = int(dut.u_loop.u_plant.spi_violations.value)
     await FallingEdge(dut.clk_ref)
     dut.rst_ref.value = 0
     dut.s_axis_tvalid.value = 0

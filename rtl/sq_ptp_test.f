@@ -1,5 +1,5 @@
+// Test build of the OC and the BC, NUM_PORTS comes from the test runner
 -f rtl/sq_ptp.f
--GNUM_PORTS=2
 -GDMTD_LOG2N=8
 -GPPS_PERIOD_NS=64000
 -GSYNC_INTERVAL_RESET=4096
