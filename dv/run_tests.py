@@ -91,6 +91,8 @@ def main():
     if not tests:
         print("no tests selected")
         return 1
+    # the top-level tests take longest, so they start first
+    tests.sort(key=lambda t: t["group"] != "top")
     known = known_failures()
     # the stamp tells make coverage which run its data files must come from
     sim.BUILD.mkdir(parents=True, exist_ok=True)
