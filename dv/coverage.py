@@ -66,35 +66,56 @@ def verilator_coverage(*args):
         raise CoverageError(f"verilator_coverage {' '.join(args[:1])} failed:\n{result.stderr}")
 
 
-def read_info(path):
-    """Line and branch counts of the RTL files, keyed by path relative to the root."""
+def rtl_path(source):
+    """Path relative to the root for an RTL file, None for testbench and checker files."""
+    try:
+        rel = Path(source).resolve().relative_to(ROOT).as_posix()
+    except ValueError:
+        return None
+    return rel if rel.startswith("rtl/") and not rel.startswith("rtl/sva/") else None
+
+
+def read_lines(path):
+    """Line counts of the RTL files from the DA records of verilator_coverage --write-info."""
     lines = defaultdict(dict)
-    branches = defaultdict(dict)
     current = None
     for raw in path.read_text().splitlines():
         if raw.startswith("SF:"):
-            source = Path(raw[3:]).resolve()
-            try:
-                rel = source.relative_to(ROOT).as_posix()
-            except ValueError:
-                rel = None
-            current = rel if rel and rel.startswith("rtl/") and not rel.startswith("rtl/sva/") else None
+            current = rtl_path(raw[3:])
         elif raw == "end_of_record":
             current = None
-        elif current is None:
-            continue
         elif raw.startswith("DA:"):
-            number, count = raw[3:].split(",")[:2]
-            line = int(number)
-            lines[current][line] = lines[current].get(line, 0) + int(count)
-        elif raw.startswith("BRDA:"):
-            number, block, branch, count = raw[5:].split(",", 3)
-            key = (int(number), block, branch)
-            hits = 0 if count == "-" else int(count)
-            branches[current][key] = branches[current].get(key, 0) + hits
-        elif raw.split(":", 1)[0] not in ("TN", "FN", "FNDA", "FNF", "FNH", "LF", "LH", "BRF", "BRH"):
+            if current is not None:
+                number, count = raw[3:].split(",")[:2]
+                line = int(number)
+                lines[current][line] = lines[current].get(line, 0) + int(count)
+        elif raw.split(":", 1)[0] not in ("TN", "FN", "FNDA", "FNF", "FNH", "LF", "LH",
+                                          "BRDA", "BRF", "BRH"):
             raise CoverageError(f"unexpected line in {path.name}: {raw}")
-    return lines, branches
+    return lines
+
+
+def read_points(path):
+    """Branch points of the RTL files and covergroup bins from the merged data.
+
+    A branch is one arm of an if or a ?: (Verilator's branch points), summed
+    over every instance and parameter set of its source line.
+    """
+    branches = defaultdict(dict)
+    bins = defaultdict(int)
+    for raw in path.read_text().splitlines():
+        if not raw.startswith("C '"):
+            continue
+        key, count = raw[3:].rsplit("' ", 1)
+        fields = dict(item.split("\x02", 1) for item in key.split("\x01") if "\x02" in item)
+        if fields.get("t") == "covergroup":
+            bins[fields["h"]] += int(count)
+        elif fields.get("t") == "branch":
+            source = rtl_path(fields["f"])
+            if source is not None:
+                point = (int(fields["l"]), int(fields["n"]), fields.get("o", ""))
+                branches[source][point] = branches[source].get(point, 0) + int(count)
+    return branches, bins
 
 
 def read_exclusions():
@@ -151,18 +172,6 @@ def declared_covergroups():
     return names
 
 
-def read_cover_points(path):
-    points = defaultdict(int)
-    for raw in path.read_text().splitlines():
-        if not raw.startswith("C '"):
-            continue
-        key, count = raw[3:].rsplit("' ", 1)
-        fields = dict(item.split("\x02", 1) for item in key.split("\x01") if "\x02" in item)
-        if fields.get("t") == "covergroup":
-            points[fields["h"]] += int(count)
-    return points
-
-
 def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
@@ -182,10 +191,10 @@ def main():
         annotated = OUT / "annotated"
         shutil.rmtree(annotated, ignore_errors=True)
         verilator_coverage("--annotate", str(annotated), "--annotate-min", "1", str(merged))
-        lines, branches = read_info(info)
+        lines = read_lines(info)
+        branches, points = read_points(merged)
         exclusions = read_exclusions()
         known = read_known_misses()
-        points = read_cover_points(merged)
         missing_groups = declared_covergroups() - {name.split(".")[0] for name in points}
     except CoverageError as error:
         print(f"coverage: {error}")
@@ -206,13 +215,13 @@ def main():
             line_hit += count > 0
             if count == 0:
                 missed.append(f"{path}:{line} line")
-        for (line, block, branch), count in sorted(branches[path].items()):
+        for (line, column, arm), count in sorted(branches[path].items()):
             if excluded(exclusions, path, line, "branch"):
                 continue
             branch_total += 1
             branch_hit += count > 0
             if count == 0:
-                missed.append(f"{path}:{line} branch {block} {branch}")
+                missed.append(f"{path}:{line}:{column} branch {arm}")
         per_file[path] = (line_hit, line_total, branch_hit, branch_total)
 
     per_unit = defaultdict(lambda: [0, 0, 0, 0])
