@@ -200,8 +200,16 @@ def main():
         print(f"coverage: {error}")
         return 1
 
+    # A file with only instances and continuous assignments has no lines or
+    # branches, so a file is checked against the sources each build read.
     rtl_files = sorted(p.relative_to(ROOT).as_posix() for p in (ROOT / "rtl").rglob("*.v"))
-    unmeasured = [f for f in rtl_files if f not in lines]
+    built = set()
+    for path in files:
+        listing = path.parent / "Vtop__verFiles.dat"
+        if listing.exists():
+            built.update(rtl_path(name) for name in re.findall(r'^S .*"([^"]+)"$', listing.read_text(), re.M))
+    never_built = [f for f in rtl_files if f not in built]
+    structural = [f for f in rtl_files if f in built and f not in lines and f not in branches]
 
     # per file, after the exclusions
     per_file = {}
@@ -247,6 +255,7 @@ def main():
     for path, (lh, lt, bh, bt) in sorted(per_file.items()):
         report.append(f"  {path:40s} lines {percent(lh, lt):6.1f} ({lh}/{lt})  "
                       f"branches {percent(bh, bt):6.1f} ({bh}/{bt})")
+    report.append("  no procedural code: " + ", ".join(structural))
     report.append("")
     report.append("exclusions")
     for entry in exclusions:
@@ -288,8 +297,8 @@ def main():
         failures.append("partial run, the figures cover only the tests of the last run")
     if missing_groups:
         failures.append("covergroups with no data: " + ", ".join(sorted(missing_groups)))
-    if unmeasured:
-        failures.append("RTL files with no coverage data: " + ", ".join(unmeasured))
+    if never_built:
+        failures.append("RTL files that no test builds: " + ", ".join(never_built))
     for entry in exclusions:
         if not entry["used"]:
             failures.append(f"exclusion on line {entry['where']} of {EXCLUSIONS.name} matches nothing")
