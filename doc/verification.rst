@@ -291,6 +291,253 @@ writes its figures to ``build/<build>/results.json``.
      - 5 min 49 s for all three built from scratch at once (``top_oc_slave`` 348 s, ``top_oc_master`` 247 s, ``top_bc`` 303 s), of which the simulations take 195 s, 101 s and 131 s. The 8-core machine was shared with other jobs (load about 10), and a lone build takes about 100 s
      - ``python3 dv/run_tests.py -k top_o`` and ``-k top_bc``
 
+Coverage
+--------
+
+Every test of ``make test`` is built with Verilator line and covergroup
+coverage (``--coverage-line --coverage-user``) and writes
+``build/<test>/coverage.dat`` at the end of its run. ``make coverage`` then
+merges these files with ``verilator_coverage`` and checks them against the
+targets, so the suite runs only once:
+
+::
+
+   make test coverage
+
+A line is a source line of a procedural block as ``verilator_coverage
+--write-info`` counts it, and a branch is one arm of an ``if`` or a ``?:``
+(Verilator's branch points, an ``if`` without ``else`` has two arms). Both
+are summed over every instance and parameter set of the line and over every
+test. Only the RTL under ``rtl/`` counts, not the bound checkers in
+``rtl/sva`` or the testbench. The per-unit and per-file figures, the lines
+and branches not hit and the exclusions are written to
+``build/coverage/report.txt``, and sources annotated with their counts to
+``build/coverage/annotated``.
+
+``make coverage`` fails in each of these cases:
+
+* a test has no ``coverage.dat``, or one older than the start of the last
+  ``make test``, or the last run was not the whole suite (a ``-k`` run)
+* line or branch coverage of the RTL is below 90 %
+* an RTL file is built by no test
+* an exclusion has no reason or matches nothing
+* a covergroup of ``rtl/sva/cover.f`` has no data
+* a cover point is not hit and not listed in ``dv/coverage_known_misses.txt``
+
+A cover point that is not hit yet is listed in
+``dv/coverage_known_misses.txt`` with its reason, as a failing test is in
+``dv/known_failures.txt``, and in the known issues. The report still shows
+it as not hit.
+
+Exclusions go in ``dv/coverage_exclusions.txt``, a line range and a reason
+each. The list is empty, because the figures are above the target without
+any.
+
+``SQ_COVERAGE=0`` builds the tests without coverage, which the mutant runs
+do. ``make coverage`` then fails, because the data is missing.
+
+Cover points
+~~~~~~~~~~~~
+
+The test plan's cover points are covergroups in bound files listed in
+``rtl/sva/cover.f``, which ``dv/sim.py`` adds to every coverage build. A
+file binds only to the modules it names, so a unit test picks up the cover
+points of its own unit. Each file binds to the ports of a unit documented in
+the unit descriptions, and the fault manager's file also reads the
+``written`` outputs of its event log. Hits are summed over all tests.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover point
+     - bound to
+     - bins
+     - result
+   * - PTP messages received, per transport
+     - ``sq_ptp_engine`` RX stream
+     - Sync, Delay_Req, Follow_Up, Delay_Resp and Announce with a good FCS, each over L2 and over UDP/IPv4
+     - all 10 hit
+   * - PTP messages sent, per transport
+     - ``sq_ptp_engine`` TX stream
+     - the same ten
+     - all 10 hit
+   * - negative correctionField
+     - ``sq_ptp_engine`` RX and TX streams
+     - a Delay_Req and a Delay_Resp received, a Delay_Resp sent
+     - all 3 hit
+   * - sequenceId wrap
+     - ``sq_ptp_engine`` RX stream
+     - a Sync with sequenceId 0 after one with 65535
+     - hit
+   * - event log codes
+     - ``sq_fault_mgr``, records written to its log
+     - every code of the fault manager's table (30)
+     - all 30 hit
+   * - sequencer stages
+     - ``sq_fault_mgr`` ``stage``
+     - the six stages
+     - all 6 hit
+   * - sequencer transitions
+     - ``sq_fault_mgr`` ``stage``
+     - the four steps of an acquisition, HOLDOVER to HELPER_ACQUIRE, and each acquiring stage and LOCKED falling back to FREE_RUN and to HOLDOVER (13)
+     - all 13 hit
+   * - 1588 port states
+     - ``sq_port_sel`` ``port_state``, every port
+     - the nine states
+     - all 9 hit
+   * - 1588 port state transitions
+     - ``sq_port_sel`` ``port_state``, every port
+     - the 17 transitions of the state decision and of the events between runs
+     - 15 of 17 hit, not hit: slave_to_passive, slave_to_pre_master
+   * - 1588 port state faults
+     - ``sq_port_sel`` ``port_state``, every port
+     - entry to FAULTY and to DISABLED from any state
+     - both hit
+   * - shadow write in the cycle of the commit copy
+     - ``sq_regs``
+     - one
+     - hit
+   * - ``CTRL.COMMIT`` at a PPS tick
+     - ``sq_regs``
+     - one
+     - not hit
+   * - W1C clear with a new event on the same bit
+     - ``sq_fault_mgr``
+     - each of the six IRQ_STATUS bits of the fault manager
+     - 0 of 6 hit, not hit: event_bit, ext_event_bit, fault_bit, overflow_bit, pps_bit, stage_bit
+   * - counter clear with an increment
+     - ``sq_event_log``
+     - one
+     - hit
+   * - ``CTRL.EVT_POP`` with a write to a full log
+     - ``sq_event_log``
+     - one
+     - hit
+   * - host request with a servo step or set
+     - ``sq_tod``
+     - one
+     - hit
+   * - host set and step in one write
+     - ``sq_tod``
+     - one
+     - hit
+   * - backward host set or step while time is valid
+     - ``sq_tod``
+     - set and step
+     - both hit
+   * - host request before the previous one landed
+     - ``sq_tod``
+     - one
+     - hit
+   * - ``TOD_NS`` read
+     - ``sq_regs``
+     - one
+     - hit
+   * - nanosecond rollover during a capture
+     - ``sq_mac``
+     - a TX and an RX timestamp in the first 16 ns of a second
+     - 1 of 2 hit, not hit: rx_capture
+   * - master switch with a different UTC offset
+     - ``sq_ptp_top``
+     - a UTC offset change after a master change
+     - hit
+   * - bit-slide change unnoticed until the next delay exchange
+     - ``sq_ptp_top``
+     - a delay pair record on a port after its bit-slide changed, with no link drop between
+     - hit
+
+Results
+~~~~~~~
+
+These figures come from one ``make test JOBS=3`` followed by ``make
+coverage`` on the shared 8-core machine. All 33 tests passed. The run took
+390 s, with the unit builds already compiled and the three top-level builds
+compiled from scratch. No line or branch is excluded.
+
+Coverage costs build time rather than simulation time. Built from scratch
+side by side under the same load, ``top_oc_master`` took 286 s with coverage
+against 249 s without, of which the compile was 207 s against 161 s and the
+five simulations 73 s against 80 s. The simulation difference is within the
+noise of the shared machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - lines hit
+     - line coverage
+     - branches hit
+     - branch coverage
+   * - ``rtl/common``
+     - 162 of 162
+     - 100.0 %
+     - 60 of 60
+     - 100.0 %
+   * - ``rtl/ctrl``
+     - 573 of 575
+     - 99.7 %
+     - 180 of 184
+     - 97.8 %
+   * - ``rtl/delay``
+     - 575 of 579
+     - 99.3 %
+     - 136 of 138
+     - 98.6 %
+   * - ``rtl/dmtd``
+     - 150 of 153
+     - 98.0 %
+     - 48 of 48
+     - 100.0 %
+   * - ``rtl/host``
+     - 140 of 144
+     - 97.2 %
+     - 71 of 72
+     - 98.6 %
+   * - ``rtl/mac``
+     - 604 of 627
+     - 96.3 %
+     - 156 of 166
+     - 94.0 %
+   * - ``rtl/pcs``
+     - 696 of 718
+     - 96.9 %
+     - 184 of 194
+     - 94.8 %
+   * - ``rtl/ptp``
+     - 436 of 437
+     - 99.8 %
+     - 150 of 150
+     - 100.0 %
+   * - ``rtl/regs``
+     - 285 of 286
+     - 99.7 %
+     - 29 of 30
+     - 96.7 %
+   * - ``rtl/servo``
+     - 516 of 534
+     - 96.6 %
+     - 163 of 180
+     - 90.6 %
+   * - ``rtl/tod``
+     - 155 of 161
+     - 96.3 %
+     - 90 of 92
+     - 97.8 %
+   * - ``rtl/top``
+     - 24 of 24
+     - 100.0 %
+     - 6 of 6
+     - 100.0 %
+   * - **total**
+     - 4316 of 4400
+     - 98.1 %
+     - 1273 of 1320
+     - 96.4 %
+
+111 of the 121 cover point bins are hit. The ten that are not are named in
+the cover point table, and listed with their reasons in
+``dv/coverage_known_misses.txt`` and in the known issues.
+
 Diagnostic switch
 -----------------
 
