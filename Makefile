@@ -5,7 +5,7 @@ JOBS ?= $(shell nproc)
 BUILDS := oc bc
 LINT_WAIVERS := -Wno-DECLFILENAME
 
-.PHONY: all lint test elab mutants mutants-ci formal synth synth-units pnr gate gate-sim gate-reset clean
+.PHONY: all lint test coverage elab mutants mutants-ci formal synth synth-units pnr gate gate-sim gate-reset clean
 
 SYNTH_UNITS := pcs mac ptp tod dmtd delay servo regs host_tx host_rx fault_mgr port_sel
 # layout order, smallest first
@@ -23,6 +23,10 @@ lint:
 
 test:
 	$(PYTHON) dv/run_tests.py -j $(JOBS)
+
+# reads the coverage data of the last make test, so it runs after it
+coverage:
+	$(PYTHON) dv/coverage.py
 
 elab:
 	@for b in $(BUILDS); do \

@@ -60,7 +60,7 @@ larger form.
      - from the file list (``NUM_PORTS`` 1 or 2)
    * - ``oc_test``
      - ``sq_ptp_top``
-     - from ``rtl/sq_ptp_oc_test.f``, for the gate-level test only
+     - from ``rtl/sq_ptp_test.f`` with ``NUM_PORTS`` 1, for the gate-level test only
    * - ``pcs``
      - ``sq_pcs``
      - defaults
@@ -723,7 +723,7 @@ word count only while ``s_apb_pready`` or ``m_axis_tvalid`` is high.
 ``test_oc_master_l2`` on a netlist in Verilator. The test needs the
 parameters of the test build (Sync every 4,096 cycles, DDMTD divisor 2^8),
 so the netlist comes from a third design, ``oc_test``, which is the OC top
-synthesized from ``rtl/sq_ptp_oc_test.f``. Verilator takes no UDPs, so the
+synthesized from ``rtl/sq_ptp_test.f`` with ``NUM_PORTS`` 1. Verilator takes no UDPs, so the
 cells come from their Liberty functions, written out by yosys
 (``read_liberty`` and ``write_verilog``). The testbench passes its parameters
 to the netlist, which has none, so that warning is switched off.

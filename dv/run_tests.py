@@ -8,6 +8,7 @@ reported, but their failure does not fail the run.
 
 import argparse
 import importlib.util
+import json
 import os
 import sys
 import time
@@ -90,7 +91,16 @@ def main():
     if not tests:
         print("no tests selected")
         return 1
+    # the top-level tests take longest, so they start first
+    tests.sort(key=lambda t: t["group"] != "top")
     known = known_failures()
+    # the stamp tells make coverage which run its data files must come from
+    sim.BUILD.mkdir(parents=True, exist_ok=True)
+    (sim.BUILD / "test_run.json").write_text(json.dumps({
+        "start": time.time(),
+        "coverage": sim.coverage_enabled(),
+        "tests": [t["name"] for t in tests],
+    }))
     results = []
     with ProcessPoolExecutor(max_workers=args.jobs) as pool:
         futures = [pool.submit(run_one, t) for t in tests]

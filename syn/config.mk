@@ -39,6 +39,7 @@ SQ_TOP.fault_mgr := sq_fault_mgr
 SQ_TOP.port_sel := sq_port_sel
 
 # units are timed in their two-port form where they have one
+SQ_PARAMS.oc_test := NUM_PORTS 1
 SQ_PARAMS.dmtd := NUM_CH 3
 SQ_PARAMS.delay := NUM_PORTS 2
 SQ_PARAMS.servo := NUM_PORTS 2
@@ -52,7 +53,9 @@ ifeq ($(SQ_TOP.$(DESIGN)),)
   $(error unknown DESIGN '$(DESIGN)')
 endif
 
-ifeq ($(SQ_UNIT.$(DESIGN)),top)
+ifeq ($(DESIGN),oc_test)
+  SQ_FILELISTS := rtl/sq_ptp_test.f
+else ifeq ($(SQ_UNIT.$(DESIGN)),top)
   SQ_FILELISTS := rtl/sq_ptp_$(DESIGN).f
 else
   SQ_FILELISTS := rtl/common/files.f rtl/$(SQ_UNIT.$(DESIGN))/files.f

@@ -42,7 +42,7 @@ def main():
 
     # The netlist has no parameters, so the overrides of the testbench are
     # dropped with a warning. The netlist carries the same values.
-    build_list = "rtl/sq_ptp_oc_test.f"
+    build_list = "rtl/sq_ptp_test.f"
     sim.run(
         name=NAME,
         toplevel="sq_tb_top",

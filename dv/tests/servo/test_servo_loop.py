@@ -44,7 +44,7 @@ TIME_LOCK_THR = 0x10000
 def shipped_parameters():
     root = Path(__file__).resolve().parents[3]
     params = {}
-    for line in (root / "rtl" / "sq_ptp_oc_test.f").read_text().splitlines():
+    for line in (root / "rtl" / "sq_ptp_test.f").read_text().splitlines():
         if line.startswith("-G"):
             key, value = line[2:].split("=", 1)
             params[key] = int(value, 0)

@@ -471,7 +471,7 @@ async def test_bc_domain_resets(dut):
         held.append((int(dut.s_axis_tready.value), int(dut.m_axis_tvalid.value),
                      int(dut.s_apb_pready.value)))
     sender.cancel()
-    env.spi_base = int(dut.u_plant.spi_violations.value)
+    env.spi_base = int(dut.u_loop.u_plant.spi_violations.value)
     await FallingEdge(dut.clk_ref)
     dut.rst_ref.value = 0
     dut.s_axis_tvalid.value = 0

@@ -11,7 +11,7 @@ async def current_cycle(env):
     """Number of the clk_ref cycle in progress, read after its starting edge."""
     await RisingEdge(env.dut.clk_ref)
     await ReadOnly()
-    return int(env.dut.u_plant.ref_cycles.value) - 1
+    return int(env.dut.u_loop.u_plant.ref_cycles.value) - 1
 
 
 async def reach_cycle(env, cycle):
@@ -42,7 +42,7 @@ async def apb_write_at(env, register, value, access_cycle):
         await Timer(2, "ns")
         dut.s_apb_penable.value = 1
         await ReadOnly()
-        if int(dut.u_plant.ref_cycles.value) - 1 != access_cycle:
+        if int(dut.u_loop.u_plant.ref_cycles.value) - 1 != access_cycle:
             raise AssertionError(f"APB access missed cycle {access_cycle}")
         if dut.s_apb_pready.value != 1:
             raise AssertionError("APB access without pready")
