@@ -54,6 +54,15 @@ Targets not yet met or not yet measured
    * - layout run time
      - a unit of 5,000 to 10,000 cells took about 85 minutes on the shared
        machine, about 20 minutes of it per routing step in pin access
+   * - gate-level reset from X
+     - ``make gate-reset`` fails on the current RTL: 243 checks see unknown
+       control outputs after reset, the SerDes TX words among them. The
+       request and acknowledge toggles of the crossings have no reset value
+       (see crossings below), so Icarus carries X through them for ever,
+       although hardware lines them up in the power-up reset. The same check
+       passed on the netlist of the RTL before the crossing fix. A reset of the
+       toggles that is safe against every order of the two resets is not
+       designed yet
    * - gate-level test
      - the top-level test on a netlist (``make gate-sim``) did not finish its
        Verilator build (1,181 C++ files, stopped after 40 minutes), so no
