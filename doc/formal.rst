@@ -27,11 +27,11 @@ the run. Each task keeps its timeout from its ``.sby`` file (600 s to
 it anyway.
 Logs and work directories go to ``build/formal``.
 
-Runtime: ``make formal`` took 84 s wall clock (105 s of CPU) for the 13
-tasks below with 8 jobs, on an 8-core machine that other jobs were loading
-at the same time (load average about 12). Run one at a time the tasks add up
-to about 160 s. The longest task is the async FIFO cover at about 85 s, so
-the total stays near that with four or more jobs.
+Runtime: ``make formal`` took 651 s wall clock for all 20 tasks with 8 jobs,
+in a CI run on a clean clone of an 8-core machine. The MAC RX task ``late``
+alone takes 651 s and sets the total. The 13 tasks of the common library and
+the event log finish in about 85 s with 8 jobs, a time set by the async FIFO
+cover.
 
 Method
 ------

@@ -22,17 +22,28 @@ Failing or incomplete checks
    * - power-up from random contents
      - proved for the handshake only. The async FIFO, the event log and the
        MAC proofs start from reset
-   * - ``make formal``, ``make synth``
-     - not part of the test command
+   * - ``make synth``, ``make pnr``, ``make gate``
+     - not part of the test command, because a layout takes over an hour
    * - mutants
      - 28 of the 30 rows are killed by their tests. M11 and M27 survive and
-       are proved equivalent with eqy (``dv/mutants/known_survivors.txt``)
-   * - coverage
-     - the 90 % line and branch target and the test plan's cover points are
-       not set up yet
+       are proved equivalent with eqy (``dv/mutants/known_survivors.txt``).
+       ``make mutants`` fails on any other row that is not killed or could
+       not run
+   * - cover points
+     - ``make coverage`` gives 98.1 % of the RTL's lines and 96.4 % of its
+       branches over ``make test`` with no exclusion, and 114 of the 121
+       cover point bins are hit. The seven not hit, each with its reason in
+       ``dv/coverage_known_misses.txt``, are a W1C clear of IRQ_STATUS.EVENT,
+       FAULT, LOG_OVERFLOW or STAGE_CHANGE in the cycle its condition sets
+       it, an RX timestamp in the first 16 ns of a second, a SLAVE port going
+       straight to PASSIVE, and ``CTRL.COMMIT`` written in the cycle of a PPS
+       tick
    * - CI time
-     - ``.ci/run`` (``make lint test elab mutants-ci``) took 12 min 42 s on a
-       clean clone of an 8-core machine, over the ten-minute aim
+     - ``.ci/run`` (``make lint test coverage elab formal mutants``) took
+       2,058 s (34 min) on a clean clone of an 8-core machine with an empty
+       HOME, while a synthesis ran on the same machine. That is over the
+       half-hour aim. The boundary clock tests (10 to 11 minutes each), the
+       RX binding proof ``late`` (651 s) and the mutant rows set most of it
 
 Targets not yet met or not yet measured
 ---------------------------------------
