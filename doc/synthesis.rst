@@ -578,6 +578,13 @@ the worst internal path runs from the host TX SRAM read data into the MAC
 FCS register. ``timing_domains.txt`` of both tops lists only reset
 synchronizers, and ``check_setup`` finds nothing.
 
+The two tables above were measured before the last changes to the crossing
+wrappers, the RX timestamp binder and the naming of several units. On the
+final RTL the OC top was synthesized and timed again with ``syn/synth.sh
+oc``: 161,252 cells and 2 macros, worst setup slack 1.45 ns on ``clk_ref``
+(the same half-cycle path), 4.24 ns between registers, 7.81 ns on
+``clk_rx0``, 8.86 ns on ``clk_dmtd`` and 2.20 ns on the crossings.
+
 Layout
 ------
 
