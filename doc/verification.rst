@@ -403,8 +403,20 @@ broken.
      - the block follows the new master (``PARENT_ID``), is LOCKED within 48
        Sync intervals, logs 0xB1 and stays within 1 us of the master
    * - corner case: a master switch with a different UTC offset (BC)
-     - to be filled with the boundary clock tests
-     -
+     - ``test_bc_utc_switch`` (``top_bc_utc``)
+     - port 0 follows the new master and is LOCKED within 48 Sync intervals,
+       0xB1 (37 to 36) and 0xB0 are logged, port 1 announces UTC offset 36
+       with the new grandmaster, and every snapshot and PPS edge stays on the
+       anchored count, so the time of day is never stepped
+   * - boundary clock failover
+     - ``test_bc_failover`` (``top_bc_failover``),
+       ``test_bc_failover_ahead`` (``top_bc_ahead``)
+     - the change of time error between consecutive ``clk_ref`` edges and
+       between consecutive PPS edges stays within one detector LSB plus the
+       modelled link noise, every ``TOD_NS`` snapshot lies on the anchored
+       count, and the serving port's Sync, Follow_Up, Announce and
+       Delay_Resp are checked by a model slave and decoded by tshark before,
+       after the failover and after port 0 returns
    * - corner case: a bit-slide change that goes unnoticed until the next
        delay exchange
      - ``test_oc_relink_stale_delay`` (``top_oc_relink``)
@@ -429,6 +441,12 @@ broken.
      - every top-level test
      - both decoded DAC codes within the programmed ranges at every PPS edge,
        and no SPI framing or timing violation
+   * - the bound checkers of every unit
+     - every top-level test
+     - the top-level builds read the ``sva.f`` list of every unit that the
+       build list pulls in, so every concurrent assertion of the units and
+       the common wrappers runs in the top-level tests as well as in the unit
+       tests
    * - invariant: the re-lock sequencer reaches lock or holdover within a
        bound
      - ``test_oc_slave_lock``, ``test_oc_relock_faults`` (``top_oc_slave``),
