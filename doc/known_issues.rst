@@ -54,8 +54,8 @@ Targets not yet met or not yet measured
    * - target
      - status
    * - 62.5 MHz at the SG13G2 slow corner
-     - both tops meet 16 ns on a netlist estimate (worst slack 1.61 ns OC,
-       1.60 ns BC, ``make synth``). Only the DDMTD and host TX units are laid
+     - both tops meet 16 ns on a netlist estimate (worst slack 1.45 ns in
+       both, ``make synth``). Only the DDMTD and host TX units are laid
        out (``syn/pnr.sh``), with no router violation and positive setup and
        hold at both corners. The other ten units and the tops were not laid
        out, so ``make pnr`` has not run over its whole list

@@ -583,7 +583,11 @@ wrappers, the RX timestamp binder and the naming of several units. On the
 final RTL the OC top was synthesized and timed again with ``syn/synth.sh
 oc``: 161,252 cells and 2 macros, worst setup slack 1.45 ns on ``clk_ref``
 (the same half-cycle path), 4.24 ns between registers, 7.81 ns on
-``clk_rx0``, 8.86 ns on ``clk_dmtd`` and 2.20 ns on the crossings.
+``clk_rx0``, 8.86 ns on ``clk_dmtd`` and 2.20 ns on the crossings. The BC
+top (``syn/synth.sh bc``) came to 231,952 cells and 4 macros, worst setup
+slack 1.45 ns on ``clk_ref`` (the same path on port 0), 4.22 ns between
+registers, 7.92 ns on ``clk_rx0``, 7.17 ns on ``clk_rx1``, 9.26 ns on
+``clk_dmtd`` and 2.34 ns on the crossings.
 
 Layout
 ------

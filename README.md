@@ -99,7 +99,7 @@ the top-level tests that `make test` runs, and by the other targets named.
 | fault detection (corrupt CRC, lost Follow_Up, sequence gap, timestamp outlier, DDMTD glitch, master loss) | each logged within two Sync intervals (131 us), no event in the clean run | 1.3 us, 66.9 us, 1.4 us, 2.8 us, 2.8 us, 99.7 us; no event in the clean run | `make test` (`top_oc_slave`, `test_oc_relock_faults`) |
 | boundary clock failover | no time step larger than one detector LSB (62.5 ps) | mean clock phase step -6.7 ps, PPS -5.4 ps; largest change between two `clk_ref` edges 0.029 ps and between two PPS edges 57.3 ps (bound with the link noise 147.4 ps); time of day never decreases | `make test` (`top_bc_failover`) |
 | cold start | lock or holdover within the sum of the stage timeouts (303,296 cycles) | one pass to LOCKED for seven offsets and word-divider phases, 30,399 to 144,534 cycles after acquisition starts | `make test` (`top_oc_cold_start`) |
-| clock | 62.5 MHz at the SG13G2 slow corner, every domain | both tops meet 16 ns on a pre-placement netlist estimate: OC 161,252 cells, worst slack 1.45 ns; BC 231,069 cells, 1.60 ns one revision earlier | `make synth` |
+| clock | 62.5 MHz at the SG13G2 slow corner, every domain | both tops meet 16 ns on a pre-placement netlist estimate: OC 161,252 cells, BC 231,952 cells, worst slack 1.45 ns in both | `make synth` |
 | layout | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | DDMTD and host TX units pass (worst setup 1.30 ns and 1.22 ns, worst hold 0.14 ns and 0.03 ns); the other ten units and the tops were not laid out | `syn/pnr.sh dmtd`, `syn/pnr.sh host_tx` |
 | reset from X | every control output known after the specified reset | fails: 243 unknown outputs, see the known issues | `make gate-reset` |
 | coverage | 90 % of the RTL's lines and branches, the test plan's cover points | 98.1 % of lines, 96.4 % of branches, 114 of 121 cover point bins | `make coverage` |
