@@ -58,6 +58,12 @@ class RegisterMap:
         except ValueError:
             return self._evaluate(text)
 
+    def register_reset(self, register, port=None):
+        word = 0
+        for name, field in self.fields(register, port).items():
+            word |= (self.reset_value(register, name, port) << field.lsb) & field.mask
+        return word
+
     def _evaluate(self, text):
         if "/" in text:
             left, right = text.split("/", 1)

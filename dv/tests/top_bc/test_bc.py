@@ -481,7 +481,7 @@ async def test_bc_domain_resets(dut):
     if any(any(h) for h in held[1:]):
         env.fail(f"tready, tvalid or pready high during rst_ref: {held}")
     ident = await env.apb.read(env.regs.map.address("ID"))
-    if ident != env.regs.map.reset_value("ID", "ID") or env.apb.errors:
+    if ident != env.regs.map.register_reset("ID") or env.apb.errors:
         env.fail(f"ID read in the first cycle after rst_ref: {ident:#x}, errors {env.apb.errors}")
     status = await env.status()
     delays = [await env.regs.read("TX_DELAY_LOCAL", port) for port in range(2)]
