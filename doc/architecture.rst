@@ -13,15 +13,15 @@ watches every unit, logs what goes wrong and walks the loops through a staged
 re-lock after each loss.
 
 The ordinary clock (one port) and the boundary clock (two ports) come from one
-source through ``NUM_PORTS``. The test build changes parameters only (see
-``interface.rst``).
+source through ``NUM_PORTS``. The test build changes parameters only (see the
+interface specification, Parameters).
 
 Units
 -----
 
 .. code-block:: text
 
-   SerDes p ==> PCS RX ==> MAC RX ==[CDC FIFO]==> binder ==> frame engine p --> host RX FIFO --> m_axis
+   SerDes p ==> PCS RX ==> MAC RX ==[CDC FIFO]==> binder ==> frame engine p, host RX FIFO --> m_axis
                   |            |                    ^             |
            bit-slide, sync  SFD toggle --> dual-edge capture   t1..t4 records
                                                     ^ DDMTD phase   v
@@ -79,9 +79,11 @@ Units
      - one
      - per-port store-and-forward FIFOs, AXI4-Stream ports
 
-Each unit is described in its own page under ``units/``. The three per-port
-units of one port are wired together in ``sq_ptp_port``, and ``sq_ptp_top``
-places one per port and connects them to the shared units.
+Each unit has a description of its own, listed at the end of this page. The
+three per-port units of one port are wired together in ``sq_ptp_port``, and
+``sq_ptp_top`` places one per port and connects them to the shared units. The
+frame engine decides for each received frame whether the host RX FIFO keeps
+it.
 
 Clock domains
 -------------
@@ -186,7 +188,7 @@ Reference plane and the edge grid
 Timestamps are taken at the SerDes parallel ports, as if the 20 bits of a
 word were sent one after another, bit 0 first. The programmed fixed delays
 cover only what lies beyond the ports, so no latency is counted twice. The
-exact definition is in ``interface.rst``.
+exact definition is in the interface specification (Timestamps and PPS).
 
 ``pps_out`` can only change on a ``clk_ref`` edge, so time below one cycle is
 carried by the phase of ``clk_ref`` and never by the fraction of the time of
@@ -232,8 +234,8 @@ For each port the delay engine keeps the last (t1, t2) pair. When a (t3, t4)
 pair arrives it forms the round trip, removes the four fixed delays, splits
 the fiber part with the asymmetry factor and adds back the master-to-slave
 fixed delays. Each later (t1, t2) pair then gives an offset. The exact
-arithmetic, rounding included, is given in ``units/delay.rst``, and the
-reference model follows it bit for bit.
+arithmetic, rounding included, is given in the delay engine description, and
+the reference model follows it bit for bit.
 
 Round-trip and offset samples each pass a median window of five. A sample far
 from the median is an outlier. It is not used and is logged, but it still
