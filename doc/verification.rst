@@ -215,19 +215,19 @@ service checks catch each of these faults.
      - measured
    * - ``test_bc_failover`` (``top_bc_failover``)
      - the block recovers from master A on port 0 and port 1 must be MASTER, serving neighbour B, which also announces with priority2 129 (B loses to A and beats the block's own dataset). When A stops, port 1 must become the recovery port and the sequencer LOCKED on it within 36 Sync intervals (master loss and the re-lock budget). From 16 intervals before the loss to 16 intervals after the lock, every edge must meet the time error bound above, and the mean ``clk_ref`` phase and mean PPS error before and after must not differ by more than 62.5 ps. Port 0 must then serve A's link as MASTER with B's dataset and port 1 must send Delay_Req to B and no Sync. When A returns, port 0 must be LOCKED again within one announce interval plus 32 Sync intervals under the same time error bound, and port 1 must serve with A's dataset. Every message either port sent as master over the whole run, through both changes, must pass the service checks. Covers DR-1
-     - failover in 8 intervals, mean phase step -4.3 ps, PPS step -3.3 ps, largest change 0.021 ps between ``clk_ref`` edges (163,920 edges) and 26.9 ps between PPS edges (41 edges), no snapshot off the count. Return to port 0 in 10.0 intervals, largest changes 0.025 ps and 24.8 ps. Worst t4 68.7 ps, 117 and 246 frames decoded by tshark
+     - failover in 8 intervals, mean phase step -6.7 ps, PPS step -5.4 ps, largest change 0.029 ps between ``clk_ref`` edges (163,920 edges) and 57.3 ps between PPS edges (41 edges), no snapshot off the count. Return to port 0 in 10.0 intervals, largest changes 0.023 ps and 30.5 ps. Worst t4 70.1 ps, 112 and 230 frames decoded by tshark
    * - ``test_bc_failover_ahead`` (``top_bc_ahead``)
      - the block locks on A, then B starts on port 1 with its time 20 ns ahead of A and qualifies while port 1 stays MASTER. ``STEP_THRESHOLD`` is set to 16 ns, so only the ban on steps after a change of recovery port keeps the 20 ns from being stepped. When A stops, the block must be LOCKED on port 1 within the slew time down to ``TIME_LOCK_THR`` plus ``TIME_LOCK_COUNT`` plus 35 intervals (135 intervals with 13,107 per update). Up to that lock no snapshot may leave the anchored count, and the time error may change between two PPS edges by at most ``SLEW_LIMIT`` plus one LSB and the noise allowance (347.3 ps). The PPS mean error against B over the next 8 intervals must be within +/-150 ps. Covers R2-3
-     - LOCKED on port 1 after 116.3 intervals, no step over 476,496 edges, largest change 236.8 ps between PPS edges (119 edges), PPS mean 66.6 ps against B
+     - LOCKED on port 1 after 104.3 intervals, no step over 427,200 edges, largest change 248.4 ps between PPS edges (106 edges), PPS mean 86.9 ps against B
    * - ``test_bc_utc_switch`` (``top_bc_utc``)
      - port 1 serves a pure slave while port 0 recovers from A. A stops for four intervals and a master with another clockIdentity and currentUtcOffset 36 takes over the link. Port 0 must follow it and be LOCKED within 48 Sync intervals, the time of day must stay within 1 us of the master at every poll, and 0xB1 (data 37 to 36) and 0xB0 (the new identity) must be logged. Port 1 must then announce the new dataset with UTC offset 36, and every snapshot and PPS edge from the stop to the end must sit on the anchored count, so the time of day was never stepped
-     - LOCKED on the new master after 10.0 intervals, 0xB1 with data 0x00250024, no step over 74,144 edges, 182 frames decoded
+     - LOCKED on the new master after 10.0 intervals, 0xB1 with data 0x00250024, no step over 72,032 edges, 165 frames decoded
    * - ``test_bc_relink`` (``top_bc_relink``)
      - the link of the recovery port drops for 2,000 cycles and returns with the word divider 7 bits later. The block must be LOCKED and SLAVE again within 32 Sync intervals, within the sequencer bound, with ``BITSLIDE`` on the new divider phase and time never decreasing, and the PPS mean error over the next 16 intervals must stay within +/-150 ps. Port 1 must still be MASTER and serve with exact t1
-     - LOCKED after 10.1 intervals, ``BITSLIDE`` 8 then 15, PPS mean -8.5 ps (17 edges)
+     - LOCKED after 14.0 intervals, ``BITSLIDE`` 8 then 15, PPS mean -1.0 ps (17 edges)
    * - ``test_bc_domain_resets`` (``top_bc_resets``)
      - with port 0 locked and port 1 serving, each domain is reset alone in mid-traffic, followed by an APB access in the first ``clk_ref`` cycle after the reset. ``rst_rx[1]`` for 16 cycles cuts a Delay_Req from the peer: ``LINK_UP`` must read 0, ``CNT_LOSS_OF_SYNC`` must count, the ref-side statistics must be kept, the cut Delay_Req must not be answered, no timestamp may go unbound, the recovery on port 0 must stay LOCKED with the time of day on its count, and port 1 must serve again with ``BITSLIDE`` on the divider phase. ``rst_rx[0]`` cuts a Sync from A: master loss by link down (0x70, cause 3) must be logged and the block LOCKED again within 32 intervals with the same ``BITSLIDE``. ``rst_dmtd`` must log every DDMTD channel lost (0x51 for channels 0, 1 and 2) and a lost reference (cause bit 5 or 6), then lock again. ``rst_ref`` for 20 cycles with a host frame for port 1 in flight: ``s_axis_tready``, ``m_axis_tvalid`` and ``s_apb_pready`` must stay low, ``ID`` must read its reset value in the first cycle after, and time, stage, configuration, counters and port states must be back at reset. After programming, the block must lock again and port 1 serve cleanly. Covers DR-3
-     - port 1 MASTER again 86,491 cycles after its reset, ``BITSLIDE`` 3 and 3. Re-lock after ``rst_rx[0]`` 13.2 intervals (``BITSLIDE`` 4 and 4), after ``rst_dmtd`` 5.4 intervals. No answer to the cut Delay_Req, no timestamp mismatch. Worst t4 90.6 ps
+     - port 1 MASTER again 86,489 cycles after its reset, ``BITSLIDE`` 3 and 3. Re-lock after ``rst_rx[0]`` 12.1 intervals (``BITSLIDE`` 4 and 4), after ``rst_dmtd`` 5.1 intervals. No answer to the cut Delay_Req, no timestamp mismatch. Worst t4 89.6 ps
 
 A run writes the figures of each test to ``build/<build>/results.json``.
 
@@ -488,11 +488,11 @@ pytest.
 Results
 -------
 
-These figures come from ``make test`` (``python3 dv/run_tests.py``, here run
-as ``-k top_o``, ``-k top_bc`` and ``-k model_``) against the RTL as
-integrated at the time of writing. Every top-level and model test passes,
-and the open failure list (``dv/tests/top/CASES.md``) is empty. A run of a build writes its
-figures to ``build/<build>/results.json``.
+These figures come from the last run of each top-level and model build with
+``make test`` (``python3 dv/run_tests.py``, run as ``-k top_o``, ``-k top_bc``
+and ``-k model_``), one run of each test on its fixed seed. Every top-level
+and model test passed, and the list of top-level failure cases has no open
+case. A run of a build writes its figures to ``build/<build>/results.json``.
 
 .. list-table::
    :header-rows: 1
@@ -503,7 +503,7 @@ figures to ``build/<build>/results.json``.
      - test (build)
    * - PPS time error over 64 Sync intervals after lock
      - mean within +/-150 ps, RMS at most 100 ps
-     - 14.6 ps mean, 39.9 ps RMS (66 edges)
+     - 12.9 ps mean, 38.6 ps RMS (66 edges)
      - ``test_oc_slave_lock`` (``top_oc_slave``)
    * - LOCKED during the accuracy run, fault events
      - every poll, none
@@ -511,19 +511,19 @@ figures to ``build/<build>/results.json``.
      - ``test_oc_slave_lock``
    * - ``DELAY`` against the modelled master-to-slave delay
      - within 200 ps
-     - 533.268 ns against 533.249 ns (19 ps)
+     - 533.236 ns against 533.249 ns (13 ps)
      - ``test_oc_slave_lock``
    * - cold start to LOCKED and SLAVE
-     - sum of stage timeouts (114,880 cycles) from acquisition
+     - sum of stage timeouts (303,296 cycles) from acquisition
      - 86,483 cycles from reset
      - ``test_oc_slave_lock``
    * - re-lock after a link drop, bit-slide 9 to 16
      - 32 Sync intervals, time never decreasing
-     - 13.9 intervals, ``BITSLIDE`` 16, PPS mean -2.0 ps over the next 16 intervals
+     - 13.9 intervals, ``BITSLIDE`` 16, PPS mean -3.3 ps over the next 16 intervals
      - ``test_oc_relock_faults`` (``top_oc_slave``)
    * - re-lock after holdover that ended 20 ns ahead
      - slew time plus 36 intervals (132 intervals)
-     - 116.3 intervals, PPS mean -70.1 ps over the next 8 intervals
+     - 104.3 intervals, PPS mean -65.2 ps over the next 8 intervals
      - ``test_oc_relock_faults``
    * - master switch with a UTC offset of 36
      - LOCKED within 48 intervals, 0xB1 logged, no step
@@ -531,7 +531,7 @@ figures to ``build/<build>/results.json``.
      - ``test_oc_relock_faults``
    * - fault detection, from the fault to its record
      - two Sync intervals (131 us), no event in the clean run
-     - corrupt CRC 1.3 us, lost Follow_Up 66.9 us, sequence gap 1.4 us, timestamp outlier 2.6 us, DDMTD glitch 1.3 us, master loss 99.7 us from the first missing Sync. No event in the clean run
+     - corrupt CRC 1.3 us, lost Follow_Up 66.9 us, sequence gap 1.4 us, timestamp outlier 2.8 us, DDMTD glitch 2.8 us, master loss 99.7 us from the first missing Sync. No event in the clean run
      - ``test_oc_relock_faults``
    * - t1 of every Follow_Up, t4 of every Delay_Resp
      - t1 exact, t4 within 1 ns
@@ -547,15 +547,15 @@ figures to ``build/<build>/results.json``.
      - ``test_oc_domain_resets`` (``top_oc_master``)
    * - boundary clock failover, ``clk_ref`` phase step and PPS step
      - at most one DDMTD LSB (62.5 ps)
-     - -4.3 ps and -3.3 ps, port 1 MASTER before the failover
+     - -6.7 ps and -5.4 ps, port 1 MASTER before the failover
      - ``test_bc_failover`` (``top_bc_failover``)
    * - boundary clock failover, change of time error between two edges
      - one DDMTD LSB plus the modelled link noise (147.4 ps)
-     - 0.021 ps between ``clk_ref`` edges, 26.9 ps between PPS edges, no step of the time of day
+     - 0.029 ps between ``clk_ref`` edges, 57.3 ps between PPS edges, no step of the time of day
      - ``test_bc_failover`` (``top_bc_failover``)
    * - boundary clock failover to a master 20 ns ahead
      - slewed, never stepped, LOCKED within the slew time plus 39 intervals (135 intervals)
-     - no step, LOCKED after 116.3 intervals, PPS mean 66.6 ps against the new master
+     - no step, LOCKED after 104.3 intervals, PPS mean 86.9 ps against the new master
      - ``test_bc_failover_ahead`` (``top_bc_ahead``)
    * - boundary clock master switch with a UTC offset of 36
      - LOCKED within 48 intervals, 0xB1 logged, no step
@@ -563,7 +563,7 @@ figures to ``build/<build>/results.json``.
      - ``test_bc_utc_switch`` (``top_bc_utc``)
    * - boundary clock re-link, bit-slide 8 to 15
      - 32 Sync intervals, time never decreasing
-     - 10.1 intervals, ``BITSLIDE`` 15, PPS mean -8.5 ps over the next 16 intervals
+     - 14.0 intervals, ``BITSLIDE`` 15, PPS mean -1.0 ps over the next 16 intervals
      - ``test_bc_relink`` (``top_bc_relink``)
    * - external event stamps against the sampling edge (15 events, one lost)
      - exact, nanoseconds below 10^9
@@ -602,7 +602,7 @@ figures to ``build/<build>/results.json``.
      - ``test_oc_relink_stale_delay`` (``top_oc_relink``)
    * - Delay_Req correctionField of -10.52 ns carried into the Delay_Resp
      - t4 within 1 ns, correctionField the request's minus the fraction of t4
-     - worst t4 84.0 ps, 8 of 8 Delay_Resp correctionFields right, requests
+     - worst t4 67.3 ps, 8 of 8 Delay_Resp correctionFields right, requests
        65532 to 3 answered
      - ``test_oc_master_negative_correction`` (``top_oc_events``)
    * - lock with a Follow_Up correctionField of -9.18 ns
@@ -611,12 +611,12 @@ figures to ``build/<build>/results.json``.
      - ``test_oc_relink_stale_delay`` (``top_oc_relink``)
    * - simulation speed
      - several thousand cycles per second
-     - plant alone 20,500, one port 5,300 to 8,100, two ports 3,000 cycles per second
+     - plant alone 36,600, one port 9,800, two ports 3,400 cycles per second
      - ``test_link_throughput`` (``model_plant``), ``test_oc_slave_lock``, ``test_bc_failover``
-   * - wall-clock time of the top-level builds, build included
+   * - wall-clock time of the OC top-level builds, build included
      - about 5 minutes together
-     - 5 min 49 s for all three built from scratch at once (``top_oc_slave`` 348 s, ``top_oc_master`` 247 s, ``top_bc`` 303 s), of which the simulations take 195 s, 101 s and 131 s. The 8-core machine was shared with other jobs (load about 10), and a lone build takes about 100 s
-     - ``python3 dv/run_tests.py -k top_o`` and ``-k top_bc``
+     - ``top_oc_slave`` 348 s and ``top_oc_master`` 247 s, built from scratch side by side with a third build on the shared 8-core machine (load about 10), of which the simulations take 195 s and 101 s. A lone build takes about 100 s
+     - ``python3 dv/run_tests.py -k top_o``
    * - wall-clock time of each boundary clock test, builds already made
      - about 8 minutes each
      - ``top_bc_failover`` 255 s, ``top_bc_utc`` 169 s, ``top_bc_relink`` 208 s, ``top_bc_resets`` 356 s, ``top_bc_ahead`` 344 s, two at a time on the shared 8-core machine at a load of about 34
@@ -728,7 +728,7 @@ the unit descriptions, and the fault manager's file also reads the
    * - 1588 port state transitions
      - ``sq_port_sel`` ``port_state``, every port
      - the 17 transitions of the state decision and of the events between runs
-     - 15 of 17 hit, not hit: slave_to_passive, slave_to_pre_master
+     - 16 of 17 hit, not hit: slave_to_passive
    * - 1588 port state faults
      - ``sq_port_sel`` ``port_state``, every port
      - entry to FAULTY and to DISABLED from any state
@@ -744,7 +744,7 @@ the unit descriptions, and the fault manager's file also reads the
    * - W1C clear with a new event on the same bit
      - ``sq_fault_mgr``
      - each of the six IRQ_STATUS bits of the fault manager
-     - 0 of 6 hit, not hit: event_bit, ext_event_bit, fault_bit, overflow_bit, pps_bit, stage_bit
+     - 2 of 6 hit, not hit: event_bit, fault_bit, overflow_bit, stage_bit
    * - counter clear with an increment
      - ``sq_event_log``
      - one
@@ -789,10 +789,13 @@ the unit descriptions, and the fault manager's file also reads the
 Results
 ~~~~~~~
 
-These figures come from one ``make test JOBS=3`` followed by ``make
-coverage`` on the shared 8-core machine. All 33 tests passed. The run took
-390 s, with the unit builds already compiled and the three top-level builds
-compiled from scratch. No line or branch is excluded.
+The line and branch figures come from one ``make test JOBS=3`` followed by
+``make coverage`` on the shared 8-core machine, over the 33 builds that the
+suite held then (30 unit and model builds and three top-level builds). All
+33 passed. The run took 390 s, with the unit builds already compiled and the
+top-level builds compiled from scratch. No line or branch is excluded. The
+suite now has 46 builds, and the figures below have not been measured again
+over all of them.
 
 Coverage costs build time rather than simulation time. Built from scratch
 side by side under the same load, ``top_oc_master`` took 286 s with coverage
@@ -874,8 +877,10 @@ noise of the shared machine.
      - 1273 of 1320
      - 96.4 %
 
-111 of the 121 cover point bins are hit. The ten that are not are named in
-the cover point table, and listed with their reasons in
+114 of the 121 cover point bins are hit. Three of them (``pps_bit`` and
+``ext_event_bit`` of the W1C collision and ``slave_to_pre_master``) are hit
+only by top-level tests outside the run above. The seven that are not hit
+are named in the cover point table, and listed with their reasons in
 ``dv/coverage_known_misses.txt`` and in the known issues.
 
 Diagnostic switch
@@ -885,8 +890,12 @@ Diagnostic switch
 get past a link that does not come up and reach the checks behind it. CI does
 not set it, and a result taken with it says so.
 
-Not yet covered
----------------
+Design review rows without a top-level test
+-------------------------------------------
 
-DR-12 is covered by the DDMTD unit
-test only.
+These rows of the design review rest on the unit tests or proofs named
+there: DR-12 (the beat period), R2-2 (a master that announces but sends no
+Sync), R2-4 (a master that jumps far ahead while time is valid), R2-5 (a
+trim in holdover that leaves the edges off the grid), R2-6 (host frames for
+a port whose link is down) and F-5 (a frame that reaches the RX timestamp
+lookup late).
