@@ -1,10 +1,11 @@
 Internal interfaces
 ===================
 
-This page fixes the modules, records and handshakes that pass between the
-units. The port and register view seen by an integrator is in
-``interface.rst``. Widths, codes and record layouts are shared through
-``rtl/common/sq_defs.vh``, which every unit includes inside its module body.
+The units pass frames on one 16-bit frame bus, and timestamps, exchanges,
+offsets, requests and events as the records and handshakes below. Widths,
+codes and record layouts are shared through ``rtl/common/sq_defs.vh``, which
+every unit includes inside its module body. The ports and registers that an
+integrator sees are in the interface specification.
 
 Conventions
 -----------
