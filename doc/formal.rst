@@ -1,23 +1,24 @@
 Formal proofs
 =============
 
-The FIFOs, the clock crossings and the event log are proven with SymbiYosys
-at small sizes. Simulation rarely hits the cases that break these blocks
-(a word lost or sent twice, a stale word after a flush, an event that
-vanishes when the log is full, two resets that overlap by one cycle), so we
-let the solver search for them. Each proof has a wrapper
+The FIFOs, the clock crossings, the event log and the MAC timestamp paths
+are proven with SymbiYosys at small sizes. Simulation rarely hits the cases
+that break these blocks (a word lost or sent twice, a stale word after a
+flush, an event that vanishes when the log is full, two resets that overlap
+by one cycle), so we let the solver search for them. Each proof has a wrapper
 ``dv/formal/<module>_props.sv`` that instantiates the module with free
 inputs, keeps a small reference model of what must come out, and states the
-properties as immediate assertions of one expression. Every task is an
-unbounded proof (``mode prove``); none is bounded.
+properties as immediate assertions of one expression. Of the 20 tasks, 9 are
+unbounded proofs (``mode prove``), 3 are bounded checks of the MAC RX
+binding (MAC timestamp paths, below) and 8 are covers.
 
 Running them
 ------------
 
 ``make formal`` runs ``dv/formal/run_formal.sh``. The script finds every
 ``*.sby`` file in ``dv/formal`` and every task in its ``[tasks]`` section (a
-file without one is a single task), so a proof added later, such as the
-``sq_mac_*`` ones, joins without any change to the script. It runs the tasks
+file without one is a single task), so a new proof needs no change to the
+script. It runs the tasks
 ``FORMAL_JOBS`` at a time (default: the number of cores), prints one line per
 task as it ends (file, task, result, SymbiYosys status, seconds, mode and
 engine) and a closing summary line, and exits non-zero unless every task
@@ -27,9 +28,9 @@ the run. Each task keeps its timeout from its ``.sby`` file (600 s to
 it anyway.
 Logs and work directories go to ``build/formal``.
 
-Runtime: ``make formal`` took 651 s wall clock for all 20 tasks with 8 jobs,
-in a CI run on a clean clone of an 8-core machine. The MAC RX task ``late``
-alone takes 651 s and sets the total. The 13 tasks of the common library and
+``make formal`` took 651 s wall clock for all 20 tasks with 8 jobs, in a CI
+run on a clean clone on an 8-core machine. The MAC RX task ``late`` runs for
+nearly all of that time and sets the total. The 13 tasks of the common library and
 the event log finish in about 85 s with 8 jobs, a time set by the async FIFO
 cover.
 
@@ -523,8 +524,9 @@ reset.
 
 abc pdr did not close the RX proof within 15 minutes, so the RX tasks are
 bounded. The RX times were measured one task at a time, with at most one
-other solver or simulation running. ``late`` took 645 s, so the RX tasks
-have a timeout of 2,400 s to leave room on a loaded machine. The 40 cycles of the ``bmc`` task include a reset, a flush of 5 cycles and the activation, the
+other solver or simulation running. The RX tasks have a timeout of 2,400 s,
+about four times the time of ``late``, to leave room on a loaded machine.
+The 40 cycles of the ``bmc`` task include a reset, a flush of 5 cycles and the activation, the
 first bound frame (reached at cycle 19), a frame whose queue is cleared before
 its lookup (19), three entries in the queue (19), a third bound frame (23)
 and the numbering passing 7 (23). With half cycles the first bound frame
@@ -584,23 +586,23 @@ Finding
    when a frame reached its lookup more than three events late (task
    ``late``). In the trace the queue was full and the oldest capture, that of
    frame 0, had been pushed out. Frame 0 then missed, which is right, but the
-   mismatch emptied the queue and took 0 as the last event seen, as the RX
-   timestamps section of the MAC document said at the time. The captures of
+   mismatch emptied the queue and took 0 as the last event seen, as the MAC
+   description (RX timestamps) then required. The captures of
    the frames after it were dropped with it, and the next capture, which
    belonged to a later SFD, was numbered 1. Frame 1 found it and left with a
    valid timestamp taken at another frame's SFD. Four more SFDs must be
    captured before a frame's first word reaches the lookup, so only a burst of
    runts or false carriers far shorter than a minimum frame could cause it.
 
-   Fixed in the MAC document and the RTL. The binder now remembers the
+   The fix is in the MAC description and the RTL. The binder remembers the
    numbers that the full queue pushed out and no frame has passed yet, up to
    the four just behind the head. A frame carrying one of them misses and
    leaves the queue and its numbering alone. Only a miss with any other
    number, which means captures and frames no longer agree, empties the queue
-   and renumbers it from the frame's number. The wrapper's ``must_bind`` used
-   to excuse every frame after a miss, because the renumbering could cost
-   them their entries. It now requires every frame no more than two events
-   behind to bind, whatever came before it. ``late`` passes at depth 40, and
+   and renumbers it from the frame's number. The wrapper's ``must_bind``
+   requires every frame no more than two events behind to bind, whatever
+   came before it, where it used to excuse every frame after a miss because
+   the renumbering could cost them their entries. ``late`` passes at depth 40, and
    so do ``bmc`` and ``edges`` with the stronger ``must_bind``. The bound
    checker follows the same rule (``a_queue_count``, and
    ``a_late_keeps_numbering`` for the numbering). The slipped numbering of
