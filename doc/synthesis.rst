@@ -135,8 +135,8 @@ passed, so ``sq_ram_2p`` builds every array over 4,096 bits from
 ``RM_IHPSG13_2P_1024x32_c2_bm_bist`` macros. The macro's LEF, GDS and
 Liberty files for all three corners are added to the flow, and the flow's
 ``SYNTH_MEMORY_MAX_BITS`` limit of 4,096 bits catches any array that would
-still end up in flops. The host FIFOs are the only macro users today, one
-macro per port in each direction.
+still end up in flops. The host FIFOs are the only macro users, one macro
+per port in each direction.
 
 The two tops are synthesized hierarchically. Every unit instance is kept as
 its own module (``SYNTH_KEEP_MODULES``), and everything inside a unit, as
@@ -248,10 +248,10 @@ leaves register outputs unbuffered whatever their fanout, and the flow only
 buffers them after placement, so the step first runs ``repair_design
 -pre_placement`` to build those buffer trees.
 
-The tops are timed the same way. On the flat netlist of the OC top (301,429
-cells) this ``repair_design`` had not finished after 27 minutes. On the
-hierarchical netlist (158,812 cells) it takes about four minutes, so the tops
-need no placement to be timed.
+The tops are timed the same way. On a flat netlist of the OC top (301,429
+cells) this ``repair_design`` had not finished after 27 minutes, while on a
+hierarchical one (158,812 cells) it took about four minutes, so the tops are
+synthesized hierarchically and need no placement to be timed.
 
 Clocks are ideal. The figures are an estimate, good for
 finding paths that are too deep for one cycle, and not a sign-off.
@@ -262,9 +262,9 @@ Results
 Units alone
 ~~~~~~~~~~~
 
-Every figure below was measured with ``syn/synth.sh <design>`` on the RTL
-of the repository at the time of the run, with ``NUM_CORES=2``, and before
-the crossing bound replaced the clock groups, so the rows give no crossing
+Every figure below was measured with ``syn/synth.sh <design>`` and
+``NUM_CORES=2`` on an RTL earlier than this release, with clock groups where
+the constraints now have the crossing bound, so the rows give no crossing
 slack. Slack is the
 worst setup slack at the slow corner in ns. The first figure of each clock
 covers all paths including the ports, the second only paths between
@@ -339,8 +339,7 @@ timing step.
      - 10.58
      - ``dmtd_rst`` to ``g_dmtd_channel[2].deglitcher.run_reg[14]`` (12)
    * - ``delay``
-     - 38,805 (46,749 before the shared adder, pairwise median and 16 x 8
-       multiplier)
+     - 38,805
      - 0
      - ``clk_ref``
      - 3.12
@@ -354,7 +353,7 @@ timing step.
      - 7.48
      - ``holdover`` to ``helper_req_error_reg[18]`` (35)
    * - ``regs``
-     - 17,505 (18,216 before the split and the masked storage)
+     - 17,505
      - 0
      - ``clk_ref``
      - 4.59
@@ -375,7 +374,7 @@ timing step.
      - 11.04
      - SRAM read data to ``m_axis_tdata[0]`` (0)
    * - ``fault_mgr``
-     - 20,630 (20,695 before the single-compare lock detectors)
+     - 20,630
      - 0
      - ``clk_ref``
      - 3.36
@@ -390,8 +389,10 @@ timing step.
      - ``cfg_announce_interval[0]`` to
        ``g_table[1].u_table.age_cycles_reg[2][29]`` (32)
 
-Port selection shrank when its tree of comparators gave way to one
-time-shared comparator. Both rows below come from
+Port selection runs every dataset comparison of a decision on one
+time-shared comparator instead of a tree of comparators. A decision then
+takes several cycles (Architecture, Port selection and failover), and the
+saving is shown below, both rows from
 ``NUM_CORES=2 syn/synth.sh port_sel``.
 
 .. list-table::
@@ -424,11 +425,10 @@ Whole tops
 ~~~~~~~~~~
 
 Both tops were synthesized and timed with ``make synth`` (``syn/synth.sh
-oc`` and ``syn/synth.sh bc``) with the product parameters. Yosys took 7 and
-11 minutes, and each timing step 4 to 5 minutes. Cells are counted per kept
-unit, as listed in ``units.txt``. The port wrapper ``sq_ptp_port`` and the
-top level itself are flattened and hold only the 5 (OC) and 13 (BC) cells
-outside any unit.
+oc`` and ``syn/synth.sh bc``) with the product parameters. Cells are counted per kept unit, as listed in ``units.txt``. The
+port wrapper ``sq_ptp_port`` and the top level itself are flattened and hold
+only the 5 (OC) and 13 (BC) cells outside any unit. The column of the units
+alone repeats the table above, from an earlier RTL.
 
 .. list-table::
    :header-rows: 1
@@ -439,79 +439,77 @@ outside any unit.
      - in the BC top
    * - ``pcs``, per port
      - 5,065
-     - 4,851
-     - 4,692 and 4,743
+     - 4,835
+     - 4,796 and 4,855
    * - ``mac``, per port
      - 12,927
-     - 12,788
-     - 12,888 and 12,946
+     - 13,148
+     - 12,941 and 13,222
    * - ``ptp``, per port
      - 16,375
      - 16,052
      - 16,527 and 16,520
    * - ``tod``
      - 9,950
-     - 9,944
-     - 9,717
+     - 10,220
+     - 10,238
    * - ``dmtd``
      - 4,573
-     - 3,135
-     - 4,462
+     - 3,078
+     - 4,407
    * - ``delay``
      - 38,805
-     - 32,220
-     - 38,845
+     - 32,726
+     - 39,291
    * - ``servo``
      - 15,464
-     - 17,582
+     - 17,782
      - 17,707
    * - ``regs``
      - 17,505
-     - 14,581
-     - 17,607
+     - 14,614
+     - 17,471
    * - ``host_tx``
      - 6,801
      - 4,032
-     - 6,080
+     - 6,451
    * - ``host_rx``
      - 8,562
-     - 4,410
-     - 8,503
+     - 4,299
+     - 8,479
    * - ``fault_mgr``
      - 20,630
-     - 18,145
-     - 20,493
+     - 18,653
+     - 19,712
    * - ``port_sel``
      - 31,483
-     - 17,415
-     - 32,833
+     - 18,156
+     - 32,829
    * - ``sq_xr_arbiter`` (top level)
      - not synthesized alone
      - 3,652
      - 6,493
    * - whole top
      - 188,140 (sum of the units alone)
-     - 158,812 and 2 macros
-     - 231,069 and 4 macros
+     - 161,252 and 2 macros
+     - 231,952 and 4 macros
 
 The units alone are built with two ports and three DDMTD channels, so the
 OC top, with one port and two channels, comes out smaller than their sum.
 The per-port tables of port selection, the host queues, the registers, the
-delay engine and the DDMTD all shrink. The BC top matches the two-port
-units within 5 % each. Only the servo is larger in the tops than alone, by
-2,100 to 2,250 cells. It gets product parameters there that differ from its
-defaults, and which of them costs the cells was not traced.
+delay engine and the DDMTD all shrink. The BC top is within about 5 % of the
+two-port units in every unit but the servo, which is larger in both tops
+than alone by about 2,300 cells. It gets product parameters there that
+differ from its defaults, and which of them costs the cells was not traced.
 
-The OC top had been reported at 301,429 cells from a flat synthesis, more
-than the sum of the units. On the RTL before the area work (one merge
-earlier than the table above), we ran the flat synthesis again with
-``SYNTH_HIERARCHICAL=0`` and got 301,121 cells, against 168,334 for the
-hierarchical run of the same RTL. The difference is almost entirely buffers:
-the flat netlist holds 162,043 ``sg13g2_buf_1`` against 21,275, and all other
-cell types together differ by less than 8,000. So the flat run is larger
-because of buffering, not because of logic. Which pass of the flat run
-inserts them was not traced. The hierarchical netlist is the one timed, simulated and
-reported here.
+A flat synthesis of the OC top (``SYNTH_HIERARCHICAL=0``) on an earlier RTL
+gave 301,121 cells, against 168,334 for the hierarchical run of the same
+RTL. The difference is almost entirely buffers: the flat netlist holds
+162,043 ``sg13g2_buf_1`` against 21,275, and all other cell types together
+differ by less than 8,000. So the flat run is larger because of buffering,
+not because of logic. Which pass of the flat run inserts them was not
+traced. The hierarchical netlist is the one timed, simulated and reported
+here.
 
 Worst setup slack at the slow corner in ns, from ``make synth``:
 
@@ -525,69 +523,59 @@ Worst setup slack at the slow corner in ns, from ``make synth``:
      - worst path (logic depth)
    * - OC
      - ``clk_ref``
-     - 1.61
-     - 3.99
+     - 1.45
+     - 4.24
      - ``rst_ref`` to the falling-edge flop of the MAC's SFD toggle sampler
-       (7)
+       (8)
    * -
      - ``clk_rx0``
-     - 7.39
-     - 10.38
-     - ``rst_rx`` to ``u_mac/rx.a_info_reg[4]`` (21)
+     - 7.81
+     - 10.21
+     - ``rst_rx`` to ``u_mac/rx.sfd_num_reg[1]`` (19)
    * -
      - ``clk_dmtd``
-     - 8.43
-     - 10.23
-     - ``rst_dmtd`` to a deglitcher run counter (16)
+     - 8.86
+     - 10.81
+     - ``rst_dmtd`` to a deglitcher run counter (12)
    * -
      - crossing
-     - 2.36
+     - 2.20
      -
-     - ``rst_dmtd`` to the DDMTD reset synchronizer in ``clk_ref`` (5)
+     - ``rst_dmtd`` to the DDMTD reset synchronizer in ``clk_ref`` (6)
    * - BC
      - ``clk_ref``
-     - 1.60
-     - 3.94
+     - 1.45
+     - 4.22
      - ``rst_ref`` to the falling-edge flop of the port 0 SFD toggle sampler
-       (7)
+       (8)
    * -
      - ``clk_rx0``
-     - 7.99
-     - 10.05
-     - ``rst_rx[0]`` to a MAC RX register (17)
+     - 7.92
+     - 10.30
+     - ``rst_rx[0]`` to ``u_mac/rx.a_info_reg[3]`` (20)
    * -
      - ``clk_rx1``
-     - 7.74
-     - 10.52
-     - ``rst_rx[1]`` to ``u_mac/rx.sfd_toggle`` (20)
+     - 7.17
+     - 10.32
+     - ``rst_rx[1]`` to a MAC RX register of port 1 (23)
    * -
      - ``clk_dmtd``
-     - 9.02
-     - 10.49
-     - ``rst_dmtd`` to a deglitcher run counter (11)
+     - 9.26
+     - 10.17
+     - ``rst_dmtd`` to the hold register of a DDMTD tag crossing (10)
    * -
      - crossing
-     - 2.57
+     - 2.34
      -
-     - ``rst_dmtd`` to the DDMTD reset synchronizer in ``clk_ref`` (3)
+     - ``rst_dmtd`` to the DDMTD reset synchronizer in ``clk_ref`` (5)
 
 Both tops meet 62.5 MHz in every domain with this estimate, and no path
 needed an RTL change. The tightest path in both is the half-cycle path from
 ``rst_ref`` to the falling-edge sampler of the MAC, as in the MAC alone, and
 the worst internal path runs from the host TX SRAM read data into the MAC
-FCS register. ``timing_domains.txt`` of both tops lists only reset
-synchronizers, and ``check_setup`` finds nothing.
-
-The two tables above were measured before the last changes to the crossing
-wrappers, the RX timestamp binder and the naming of several units. On the
-final RTL the OC top was synthesized and timed again with ``syn/synth.sh
-oc``: 161,252 cells and 2 macros, worst setup slack 1.45 ns on ``clk_ref``
-(the same half-cycle path), 4.24 ns between registers, 7.81 ns on
-``clk_rx0``, 8.86 ns on ``clk_dmtd`` and 2.20 ns on the crossings. The BC
-top (``syn/synth.sh bc``) came to 231,952 cells and 4 macros, worst setup
-slack 1.45 ns on ``clk_ref`` (the same path on port 0), 4.22 ns between
-registers, 7.92 ns on ``clk_rx0``, 7.17 ns on ``clk_rx1``, 9.26 ns on
-``clk_dmtd`` and 2.34 ns on the crossings.
+FCS register. The internal paths of the rx domains run from the PCS receive
+pipeline into the auto-negotiation word. ``timing_domains.txt`` of both tops
+lists only reset synchronizers, and ``check_setup`` finds nothing.
 
 Layout
 ------
