@@ -135,8 +135,10 @@ Verification
 ------------
 
 The tests are in ``dv/tests/regs`` and run on both port counts with
-``python3 dv/run_tests.py -k regs_``. The expected values come from
-``doc/registers.csv`` and ``doc/registers_port.csv``.
+``python3 dv/run_tests.py -k regs``. The expected values are read from the
+register tables of the interface specification (Global registers, Port
+registers), the csv files that also generate the C header. Both builds,
+``regs_oc`` and ``regs_bc``, pass every test below.
 
 .. list-table::
    :header-rows: 1
@@ -144,7 +146,8 @@ The tests are in ``dv/tests/regs`` and run on both port counts with
    * - test
      - checks
    * - ``reset_values_and_access``
-     - every field against its table reset, RW readback, RO ignores writes
+     - every field against its table reset (``ID`` reads block 0x5351,
+       release 1.0), RW readback, RO ignores writes
    * - ``unmapped_addresses``
      - error and zero data outside the map and beyond the last port
    * - ``shadow_commit_at_pps``
