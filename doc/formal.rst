@@ -88,8 +88,8 @@ Results
 
 Every result below was measured with ``make formal`` on the RTL of this
 tree. Seconds are wall clock in the run above. "Depth" of a
-k-induction proof is its induction length in solver steps; the proof holds
-for every length of trace.
+k-induction proof is its induction length in solver steps, and the proof
+holds for every length of trace.
 
 .. list-table::
    :header-rows: 1
@@ -214,7 +214,7 @@ cut short (see finding 4).
 
 Each proof was checked against seeded faults in a copy of the RTL, to show
 that it can fail. A k-induction task reports such a fault as an undecided
-induction (``UNKNOWN``, which fails ``make formal``); a bounded run of the
+induction (``UNKNOWN``, which fails ``make formal``). A bounded run of the
 same wrapper without the helpers then gives the trace named below.
 
 .. list-table::
@@ -308,9 +308,10 @@ Findings
 4. The event log proof, not the RTL: the balance property checked the
    coalesced counter's step while the counter had not been saturated one
    cycle earlier, but a step of two that reaches saturation is cut to one.
-   A bounded proof never reaches 2^32 events, so it passed; an unbounded
-   proof showed the step, and this is why k-induction did not close before.
-   The property now skips the check while the counter shows all ones.
+   A bounded proof never reaches 2^32 events, so it passed. The unbounded
+   proof showed the step, which is why k-induction did not close with the
+   old property. The property skips the check while the counter shows all
+   ones.
 5. The async FIFO's earlier bookkeeping treated "both sides inactive" as a
    flush. A read side finishing an older flush can become active one edge
    after a write reset it cannot know of yet and read a word written before
@@ -324,7 +325,7 @@ Concurrent assertions
 Each property above also runs in simulation, as a concurrent assertion in
 the bound checker of its unit (``rtl/sva``, bound through the unit's
 ``sva.f``), under ``make test``. None uses ``or``, ``within`` or ``[->N]``,
-which Verilator does not check; state that a sequence would hold is kept in
+which Verilator does not check. State that a sequence would hold is kept in
 small registers of the checker instead. A failing assertion stops the
 simulation with an error, which fails the test.
 
@@ -362,7 +363,7 @@ Not proven
 ----------
 
 * The product sizes (16-entry async FIFO, the full set of event sources).
-  The logic does not change with size, but the proofs do not show it; the
+  The logic does not change with size, but the proofs do not show it. The
   async FIFO ``strict`` proof also passes at ``ADDR_W`` 1 and 3.
 * A power-up from random flop contents for every module but the handshake.
 * Metastability. A synchronizer is two ideal flops here, so a value that

@@ -287,7 +287,7 @@ Verification
 ------------
 
 ``dv/tests/delay`` runs one and two ports against ``delay_model.py``, which
-applies the rules of this page with exact integer arithmetic. Offsets,
+applies the rules above with exact integer arithmetic. Offsets,
 events and set requests are compared record by record, and the delay, round
 trip, offset and counters of every port after each record. The bound checker
 asserts that an offset only leaves with a valid delay, that a clear leaves no

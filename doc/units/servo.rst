@@ -123,9 +123,9 @@ setpoint is ``base`` plus the ramped correction described below, modulo one
 cycle. ``main_engage`` and
 ``time_engage`` both do the following:
 
-* clear the correction, the setpoint ramp and the time integrator;
+* clear the correction, the setpoint ramp and the time integrator
 * mark the base for loading, so the next phase update loads the base with
-  the measured phase, and that update has an error of exactly zero;
+  the measured phase, and that update has an error of exactly zero
 * leave the helper and main integrators alone, so the code continues from
   ``32768 + acc / 2^16``.
 
@@ -432,12 +432,9 @@ same pull-in leaves us behind, the offset is stepped, and the run locks
 after 10 intervals.
 
 These are simulation results of the loops alone and not a measurement of the
-block. At the top level, ``test_oc_slave_lock`` and ``test_oc_relock_faults``
-were run with these gains, auto-negotiation off and ``STEP_THRESHOLD`` at
-64 ns. The block stayed LOCKED at all 64 polls with a PPS error of 11.8 ps
-mean and 35.8 ps RMS, re-locked 13.2 Sync intervals after a re-link with a
-new bit-slide (7.7 ps mean error afterwards), and logged no fault in the
-clean run. Run ``python3 dv/tests/servo/loop_sim.py`` for the test build (about
+block. The block's own lock and re-lock figures with these gains come from
+the top-level tests and are given in the verification (Results). Run
+``python3 dv/tests/servo/loop_sim.py`` for the test build (about
 30 s) and ``python3 dv/tests/servo/loop_sim.py --product --sigma 20
 --seeds 2`` for the product (several minutes). The script exits with an
 error when a run misses the accuracy, range or re-lock targets.
@@ -727,7 +724,8 @@ times out again and again.
 
 ``setpoint_ramp`` fails on the servo without the ramp (the first main error
 after the output is the whole 19,661 units), and ``locked_on_plant`` fails
-with the earlier gains (both clamps reached, 49 clamped updates).
+with DAC loop gains of ``KP`` 4.0 and ``KI`` 0.25 (both clamps reached, 49
+clamped updates).
 ``saturation_sustained`` fails against the single-update rule (an event after
 the first clamped helper update) and against each of these one-line faults,
 with and without the checkers bound: a count that is not cleared by a good
