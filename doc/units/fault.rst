@@ -145,8 +145,7 @@ build has 62 intervals (253,952 cycles) and the product 18. The credit
 matters for longer slews, such as a holdover that ends ahead of the master
 or a slew limit set below its reset value. A holdover that ends 20 ns ahead
 slews for about 100 Sync intervals in the test build and locks in one pass
-(104.3 intervals after the master returned, ``test_oc_relock_faults`` in
-``make test``), where the bound above allows 202 time timeouts.
+(Verification, Results), where the bound above allows 202 time timeouts.
 
 Re-engagement is bumpless. The servo loads the main loop's setpoint base
 from the measured phase on ``main_engage`` and clears the time loop's
@@ -511,8 +510,11 @@ The tests are in ``dv/tests/fault`` and run with
        model
    * - ``event_codes_and_irq``
      - BC and OC
-     - every source once, checking code, port, data and time, then W1C
-       against a new event in the same cycle, and the mask
+     - every source once, checking code, port, data and time, then a W1C
+       of EVENT and FAULT in the cycle after a CRC error pulse, and the
+       mask. The clear lands one cycle before the record is written, so the
+       bits must stay set, but a clear in the very cycle of the write is
+       not reached (a cover point not hit, see the known issues)
    * - ``time_refused_irq``
      - BC and OC
      - a refusal sets bit 6 without a log record, its mask bit alone
