@@ -329,15 +329,17 @@ a four-entry foreign-master table per port, qualified by the foreign-master
 threshold and aged by the announce interval. The dataset comparison and state
 decision run whenever a table, the default dataset or a port state changes
 and once per announce interval. One comparator is shared by all comparisons
-of a run, which takes 14 cycles in the BC and 11 in the OC. The tables hold
+of a run, so a run takes several cycles (port and master selection,
+Comparison run). The tables hold
 still during a run, and a change that arrives meanwhile waits and starts the
 next run. The decision is applied in the last cycle. The recovery port is
 the port in UNCALIBRATED or SLAVE, and the slave exchanges run in both
 states. UNCALIBRATED becomes SLAVE when the sequencer reports LOCKED.
 
 Master loss is the announce receipt timeout, the sync receipt timeout or link
-down, whichever comes first. The sync receipt timeout is 2.5 Sync intervals,
-so one Sync lost to a CRC error is not master loss. A master that timed out on
+down, whichever comes first. The sync receipt timeout is long enough that
+one Sync lost to a CRC error is not master loss (port and master selection,
+Master loss). A master that timed out on
 Sync is kept out of the comparison on that port until it has delivered three
 consecutive Sync and Follow_Up pairs again, so a master that still announces
 but no longer sends Sync cannot hold the selection.

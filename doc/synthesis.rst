@@ -391,7 +391,7 @@ timing step.
 
 Port selection runs every dataset comparison of a decision on one
 time-shared comparator instead of a tree of comparators. A decision then
-takes several cycles (Architecture, Port selection and failover), and the
+takes several cycles (port and master selection, Comparison run), and the
 saving is shown below, both rows from
 ``NUM_CORES=2 syn/synth.sh port_sel``.
 
