@@ -402,44 +402,45 @@ bound checkers for the parser, the builder and the engine run in both test build
 
    * - test
      - what it covers
-   * - ``ptp_rx.random_frames``
+   * - ``ptp_rx::random_frames``
      - 320 random frames over both transports: all handled types with random
        fields and negative correctionFields, other transport, wrong domain and
        version, unhandled types, non-PTP frames, VLAN tags, bad IPv4 checksum,
        port, fragment, protocol and IHL, short frames and messageLength, bad
        status, odd lengths and gaps inside frames. Every decision, its timing
        and every record field is compared with the model
-   * - ``ptp_rx.line_rate``
+   * - ``ptp_rx::line_rate``
      - 120 back-to-back 60-byte frames without idle cycles
-   * - ``ptp_rx.reset_mid_frame``
+   * - ``ptp_rx::reset_mid_frame``
      - reset in three places of a frame, then a frame in the first cycle after
        reset
-   * - ``ptp_engine.master_frames``
+   * - ``ptp_engine::master_frames``
      - master over both transports: Sync, Follow_Up, Announce and Delay_Resp
        checked against the completions and Delay_Reqs, then decoded by tshark
        (IPv4 checksum, ports, TTL, every PTP field)
-   * - ``ptp_engine.slave_side``
+   * - ``ptp_engine::slave_side``
      - slave over both transports: sequence 65533 to 1 across the wrap without
        events, a gap (``{2, 3}``), a lost Follow_Up by the next Sync and by
        timeout, Sync without bound timestamp, a Delay_Resp for another port,
        exact records and counters, Delay_Req decoded by tshark
-   * - ``ptp_engine.foreign_sync_and_states``
+   * - ``ptp_engine::foreign_sync_and_states``
      - Sync from the parent in LISTENING, from another master in SLAVE, from
        the parent in UNCALIBRATED, and an Announce record
-   * - ``ptp_engine.built_frames_parse_back``
+   * - ``ptp_engine::built_frames_parse_back``
      - frames built as master are fed back to the engine as slave, and its
        Delay_Req back to the engine as master, over both transports
-   * - ``ptp_engine.delay_resp_queue_full``
+   * - ``ptp_engine::delay_resp_queue_full``
      - six Delay_Req while MAC TX stalls: four answered in order, two dropped,
        counted and reported
-   * - ``ptp_engine.sync_abort``
+   * - ``ptp_engine::sync_abort``
      - an aborted Sync has no Follow_Up and is counted
-   * - ``ptp_engine.counter_clear``
+   * - ``ptp_engine::counter_clear``
      - clear together with an increment
-   * - ``ptp_engine.reset_in_traffic``
+   * - ``ptp_engine::reset_in_traffic``
      - reset in the middle of a TX frame and with a Sync pending, then a full
        exchange right after reset
 
-All of these pass. They have not been run at the top level, and the engine has
-not been synthesized on its own beyond a Yosys elaboration and generic
-synthesis, which found no latch and no combinational loop.
+All of these pass. The engine also runs in every top-level test, where the
+master and slave sides are checked against the model master and peer and
+every frame is decoded by tshark (Verification, Top-level tests). Its
+synthesis, alone and in both tops, is given in Synthesis and timing.
