@@ -59,7 +59,7 @@ Parameters
        each build are in its file list
    * - ``SLEW_LIMIT_RESET``
      - 524,287
-     - 19,661
+     - 13,107
      - reset value of ``SLEW_LIMIT``
    * - ``DEGLITCH_THR_RESET``
      - 512
