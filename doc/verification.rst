@@ -134,7 +134,7 @@ that a test programs. The testbench takes every parameter, the gain, slew,
 deglitch and frequency memory values included, from the test build's file
 list (``rtl/sq_ptp_test.f``), and the tests read the reset values they depend
 on from the same list. The list leaves out ``NUM_PORTS``, which the runner
-sets to 1 for the OC builds and 2 for ``top_bc``.
+sets to 1 for the OC builds and 2 for the ``top_bc_*`` builds.
 
 The lock link has these delays (beyond the SerDes ports): own TX 20.5 ns, own
 RX 31.25 ns, master TX 12.75 ns, master RX 17 ns, fiber 487.3 ns slave to
