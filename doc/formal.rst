@@ -2,7 +2,7 @@ Formal proofs
 =============
 
 The FIFOs, the clock crossings, the event log and the MAC timestamp paths
-are proven with SymbiYosys at small sizes. Simulation rarely hits the cases
+are checked formally with SymbiYosys at small sizes. Simulation rarely hits the cases
 that break these blocks (a word lost or sent twice, a stale word after a
 flush, an event that vanishes when the log is full, two resets that overlap
 by one cycle), so we let the solver search for them. Each proof has a wrapper
@@ -18,8 +18,8 @@ Running them
 ``make formal`` runs ``dv/formal/run_formal.sh``. The script finds every
 ``*.sby`` file in ``dv/formal`` and every task in its ``[tasks]`` section (a
 file without one is a single task), so a new proof needs no change to the
-script. It runs the tasks
-``FORMAL_JOBS`` at a time (default: the number of cores), prints one line per
+script. It runs the tasks ``FORMAL_JOBS`` at a time (default: the number of
+cores), prints one line per
 task as it ends (file, task, result, SymbiYosys status, seconds, mode and
 engine) and a closing summary line, and exits non-zero unless every task
 passed: a failed, undecided (``UNKNOWN``), errored or timed-out task fails
@@ -30,9 +30,9 @@ Logs and work directories go to ``build/formal``.
 
 ``make formal`` took 651 s wall clock for all 20 tasks with 8 jobs, in a CI
 run on a clean clone on an 8-core machine. The MAC RX task ``late`` runs for
-nearly all of that time and sets the total. The 13 tasks of the common library and
-the event log finish in about 85 s with 8 jobs, a time set by the async FIFO
-cover.
+nearly all of that time and sets the total. The 13 tasks of the common
+library and the event log finish in about 85 s with 8 jobs, a time set by the
+async FIFO cover.
 
 Method
 ------
