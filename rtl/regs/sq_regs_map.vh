@@ -1,5 +1,5 @@
-// Register map of sq_regs: slots of the shadowed configuration, addresses and
-// command bits, as in the register tables of the interface specification
+// Register map of sq_regs: shadow slots, addresses and command bits
+// (Interface, Registers)
 
 /* verilator lint_off UNUSEDPARAM */
 
