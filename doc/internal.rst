@@ -236,11 +236,11 @@ Requests, all whole cycles with zero fraction:
      - signals
      - rule
    * - servo step
-     - ``srv_step_valid``, ``srv_step_ns[63:0]`` signed multiple of 16
+     - ``servo_step_valid``, ``servo_step_ns[63:0]`` signed multiple of 16
      - forward always, backward only while time is not valid (else refused
-       and ``srv_step_refused`` pulses)
+       and ``servo_step_refused`` pulses)
    * - servo set
-     - ``srv_set_valid``, ``srv_set_sec``, ``srv_set_ns``
+     - ``servo_set_valid``, ``servo_set_sec``, ``servo_set_ns``
      - while time is not valid, or forward while it is valid. Sets
        ``time_valid``
    * - host step and set
@@ -250,7 +250,7 @@ Requests, all whole cycles with zero fraction:
    * - same cycle
      -
      - a host request wins, and a servo request in that cycle is dropped and
-       ``srv_step_dropped`` pulses
+       ``servo_step_dropped`` pulses
 
 Every applied step or set advances ``tod_epoch`` in the cycle the new time
 appears. Rate trim (``trim[31:0]``, signed 2^-16 ns per cycle) is applied only

@@ -179,12 +179,12 @@ A step is sent when ``k = round(offset / 16 ns)`` is not zero,
 ``step_allow`` is high, the offset is negative (slave behind) or
 ``time_valid`` is low, and ``|offset|`` is above the step limit. The step
 limit is ``cfg_step_threshold`` ns, and while ``stage`` is TIME_ACQUIRE it is
-the lower of that and 9 ns. The servo then sends ``srv_step_ns = -16 k`` and
+the lower of that and 9 ns. The servo then sends ``servo_step_ns = -16 k`` and
 clears the time integrator. The remainder of at most half a cycle is not put
 on the setpoint. It shows up in the next offsets and is slewed by the PI path
 like any small offset, because half a cycle in one Sync interval would need
 far more frequency than the main DAC range holds. The loop takes no offset
-until ``tod_epoch`` changes or ``srv_step_refused`` or ``srv_step_dropped``
+until ``tod_epoch`` changes or ``servo_step_refused`` or ``servo_step_dropped``
 pulses. For example, an offset of -1,000.3 ns gives a forward step of
 1,008 ns, and the following offsets start near +7.7 ns.
 
@@ -494,11 +494,11 @@ reset ``rst``. ``ref_port`` and ``off_port`` are one bit and are ignored when
      - in
      - 4, 1
      - from the time of day
-   * - ``srv_step_valid``, ``srv_step_ns``
+   * - ``servo_step_valid``, ``servo_step_ns``
      - out
      - 1, 64
      - step request, signed multiple of 16 ns
-   * - ``srv_step_refused``, ``srv_step_dropped``
+   * - ``servo_step_refused``, ``servo_step_dropped``
      - in
      - 1 each
      - pulses from the time of day, end the wait for a step

@@ -50,11 +50,11 @@ Steps and sets
 
 Four requesters share one jump sequencer. In a cycle with several requests
 the order is host set, host step, servo set, servo step. The winner is taken
-and every other request of that cycle is dropped (servo, ``srv_step_dropped``)
+and every other request of that cycle is dropped (servo, ``servo_step_dropped``)
 or refused (host, ``host_refused``). While ``sts_busy`` is high every new
 request is dropped or refused the same way. ``host_refused`` sets
 IRQ_STATUS.TIME_REFUSED in the fault manager. The two servo pulses also cover
-``srv_set``.
+``servo_set``.
 
 .. list-table::
    :header-rows: 1
@@ -148,11 +148,11 @@ Ports
      - in
      - 1 each
      - from the servo and the sequencer
-   * - ``srv_step_valid``, ``srv_step_ns``
+   * - ``servo_step_valid``, ``servo_step_ns``
      - in
      - 1, 64
      - servo step
-   * - ``srv_set_valid``, ``srv_set_sec``, ``srv_set_ns``
+   * - ``servo_set_valid``, ``servo_set_sec``, ``servo_set_ns``
      - in
      - 1, 48, 30
      - servo or delay-engine set
@@ -180,7 +180,7 @@ Ports
      - out
      - 1 each
      - status
-   * - ``srv_step_refused``, ``srv_step_dropped``, ``host_refused``
+   * - ``servo_step_refused``, ``servo_step_dropped``, ``host_refused``
      - out
      - 1 each
      - pulses

@@ -1,10 +1,8 @@
-// Helper, main and time loops around one shared PI engine, with the DAC masters.
-// The helper loop holds the helper tag of its reference channel at a setpoint
-// taken when that reference was chosen. The main loop holds the DDMTD phase of
-// the recovery port at base + correction, where the base is the phase measured
-// at engagement and the time loop's correction arrives through a per-beat ramp.
-// The codes go out over SPI after every update, and a running average of the
-// main code while locked is the frequency memory used in holdover.
+// Helper, main and time loops around one shared PI engine. The helper loop
+// holds the tag of its reference channel at a setpoint taken when that
+// reference is chosen. The main loop holds the DDMTD phase of the recovery port
+// at a base measured at engagement plus the time loop's correction, which
+// arrives through a per-beat ramp.
 module sq_servo #(
     parameter integer NUM_PORTS     = 1,
     parameter integer DMTD_LOG2N    = 14,
@@ -42,10 +40,10 @@ module sq_servo #(
     // time of day
     input  wire [ 3:0] tod_epoch,
     input  wire        time_valid,
-    output wire        srv_step_valid,
-    output wire [63:0] srv_step_ns,
-    input  wire        srv_step_refused,
-    input  wire        srv_step_dropped,
+    output wire        servo_step_valid,
+    output wire [63:0] servo_step_ns,
+    input  wire        servo_step_refused,
+    input  wire        servo_step_dropped,
 
     // configuration
     input wire [31:0] cfg_helper_kp,
@@ -90,70 +88,40 @@ module sq_servo #(
 
   `include "sq_defs.vh"
 
-  localparam integer L = DMTD_LOG2N;
+  localparam integer TAG_W = DMTD_LOG2N;
   localparam integer PHASE_W = SQ_CYCLE_SUBNS_LOG2;
-  localparam integer SCALE = PHASE_W - L;
+  localparam integer SCALE = PHASE_W - TAG_W;
   localparam integer LOOP_W = 2;
   localparam integer NUM_LOOPS = 3;
+  localparam integer CHANNEL_W = 2;
+  localparam integer CHANNEL_SLOTS = 1 << CHANNEL_W;
+  localparam [CHANNEL_W-1:0] CHANNEL_REF = 2'd0;
+  localparam [CHANNEL_W-1:0] CHANNEL_PORT_0 = 2'd1;
   localparam [LOOP_W-1:0] LOOP_HELPER = 2'd0;
   localparam [LOOP_W-1:0] LOOP_MAIN = 2'd1;
   localparam [LOOP_W-1:0] LOOP_TIME = 2'd2;
-  localparam [15:0] DAC_CENTRE = 16'd32768;
+  localparam [15:0] DAC_CENTRE = 16'h8000;
   // The main loop sees its error modulo one cycle, so a setpoint change of
   // half a cycle or more per update would slip instead of slew.
   localparam [31:0] SLEW_MAX = 32'h0007_ffff;
-  localparam integer FREQ_MEM_COUNT_W = FREQ_MEM_LOG2 + 1;
-  localparam [FREQ_MEM_COUNT_W-1:0] FREQ_MEM_COUNT_FULL = 1 << FREQ_MEM_LOG2;
-  localparam integer SAT_LIMIT = (SAT_COUNT < 1) ? 1 : SAT_COUNT;
-  localparam integer SAT_W = $clog2(SAT_LIMIT + 1);
-  localparam [SAT_W-1:0] SAT_FULL = SAT_LIMIT[SAT_W-1:0];
-
-  function automatic [15:0] clamp_code;
-    input [15:0] code;
-    input [15:0] low;
-    input [15:0] high;
-    begin
-      if (code < low) begin
-        clamp_code = low;
-      end else if (code > high) begin
-        clamp_code = high;
-      end else begin
-        clamp_code = code;
-      end
-    end
-  endfunction
-
-  // clamped updates in a row, held at SAT_FULL
-  function automatic [SAT_W-1:0] clamp_run;
-    input [SAT_W-1:0] count;
-    input clamped;
-    begin
-      if (!clamped) begin
-        clamp_run = {SAT_W{1'b0}};
-      end else if (count == SAT_FULL) begin
-        clamp_run = SAT_FULL;
-      end else begin
-        clamp_run = count + 1'b1;
-      end
-    end
-  endfunction
-
   function automatic [31:0] widen_tag_difference;
-    input [L-1:0] difference;
+    input [TAG_W-1:0] difference;
     begin
-      widen_tag_difference = {{(32 - PHASE_W) {difference[L-1]}}, difference, {SCALE{1'b0}}};
+      widen_tag_difference = {{(32 - PHASE_W) {difference[TAG_W-1]}}, difference, {SCALE{1'b0}}};
     end
   endfunction
 
   // selected channels
   wire port_sel = (NUM_PORTS > 1) ? ref_port : 1'b0;
-  wire [3:0] tag_valid_all = {{(3 - NUM_PORTS) {1'b0}}, tag_valid};
-  wire [4*L-1:0] tag_all = {{((3 - NUM_PORTS) * L) {1'b0}}, tag};
-  wire [1:0] helper_channel = (holdover || !helper_ref_rx) ? 2'd0 : {1'b0, port_sel} + 2'd1;
+  wire [CHANNEL_SLOTS-1:0] tag_valid_all = {{(CHANNEL_SLOTS - 1 - NUM_PORTS) {1'b0}}, tag_valid};
+  wire [CHANNEL_SLOTS*TAG_W-1:0] tag_all = {
+    {((CHANNEL_SLOTS - 1 - NUM_PORTS) * TAG_W) {1'b0}}, tag
+  };
+  wire [CHANNEL_W-1:0] helper_channel = (holdover || !helper_ref_rx) ? CHANNEL_REF : {1'b0, port_sel} + CHANNEL_PORT_0;
   wire helper_tag_valid = tag_valid_all[helper_channel];
-  wire [L-1:0] helper_tag = tag_all[helper_channel*L+:L];
+  wire [TAG_W-1:0] helper_tag = tag_all[helper_channel*TAG_W+:TAG_W];
   wire main_phase_valid = phase_valid[port_sel];
-  wire [PHASE_W-1:0] main_phase = {phase[port_sel*L+:L], {SCALE{1'b0}}};
+  wire [PHASE_W-1:0] main_phase = {phase[port_sel*TAG_W+:TAG_W], {SCALE{1'b0}}};
 
   // shared PI engine
   wire pi_req_valid;
@@ -284,10 +252,10 @@ module sq_servo #(
       .pi_rsp_value      (pi_rsp_value),
       .pi_rsp_clamped    (pi_rsp_clamped),
       .acc_clear         (time_acc_clear),
-      .srv_step_valid    (srv_step_valid),
-      .srv_step_ns       (srv_step_ns),
-      .srv_step_refused  (srv_step_refused),
-      .srv_step_dropped  (srv_step_dropped),
+      .servo_step_valid  (servo_step_valid),
+      .servo_step_ns     (servo_step_ns),
+      .servo_step_refused(servo_step_refused),
+      .servo_step_dropped(servo_step_dropped),
       .correction        (correction),
       .correction_update (correction_update),
       .evt_backward_slew (evt_backward_slew),
@@ -295,10 +263,10 @@ module sq_servo #(
   );
 
   // helper loop
-  reg [1:0] helper_channel_reg;
+  reg [CHANNEL_W-1:0] helper_channel_reg;
   reg helper_run_reg;
   reg helper_reload_reg;
-  reg [L-1:0] helper_setpoint_reg;
+  reg [TAG_W-1:0] helper_setpoint_reg;
   reg helper_err_valid_reg;
   reg [31:0] helper_err_reg;
   wire helper_ref_change = (helper_channel != helper_channel_reg) || (helper_run && !helper_run_reg);
@@ -307,10 +275,10 @@ module sq_servo #(
 
   always @(posedge clk) begin
     if (rst) begin
-      helper_channel_reg   <= 2'd0;
+      helper_channel_reg   <= {CHANNEL_W{1'b0}};
       helper_run_reg       <= 1'b0;
       helper_reload_reg    <= 1'b1;
-      helper_setpoint_reg  <= {L{1'b0}};
+      helper_setpoint_reg  <= {TAG_W{1'b0}};
       helper_err_valid_reg <= 1'b0;
       helper_err_reg       <= 32'h0;
       helper_req_reg       <= 1'b0;
@@ -438,172 +406,44 @@ module sq_servo #(
   end
 
   // DAC codes
-  reg init_reg;
-  reg holdover_reg;
-  reg helper_send_reg;
-  reg main_send_reg;
-  reg [15:0] helper_code_reg;
-  reg [15:0] main_code_reg;
-  reg [SAT_W-1:0] helper_clamp_run_reg;
-  reg [SAT_W-1:0] main_clamp_run_reg;
-  reg evt_saturation_reg;
-  reg [31:0] evt_saturation_data_reg;
-
-  // frequency memory, 16 fraction bits
-  reg [31:0] freq_mem_reg;
-  reg [FREQ_MEM_COUNT_W-1:0] freq_mem_count_reg;
-  reg freq_mem_valid_reg;
-  reg freq_mem_sample_reg;
-  reg [15:0] freq_mem_code_in_reg;
-  reg freq_mem_add_reg;
-  reg freq_mem_first_reg;
-  // the low bits of the difference fall off the averaging shift
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg [32:0] freq_mem_delta_reg;
-  /* verilator lint_on UNUSEDSIGNAL */
-  reg [15:0] freq_mem_code_reg;
-  wire [16:0] freq_mem_rounded = {1'b0, freq_mem_reg[31:16]} + {16'h0, freq_mem_reg[15]};
-  wire [31:0] freq_mem_step = {
-    {(FREQ_MEM_LOG2 - 1) {freq_mem_delta_reg[32]}}, freq_mem_delta_reg[32:FREQ_MEM_LOG2]
-  };
-
-  wire main_rsp_used = main_rsp && main_engaged_reg;
-  wire holdover_entry = holdover && !holdover_reg;
-
-  // A single clamped update is normal during acquisition and under noise, so a
-  // loop only counts as saturated after SAT_COUNT clamped updates in a row.
-  wire [SAT_W-1:0] clamp_run_next_helper = clamp_run(helper_clamp_run_reg, pi_rsp_clamped);
-  wire [SAT_W-1:0] clamp_run_next_main = clamp_run(main_clamp_run_reg, pi_rsp_clamped);
-  wire helper_sat_level = helper_clamp_run_reg == SAT_FULL;
-  wire main_sat_level = main_clamp_run_reg == SAT_FULL;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      init_reg                <= 1'b1;
-      holdover_reg            <= 1'b0;
-      helper_send_reg         <= 1'b0;
-      main_send_reg           <= 1'b0;
-      helper_code_reg         <= DAC_CENTRE;
-      main_code_reg           <= DAC_CENTRE;
-      helper_clamp_run_reg    <= {SAT_W{1'b0}};
-      main_clamp_run_reg      <= {SAT_W{1'b0}};
-      evt_saturation_reg      <= 1'b0;
-      evt_saturation_data_reg <= 32'h0;
-    end else begin
-      init_reg           <= 1'b0;
-      holdover_reg       <= holdover;
-      helper_send_reg    <= 1'b0;
-      main_send_reg      <= 1'b0;
-      evt_saturation_reg <= 1'b0;
-
-      if (init_reg) begin
-        helper_send_reg <= 1'b1;
-        helper_code_reg <= clamp_code(DAC_CENTRE, cfg_helper_dac_min, cfg_helper_dac_max);
-        main_send_reg   <= 1'b1;
-        main_code_reg   <= clamp_code(DAC_CENTRE, cfg_main_dac_min, cfg_main_dac_max);
-      end
-
-      if (helper_rsp) begin
-        helper_send_reg <= 1'b1;
-        helper_code_reg <= clamp_code(pi_rsp_value[15:0], cfg_helper_dac_min, cfg_helper_dac_max);
-        helper_clamp_run_reg <= clamp_run_next_helper;
-        if (clamp_run_next_helper == SAT_FULL && !helper_sat_level) begin
-          evt_saturation_reg      <= 1'b1;
-          evt_saturation_data_reg <= {30'h0, 2'b01};
-        end
-      end
-
-      if (main_rsp_used) begin
-        main_send_reg <= 1'b1;
-        main_code_reg <= clamp_code(pi_rsp_value[15:0], cfg_main_dac_min, cfg_main_dac_max);
-        main_clamp_run_reg <= clamp_run_next_main;
-        if (clamp_run_next_main == SAT_FULL && !main_sat_level) begin
-          evt_saturation_reg      <= 1'b1;
-          evt_saturation_data_reg <= {30'h0, 2'b10};
-        end
-      end
-
-      if (holdover_entry) begin
-        main_clamp_run_reg <= {SAT_W{1'b0}};
-        if (freq_mem_valid_reg) begin
-          main_send_reg <= 1'b1;
-          main_code_reg <= clamp_code(freq_mem_code_reg, cfg_main_dac_min, cfg_main_dac_max);
-        end
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rst) begin
-      freq_mem_reg         <= 32'h0;
-      freq_mem_count_reg   <= {FREQ_MEM_COUNT_W{1'b0}};
-      freq_mem_valid_reg   <= 1'b0;
-      freq_mem_sample_reg  <= 1'b0;
-      freq_mem_code_in_reg <= 16'h0;
-      freq_mem_add_reg     <= 1'b0;
-      freq_mem_first_reg   <= 1'b0;
-      freq_mem_delta_reg   <= 33'h0;
-      freq_mem_code_reg    <= 16'h0000;
-    end else begin
-      freq_mem_sample_reg <= main_rsp_used && (stage == SQ_STAGE_LOCKED);
-      freq_mem_add_reg    <= freq_mem_sample_reg;
-      freq_mem_code_reg   <= freq_mem_rounded[16] ? 16'hffff : freq_mem_rounded[15:0];
-
-      if (main_rsp_used) begin
-        freq_mem_code_in_reg <= clamp_code(pi_rsp_value[15:0], cfg_main_dac_min, cfg_main_dac_max);
-      end
-
-      if (freq_mem_sample_reg) begin
-        freq_mem_first_reg <= freq_mem_count_reg == {FREQ_MEM_COUNT_W{1'b0}};
-        freq_mem_delta_reg <= {1'b0, freq_mem_code_in_reg, 16'h0} - {1'b0, freq_mem_reg};
-      end
-
-      if (freq_mem_add_reg) begin
-        freq_mem_reg <= freq_mem_first_reg ? {freq_mem_code_in_reg, 16'h0} : freq_mem_reg + freq_mem_step;
-        if (freq_mem_count_reg != FREQ_MEM_COUNT_FULL) begin
-          freq_mem_count_reg <= freq_mem_count_reg + 1'b1;
-        end
-        if (freq_mem_count_reg + 1'b1 == FREQ_MEM_COUNT_FULL) begin
-          freq_mem_valid_reg <= 1'b1;
-        end
-      end
-    end
-  end
-
-  // SPI masters
-  sq_spi_dac helper_dac (
-      .clk       (clk),
-      .rst       (rst),
-      .code_valid(helper_send_reg),
-      .code      (helper_code_reg),
-      .sclk      (helper_dac_sclk),
-      .mosi      (helper_dac_mosi),
-      .cs_n      (helper_dac_cs_n)
+  sq_servo_codes #(
+      .FREQ_MEM_LOG2(FREQ_MEM_LOG2),
+      .SAT_COUNT    (SAT_COUNT)
+  ) codes (
+      .clk                (clk),
+      .rst                (rst),
+      .helper_rsp         (helper_rsp),
+      .main_rsp           (main_rsp),
+      .rsp_code           (pi_rsp_value[15:0]),
+      .rsp_clamped        (pi_rsp_clamped),
+      .main_engaged       (main_engaged_reg),
+      .locked             (stage == SQ_STAGE_LOCKED),
+      .holdover           (holdover),
+      .cfg_helper_dac_min (cfg_helper_dac_min),
+      .cfg_helper_dac_max (cfg_helper_dac_max),
+      .cfg_main_dac_min   (cfg_main_dac_min),
+      .cfg_main_dac_max   (cfg_main_dac_max),
+      .helper_sat         (helper_sat),
+      .main_sat           (main_sat),
+      .freq_mem_valid     (freq_mem_valid),
+      .helper_code        (sts_helper_dac),
+      .main_code          (sts_main_dac),
+      .freq_mem_code      (sts_freq_mem),
+      .evt_saturation     (evt_saturation),
+      .evt_saturation_data(evt_saturation_data),
+      .main_dac_sclk      (main_dac_sclk),
+      .main_dac_mosi      (main_dac_mosi),
+      .main_dac_cs_n      (main_dac_cs_n),
+      .helper_dac_sclk    (helper_dac_sclk),
+      .helper_dac_mosi    (helper_dac_mosi),
+      .helper_dac_cs_n    (helper_dac_cs_n)
   );
 
-  sq_spi_dac main_dac (
-      .clk       (clk),
-      .rst       (rst),
-      .code_valid(main_send_reg),
-      .code      (main_code_reg),
-      .sclk      (main_dac_sclk),
-      .mosi      (main_dac_mosi),
-      .cs_n      (main_dac_cs_n)
-  );
-
-  assign helper_err_valid    = helper_err_valid_reg;
-  assign helper_err          = helper_err_reg;
-  assign main_err_valid      = main_err_valid_reg;
-  assign main_err            = main_err_reg;
-  assign helper_sat          = helper_sat_level;
-  assign main_sat            = main_sat_level;
-  assign freq_mem_valid      = freq_mem_valid_reg;
-  assign main_engaged        = main_engaged_reg;
-  assign sts_helper_dac      = helper_code_reg;
-  assign sts_main_dac        = main_code_reg;
-  assign sts_freq_mem        = freq_mem_code_reg;
-  assign sts_setpoint        = setpoint_status_reg;
-  assign evt_saturation      = evt_saturation_reg;
-  assign evt_saturation_data = evt_saturation_data_reg;
+  assign helper_err_valid = helper_err_valid_reg;
+  assign helper_err       = helper_err_reg;
+  assign main_err_valid   = main_err_valid_reg;
+  assign main_err         = main_err_reg;
+  assign main_engaged     = main_engaged_reg;
+  assign sts_setpoint     = setpoint_status_reg;
 
 endmodule

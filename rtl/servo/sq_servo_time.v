@@ -34,10 +34,10 @@ module sq_servo_time (
     input  wire        pi_rsp_clamped,
     output wire        acc_clear,
 
-    output wire        srv_step_valid,
-    output wire [63:0] srv_step_ns,
-    input  wire        srv_step_refused,
-    input  wire        srv_step_dropped,
+    output wire        servo_step_valid,
+    output wire [63:0] servo_step_ns,
+    input  wire        servo_step_refused,
+    input  wire        servo_step_dropped,
 
     output wire [31:0] correction,
     output wire        correction_update,
@@ -103,7 +103,7 @@ module sq_servo_time (
   wire [59:0] cycles_negated = ~cycles_reg[59:0] + 1'b1;
   wire step_permitted = step_allow && (!backward_reg || !time_valid);
   wire backward_slew = big_reg && backward_reg && time_valid;
-  wire step_done = (tod_epoch != step_epoch_reg) || srv_step_refused || srv_step_dropped;
+  wire step_done = (tod_epoch != step_epoch_reg) || servo_step_refused || servo_step_dropped;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -239,8 +239,8 @@ module sq_servo_time (
   assign pi_req_valid      = state_reg == STATE_REQUEST;
   assign pi_req_error      = error_reg;
   assign acc_clear         = acc_clear_reg;
-  assign srv_step_valid    = step_valid_reg;
-  assign srv_step_ns       = step_ns_reg;
+  assign servo_step_valid  = step_valid_reg;
+  assign servo_step_ns     = step_ns_reg;
   assign correction        = correction_reg;
   assign correction_update = update_reg;
   assign evt_backward_slew = backward_event_reg;

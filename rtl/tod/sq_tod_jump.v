@@ -14,11 +14,11 @@ module sq_tod_jump #(
     input wire        time_valid,
     input wire [93:0] tod,
 
-    input wire        srv_step_valid,
-    input wire [63:0] srv_step_ns,
-    input wire        srv_set_valid,
-    input wire [47:0] srv_set_sec,
-    input wire [29:0] srv_set_ns,
+    input wire        servo_step_valid,
+    input wire [63:0] servo_step_ns,
+    input wire        servo_set_valid,
+    input wire [47:0] servo_set_sec,
+    input wire [29:0] servo_set_ns,
 
     input wire        host_step_valid,
     input wire [63:0] host_step_ns,
@@ -33,8 +33,8 @@ module sq_tod_jump #(
     output wire [45:0] adj_low,
     output wire [45:0] adj_res,
 
-    output wire srv_step_refused,
-    output wire srv_step_dropped,
+    output wire servo_step_refused,
+    output wire servo_step_dropped,
     output wire host_refused
 );
 
@@ -81,16 +81,16 @@ module sq_tod_jump #(
   reg  [   LOW_W-1:0] adj_low_reg;
   reg  [   LOW_W-1:0] adj_res_reg;
   reg  [   LOW_W-1:0] reduce_div_reg;
-  reg                 srv_refused_reg;
-  reg                 srv_dropped_reg;
+  reg                 servo_refused_reg;
+  reg                 servo_dropped_reg;
   reg                 host_refused_reg;
 
   wire                idle;
   wire                host_any;
   wire                take_host_set;
   wire                take_host_step;
-  wire                take_srv_set;
-  wire                take_srv_step;
+  wire                take_servo_set;
+  wire                take_servo_step;
   wire                take_step;
   wire                take_set;
   wire                take_host;
@@ -135,19 +135,19 @@ module sq_tod_jump #(
   assign host_any = host_set_valid || host_step_valid;
   assign take_host_set = idle && host_set_valid;
   assign take_host_step = idle && host_step_valid && !host_set_valid;
-  assign take_srv_set = idle && !host_any && srv_set_valid;
-  assign take_srv_step = idle && !host_any && !srv_set_valid && srv_step_valid;
-  assign take_step = take_host_step || take_srv_step;
-  assign take_set = take_host_set || take_srv_set;
+  assign take_servo_set = idle && !host_any && servo_set_valid;
+  assign take_servo_step = idle && !host_any && !servo_set_valid && servo_step_valid;
+  assign take_step = take_host_step || take_servo_step;
+  assign take_set = take_host_set || take_servo_set;
   assign take_host = take_host_set || take_host_step;
 
-  assign step_value = take_host_step ? host_step_ns : srv_step_ns;
+  assign step_value = take_host_step ? host_step_ns : servo_step_ns;
   assign step_units = step_value[63:4];
   assign step_backward = step_value[63];
   assign step_magnitude = step_backward ? (~step_units + 60'd1) : step_units;
 
-  assign set_sec_value = take_host_set ? host_set_sec : srv_set_sec;
-  assign set_ns_value = take_host_set ? host_set_ns : srv_set_ns;
+  assign set_sec_value = take_host_set ? host_set_sec : servo_set_sec;
+  assign set_ns_value = take_host_set ? host_set_ns : servo_set_ns;
   assign set_ns_bad = (set_ns_value >= SQ_NS_PER_SEC);
 
   assign reject_step = take_step && step_backward && time_valid;
@@ -176,34 +176,34 @@ module sq_tod_jump #(
 
   always @(posedge clk) begin
     if (rst) begin
-      state_reg        <= STATE_IDLE;
-      count_reg        <= 5'd0;
-      from_host_reg    <= 1'b0;
-      is_set_reg       <= 1'b0;
-      negative_reg     <= 1'b0;
-      div_bits_reg     <= 60'd0;
-      div_rem_reg      <= 26'd0;
-      set_sec_reg      <= 48'd0;
-      set_ns_reg       <= 30'd0;
-      adj_sec_reg      <= 48'd0;
-      adj_low_reg      <= {LOW_W{1'b0}};
-      adj_res_reg      <= {LOW_W{1'b0}};
-      reduce_div_reg   <= {LOW_W{1'b0}};
-      srv_refused_reg  <= 1'b0;
-      srv_dropped_reg  <= 1'b0;
-      host_refused_reg <= 1'b0;
+      state_reg         <= STATE_IDLE;
+      count_reg         <= 5'd0;
+      from_host_reg     <= 1'b0;
+      is_set_reg        <= 1'b0;
+      negative_reg      <= 1'b0;
+      div_bits_reg      <= 60'd0;
+      div_rem_reg       <= 26'd0;
+      set_sec_reg       <= 48'd0;
+      set_ns_reg        <= 30'd0;
+      adj_sec_reg       <= 48'd0;
+      adj_low_reg       <= {LOW_W{1'b0}};
+      adj_res_reg       <= {LOW_W{1'b0}};
+      reduce_div_reg    <= {LOW_W{1'b0}};
+      servo_refused_reg <= 1'b0;
+      servo_dropped_reg <= 1'b0;
+      host_refused_reg  <= 1'b0;
     end else begin
-      srv_refused_reg  <= 1'b0;
-      srv_dropped_reg  <= 1'b0;
-      host_refused_reg <= 1'b0;
+      servo_refused_reg <= 1'b0;
+      servo_dropped_reg <= 1'b0;
+      host_refused_reg  <= 1'b0;
 
       // requests that lose arbitration or arrive while busy
       if (!idle) begin
-        srv_dropped_reg  <= srv_step_valid || srv_set_valid;
-        host_refused_reg <= host_any;
+        servo_dropped_reg <= servo_step_valid || servo_set_valid;
+        host_refused_reg  <= host_any;
       end else begin
-        srv_dropped_reg <= (host_any && (srv_step_valid || srv_set_valid)) ||
-            (srv_set_valid && srv_step_valid);
+        servo_dropped_reg <= (host_any && (servo_step_valid || servo_set_valid)) ||
+            (servo_set_valid && servo_step_valid);
         if (host_set_valid && host_step_valid) begin
           host_refused_reg <= 1'b1;
         end
@@ -213,7 +213,7 @@ module sq_tod_jump #(
         if (take_host) begin
           host_refused_reg <= 1'b1;
         end else begin
-          srv_refused_reg <= 1'b1;
+          servo_refused_reg <= 1'b1;
         end
       end
 
@@ -274,7 +274,7 @@ module sq_tod_jump #(
             if (from_host_reg) begin
               host_refused_reg <= 1'b1;
             end else begin
-              srv_refused_reg <= 1'b1;
+              servo_refused_reg <= 1'b1;
             end
           end else begin
             state_reg <= (REDUCE_STEPS > 0) ? STATE_REDUCE : STATE_APPLY;
@@ -299,14 +299,14 @@ module sq_tod_jump #(
     end
   end
 
-  assign busy             = !idle;
-  assign jump_apply       = (state_reg == STATE_APPLY);
-  assign jump_set         = is_set_reg;
-  assign adj_sec          = adj_sec_reg;
-  assign adj_low          = adj_low_reg;
-  assign adj_res          = adj_res_reg;
-  assign srv_step_refused = srv_refused_reg;
-  assign srv_step_dropped = srv_dropped_reg;
-  assign host_refused     = host_refused_reg;
+  assign busy               = !idle;
+  assign jump_apply         = (state_reg == STATE_APPLY);
+  assign jump_set           = is_set_reg;
+  assign adj_sec            = adj_sec_reg;
+  assign adj_low            = adj_low_reg;
+  assign adj_res            = adj_res_reg;
+  assign servo_step_refused = servo_refused_reg;
+  assign servo_step_dropped = servo_dropped_reg;
+  assign host_refused       = host_refused_reg;
 
 endmodule

@@ -178,8 +178,8 @@ module sq_ptp_top #(
   wire time_valid;
   wire pps_tick;
   wire on_grid;
-  wire srv_step_refused;
-  wire srv_step_dropped;
+  wire servo_step_refused;
+  wire servo_step_dropped;
   wire host_refused;
   wire ext_valid;
   wire [SQ_TS_W-1:0] ext_ts;
@@ -231,8 +231,8 @@ module sq_ptp_top #(
   wire evt_forward_set;
   wire [31:0] evt_forward_set_data;
 
-  wire srv_step_valid;
-  wire [63:0] srv_step_ns;
+  wire servo_step_valid;
+  wire [63:0] servo_step_ns;
   wire helper_err_valid;
   wire [31:0] helper_err;
   wire main_err_valid;
@@ -534,11 +534,11 @@ module sq_ptp_top #(
       .cfg_pps_width     (cfg_pps_width),
       .main_engaged      (main_engaged),
       .align_req         (align_req),
-      .srv_step_valid    (srv_step_valid),
-      .srv_step_ns       (srv_step_ns),
-      .srv_set_valid     (set_valid),
-      .srv_set_sec       (set_sec),
-      .srv_set_ns        (set_ns),
+      .servo_step_valid  (servo_step_valid),
+      .servo_step_ns     (servo_step_ns),
+      .servo_set_valid   (set_valid),
+      .servo_set_sec     (set_sec),
+      .servo_set_ns      (set_ns),
       .host_step_valid   (host_step_valid),
       .host_step_ns      (host_step_ns),
       .host_set_valid    (host_set_valid),
@@ -555,8 +555,8 @@ module sq_ptp_top #(
       .pps_out           (pps_out),
       .on_grid           (on_grid),
       .sts_busy          (),
-      .srv_step_refused  (srv_step_refused),
-      .srv_step_dropped  (srv_step_dropped),
+      .servo_step_refused(servo_step_refused),
+      .servo_step_dropped(servo_step_dropped),
       .host_refused      (host_refused),
       .ext_valid         (ext_valid),
       .ext_ts            (ext_ts),
@@ -703,10 +703,10 @@ module sq_ptp_top #(
       .off_epoch          (off_epoch),
       .tod_epoch          (tod_epoch),
       .time_valid         (time_valid),
-      .srv_step_valid     (srv_step_valid),
-      .srv_step_ns        (srv_step_ns),
-      .srv_step_refused   (srv_step_refused),
-      .srv_step_dropped   (srv_step_dropped),
+      .servo_step_valid   (servo_step_valid),
+      .servo_step_ns      (servo_step_ns),
+      .servo_step_refused (servo_step_refused),
+      .servo_step_dropped (servo_step_dropped),
       .cfg_helper_kp      (cfg_helper_kp),
       .cfg_helper_ki      (cfg_helper_ki),
       .cfg_main_kp        (cfg_main_kp),
@@ -865,8 +865,8 @@ module sq_ptp_top #(
       .evt_master_change_data    (evt_master_change_data),
       .evt_dmtd_glitch           (evt_dmtd_glitch),
       .evt_dmtd_lost             (evt_dmtd_lost),
-      .evt_step_refused          (srv_step_refused),
-      .evt_step_dropped          (srv_step_dropped),
+      .evt_step_refused          (servo_step_refused),
+      .evt_step_dropped          (servo_step_dropped),
       .evt_ext_overflow          (evt_ext_overflow),
       .evt_saturation            (evt_saturation),
       .evt_saturation_data       (evt_saturation_data),

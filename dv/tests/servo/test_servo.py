@@ -136,7 +136,7 @@ class Bench:
                      "ref_port", "helper_run", "main_run", "time_run", "main_engage",
                      "time_engage", "holdover", "step_allow", "off_valid", "off_port",
                      "off_value", "off_outlier", "off_epoch", "tod_epoch", "time_valid",
-                     "srv_step_refused", "srv_step_dropped"]:
+                     "servo_step_refused", "servo_step_dropped"]:
             getattr(dut, name).value = 0
         self.apply_cfg()
         await ClockCycles(dut.clk, 3)
@@ -165,8 +165,8 @@ class Bench:
                 self.helper_errs.append((self.cycle, signed(int(dut.helper_err.value), 32)))
             if int(dut.main_err_valid.value):
                 self.main_errs.append((self.cycle, signed(int(dut.main_err.value), 32)))
-            if int(dut.srv_step_valid.value):
-                self.steps.append((self.cycle, signed(int(dut.srv_step_ns.value), 64)))
+            if int(dut.servo_step_valid.value):
+                self.steps.append((self.cycle, signed(int(dut.servo_step_ns.value), 64)))
             if int(dut.evt_backward_slew.value):
                 self.backward_events.append(self.cycle)
             if int(dut.slew_progress.value):
@@ -557,7 +557,7 @@ async def steps_and_epochs(dut):
     step = await bench.offset_step(300 * (1 << 16) + 7, time_valid=0)
     assert step is not None and step < 0
     # a refused step releases the wait as well
-    await bench.pulse("srv_step_refused")
+    await bench.pulse("servo_step_refused")
     await bench.offset_step(-1234)
     # an offset above a small threshold that rounds to no cycle is slewed
     bench.cfg["step_threshold"] = bench.model.cfg["step_threshold"] = 2

@@ -94,8 +94,8 @@ class Loop:
         dut = self.dut
         self.apply_config()
         for name in ("tag_valid", "tag", "phase_valid", "phase", "link_up", "off_valid",
-                     "off_value", "off_outlier", "off_epoch", "tod_epoch", "srv_step_refused",
-                     "srv_step_dropped", "evt_pop"):
+                     "off_value", "off_outlier", "off_epoch", "tod_epoch", "servo_step_refused",
+                     "servo_step_dropped", "evt_pop"):
             getattr(dut, name).value = 0
         dut.on_grid.value = 1
         dut.time_valid.value = int(time_valid)
@@ -141,8 +141,8 @@ class Loop:
         for _ in range(cycles):
             await self.edge()
             await ReadOnly()
-            if int(dut.srv_step_valid.value):
-                step = int(dut.srv_step_ns.value)
+            if int(dut.servo_step_valid.value):
+                step = int(dut.servo_step_ns.value)
                 step -= (1 << 64) if step >> 63 else 0
                 self.steps.append((self.cycle, step, self.error_ns))
             if int(dut.slew_progress.value):
@@ -154,7 +154,7 @@ class Loop:
         for _, step, _ in self.steps[handled:]:
             if step < 0 and int(dut.time_valid.value):
                 self.refused.append(step)
-                await self.pulse(("srv_step_refused", 1))
+                await self.pulse(("servo_step_refused", 1))
                 continue
             self.error_ns += step
             self.epoch = (self.epoch + 1) % 16

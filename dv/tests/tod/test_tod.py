@@ -53,11 +53,11 @@ class Bench:
         d.cfg_pps_width.value = inp.cfg_pps_width
         d.main_engaged.value = inp.main_engaged
         d.align_req.value = inp.align_req
-        d.srv_step_valid.value = int(inp.srv_step is not None)
-        d.srv_step_ns.value = (inp.srv_step or 0) & ((1 << 64) - 1)
-        d.srv_set_valid.value = int(inp.srv_set is not None)
-        d.srv_set_sec.value = (inp.srv_set or (0, 0))[0]
-        d.srv_set_ns.value = (inp.srv_set or (0, 0))[1]
+        d.servo_step_valid.value = int(inp.servo_step is not None)
+        d.servo_step_ns.value = (inp.servo_step or 0) & ((1 << 64) - 1)
+        d.servo_set_valid.value = int(inp.servo_set is not None)
+        d.servo_set_sec.value = (inp.servo_set or (0, 0))[0]
+        d.servo_set_ns.value = (inp.servo_set or (0, 0))[1]
         d.host_step_valid.value = int(inp.host_step is not None)
         d.host_step_ns.value = (inp.host_step or 0) & ((1 << 64) - 1)
         d.host_set_valid.value = int(inp.host_set is not None)
@@ -72,13 +72,13 @@ class Bench:
             time_valid=int(d.time_valid.value), pps_tick=int(d.pps_tick.value),
             pps_out=int(d.pps_out.value), on_grid=int(d.on_grid.value),
             sts_busy=int(d.sts_busy.value),
-            srv_step_refused=int(d.srv_step_refused.value),
-            srv_step_dropped=int(d.srv_step_dropped.value),
+            servo_step_refused=int(d.servo_step_refused.value),
+            servo_step_dropped=int(d.servo_step_dropped.value),
             host_refused=int(d.host_refused.value))
         want = dict(
             tod=m.tod(), tod_epoch=m.epoch, time_valid=m.valid, pps_tick=m.pps_tick,
             pps_out=m.pps_out, on_grid=m.on_grid(), sts_busy=m.busy(),
-            srv_step_refused=m.srv_step_refused, srv_step_dropped=m.srv_step_dropped,
+            servo_step_refused=m.servo_step_refused, servo_step_dropped=m.servo_step_dropped,
             host_refused=m.host_refused)
         for key in want:
             assert got[key] == want[key], (
@@ -148,18 +148,18 @@ async def test_steps_across_second(dut):
     c = 10
     # not valid: forward, then backward below the start of the second
     b.at(c, host_step=1_500_000_000)
-    b.at(c + 60, srv_step=-2_300_000_016)
-    b.at(c + 120, srv_step=-(5 * NS_PER_SEC))          # wraps below zero
+    b.at(c + 60, servo_step=-2_300_000_016)
+    b.at(c + 120, servo_step=-(5 * NS_PER_SEC))          # wraps below zero
     # lands so that the step below crosses the second
     b.at(c + 180, host_set=(7, NS_PER_SEC - 16 * (52 + b.model.reduce) - 160))
-    b.at(c + 200, srv_step=320)                          # across the second
-    b.at(c + 260, srv_step=-16)                          # refused while valid
+    b.at(c + 200, servo_step=320)                          # across the second
+    b.at(c + 260, servo_step=-16)                          # refused while valid
     b.at(c + 262, host_step=-NS_PER_SEC)                 # refused while valid
     b.at(c + 264, host_set=(7, 0))                       # backward set refused
-    b.at(c + 270, srv_set=(9, 999_999_984))              # forward set accepted
+    b.at(c + 270, servo_set=(9, 999_999_984))              # forward set accepted
     b.at(c + 300, host_step=3 * NS_PER_SEC + 1_000_000_000 - 16)
     b.at(c + 360, host_invalidate=1)
-    b.at(c + 370, srv_step=-7_000_000_000)               # accepted again
+    b.at(c + 370, servo_step=-7_000_000_000)               # accepted again
     await b.run(520)
     kinds = [k for _, k, _ in b.model.applied]
     assert kinds == ["step", "step", "step", "set", "step", "set", "step", "step"], kinds
@@ -224,7 +224,7 @@ async def test_short_backward_step_pps(dut):
     apply = next(n for n in range(latency + 10, 200000)
                  if period - (n * inc) % period <= inc - CYCLE)
     b.at(0, base=dict(cfg_trim=(1 << 19) - 1))
-    b.at(apply - latency, srv_step=-16)
+    b.at(apply - latency, servo_step=-16)
     await b.run(apply + 5)
     assert b.model.applied and b.model.applied[0][0] == apply + 1, b.model.applied
     assert any(c == apply + 1 for c, _ in b.ticks), (apply, b.ticks[-3:])
@@ -252,11 +252,11 @@ async def test_same_cycle_requests(dut):
     """Host and servo in one cycle: host wins, servo is dropped; busy drops both."""
     b = await setup(dut)
     b.at(5, host_set=(3, 0))
-    b.at(40, host_step=1600, srv_step=32)
-    b.at(45, srv_step=64, srv_set=(9, 0))       # busy: both dropped
+    b.at(40, host_step=1600, servo_step=32)
+    b.at(45, servo_step=64, servo_set=(9, 0))       # busy: both dropped
     b.at(46, host_step=16)                      # busy: refused
-    b.at(100, srv_set=(4, 0), srv_step=48)      # set wins, step dropped
-    b.at(130, host_set=(5, 0), host_step=16, srv_step=16)
+    b.at(100, servo_set=(4, 0), servo_step=48)      # set wins, step dropped
+    b.at(130, host_set=(5, 0), host_step=16, servo_step=16)
     await b.run(200)
     kinds = [(k, a) for _, k, a in b.model.applied]
     assert len(kinds) == 4 and kinds[1] == ("step", 1600 * FRAC), kinds
@@ -289,8 +289,8 @@ async def test_grid_alignment(dut):
     b.at(3, base=dict(cfg_trim=12345))
     b.at(40, base=dict(align_req=1))
     b.at(600, base=dict(main_engaged=1, align_req=0, cfg_trim=777))
-    b.at(650, srv_step=1024)
-    b.at(700, srv_set=(20, 480))
+    b.at(650, servo_step=1024)
+    b.at(700, servo_set=(20, 480))
     await b.run(800)
     aligned = [c for c in range(40, 600) if b.tods[c] % CYCLE == 0]
     assert aligned, "never reached the grid"
@@ -355,11 +355,11 @@ async def test_random(dut):
         if choice == 0:
             b.at(cycle, host_step=rng.choice([16, -16, 1]) * rng.randrange(0, 1 << 40))
         elif choice == 1:
-            b.at(cycle, srv_step=rng.randrange(-(1 << 63), 1 << 63))
+            b.at(cycle, servo_step=rng.randrange(-(1 << 63), 1 << 63))
         elif choice == 2:
             b.at(cycle, host_set=(rng.randrange(1 << 46), rng.randrange(NS_PER_SEC + 100)))
         elif choice == 3:
-            b.at(cycle, srv_set=(rng.randrange(1 << 31), rng.randrange(NS_PER_SEC)))
+            b.at(cycle, servo_set=(rng.randrange(1 << 31), rng.randrange(NS_PER_SEC)))
         elif choice == 4:
             b.at(cycle, host_invalidate=1)
         elif choice == 5:
@@ -369,7 +369,7 @@ async def test_random(dut):
         elif choice == 7:
             b.at(cycle, base=dict(cfg_pps_width=rng.randrange(0, 40), cfg_pps_enable=rng.randrange(2)))
         else:
-            b.at(cycle, srv_step=16 * rng.randrange(-100, 100), host_step=16 * rng.randrange(100))
+            b.at(cycle, servo_step=16 * rng.randrange(-100, 100), host_step=16 * rng.randrange(100))
     await b.run(cycle + 100)
     assert len(b.model.applied) > 30, len(b.model.applied)
 
@@ -379,11 +379,11 @@ async def test_reset_midway(dut):
     """Reset during a step and during a pulse, then a request in the first cycle after it."""
     b = await setup(dut)
     b.at(3, host_set=(30, 0))
-    b.at(40, srv_step=NS_PER_SEC)
+    b.at(40, servo_step=NS_PER_SEC)
     b.at(55, rst=1, ext=1)
     b.at(56, rst=1)
     b.at(57, host_step=160, ext=0)      # first cycle out of reset
-    b.at(120, srv_set=(2, 64))
+    b.at(120, servo_set=(2, 64))
     await b.run(200)
     assert [k for _, k, _ in b.model.applied] == ["step", "set"], b.model.applied
     assert b.model.valid == 1

@@ -32,8 +32,8 @@ class Inputs:
         self.cfg_pps_width = 0
         self.main_engaged = 0
         self.align_req = 0
-        self.srv_step = None      # signed ns
-        self.srv_set = None       # (sec, ns)
+        self.servo_step = None      # signed ns
+        self.servo_set = None       # (sec, ns)
         self.host_step = None
         self.host_set = None
         self.host_invalidate = 0
@@ -59,8 +59,8 @@ class TodModel:
         self.busy_until = None    # last busy cycle
         self.pending = None       # (apply cycle, kind, data, from_host)
         self.cycle = 0
-        self.srv_step_refused = 0
-        self.srv_step_dropped = 0
+        self.servo_step_refused = 0
+        self.servo_step_dropped = 0
         self.host_refused = 0
         self.applied = []         # (cycle the new time appears, kind, adjustment)
         self.refusals = []
@@ -90,28 +90,28 @@ class TodModel:
     def step(self, inp):
         """Advance one rising edge with the inputs held during the cycle."""
         now = self.cycle
-        srv_refused = srv_dropped = host_refused = 0
+        servo_refused = servo_dropped = host_refused = 0
 
         # arbitration
         host_any = inp.host_set is not None or inp.host_step is not None
-        srv_any = inp.srv_set is not None or inp.srv_step is not None
+        servo_any = inp.servo_set is not None or inp.servo_step is not None
         taken = None
         if self.pending is not None:
             host_refused |= host_any
-            srv_dropped |= srv_any
+            servo_dropped |= servo_any
         else:
             if inp.host_set is not None:
                 taken = ("set", inp.host_set, True)
                 host_refused |= inp.host_step is not None
             elif inp.host_step is not None:
                 taken = ("step", inp.host_step, True)
-            elif inp.srv_set is not None:
-                taken = ("set", inp.srv_set, False)
-                srv_dropped |= inp.srv_step is not None
-            elif inp.srv_step is not None:
-                taken = ("step", inp.srv_step, False)
-            if host_any and srv_any:
-                srv_dropped = 1
+            elif inp.servo_set is not None:
+                taken = ("set", inp.servo_set, False)
+                servo_dropped |= inp.servo_step is not None
+            elif inp.servo_step is not None:
+                taken = ("step", inp.servo_step, False)
+            if host_any and servo_any:
+                servo_dropped = 1
 
         new_pending = self.pending
         if taken is not None:
@@ -122,7 +122,7 @@ class TodModel:
                     if from_host:
                         host_refused = 1
                     else:
-                        srv_refused = 1
+                        servo_refused = 1
                 else:
                     apply_at = now + 1 + DIVIDE_CYCLES + 1 + self.reduce
                     new_pending = (apply_at, "step", value * FRAC, from_host)
@@ -132,7 +132,7 @@ class TodModel:
                     if from_host:
                         host_refused = 1
                     else:
-                        srv_refused = 1
+                        servo_refused = 1
                 else:
                     target = sec * SEC_LOW + (ns & ~15) * FRAC
                     # the difference is taken against the time of the next cycle
@@ -153,7 +153,7 @@ class TodModel:
                 if from_host:
                     host_refused = 1
                 else:
-                    srv_refused = 1
+                    servo_refused = 1
                 pending = None
             else:
                 pending = (now + 1 + self.reduce, "set", adj, from_host)
@@ -188,9 +188,9 @@ class TodModel:
         self.pps_out = int(bool(inp.cfg_pps_enable) and count != 0)
 
         self.pending = pending
-        self.srv_step_refused = srv_refused
-        self.srv_step_dropped = srv_dropped
+        self.servo_step_refused = servo_refused
+        self.servo_step_dropped = servo_dropped
         self.host_refused = host_refused
-        if srv_refused or host_refused:
+        if servo_refused or host_refused:
             self.refusals.append(now + 1)
         self.cycle = now + 1
