@@ -5,6 +5,8 @@ This page fixes the modules, records and handshakes that pass between the
 units. The port and register view seen by an integrator is in
 ``interface.rst``. Widths, codes and record layouts are shared through
 ``rtl/common/sq_defs.vh``, which every unit includes inside its module body.
+The widths that port lists need are also macros in ``rtl/common/sq_widths.vh``,
+which a file includes ahead of its module header (``[`SQ_TS_W-1:0]``).
 
 Conventions
 -----------

@@ -18,6 +18,7 @@ read_slang sq_ram_2p.v sq_event_log.v sq_event_log_props.sv --top sq_event_log_p
 prep -top sq_event_log_props
 
 [files]
+../../rtl/common/sq_widths.vh
 ../../rtl/common/sq_ram_2p.v
 ../../rtl/ctrl/sq_event_log.v
 sq_event_log_props.sv

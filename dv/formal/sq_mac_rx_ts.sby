@@ -44,6 +44,7 @@ setundef -anyseq
 setundef -zero -init
 
 [files]
+../../rtl/common/sq_widths.vh
 ../../rtl/common/sq_defs.vh
 ../../rtl/common/sq_counter.v
 ../../rtl/common/sq_dual_edge_sampler.v

@@ -17,6 +17,7 @@ read_slang sq_counter.v sq_mac_crc.v sq_mac_tx.v sq_mac_tx_props.sv --top sq_mac
 prep -top sq_mac_tx_props
 
 [files]
+../../rtl/common/sq_widths.vh
 ../../rtl/common/sq_defs.vh
 ../../rtl/common/sq_counter.v
 ../../rtl/mac/sq_mac_crc.v

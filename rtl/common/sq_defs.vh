@@ -1,17 +1,19 @@
 // Shared widths, record layouts and codes, included inside module bodies
 
+`include "sq_widths.vh"
+
 // Every module includes the whole table and uses a few entries of it.
 /* verilator lint_off UNUSEDPARAM */
 
 // time of day and timestamps
-localparam integer SQ_SEC_W = 48;
-localparam integer SQ_NS_W = 30;
-localparam integer SQ_FRAC_W = 16;
+localparam integer SQ_SEC_W = `SQ_SEC_W;
+localparam integer SQ_NS_W = `SQ_NS_W;
+localparam integer SQ_FRAC_W = `SQ_FRAC_W;
 localparam integer SQ_TS_W = SQ_SEC_W + SQ_NS_W + SQ_FRAC_W;
 localparam integer SQ_TS_SEC_LSB = SQ_NS_W + SQ_FRAC_W;
 localparam integer SQ_TS_NS_LSB = SQ_FRAC_W;
-localparam integer SQ_EPOCH_W = 4;
-localparam integer SQ_TI_W = 64;
+localparam integer SQ_EPOCH_W = `SQ_EPOCH_W;
+localparam integer SQ_TI_W = `SQ_TI_W;
 localparam [SQ_NS_W-1:0] SQ_NS_PER_SEC = 30'd1000000000;
 localparam [SQ_NS_W-1:0] SQ_NS_PER_CYCLE = 30'd16;
 
@@ -20,10 +22,10 @@ localparam integer SQ_CYCLE_SUBNS_LOG2 = 20;
 localparam [31:0] SQ_LANE_OFFSET_SUBNS = 32'd524288;
 
 // frame path
-localparam integer SQ_TAG_W = 3;
-localparam integer SQ_SFD_NUM_W = 3;
-localparam integer SQ_SLIDE_W = 5;
-localparam integer SQ_RX_STATUS_W = 4;
+localparam integer SQ_TAG_W = `SQ_TAG_W;
+localparam integer SQ_SFD_NUM_W = `SQ_SFD_NUM_W;
+localparam integer SQ_SLIDE_W = `SQ_SLIDE_W;
+localparam integer SQ_RX_STATUS_W = `SQ_RX_STATUS_W;
 localparam integer SQ_RX_STATUS_CRC = 0;
 localparam integer SQ_RX_STATUS_CODE = 1;
 localparam integer SQ_RX_STATUS_RUNT = 2;
@@ -40,11 +42,11 @@ localparam integer SQ_PCS_RX_LATENCY = 3;
 localparam integer SQ_RX_SFD_LATENCY = SQ_PCS_RX_LATENCY + 1;
 
 // PTP identities
-localparam integer SQ_CLOCK_ID_W = 64;
-localparam integer SQ_PORT_ID_W = 80;
+localparam integer SQ_CLOCK_ID_W = `SQ_CLOCK_ID_W;
+localparam integer SQ_PORT_ID_W = `SQ_PORT_ID_W;
 
 // 1588 port states
-localparam integer SQ_PS_W = 4;
+localparam integer SQ_PS_W = `SQ_PS_W;
 localparam [SQ_PS_W-1:0] SQ_PS_INITIALIZING = 4'd1;
 localparam [SQ_PS_W-1:0] SQ_PS_FAULTY = 4'd2;
 localparam [SQ_PS_W-1:0] SQ_PS_DISABLED = 4'd3;
@@ -56,7 +58,7 @@ localparam [SQ_PS_W-1:0] SQ_PS_UNCALIBRATED = 4'd8;
 localparam [SQ_PS_W-1:0] SQ_PS_SLAVE = 4'd9;
 
 // re-lock sequencer stages
-localparam integer SQ_STAGE_W = 3;
+localparam integer SQ_STAGE_W = `SQ_STAGE_W;
 localparam [SQ_STAGE_W-1:0] SQ_STAGE_FREE_RUN = 3'd0;
 localparam [SQ_STAGE_W-1:0] SQ_STAGE_HELPER_ACQUIRE = 3'd1;
 localparam [SQ_STAGE_W-1:0] SQ_STAGE_MAIN_ACQUIRE = 3'd2;
@@ -72,5 +74,5 @@ localparam [3:0] SQ_MSG_DELAY_RESP = 4'h9;
 localparam [3:0] SQ_MSG_ANNOUNCE = 4'hB;
 
 // Announce record, most significant field first
-localparam integer SQ_ANN_W = 8 + 8 + 8 + 16 + 8 + 64 + 16 + 80 + 16 + 8 + 16;
+localparam integer SQ_ANN_W = `SQ_ANN_W;
 /* verilator lint_on UNUSEDPARAM */

@@ -3,6 +3,8 @@
 // 128-bit record in a 32-entry FIFO. A source that fires while pending is
 // counted as coalesced, and a record that finds the FIFO full is counted as
 // dropped. A pop in the same cycle frees the slot, so that record is kept.
+`include "sq_widths.vh"
+
 module sq_event_log #(
     parameter integer NUM_SRC = 8
 ) (
@@ -12,8 +14,8 @@ module sq_event_log #(
     input  wire [NUM_SRC*32-1:0] src_data,
     input  wire [ NUM_SRC*8-1:0] src_code,
     input  wire [ NUM_SRC*4-1:0] src_port,
-    input  wire [          47:0] tod_sec,
-    input  wire [          29:0] tod_ns,
+    input  wire [ `SQ_SEC_W-1:0] tod_sec,
+    input  wire [  `SQ_NS_W-1:0] tod_ns,
     input  wire                  evt_pop,
     input  wire                  cnt_clear,
     output wire [         127:0] evt_head,

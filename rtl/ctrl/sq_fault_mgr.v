@@ -2,6 +2,8 @@
 // log with its source table, and the interrupt status. Every unit's events
 // enter here as pulses and leave as log records with the codes of
 // sq_event_codes.vh.
+`include "sq_widths.vh"
+
 module sq_fault_mgr #(
     parameter integer NUM_PORTS = 1
 ) (
@@ -17,7 +19,7 @@ module sq_fault_mgr #(
     input wire [15:0] cfg_main_lock_count,
     input wire [31:0] cfg_time_lock_thr,
     input wire [15:0] cfg_time_lock_count,
-    input wire [6:0] cfg_irq_mask,
+    input wire [`SQ_IRQ_W-1:0] cfg_irq_mask,
     input wire recovery_valid,
     input wire recovery_port,
     input wire [NUM_PORTS-1:0] link_up,
@@ -32,11 +34,11 @@ module sq_fault_mgr #(
     input wire slew_progress,
     input wire off_valid,
     input wire off_port,
-    input wire [63:0] off_value,
+    input wire [`SQ_TI_W-1:0] off_value,
     input wire off_outlier,
     // the log keeps seconds and nanoseconds, not the fraction
     /* verilator lint_off UNUSEDSIGNAL */
-    input wire [93:0] tod,
+    input wire [`SQ_TS_W-1:0] tod,
     /* verilator lint_on UNUSEDSIGNAL */
     input wire time_valid,
     input wire on_grid,
@@ -84,9 +86,9 @@ module sq_fault_mgr #(
     input wire evt_time_refused,
     input wire evt_pop,
     input wire cnt_clear,
-    input wire [6:0] sts_w1c_value,
+    input wire [`SQ_IRQ_W-1:0] sts_w1c_value,
     input wire sts_w1c_strobe,
-    output wire [2:0] stage,
+    output wire [`SQ_STAGE_W-1:0] stage,
     output wire helper_ref_rx,
     output wire ref_port,
     output wire helper_run,
@@ -104,7 +106,7 @@ module sq_fault_mgr #(
     output wire sts_evt_overflow,
     output wire [31:0] cnt_evt_coalesced,
     output wire [31:0] cnt_evt_drop,
-    output wire [6:0] sts_irq_status,
+    output wire [`SQ_IRQ_W-1:0] sts_irq_status,
     output wire irq,
     output wire sts_helper_lock,
     output wire sts_main_lock,
@@ -128,7 +130,7 @@ module sq_fault_mgr #(
   localparam integer IRQ_EXT_EVENT = 4;
   localparam integer IRQ_PPS = 5;
   localparam integer IRQ_TIME_REFUSED = 6;
-  localparam integer IRQ_BITS = 7;
+  localparam integer IRQ_BITS = `SQ_IRQ_W;
 
   // lock detectors
   wire helper_restart;

@@ -2,20 +2,22 @@
 // Stage one makes the wide magnitude compares, stage two walks the decision
 // of Figures 34 and 35. An invalid side always loses, and when both sides
 // are valid an error result (equal identities) counts as a win for A.
+`include "sq_widths.vh"
+
 module sq_port_sel_compare (
-    input  wire         clk,
-    input  wire         rst,
-    input  wire         a_valid,
-    input  wire [111:0] a_priority,
-    input  wire [ 15:0] a_steps,
-    input  wire [ 79:0] a_sender,
-    input  wire [ 79:0] a_receiver,
-    input  wire         b_valid,
-    input  wire [111:0] b_priority,
-    input  wire [ 15:0] b_steps,
-    input  wire [ 79:0] b_sender,
-    input  wire [ 79:0] b_receiver,
-    output wire [  2:0] result
+    input  wire                     clk,
+    input  wire                     rst,
+    input  wire                     a_valid,
+    input  wire [            111:0] a_priority,
+    input  wire [             15:0] a_steps,
+    input  wire [`SQ_PORT_ID_W-1:0] a_sender,
+    input  wire [`SQ_PORT_ID_W-1:0] a_receiver,
+    input  wire                     b_valid,
+    input  wire [            111:0] b_priority,
+    input  wire [             15:0] b_steps,
+    input  wire [`SQ_PORT_ID_W-1:0] b_sender,
+    input  wire [`SQ_PORT_ID_W-1:0] b_receiver,
+    output wire [              2:0] result
 );
 
   localparam [2:0] RESULT_A_BETTER = 3'd0;

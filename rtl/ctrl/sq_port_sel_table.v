@@ -5,29 +5,31 @@
 // its Syncs is excluded from the comparison until it delivers three
 // consecutive Sync and Follow_Up pairs. While hold is high the table does not
 // change, and Announces and pairs that arrive then wait in one-deep buffers.
+`include "sq_widths.vh"
+
 module sq_port_sel_table #(
     parameter integer ANN_W = 248
 ) (
-    input  wire               clk,
-    input  wire               rst,
-    input  wire               hold,
-    input  wire               flush,
-    input  wire               accept,
-    input  wire [       63:0] cfg_clock_identity,
-    input  wire [       31:0] cfg_announce_interval,
-    input  wire [        3:0] cfg_announce_timeout,
-    input  wire               ann_valid,
-    input  wire [  ANN_W-1:0] ann_record,
-    input  wire               sync_seen_valid,
-    input  wire [       79:0] sync_seen_src,
-    input  wire               sync_pair_valid,
-    input  wire [       79:0] sync_pair_src,
-    input  wire               exclude_valid,
-    input  wire [        1:0] exclude_index,
-    output wire [        3:0] entry_valid,
-    output wire [        3:0] entry_usable,
-    output wire [4*ANN_W-1:0] entry_record,
-    output wire               changed
+    input  wire                      clk,
+    input  wire                      rst,
+    input  wire                      hold,
+    input  wire                      flush,
+    input  wire                      accept,
+    input  wire [`SQ_CLOCK_ID_W-1:0] cfg_clock_identity,
+    input  wire [              31:0] cfg_announce_interval,
+    input  wire [               3:0] cfg_announce_timeout,
+    input  wire                      ann_valid,
+    input  wire [         ANN_W-1:0] ann_record,
+    input  wire                      sync_seen_valid,
+    input  wire [ `SQ_PORT_ID_W-1:0] sync_seen_src,
+    input  wire                      sync_pair_valid,
+    input  wire [ `SQ_PORT_ID_W-1:0] sync_pair_src,
+    input  wire                      exclude_valid,
+    input  wire [               1:0] exclude_index,
+    output wire [               3:0] entry_valid,
+    output wire [               3:0] entry_usable,
+    output wire [       4*ANN_W-1:0] entry_record,
+    output wire                      changed
 );
 
   localparam integer ENTRIES = 4;

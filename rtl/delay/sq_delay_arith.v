@@ -4,42 +4,44 @@
 // with the sequential multiplier. Everything else goes through one shared
 // 66-bit adder, one add a step, and one split subtractor for the timestamp
 // pairs, both steered by the sequencer state.
+`include "sq_widths.vh"
+
 module sq_delay_arith (
     input wire clk,
     input wire rst,
 
-    input wire [5:0] state,
+    input wire [`SQ_DELAY_STATE_W-1:0] state,
 
     // record in work
-    input wire [47:0] rec_master_sec,
-    input wire [29:0] rec_master_ns,
-    input wire [47:0] rec_slave_sec,
-    input wire [29:0] rec_slave_ns,
+    input wire [`SQ_SEC_W-1:0] rec_master_sec,
+    input wire [`SQ_NS_W-1:0] rec_master_ns,
+    input wire [`SQ_SEC_W-1:0] rec_slave_sec,
+    input wire [`SQ_NS_W-1:0] rec_slave_ns,
     input wire [15:0] rec_slave_frac,
-    input wire [63:0] rec_correction,
+    input wire [`SQ_TI_W-1:0] rec_correction,
 
     // its port
-    input wire [47:0] sync_t1_sec,
-    input wire [29:0] sync_t1_ns,
-    input wire [47:0] sync_t2_sec,
-    input wire [29:0] sync_t2_ns,
-    input wire [15:0] sync_t2_frac,
-    input wire [63:0] sync_corr,
-    input wire [63:0] sync_interval,
-    input wire        port_delay_valid,
-    input wire [63:0] port_delay,
-    input wire [31:0] port_factor,
-    input wire [31:0] tx_local,
-    input wire [31:0] rx_local,
-    input wire [31:0] tx_peer,
-    input wire [31:0] rx_peer,
-    input wire [31:0] cfg_rt_limit,
+    input wire [`SQ_SEC_W-1:0] sync_t1_sec,
+    input wire [ `SQ_NS_W-1:0] sync_t1_ns,
+    input wire [`SQ_SEC_W-1:0] sync_t2_sec,
+    input wire [ `SQ_NS_W-1:0] sync_t2_ns,
+    input wire [         15:0] sync_t2_frac,
+    input wire [ `SQ_TI_W-1:0] sync_corr,
+    input wire [         63:0] sync_interval,
+    input wire                 port_delay_valid,
+    input wire [ `SQ_TI_W-1:0] port_delay,
+    input wire [         31:0] port_factor,
+    input wire [         31:0] tx_local,
+    input wire [         31:0] rx_local,
+    input wire [         31:0] tx_peer,
+    input wire [         31:0] rx_peer,
+    input wire [         31:0] cfg_rt_limit,
 
-    output wire [47:0] diff_sec,
+    output wire [`SQ_SEC_W-1:0] diff_sec,
     output wire [65:0] acc,
     output wire [63:0] sample,
     output wire [63:0] interval,
-    output wire [63:0] delay_next,
+    output wire [`SQ_TI_W-1:0] delay_next,
 
     // checks
     output wire diff_in_range,

@@ -4,16 +4,18 @@
 // back, and the time of day of the output cycle plus two cycles completes the
 // set value, rounded down to the 16 ns grid. The divider also serves the
 // asymmetry factor, which the sequencer computes after each commit.
+`include "sq_widths.vh"
+
 module sq_delay_coarse_set (
     input wire clk,
     input wire rst,
 
-    input wire [5:0] state,
+    input wire [`SQ_DELAY_STATE_W-1:0] state,
 
-    input wire [65:0] acc,
-    input wire [47:0] diff_sec,
-    input wire [93:0] tod,
-    input wire        rec_current,
+    input wire [         65:0] acc,
+    input wire [`SQ_SEC_W-1:0] diff_sec,
+    input wire [ `SQ_TS_W-1:0] tod,
+    input wire                 rec_current,
 
     // asymmetry factor
     input  wire        factor_start,
@@ -22,9 +24,9 @@ module sq_delay_coarse_set (
     output wire        div_done,
     output wire [31:0] div_quotient,
 
-    output wire        set_valid,
-    output wire [47:0] set_sec,
-    output wire [29:0] set_ns
+    output wire                 set_valid,
+    output wire [`SQ_SEC_W-1:0] set_sec,
+    output wire [ `SQ_NS_W-1:0] set_ns
 );
 
   `include "sq_defs.vh"

@@ -4,22 +4,24 @@
 // since records arrive a few times per Sync interval at most. Each port keeps
 // its last Sync pair, its delay and two median windows, and an out-of-range
 // Sync requests a coarse set of the time of day while time is not valid.
+`include "sq_widths.vh"
+
 module sq_delay_engine #(
     parameter integer NUM_PORTS = 1
 ) (
     input wire clk,
     input wire rst,
 
-    input wire        xr_valid,
-    input wire        xr_port,
-    input wire        xr_kind,
-    input wire [77:0] xr_master_ts,
-    input wire [93:0] xr_slave_ts,
-    input wire [ 3:0] xr_slave_epoch,
-    input wire [63:0] xr_correction,
+    input wire                            xr_valid,
+    input wire                            xr_port,
+    input wire                            xr_kind,
+    input wire [`SQ_SEC_W + `SQ_NS_W-1:0] xr_master_ts,
+    input wire [            `SQ_TS_W-1:0] xr_slave_ts,
+    input wire [         `SQ_EPOCH_W-1:0] xr_slave_epoch,
+    input wire [            `SQ_TI_W-1:0] xr_correction,
     /* verilator lint_off UNUSEDSIGNAL */
     // matching is done by the frame engine, the delay engine only sees pairs
-    input wire [15:0] xr_seq_id,
+    input wire [                    15:0] xr_seq_id,
     /* verilator lint_on UNUSEDSIGNAL */
 
     input wire [NUM_PORTS*32-1:0] cfg_tx_delay_local,
@@ -34,15 +36,15 @@ module sq_delay_engine #(
     input wire [   NUM_PORTS-1:0] clear_port,
     input wire                    cnt_clear,
 
-    input wire [93:0] tod,
-    input wire [ 3:0] tod_epoch,
-    input wire        time_valid,
+    input wire [   `SQ_TS_W-1:0] tod,
+    input wire [`SQ_EPOCH_W-1:0] tod_epoch,
+    input wire                   time_valid,
 
-    output wire        off_valid,
-    output wire        off_port,
-    output wire [63:0] off_value,
-    output wire        off_outlier,
-    output wire [ 3:0] off_epoch,
+    output wire                   off_valid,
+    output wire                   off_port,
+    output wire [   `SQ_TI_W-1:0] off_value,
+    output wire                   off_outlier,
+    output wire [`SQ_EPOCH_W-1:0] off_epoch,
 
     output wire [   NUM_PORTS-1:0] delay_valid,
     output wire [NUM_PORTS*64-1:0] delay_ms,
@@ -51,9 +53,9 @@ module sq_delay_engine #(
     output wire [NUM_PORTS*32-1:0] sts_factor,
     output wire                    sts_busy,
 
-    output wire        set_valid,
-    output wire [47:0] set_sec,
-    output wire [29:0] set_ns,
+    output wire                 set_valid,
+    output wire [`SQ_SEC_W-1:0] set_sec,
+    output wire [ `SQ_NS_W-1:0] set_ns,
 
     output wire        evt_order_error,
     output wire [31:0] evt_order_error_data,

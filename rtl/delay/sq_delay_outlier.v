@@ -2,22 +2,24 @@
 // Each port has an offset window and a round-trip window. A sample is judged
 // against the median of the window of its own kind and port, and every
 // sample, outlier or not, enters that window when the record commits.
+`include "sq_widths.vh"
+
 module sq_delay_outlier #(
     parameter integer NUM_PORTS = 1
 ) (
     input wire clk,
     input wire rst,
 
-    input wire [5:0] state,
+    input wire [`SQ_DELAY_STATE_W-1:0] state,
 
-    input wire                 rec_kind,
-    input wire                 port,
-    input wire                 rec_current,
-    input wire [         63:0] sample,
-    input wire [NUM_PORTS-1:0] clear_port,
-    input wire [          3:0] tod_epoch,
-    input wire [         31:0] cfg_rt_outlier_thr,
-    input wire [         31:0] cfg_off_outlier_thr,
+    input wire                   rec_kind,
+    input wire                   port,
+    input wire                   rec_current,
+    input wire [           63:0] sample,
+    input wire [  NUM_PORTS-1:0] clear_port,
+    input wire [`SQ_EPOCH_W-1:0] tod_epoch,
+    input wire [           31:0] cfg_rt_outlier_thr,
+    input wire [           31:0] cfg_off_outlier_thr,
 
     output wire window_ready,
     output wire median_done,

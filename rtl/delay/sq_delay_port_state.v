@@ -2,6 +2,8 @@
 // The sequencer writes one port at a time through the strobes below and reads
 // back the port of the record in work. A clear_port pulse wins over a write
 // in the same cycle.
+`include "sq_widths.vh"
+
 module sq_delay_port_state #(
     parameter integer NUM_PORTS = 1
 ) (
@@ -13,41 +15,41 @@ module sq_delay_port_state #(
     input wire                 factor_port,
 
     // writes
-    input wire        sync_write,
-    input wire        sync_in_range_next,
-    input wire [47:0] t1_sec,
-    input wire [29:0] t1_ns,
-    input wire [47:0] t2_sec,
-    input wire [29:0] t2_ns,
-    input wire [15:0] t2_frac,
-    input wire [ 3:0] t2_epoch,
-    input wire [63:0] sync_correction,
-    input wire [63:0] sync_interval_next,
-    input wire        forward_write,
-    input wire [ 1:0] forward_count_next,
-    input wire        delay_write,
-    input wire [63:0] delay_next,
-    input wire        round_trip_write,
-    input wire        offset_write,
-    input wire [63:0] sample,
-    input wire        factor_write,
-    input wire [31:0] factor_next,
+    input wire                   sync_write,
+    input wire                   sync_in_range_next,
+    input wire [  `SQ_SEC_W-1:0] t1_sec,
+    input wire [   `SQ_NS_W-1:0] t1_ns,
+    input wire [  `SQ_SEC_W-1:0] t2_sec,
+    input wire [   `SQ_NS_W-1:0] t2_ns,
+    input wire [           15:0] t2_frac,
+    input wire [`SQ_EPOCH_W-1:0] t2_epoch,
+    input wire [   `SQ_TI_W-1:0] sync_correction,
+    input wire [           63:0] sync_interval_next,
+    input wire                   forward_write,
+    input wire [            1:0] forward_count_next,
+    input wire                   delay_write,
+    input wire [   `SQ_TI_W-1:0] delay_next,
+    input wire                   round_trip_write,
+    input wire                   offset_write,
+    input wire [           63:0] sample,
+    input wire                   factor_write,
+    input wire [           31:0] factor_next,
 
     // port in work
-    output wire        sync_valid,
-    output wire [47:0] sync_t1_sec,
-    output wire [29:0] sync_t1_ns,
-    output wire [47:0] sync_t2_sec,
-    output wire [29:0] sync_t2_ns,
-    output wire [15:0] sync_t2_frac,
-    output wire [ 3:0] sync_epoch,
-    output wire [63:0] sync_corr,
-    output wire [63:0] sync_interval,
-    output wire        sync_in_range,
-    output wire [ 1:0] forward_count,
-    output wire        port_delay_valid,
-    output wire [63:0] port_delay,
-    output wire [31:0] port_factor,
+    output wire                   sync_valid,
+    output wire [  `SQ_SEC_W-1:0] sync_t1_sec,
+    output wire [   `SQ_NS_W-1:0] sync_t1_ns,
+    output wire [  `SQ_SEC_W-1:0] sync_t2_sec,
+    output wire [   `SQ_NS_W-1:0] sync_t2_ns,
+    output wire [           15:0] sync_t2_frac,
+    output wire [`SQ_EPOCH_W-1:0] sync_epoch,
+    output wire [   `SQ_TI_W-1:0] sync_corr,
+    output wire [           63:0] sync_interval,
+    output wire                   sync_in_range,
+    output wire [            1:0] forward_count,
+    output wire                   port_delay_valid,
+    output wire [   `SQ_TI_W-1:0] port_delay,
+    output wire [           31:0] port_factor,
 
     // every port
     output wire [   NUM_PORTS-1:0] delay_valid,

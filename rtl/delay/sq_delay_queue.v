@@ -2,19 +2,21 @@
 // Every record is tagged with the generation of its port when it is queued,
 // and a clear_port pulse advances that generation, so records of a cleared
 // port are dropped whether they still wait or are already in work.
+`include "sq_widths.vh"
+
 module sq_delay_queue #(
     parameter integer NUM_PORTS = 1
 ) (
     input wire clk,
     input wire rst,
 
-    input wire        xr_valid,
-    input wire        xr_port,
-    input wire        xr_kind,
-    input wire [77:0] xr_master_ts,
-    input wire [93:0] xr_slave_ts,
-    input wire [ 3:0] xr_slave_epoch,
-    input wire [63:0] xr_correction,
+    input wire                            xr_valid,
+    input wire                            xr_port,
+    input wire                            xr_kind,
+    input wire [`SQ_SEC_W + `SQ_NS_W-1:0] xr_master_ts,
+    input wire [            `SQ_TS_W-1:0] xr_slave_ts,
+    input wire [         `SQ_EPOCH_W-1:0] xr_slave_epoch,
+    input wire [            `SQ_TI_W-1:0] xr_correction,
 
     input wire [NUM_PORTS-1:0] clear_port,
     input wire                 cnt_clear,
@@ -22,16 +24,16 @@ module sq_delay_queue #(
     input  wire rec_ready,
     output wire rec_waiting,
 
-    output wire        rec_port,
-    output wire        rec_kind,
-    output wire [47:0] rec_master_sec,
-    output wire [29:0] rec_master_ns,
-    output wire [47:0] rec_slave_sec,
-    output wire [29:0] rec_slave_ns,
-    output wire [15:0] rec_slave_frac,
-    output wire [ 3:0] rec_epoch,
-    output wire [63:0] rec_correction,
-    output wire        rec_current,
+    output wire                   rec_port,
+    output wire                   rec_kind,
+    output wire [  `SQ_SEC_W-1:0] rec_master_sec,
+    output wire [   `SQ_NS_W-1:0] rec_master_ns,
+    output wire [  `SQ_SEC_W-1:0] rec_slave_sec,
+    output wire [   `SQ_NS_W-1:0] rec_slave_ns,
+    output wire [           15:0] rec_slave_frac,
+    output wire [`SQ_EPOCH_W-1:0] rec_epoch,
+    output wire [   `SQ_TI_W-1:0] rec_correction,
+    output wire                   rec_current,
 
     output wire [31:0] cnt_queue_drop
 );

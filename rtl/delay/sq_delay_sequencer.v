@@ -3,6 +3,8 @@
 // then takes one record at a time from the queue and steps it through the
 // arithmetic, the checks and the median window. The datapath modules decode
 // the state themselves, and per-port results are written through strobes.
+`include "sq_widths.vh"
+
 module sq_delay_sequencer #(
     parameter integer NUM_PORTS = 1
 ) (
@@ -15,16 +17,16 @@ module sq_delay_sequencer #(
     input wire                    time_valid,
 
     // record in work and its port
-    input  wire       rec_waiting,
-    output wire       rec_ready,
-    input  wire       rec_kind,
-    input  wire       rec_current,
-    input  wire [3:0] rec_epoch,
-    input  wire       sync_valid,
-    input  wire [3:0] sync_epoch,
-    input  wire       sync_in_range,
-    input  wire [1:0] forward_count,
-    input  wire       port_delay_valid,
+    input  wire                   rec_waiting,
+    output wire                   rec_ready,
+    input  wire                   rec_kind,
+    input  wire                   rec_current,
+    input  wire [`SQ_EPOCH_W-1:0] rec_epoch,
+    input  wire                   sync_valid,
+    input  wire [`SQ_EPOCH_W-1:0] sync_epoch,
+    input  wire                   sync_in_range,
+    input  wire [            1:0] forward_count,
+    input  wire                   port_delay_valid,
 
     // datapath status
     input wire        diff_negative,
@@ -41,8 +43,8 @@ module sq_delay_sequencer #(
     input wire        median_done,
     input wire        outlier,
 
-    output wire [5:0] state,
-    output wire       busy,
+    output wire [`SQ_DELAY_STATE_W-1:0] state,
+    output wire                         busy,
 
     // asymmetry factor
     output wire        factor_port,

@@ -1,7 +1,9 @@
 // Delay engine sequencer states, shared by the sequencer and its datapath
 
+`include "sq_widths.vh"
+
 /* verilator lint_off UNUSEDPARAM */
-localparam integer ST_W = 6;
+localparam integer ST_W = `SQ_DELAY_STATE_W;
 
 // idle and asymmetry factors
 localparam [ST_W-1:0] ST_IDLE = 6'd0;

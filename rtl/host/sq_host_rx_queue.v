@@ -4,35 +4,37 @@
 // clean and complete, and otherwise the write pointer moves back over it.
 // The merge logic in sq_host_rx reads committed frames through the
 // descriptor and fetch ports.
+`include "sq_widths.vh"
+
 module sq_host_rx_queue #(
     parameter integer ADDR_W = 10,
     parameter integer DESC_ADDR_W = 6,
     parameter integer LEN_W = 13,
     parameter integer DECISION_WAIT = 4
 ) (
-    input  wire             clk,
-    input  wire             rst,
+    input  wire                       clk,
+    input  wire                       rst,
     // frame bus from MAC RX
-    input  wire             s_valid,
-    input  wire             s_first,
-    input  wire             s_last,
-    input  wire [     15:0] s_data,
-    input  wire [      1:0] s_keep,
-    input  wire [      3:0] s_status,
-    input  wire             fwd_valid,
-    input  wire             fwd,
-    input  wire [     16:0] limit,
+    input  wire                       s_valid,
+    input  wire                       s_first,
+    input  wire                       s_last,
+    input  wire [               15:0] s_data,
+    input  wire [                1:0] s_keep,
+    input  wire [`SQ_RX_STATUS_W-1:0] s_status,
+    input  wire                       fwd_valid,
+    input  wire                       fwd,
+    input  wire [               16:0] limit,
     // read side
-    output wire             desc_valid,
-    output wire [LEN_W-1:0] desc_length,
-    input  wire             desc_pop,
-    input  wire             fetch,
-    output wire [     31:0] word,
+    output wire                       desc_valid,
+    output wire [          LEN_W-1:0] desc_length,
+    input  wire                       desc_pop,
+    input  wire                       fetch,
+    output wire [               31:0] word,
     // outcome pulses
-    output wire             kept,
-    output wire             drop_crc,
-    output wire             drop_long,
-    output wire             drop_overflow
+    output wire                       kept,
+    output wire                       drop_crc,
+    output wire                       drop_long,
+    output wire                       drop_overflow
 );
 
   `include "sq_defs.vh"

@@ -3,15 +3,17 @@
 // after it into 16-bit words and hold back two words, so that the FCS is
 // dropped and the CRC and code status ride on the last data word into the
 // RX CDC FIFO. Frames are written only while the FIFO is active.
+`include "sq_widths.vh"
+
 module sq_mac_rx (
     input wire clk,
     input wire rst,
 
-    input wire [ 1:0] rx_dv,
-    input wire [ 1:0] rx_er,
-    input wire [15:0] rxd,
-    input wire [ 4:0] rx_bitslide,
-    input wire        rx_sync,
+    input wire [            1:0] rx_dv,
+    input wire [            1:0] rx_er,
+    input wire [           15:0] rxd,
+    input wire [`SQ_SLIDE_W-1:0] rx_bitslide,
+    input wire                   rx_sync,
 
     output wire        fifo_wr_valid,
     // The ref side reads every cycle, so the FIFO never fills. The bound

@@ -4,21 +4,23 @@
 // SerDes port, is returned with the frame's tag once the frame has been sent
 // whole. With the link down, or when a source runs dry inside a frame, the
 // frame is cut or discarded and its tag comes back aborted.
+`include "sq_widths.vh"
+
 module sq_mac_tx (
     input wire clk,
     input wire rst,
 
-    input  wire        s_ptp_valid,
-    output wire        s_ptp_ready,
-    input  wire [15:0] s_ptp_data,
+    input  wire                 s_ptp_valid,
+    output wire                 s_ptp_ready,
+    input  wire [         15:0] s_ptp_data,
     // Frames are delimited by last alone, and a word always carries its
     // low octet, so first and keep[0] are not looked at.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire        s_ptp_first,
-    input  wire        s_ptp_last,
-    input  wire [ 1:0] s_ptp_keep,
-    input  wire        s_ptp_tag_valid,
-    input  wire [ 2:0] s_ptp_tag,
+    input  wire                 s_ptp_first,
+    input  wire                 s_ptp_last,
+    input  wire [          1:0] s_ptp_keep,
+    input  wire                 s_ptp_tag_valid,
+    input  wire [`SQ_TAG_W-1:0] s_ptp_tag,
 
     input  wire        s_host_valid,
     output wire        s_host_ready,
@@ -28,19 +30,19 @@ module sq_mac_tx (
     input  wire [ 1:0] s_host_keep,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    input wire        link_up,
-    input wire [93:0] tod,
-    input wire [ 3:0] tod_epoch,
+    input wire                   link_up,
+    input wire [   `SQ_TS_W-1:0] tod,
+    input wire [`SQ_EPOCH_W-1:0] tod_epoch,
 
     output wire [ 1:0] tx_en,
     output wire [ 1:0] tx_er,
     output wire [15:0] txd,
 
-    output wire        tx_cpl_valid,
-    output wire [ 2:0] tx_cpl_tag,
-    output wire        tx_cpl_abort,
-    output wire [93:0] tx_cpl_ts,
-    output wire [ 3:0] tx_cpl_epoch,
+    output wire                   tx_cpl_valid,
+    output wire [  `SQ_TAG_W-1:0] tx_cpl_tag,
+    output wire                   tx_cpl_abort,
+    output wire [   `SQ_TS_W-1:0] tx_cpl_ts,
+    output wire [`SQ_EPOCH_W-1:0] tx_cpl_epoch,
 
     input  wire        cnt_clear,
     output wire [31:0] cnt_tx_frames,

@@ -4,26 +4,28 @@
 // as the bit-slide. Words then pass a fixed three-stage pipeline: decode,
 // running disparity with the Clause 36 synchronization state machine, and the
 // receive state machine that drives the two GMII lanes.
+`include "sq_widths.vh"
+
 module sq_pcs_rx (
-    input  wire        clk,
-    input  wire        rst,
-    input  wire [19:0] serdes_rx_data,
-    output reg         serdes_rx_bitslip,
-    input  wire        xmit_data,
-    input  wire        xmit_config,
-    output reg  [ 1:0] rx_dv,
-    output reg  [ 1:0] rx_er,
-    output reg  [15:0] rxd,
-    output reg         rx_sync,
-    output wire [ 4:0] rx_bitslide,
-    output reg  [ 1:0] code_err_count,
-    output reg  [ 1:0] disp_err_count,
-    output reg         sync_lost,
-    output reg  [15:0] an_config_word,
-    output wire        an_ability_match,
-    output wire        an_ack_match,
-    output wire        an_idle_match,
-    output reg         an_invalid
+    input  wire                   clk,
+    input  wire                   rst,
+    input  wire [           19:0] serdes_rx_data,
+    output reg                    serdes_rx_bitslip,
+    input  wire                   xmit_data,
+    input  wire                   xmit_config,
+    output reg  [            1:0] rx_dv,
+    output reg  [            1:0] rx_er,
+    output reg  [           15:0] rxd,
+    output reg                    rx_sync,
+    output wire [`SQ_SLIDE_W-1:0] rx_bitslide,
+    output reg  [            1:0] code_err_count,
+    output reg  [            1:0] disp_err_count,
+    output reg                    sync_lost,
+    output reg  [           15:0] an_config_word,
+    output wire                   an_ability_match,
+    output wire                   an_ack_match,
+    output wire                   an_idle_match,
+    output reg                    an_invalid
 );
 
   `include "sq_defs.vh"

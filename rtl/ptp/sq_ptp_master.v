@@ -5,37 +5,39 @@
 // Sync and Announce, and the next Sync waits until the Follow_Up of the
 // previous one has gone or that Sync was aborted.
 
+`include "sq_widths.vh"
+
 module sq_ptp_master (
     input wire clk,
     input wire rst,
 
-    input wire [ 3:0] port_state,
+    input wire [`SQ_PS_W-1:0] port_state,
     input wire [31:0] cfg_sync_interval,
     input wire [31:0] cfg_announce_interval,
 
-    input wire        msg_valid,
-    input wire [ 3:0] msg_type,
-    input wire [15:0] msg_seq,
-    input wire [79:0] msg_source,
-    input wire [63:0] msg_correction,
-    input wire [93:0] msg_rx_ts,
-    input wire        msg_rx_ts_valid,
+    input wire                     msg_valid,
+    input wire [              3:0] msg_type,
+    input wire [             15:0] msg_seq,
+    input wire [`SQ_PORT_ID_W-1:0] msg_source,
+    input wire [     `SQ_TI_W-1:0] msg_correction,
+    input wire [     `SQ_TS_W-1:0] msg_rx_ts,
+    input wire                     msg_rx_ts_valid,
 
-    input wire        tx_cpl_valid,
-    input wire [ 2:0] tx_cpl_tag,
-    input wire        tx_cpl_abort,
-    input wire [93:0] tx_cpl_ts,
+    input wire                 tx_cpl_valid,
+    input wire [`SQ_TAG_W-1:0] tx_cpl_tag,
+    input wire                 tx_cpl_abort,
+    input wire [ `SQ_TS_W-1:0] tx_cpl_ts,
 
-    output reg         req_valid,
-    input  wire        req_ready,
-    output reg  [ 3:0] req_type,
-    output reg  [15:0] req_seq,
-    output reg         req_tag_valid,
-    output wire [ 2:0] req_tag,
-    output reg  [47:0] req_ts_sec,
-    output reg  [29:0] req_ts_ns,
-    output reg  [63:0] req_correction,
-    output reg  [79:0] req_requesting,
+    output reg                      req_valid,
+    input  wire                     req_ready,
+    output reg  [              3:0] req_type,
+    output reg  [             15:0] req_seq,
+    output reg                      req_tag_valid,
+    output wire [    `SQ_TAG_W-1:0] req_tag,
+    output reg  [    `SQ_SEC_W-1:0] req_ts_sec,
+    output reg  [     `SQ_NS_W-1:0] req_ts_ns,
+    output reg  [     `SQ_TI_W-1:0] req_correction,
+    output reg  [`SQ_PORT_ID_W-1:0] req_requesting,
 
     output reg dresp_drop,
     output reg [2:0] dresp_level

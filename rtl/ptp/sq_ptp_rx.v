@@ -6,6 +6,8 @@
 // registers hold their values for at least six more cycles, because the next
 // frame reaches its PTP words no earlier than that.
 
+`include "sq_widths.vh"
+
 module sq_ptp_rx (
     input wire clk,
     input wire rst,
@@ -13,34 +15,34 @@ module sq_ptp_rx (
     input wire       cfg_transport,
     input wire [7:0] cfg_domain,
 
-    input wire        s_rx_valid,
-    input wire        s_rx_first,
-    input wire        s_rx_last,
-    input wire [15:0] s_rx_data,
+    input wire                       s_rx_valid,
+    input wire                       s_rx_first,
+    input wire                       s_rx_last,
+    input wire [               15:0] s_rx_data,
     // keep[0] is high on every word
     /* verilator lint_off UNUSEDSIGNAL */
-    input wire [ 1:0] s_rx_keep,
+    input wire [                1:0] s_rx_keep,
     /* verilator lint_on UNUSEDSIGNAL */
-    input wire [ 3:0] s_rx_status,
-    input wire [93:0] s_rx_ts,
-    input wire [ 3:0] s_rx_ts_epoch,
-    input wire        s_rx_ts_valid,
+    input wire [`SQ_RX_STATUS_W-1:0] s_rx_status,
+    input wire [       `SQ_TS_W-1:0] s_rx_ts,
+    input wire [    `SQ_EPOCH_W-1:0] s_rx_ts_epoch,
+    input wire                       s_rx_ts_valid,
 
     output reg host_fwd_valid,
     output reg host_fwd,
 
-    output reg          msg_valid,
-    output wire [  3:0] msg_type,
-    output wire [ 15:0] msg_seq,
-    output wire [ 79:0] msg_source,
-    output wire [ 63:0] msg_correction,
-    output wire [ 47:0] msg_ts_sec,
-    output wire [ 31:0] msg_ts_ns,
-    output wire [ 79:0] msg_requesting,
-    output wire [247:0] msg_announce,
-    output wire [ 93:0] msg_rx_ts,
-    output wire [  3:0] msg_rx_epoch,
-    output wire         msg_rx_ts_valid
+    output reg                      msg_valid,
+    output wire [              3:0] msg_type,
+    output wire [             15:0] msg_seq,
+    output wire [`SQ_PORT_ID_W-1:0] msg_source,
+    output wire [     `SQ_TI_W-1:0] msg_correction,
+    output wire [    `SQ_SEC_W-1:0] msg_ts_sec,
+    output wire [             31:0] msg_ts_ns,
+    output wire [`SQ_PORT_ID_W-1:0] msg_requesting,
+    output wire [    `SQ_ANN_W-1:0] msg_announce,
+    output wire [     `SQ_TS_W-1:0] msg_rx_ts,
+    output wire [  `SQ_EPOCH_W-1:0] msg_rx_epoch,
+    output wire                     msg_rx_ts_valid
 );
 
   `include "sq_defs.vh"

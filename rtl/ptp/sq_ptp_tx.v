@@ -5,50 +5,52 @@
 // checksum is summed from the latched length and the configured source
 // address, and the UDP checksum is sent as zero.
 
+`include "sq_widths.vh"
+
 module sq_ptp_tx #(
     parameter integer PORT = 0
 ) (
     input wire clk,
     input wire rst,
 
-    input wire        cfg_transport,
-    input wire [ 7:0] cfg_domain,
-    input wire [47:0] cfg_mac_addr,
-    input wire [31:0] cfg_ip_addr,
-    input wire [63:0] cfg_clock_identity,
-    input wire [ 7:0] cfg_log_sync_interval,
-    input wire [ 7:0] cfg_log_announce_interval,
+    input wire                      cfg_transport,
+    input wire [               7:0] cfg_domain,
+    input wire [              47:0] cfg_mac_addr,
+    input wire [              31:0] cfg_ip_addr,
+    input wire [`SQ_CLOCK_ID_W-1:0] cfg_clock_identity,
+    input wire [               7:0] cfg_log_sync_interval,
+    input wire [               7:0] cfg_log_announce_interval,
 
-    input wire [ 7:0] ds_priority1,
-    input wire [ 7:0] ds_clock_class,
-    input wire [ 7:0] ds_clock_accuracy,
+    input wire [7:0] ds_priority1,
+    input wire [7:0] ds_clock_class,
+    input wire [7:0] ds_clock_accuracy,
     input wire [15:0] ds_variance,
-    input wire [ 7:0] ds_priority2,
-    input wire [63:0] ds_gm_identity,
+    input wire [7:0] ds_priority2,
+    input wire [`SQ_CLOCK_ID_W-1:0] ds_gm_identity,
     input wire [15:0] ds_steps_removed,
     input wire [15:0] ds_utc_offset,
-    input wire [ 7:0] ds_time_source,
+    input wire [7:0] ds_time_source,
     input wire [15:0] ds_flags,
 
-    input  wire        req_valid,
-    output wire        req_ready,
-    input  wire [ 3:0] req_type,
-    input  wire [15:0] req_seq,
-    input  wire        req_tag_valid,
-    input  wire [ 2:0] req_tag,
-    input  wire [47:0] req_ts_sec,
-    input  wire [29:0] req_ts_ns,
-    input  wire [63:0] req_correction,
-    input  wire [79:0] req_requesting,
+    input  wire                     req_valid,
+    output wire                     req_ready,
+    input  wire [              3:0] req_type,
+    input  wire [             15:0] req_seq,
+    input  wire                     req_tag_valid,
+    input  wire [    `SQ_TAG_W-1:0] req_tag,
+    input  wire [    `SQ_SEC_W-1:0] req_ts_sec,
+    input  wire [     `SQ_NS_W-1:0] req_ts_ns,
+    input  wire [     `SQ_TI_W-1:0] req_correction,
+    input  wire [`SQ_PORT_ID_W-1:0] req_requesting,
 
-    output reg         m_tx_valid,
-    input  wire        m_tx_ready,
-    output reg  [15:0] m_tx_data,
-    output reg         m_tx_first,
-    output reg         m_tx_last,
-    output wire [ 1:0] m_tx_keep,
-    output reg         m_tx_tag_valid,
-    output reg  [ 2:0] m_tx_tag
+    output reg                  m_tx_valid,
+    input  wire                 m_tx_ready,
+    output reg  [         15:0] m_tx_data,
+    output reg                  m_tx_first,
+    output reg                  m_tx_last,
+    output wire [          1:0] m_tx_keep,
+    output reg                  m_tx_tag_valid,
+    output reg  [`SQ_TAG_W-1:0] m_tx_tag
 );
 
   `include "sq_defs.vh"

@@ -1,6 +1,8 @@
 // Register map of sq_regs: shadow slots, addresses and command bits
 // (Interface, Registers)
 
+`include "sq_widths.vh"
+
 /* verilator lint_off UNUSEDPARAM */
 
 // slot, counter and port index widths, and the slot code of no slot
@@ -126,7 +128,7 @@ localparam integer CTRL_TIME_INVALIDATE = 2;
 localparam integer CTRL_EXT_POP = 3;
 localparam integer CTRL_EXT_OVF_CLEAR = 4;
 localparam integer CTRL_EVT_POP = 5;
-localparam integer IRQ_BITS = 7;
+localparam integer IRQ_BITS = `SQ_IRQ_W;
 
 // command bits of TOD_CMD and of the port's AN_CMD
 localparam integer TOD_CMD_SET = 0;

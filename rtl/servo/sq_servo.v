@@ -3,6 +3,8 @@
 // reference is chosen. The main loop holds the DDMTD phase of the recovery port
 // at a base measured at engagement plus the time loop's correction, which
 // arrives through a per-beat ramp.
+`include "sq_widths.vh"
+
 module sq_servo #(
     parameter integer NUM_PORTS     = 1,
     parameter integer DMTD_LOG2N    = 14,
@@ -19,31 +21,31 @@ module sq_servo #(
     input wire [    NUM_PORTS*DMTD_LOG2N-1:0] phase,
 
     // sequencer
-    input wire [2:0] stage,
-    input wire       helper_ref_rx,
-    input wire       ref_port,
-    input wire       helper_run,
-    input wire       main_run,
-    input wire       time_run,
-    input wire       main_engage,
-    input wire       time_engage,
-    input wire       holdover,
-    input wire       step_allow,
+    input wire [`SQ_STAGE_W-1:0] stage,
+    input wire                   helper_ref_rx,
+    input wire                   ref_port,
+    input wire                   helper_run,
+    input wire                   main_run,
+    input wire                   time_run,
+    input wire                   main_engage,
+    input wire                   time_engage,
+    input wire                   holdover,
+    input wire                   step_allow,
 
     // delay engine
-    input wire        off_valid,
-    input wire        off_port,
-    input wire [63:0] off_value,
-    input wire        off_outlier,
-    input wire [ 3:0] off_epoch,
+    input wire                   off_valid,
+    input wire                   off_port,
+    input wire [   `SQ_TI_W-1:0] off_value,
+    input wire                   off_outlier,
+    input wire [`SQ_EPOCH_W-1:0] off_epoch,
 
     // time of day
-    input  wire [ 3:0] tod_epoch,
-    input  wire        time_valid,
-    output wire        servo_step_valid,
-    output wire [63:0] servo_step_ns,
-    input  wire        servo_step_refused,
-    input  wire        servo_step_dropped,
+    input  wire [`SQ_EPOCH_W-1:0] tod_epoch,
+    input  wire                   time_valid,
+    output wire                   servo_step_valid,
+    output wire [           63:0] servo_step_ns,
+    input  wire                   servo_step_refused,
+    input  wire                   servo_step_dropped,
 
     // configuration
     input wire [31:0] cfg_helper_kp,

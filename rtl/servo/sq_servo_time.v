@@ -5,18 +5,20 @@
 // allowed in its direction, becomes a whole-cycle step of the time of day with
 // the sub-cycle remainder left for the PI path to slew. Clamped updates that
 // keep shrinking the offset are reported as slew progress.
+`include "sq_widths.vh"
+
 module sq_servo_time (
     input wire clk,
     input wire rst,
 
-    input wire        off_valid,
-    input wire        off_port,
-    input wire [63:0] off_value,
-    input wire        off_outlier,
-    input wire [ 3:0] off_epoch,
-    input wire        ref_port,
-    input wire [ 3:0] tod_epoch,
-    input wire        time_valid,
+    input wire                   off_valid,
+    input wire                   off_port,
+    input wire [   `SQ_TI_W-1:0] off_value,
+    input wire                   off_outlier,
+    input wire [`SQ_EPOCH_W-1:0] off_epoch,
+    input wire                   ref_port,
+    input wire [`SQ_EPOCH_W-1:0] tod_epoch,
+    input wire                   time_valid,
 
     input wire enable,
     input wire engage,

@@ -4,6 +4,8 @@
 // by computing the sum with zero, one and two seconds removed side by side, so
 // each path is one multi-operand add. A second counter keeps the time modulo the
 // PPS period and fires pps_tick when the time crosses a period boundary.
+`include "sq_widths.vh"
+
 module sq_tod #(
     parameter integer PPS_PERIOD_NS = 1000000000
 ) (
@@ -17,40 +19,40 @@ module sq_tod #(
     input wire main_engaged,
     input wire align_req,
 
-    input wire        servo_step_valid,
-    input wire [63:0] servo_step_ns,
-    input wire        servo_set_valid,
-    input wire [47:0] servo_set_sec,
-    input wire [29:0] servo_set_ns,
+    input wire                 servo_step_valid,
+    input wire [         63:0] servo_step_ns,
+    input wire                 servo_set_valid,
+    input wire [`SQ_SEC_W-1:0] servo_set_sec,
+    input wire [ `SQ_NS_W-1:0] servo_set_ns,
 
-    input wire        host_step_valid,
-    input wire [63:0] host_step_ns,
-    input wire        host_set_valid,
-    input wire [47:0] host_set_sec,
-    input wire [29:0] host_set_ns,
-    input wire        host_invalidate,
+    input wire                 host_step_valid,
+    input wire [         63:0] host_step_ns,
+    input wire                 host_set_valid,
+    input wire [`SQ_SEC_W-1:0] host_set_sec,
+    input wire [ `SQ_NS_W-1:0] host_set_ns,
+    input wire                 host_invalidate,
 
     input wire ext_event_in,
     input wire ext_pop,
     input wire ext_overflow_clear,
 
-    output wire [93:0] tod,
-    output wire [ 3:0] tod_epoch,
-    output wire        time_valid,
-    output wire        pps_tick,
-    output wire        pps_out,
-    output wire        on_grid,
-    output wire        sts_busy,
+    output wire [   `SQ_TS_W-1:0] tod,
+    output wire [`SQ_EPOCH_W-1:0] tod_epoch,
+    output wire                   time_valid,
+    output wire                   pps_tick,
+    output wire                   pps_out,
+    output wire                   on_grid,
+    output wire                   sts_busy,
 
     output wire servo_step_refused,
     output wire servo_step_dropped,
     output wire host_refused,
 
-    output wire        ext_valid,
-    output wire [93:0] ext_ts,
-    output wire        ext_overflow,
-    output wire        evt_ext_event,
-    output wire        evt_ext_overflow
+    output wire                ext_valid,
+    output wire [`SQ_TS_W-1:0] ext_ts,
+    output wire                ext_overflow,
+    output wire                evt_ext_event,
+    output wire                evt_ext_overflow
 );
 
   `include "sq_defs.vh"

@@ -5,33 +5,35 @@
 // 16 ns units, two quotient bits a cycle), and a set becomes the requested
 // time minus the time of the cycle after the request. The offset is then
 // reduced modulo the PPS period so the PPS phase stays exact.
+`include "sq_widths.vh"
+
 module sq_tod_jump #(
     parameter integer PPS_PERIOD_NS = 1000000000
 ) (
     input wire clk,
     input wire rst,
 
-    input wire        time_valid,
-    input wire [93:0] tod,
+    input wire                time_valid,
+    input wire [`SQ_TS_W-1:0] tod,
 
-    input wire        servo_step_valid,
-    input wire [63:0] servo_step_ns,
-    input wire        servo_set_valid,
-    input wire [47:0] servo_set_sec,
-    input wire [29:0] servo_set_ns,
+    input wire                 servo_step_valid,
+    input wire [         63:0] servo_step_ns,
+    input wire                 servo_set_valid,
+    input wire [`SQ_SEC_W-1:0] servo_set_sec,
+    input wire [ `SQ_NS_W-1:0] servo_set_ns,
 
-    input wire        host_step_valid,
-    input wire [63:0] host_step_ns,
-    input wire        host_set_valid,
-    input wire [47:0] host_set_sec,
-    input wire [29:0] host_set_ns,
+    input wire                 host_step_valid,
+    input wire [         63:0] host_step_ns,
+    input wire                 host_set_valid,
+    input wire [`SQ_SEC_W-1:0] host_set_sec,
+    input wire [ `SQ_NS_W-1:0] host_set_ns,
 
-    output wire        busy,
-    output wire        jump_apply,
-    output wire        jump_set,
-    output wire [47:0] adj_sec,
-    output wire [45:0] adj_low,
-    output wire [45:0] adj_res,
+    output wire                             busy,
+    output wire                             jump_apply,
+    output wire                             jump_set,
+    output wire [            `SQ_SEC_W-1:0] adj_sec,
+    output wire [`SQ_NS_W + `SQ_FRAC_W-1:0] adj_low,
+    output wire [`SQ_NS_W + `SQ_FRAC_W-1:0] adj_res,
 
     output wire servo_step_refused,
     output wire servo_step_dropped,

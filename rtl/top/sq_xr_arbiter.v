@@ -2,28 +2,30 @@
 // delay engine. Each port has a two-entry queue and the lowest port with a
 // record wins, which is enough because a port produces at most one record per
 // received frame.
+`include "sq_widths.vh"
+
 module sq_xr_arbiter #(
     parameter integer NUM_PORTS = 1
 ) (
     input wire clk,
     input wire rst,
 
-    input wire [NUM_PORTS-1:0]     s_xr_valid,
-    input wire [NUM_PORTS-1:0]     s_xr_kind,
-    input wire [NUM_PORTS*78-1:0]  s_xr_master_ts,
-    input wire [NUM_PORTS*94-1:0]  s_xr_slave_ts,
-    input wire [NUM_PORTS*4-1:0]   s_xr_slave_epoch,
-    input wire [NUM_PORTS*64-1:0]  s_xr_correction,
-    input wire [NUM_PORTS*16-1:0]  s_xr_seq_id,
+    input wire [   NUM_PORTS-1:0] s_xr_valid,
+    input wire [   NUM_PORTS-1:0] s_xr_kind,
+    input wire [NUM_PORTS*78-1:0] s_xr_master_ts,
+    input wire [NUM_PORTS*94-1:0] s_xr_slave_ts,
+    input wire [ NUM_PORTS*4-1:0] s_xr_slave_epoch,
+    input wire [NUM_PORTS*64-1:0] s_xr_correction,
+    input wire [NUM_PORTS*16-1:0] s_xr_seq_id,
 
-    output reg         m_xr_valid,
-    output reg         m_xr_port,
-    output reg         m_xr_kind,
-    output reg  [77:0] m_xr_master_ts,
-    output reg  [93:0] m_xr_slave_ts,
-    output reg  [ 3:0] m_xr_slave_epoch,
-    output reg  [63:0] m_xr_correction,
-    output reg  [15:0] m_xr_seq_id,
+    output reg                            m_xr_valid,
+    output reg                            m_xr_port,
+    output reg                            m_xr_kind,
+    output reg [`SQ_SEC_W + `SQ_NS_W-1:0] m_xr_master_ts,
+    output reg [            `SQ_TS_W-1:0] m_xr_slave_ts,
+    output reg [         `SQ_EPOCH_W-1:0] m_xr_slave_epoch,
+    output reg [            `SQ_TI_W-1:0] m_xr_correction,
+    output reg [                    15:0] m_xr_seq_id,
 
     output wire [NUM_PORTS-1:0] overflow
 );
