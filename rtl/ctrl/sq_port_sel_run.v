@@ -1,10 +1,9 @@
 // Comparison run of port selection on one time-shared comparator. A run
 // starts when anything the decision depends on has changed, and once per
 // announce interval. It takes the default dataset as D0 and steps the
-// comparator through a fixed schedule (entry pairs, Erbest of each port, D0
-// against each Erbest, and in a BC the two Erbests against each other). The
-// tables must hold still while busy is high, and the results are read in the
-// apply cycle.
+// comparator through a fixed schedule: entry pairs, Erbest of each port, D0
+// against each Erbest, and in a BC the two Erbests against each other. The
+// tables must hold still while busy is high.
 module sq_port_sel_run #(
     parameter integer NUM_PORTS = 1,
     parameter integer ANN_W = 248

@@ -1,10 +1,10 @@
 // Host TX stream. AXI4-Stream frames from the host are sorted by tdest into
 // one store-and-forward queue per port, and a queue hands a frame to MAC TX
-// only once the whole frame is stored. Frames for a missing port, of zero or
-// excessive length, or that cannot fit are dropped and counted. A frame waits
-// at most STALL_LIMIT cycles for room in a full queue. After that the port
-// counts as blocked and drops every frame that does not fit until its MAC
-// finishes a frame, which keeps one stuck port from holding up the other.
+// only once it is stored whole. Frames for a missing port, of zero or
+// excessive length, or that cannot fit are dropped and counted. A port whose
+// queue stays full for STALL_LIMIT cycles counts as blocked and drops what does
+// not fit until its MAC finishes a frame, so one stuck port cannot hold up the
+// other.
 module sq_host_tx #(
     parameter integer NUM_PORTS   = 1,
     parameter integer STALL_LIMIT = 1024

@@ -1,10 +1,10 @@
-// PTP frame parser. We follow the RX frame bus word by word at line rate,
-// capture the network headers and the PTP fields at fixed word positions, and
-// judge the frame in the cycle after its last word. Two cycles after last, a
-// handled message of our transport and domain with clean MAC status is
-// released as a record, and every frame gets its host decision. The field
-// registers hold their values for at least six more cycles, because the next
-// frame reaches its PTP words no earlier than that.
+// PTP frame parser. We follow the RX frame bus at line rate, capture the
+// network headers and the PTP fields at fixed word positions, and judge the
+// frame in the cycle after its last word. A message of our transport and
+// domain with clean MAC status leaves as a record two cycles after the last
+// word, and every frame gets its host decision. The field registers may hold
+// their values that long because the next frame reaches its PTP words at least
+// six cycles later.
 
 `include "sq_widths.vh"
 

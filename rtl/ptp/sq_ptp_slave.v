@@ -1,10 +1,9 @@
-// Slave side of one port. We keep the last Sync of any source and pair it
-// with the Follow_Up of the same source and sequenceId, which feeds port
-// selection in every state. While the port is UNCALIBRATED or SLAVE and the
-// Sync came from the parent, a pair also goes to the delay engine, arms the
-// Delay_Req timer, and a later Delay_Resp that names our port and sequenceId
-// closes the delay half of the exchange. Lost Follow_Ups and Sync sequence
-// gaps of the parent are reported as events.
+// Slave side of one port. We pair the last Sync of any source with the
+// Follow_Up of the same source and sequenceId, and every pair feeds port
+// selection. While the port is UNCALIBRATED or SLAVE, a pair from the parent
+// also goes to the delay engine and arms the Delay_Req timer, and the
+// Delay_Resp that names our port and sequenceId closes the exchange. Lost
+// Follow_Ups and Sync sequence gaps of the parent are reported as events.
 
 `include "sq_widths.vh"
 

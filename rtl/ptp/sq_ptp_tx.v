@@ -1,7 +1,6 @@
-// PTP frame builder. A request is latched whole and then the frame is read
+// PTP frame builder. A request is latched whole and the frame is then read
 // out one 16-bit word per cycle from a word table over the latched fields,
-// with the L2 or the Ethernet, IPv4 and UDP headers in front. The output word
-// sits in a register that advances whenever the MAC takes it. The IPv4 header
+// behind the L2 or the Ethernet, IPv4 and UDP headers. The IPv4 header
 // checksum is summed from the latched length and the configured source
 // address, and the UDP checksum is sent as zero.
 

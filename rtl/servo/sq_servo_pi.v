@@ -1,9 +1,8 @@
 // PI engine shared by the helper, main and time loops, one update at a time.
-// Both gain terms come from a sequential 32x32 multiply made of four 16x16
-// partial products, and an update takes 21 cycles from acceptance to response.
-// Each loop has a 32-bit saturating integrator here, which keeps its old value
-// when the output clamps and the integral step would push further into the
-// clamp (conditional integration).
+// Both gain terms come from a sequential 32 x 32 multiply made of four 16 x 16
+// partial products. Each loop has a 32-bit saturating integrator here, which
+// keeps its old value when the output clamps and the integral step would push
+// further into the clamp (conditional integration).
 module sq_servo_pi #(
     parameter integer NUM_LOOPS = 3,
     parameter integer LOOP_W    = 2

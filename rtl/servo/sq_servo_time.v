@@ -1,10 +1,10 @@
 // Time loop of the servo, run once per accepted PTP offset. It owns the
 // correction that is added to the main loop's setpoint base. An offset within
-// the step limit goes through the shared PI engine and its slew-limited output
-// is subtracted from the correction, while a larger offset, when a step is
-// allowed in its direction, becomes a whole-cycle step of the time of day with
-// the sub-cycle remainder left for the PI path to slew. Clamped updates that
-// keep shrinking the offset are reported as slew progress.
+// the step limit goes through the shared PI engine, whose slew-limited output
+// is subtracted from the correction, and a larger offset becomes a whole-cycle
+// step of the time of day where its direction is allowed, leaving the
+// sub-cycle rest to the PI path. Clamped updates that keep shrinking the
+// offset are reported as slew progress.
 `include "sq_widths.vh"
 
 module sq_servo_time (

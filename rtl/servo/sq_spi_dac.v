@@ -1,8 +1,7 @@
-// SPI master for one 16-bit oscillator DAC.
-// A frame is 24 bits, MSB first, eight zero bits and then the code, with sclk
-// at clk/4. Each bit takes four cycles: mosi changes in the second, one cycle
-// after the falling edge, and sclk is high in the last two. cs_n is low for 98
-// cycles, and a code that arrives during a frame is sent right after it.
+// SPI master for one 16-bit oscillator DAC. Each code goes out as a 24-bit
+// frame, eight zero bits and then the code, MSB first, with sclk at a quarter
+// of clk and mosi changing one cycle after the falling edge of sclk. A code
+// that arrives during a frame is sent right after it.
 module sq_spi_dac (
     input wire clk,
     input wire rst,

@@ -1,9 +1,9 @@
-// Time of day: 48-bit seconds, 30-bit nanoseconds and a 16-bit fraction.
-// Every cycle adds 16 ns plus the rate trim, and in the cycle a step or set is
-// applied also the offset prepared by sq_tod_jump. The nanosecond wrap is found
-// by computing the sum with zero, one and two seconds removed side by side, so
-// each path is one multi-operand add. A second counter keeps the time modulo the
-// PPS period and fires pps_tick when the time crosses a period boundary.
+// Time of day counter. Every cycle adds 16 ns plus the rate trim, and in the
+// cycle a step or set is applied also the offset prepared by sq_tod_jump. The
+// nanosecond wrap is found by computing the sum with zero, one and two seconds
+// removed side by side, so each path is one multi-operand add. A second
+// counter keeps the time modulo the PPS period and fires pps_tick when the
+// time crosses a period boundary.
 `include "sq_widths.vh"
 
 module sq_tod #(

@@ -1,10 +1,10 @@
 // Step and set sequencer of the time of day. Every accepted step or set
 // becomes an offset {adj_sec, adj_low}, with adj_low below one second, that
-// the counter adds in the one cycle jump_apply is high. A step is split into
-// seconds and nanoseconds by a restoring division by 62,500,000 (the step in
-// 16 ns units, two quotient bits a cycle), and a set becomes the requested
-// time minus the time of the cycle after the request. The offset is then
-// reduced modulo the PPS period so the PPS phase stays exact.
+// the counter adds in the cycle jump_apply is high. A step is split into
+// seconds and nanoseconds by a restoring division of its 16 ns units by
+// 62,500,000, and a set becomes the requested time minus the time of the cycle
+// after the request. The offset is then reduced modulo the PPS period so the
+// PPS phase stays exact.
 `include "sq_widths.vh"
 
 module sq_tod_jump #(
