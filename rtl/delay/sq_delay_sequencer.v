@@ -103,9 +103,9 @@ module sq_delay_sequencer #(
   reg                    evt_range_reg;
   reg                    evt_forward_set_reg;
   reg         [     7:0] evt_code_reg;
-  reg                    inc_epoch_discard;
-  reg                    inc_outlier;
-  reg                    inc_order_error;
+  reg                    inc_epoch_discard_reg;
+  reg                    inc_outlier_reg;
+  reg                    inc_order_error_reg;
 
   wire signed [    31:0] asymmetry;
   wire                   asymmetry_above_floor;
@@ -177,31 +177,31 @@ module sq_delay_sequencer #(
 
   always @(posedge clk) begin
     if (rst) begin
-      state_reg           <= ST_IDLE;
-      q_port_reg          <= 1'b0;
-      q_pending_reg       <= 1'b1;
-      disagree_reg        <= 1'b0;
-      off_valid_reg       <= 1'b0;
-      off_outlier_reg     <= 1'b0;
-      evt_order_reg       <= 1'b0;
-      evt_rt_outlier_reg  <= 1'b0;
-      evt_off_outlier_reg <= 1'b0;
-      evt_range_reg       <= 1'b0;
-      evt_forward_set_reg <= 1'b0;
-      evt_code_reg        <= 8'd0;
-      inc_epoch_discard   <= 1'b0;
-      inc_outlier         <= 1'b0;
-      inc_order_error     <= 1'b0;
+      state_reg             <= ST_IDLE;
+      q_port_reg            <= 1'b0;
+      q_pending_reg         <= 1'b1;
+      disagree_reg          <= 1'b0;
+      off_valid_reg         <= 1'b0;
+      off_outlier_reg       <= 1'b0;
+      evt_order_reg         <= 1'b0;
+      evt_rt_outlier_reg    <= 1'b0;
+      evt_off_outlier_reg   <= 1'b0;
+      evt_range_reg         <= 1'b0;
+      evt_forward_set_reg   <= 1'b0;
+      evt_code_reg          <= 8'd0;
+      inc_epoch_discard_reg <= 1'b0;
+      inc_outlier_reg       <= 1'b0;
+      inc_order_error_reg   <= 1'b0;
     end else begin
-      off_valid_reg       <= 1'b0;
-      evt_order_reg       <= 1'b0;
-      evt_rt_outlier_reg  <= 1'b0;
-      evt_off_outlier_reg <= 1'b0;
-      evt_range_reg       <= 1'b0;
-      evt_forward_set_reg <= 1'b0;
-      inc_epoch_discard   <= 1'b0;
-      inc_outlier         <= 1'b0;
-      inc_order_error     <= 1'b0;
+      off_valid_reg         <= 1'b0;
+      evt_order_reg         <= 1'b0;
+      evt_rt_outlier_reg    <= 1'b0;
+      evt_off_outlier_reg   <= 1'b0;
+      evt_range_reg         <= 1'b0;
+      evt_forward_set_reg   <= 1'b0;
+      inc_epoch_discard_reg <= 1'b0;
+      inc_outlier_reg       <= 1'b0;
+      inc_order_error_reg   <= 1'b0;
 
       if (cfg_commit) begin
         q_pending_reg <= 1'b1;
@@ -374,13 +374,13 @@ module sq_delay_sequencer #(
           if (!sync_valid) begin
             state_reg <= ST_IDLE;
           end else if (rec_epoch != sync_epoch) begin
-            inc_epoch_discard <= rec_current;
-            state_reg         <= ST_IDLE;
+            inc_epoch_discard_reg <= rec_current;
+            state_reg             <= ST_IDLE;
           end else if (!master_ordered || !slave_ordered) begin
-            evt_order_reg   <= rec_current;
-            inc_order_error <= rec_current;
-            evt_code_reg    <= !master_ordered ? ORDER_MASTER : ORDER_SLAVE;
-            state_reg       <= ST_IDLE;
+            evt_order_reg       <= rec_current;
+            inc_order_error_reg <= rec_current;
+            evt_code_reg        <= !master_ordered ? ORDER_MASTER : ORDER_SLAVE;
+            state_reg           <= ST_IDLE;
           end else begin
             state_reg <= ST_D_DIFF;
           end
@@ -427,10 +427,10 @@ module sq_delay_sequencer #(
 
         ST_D_RT_CHECK: begin
           if (!rt_positive) begin
-            evt_order_reg   <= rec_current;
-            inc_order_error <= rec_current;
-            evt_code_reg    <= ORDER_ROUND_TRIP;
-            state_reg       <= ST_IDLE;
+            evt_order_reg       <= rec_current;
+            inc_order_error_reg <= rec_current;
+            evt_code_reg        <= ORDER_ROUND_TRIP;
+            state_reg           <= ST_IDLE;
           end else if (!rt_limit_ok) begin
             evt_range_reg <= rec_current;
             evt_code_reg  <= RANGE_ROUND_TRIP;
@@ -464,11 +464,11 @@ module sq_delay_sequencer #(
             off_valid_reg       <= rec_current;
             off_outlier_reg     <= outlier;
             evt_off_outlier_reg <= rec_current && outlier;
-            inc_outlier         <= rec_current && outlier;
+            inc_outlier_reg     <= rec_current && outlier;
             state_reg           <= ST_IDLE;
           end else begin
             evt_rt_outlier_reg <= rec_current && outlier;
-            inc_outlier        <= rec_current && outlier;
+            inc_outlier_reg    <= rec_current && outlier;
             state_reg          <= outlier ? ST_IDLE : ST_D_FIXED;
           end
         end
@@ -512,7 +512,7 @@ module sq_delay_sequencer #(
       .clk      (clk),
       .rst      (rst),
       .clear    (cnt_clear),
-      .increment(inc_epoch_discard),
+      .increment(inc_epoch_discard_reg),
       .count    (cnt_epoch_discard)
   );
 
@@ -520,7 +520,7 @@ module sq_delay_sequencer #(
       .clk      (clk),
       .rst      (rst),
       .clear    (cnt_clear),
-      .increment(inc_outlier),
+      .increment(inc_outlier_reg),
       .count    (cnt_outlier)
   );
 
@@ -528,7 +528,7 @@ module sq_delay_sequencer #(
       .clk      (clk),
       .rst      (rst),
       .clear    (cnt_clear),
-      .increment(inc_order_error),
+      .increment(inc_order_error_reg),
       .count    (cnt_order_error)
   );
 

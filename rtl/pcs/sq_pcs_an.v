@@ -16,13 +16,13 @@ module sq_pcs_an #(
     input  wire        rx_ack_match,
     input  wire        rx_idle_match,
     input  wire        rx_invalid,
-    output reg         xmit_data,
-    output reg         xmit_config,
+    output wire        xmit_data,
+    output wire        xmit_config,
     output reg  [15:0] tx_config_reg,
     output wire        an_complete,
     output wire        link_ok,
-    output reg  [15:0] partner_ability,
-    output reg         evt_remote_fault
+    output wire [15:0] partner_ability,
+    output wire        evt_remote_fault
 );
 
   localparam integer TIMER_W = $clog2(LINK_TIMER_CYCLES + 1);
@@ -40,6 +40,11 @@ module sq_pcs_an #(
   localparam integer BIT_ACK = 14;
   localparam [15:0] MASK_NO_ACK = 16'hBFFF;
   localparam [15:0] MASK_BASE_PAGE = 16'h3FFF;
+
+  reg evt_remote_fault_reg;
+  reg [15:0] partner_ability_reg;
+  reg xmit_config_reg;
+  reg xmit_data_reg;
 
   reg [2:0] state_reg;
   reg [2:0] state_next;
@@ -101,19 +106,19 @@ module sq_pcs_an #(
 
   always @(posedge clk) begin
     if (rst) begin
-      state_reg        <= AN_ENABLE;
-      timer_reg        <= {TIMER_W{1'b0}};
-      matched_reg      <= 16'd0;
-      enable_reg       <= cfg_an_enable;
-      partner_ability  <= 16'd0;
-      tx_config_reg    <= 16'd0;
-      xmit_data        <= 1'b0;
-      xmit_config      <= 1'b1;
-      evt_remote_fault <= 1'b0;
+      state_reg            <= AN_ENABLE;
+      timer_reg            <= {TIMER_W{1'b0}};
+      matched_reg          <= 16'd0;
+      enable_reg           <= cfg_an_enable;
+      partner_ability_reg  <= 16'd0;
+      tx_config_reg        <= 16'd0;
+      xmit_data_reg        <= 1'b0;
+      xmit_config_reg      <= 1'b1;
+      evt_remote_fault_reg <= 1'b0;
     end else begin
-      state_reg        <= state_next;
-      enable_reg       <= cfg_an_enable;
-      evt_remote_fault <= 1'b0;
+      state_reg            <= state_next;
+      enable_reg           <= cfg_an_enable;
+      evt_remote_fault_reg <= 1'b0;
 
       if (timer_start) begin
         timer_reg <= {TIMER_W{1'b0}};
@@ -126,47 +131,52 @@ module sq_pcs_an #(
       end
 
       if (state_next == AN_ENABLE) begin
-        partner_ability <= 16'd0;
+        partner_ability_reg <= 16'd0;
       end else if (state_reg == ACKNOWLEDGE_DETECT && state_next == COMPLETE_ACKNOWLEDGE) begin
-        partner_ability  <= rx_config_word;
-        evt_remote_fault <= (rx_config_word[13:12] != 2'b00);
+        partner_ability_reg  <= rx_config_word;
+        evt_remote_fault_reg <= (rx_config_word[13:12] != 2'b00);
       end
 
       case (state_next)
         AN_ENABLE: begin
-          tx_config_reg <= 16'd0;
-          xmit_config   <= cfg_an_enable;
-          xmit_data     <= 1'b0;
+          tx_config_reg   <= 16'd0;
+          xmit_config_reg <= cfg_an_enable;
+          xmit_data_reg   <= 1'b0;
         end
         AN_RESTART: begin
-          tx_config_reg <= 16'd0;
-          xmit_config   <= 1'b1;
-          xmit_data     <= 1'b0;
+          tx_config_reg   <= 16'd0;
+          xmit_config_reg <= 1'b1;
+          xmit_data_reg   <= 1'b0;
         end
         ABILITY_DETECT: begin
-          tx_config_reg <= cfg_an_ability & MASK_BASE_PAGE;
-          xmit_config   <= 1'b1;
-          xmit_data     <= 1'b0;
+          tx_config_reg   <= cfg_an_ability & MASK_BASE_PAGE;
+          xmit_config_reg <= 1'b1;
+          xmit_data_reg   <= 1'b0;
         end
         ACKNOWLEDGE_DETECT, COMPLETE_ACKNOWLEDGE: begin
           tx_config_reg[BIT_ACK] <= 1'b1;
-          xmit_config            <= 1'b1;
-          xmit_data              <= 1'b0;
+          xmit_config_reg        <= 1'b1;
+          xmit_data_reg          <= 1'b0;
         end
         IDLE_DETECT: begin
-          xmit_config <= 1'b0;
-          xmit_data   <= 1'b0;
+          xmit_config_reg <= 1'b0;
+          xmit_data_reg   <= 1'b0;
         end
         default: begin
           // LINK_OK and AN_DISABLE_LINK_OK
-          xmit_config <= 1'b0;
-          xmit_data   <= 1'b1;
+          xmit_config_reg <= 1'b0;
+          xmit_data_reg   <= 1'b1;
         end
       endcase
     end
   end
 
-  assign an_complete = (state_reg == LINK_OK);
-  assign link_ok     = (state_reg == LINK_OK) || (state_reg == AN_DISABLE_LINK_OK);
+  assign an_complete      = (state_reg == LINK_OK);
+  assign link_ok          = (state_reg == LINK_OK) || (state_reg == AN_DISABLE_LINK_OK);
+
+  assign evt_remote_fault = evt_remote_fault_reg;
+  assign partner_ability  = partner_ability_reg;
+  assign xmit_config      = xmit_config_reg;
+  assign xmit_data        = xmit_data_reg;
 
 endmodule

@@ -10,22 +10,22 @@ module sq_pcs_rx (
     input  wire                   clk,
     input  wire                   rst,
     input  wire [           19:0] serdes_rx_data,
-    output reg                    serdes_rx_bitslip,
+    output wire                   serdes_rx_bitslip,
     input  wire                   xmit_data,
     input  wire                   xmit_config,
-    output reg  [            1:0] rx_dv,
-    output reg  [            1:0] rx_er,
-    output reg  [           15:0] rxd,
-    output reg                    rx_sync,
+    output wire [            1:0] rx_dv,
+    output wire [            1:0] rx_er,
+    output wire [           15:0] rxd,
+    output wire                   rx_sync,
     output wire [`SQ_SLIDE_W-1:0] rx_bitslide,
-    output reg  [            1:0] code_err_count,
-    output reg  [            1:0] disp_err_count,
-    output reg                    sync_lost,
-    output reg  [           15:0] an_config_word,
+    output wire [            1:0] code_err_count,
+    output wire [            1:0] disp_err_count,
+    output wire                   sync_lost,
+    output wire [           15:0] an_config_word,
     output wire                   an_ability_match,
     output wire                   an_ack_match,
     output wire                   an_idle_match,
-    output reg                    an_invalid
+    output wire                   an_invalid
 );
 
   `include "sq_defs.vh"
@@ -53,6 +53,17 @@ module sq_pcs_rx (
   localparam [3:0] SY_SYNC_ACQUIRED_4A = 4'd12;
 
   localparam [4:0] RX_LINK_FAILED = 5'd0;
+
+  reg [15:0] an_config_word_reg;
+  reg        an_invalid_reg;
+  reg [ 1:0] code_err_count_reg;
+  reg [ 1:0] disp_err_count_reg;
+  reg [ 1:0] rx_dv_reg;
+  reg [ 1:0] rx_er_reg;
+  reg        rx_sync_reg;
+  reg [15:0] rxd_reg;
+  reg        serdes_rx_bitslip_reg;
+  reg        sync_lost_reg;
 
   // one synchronization step: {state, good_cgs}
   function [5:0] sync_step;
@@ -280,13 +291,13 @@ module sq_pcs_rx (
 
   always @(posedge clk) begin
     if (rst) begin
-      rd_reg         <= 1'b0;
-      sync_state_reg <= SY_LOSS_OF_SYNC;
-      good_cgs_reg   <= 2'd0;
-      s2_carrier_reg <= 1'b0;
-      code_err_count <= 2'd0;
-      disp_err_count <= 2'd0;
-      sync_lost      <= 1'b0;
+      rd_reg             <= 1'b0;
+      sync_state_reg     <= SY_LOSS_OF_SYNC;
+      good_cgs_reg       <= 2'd0;
+      s2_carrier_reg     <= 1'b0;
+      code_err_count_reg <= 2'd0;
+      disp_err_count_reg <= 2'd0;
+      sync_lost_reg      <= 1'b0;
       for (i = 0; i < 2; i = i + 1) begin
         s2_octet_reg[i] <= 8'd0;
         s2_is_k_reg[i]  <= 1'b0;
@@ -295,23 +306,23 @@ module sq_pcs_rx (
         s2_sync_reg[i]  <= 1'b0;
       end
     end else begin
-      rd_reg          <= rd_next;
-      sync_state_reg  <= sync_after1[5:2];
-      good_cgs_reg    <= sync_after1[1:0];
-      s2_carrier_reg  <= carrier_lane0;
-      code_err_count  <= {1'b0, code_err0} + {1'b0, code_err1};
-      disp_err_count  <= {1'b0, disp_err0} + {1'b0, disp_err1};
-      sync_lost       <= acquired_before && !acquired_after1;
-      s2_octet_reg[0] <= s1_octet_reg[0];
-      s2_octet_reg[1] <= s1_octet_reg[1];
-      s2_is_k_reg[0]  <= s1_is_k_reg[0];
-      s2_is_k_reg[1]  <= s1_is_k_reg[1];
-      s2_valid_reg[0] <= valid_lane0;
-      s2_valid_reg[1] <= valid_lane1;
-      s2_known_reg[0] <= known_lane0;
-      s2_known_reg[1] <= known_lane1;
-      s2_sync_reg[0]  <= acquired_after0;
-      s2_sync_reg[1]  <= acquired_after1;
+      rd_reg             <= rd_next;
+      sync_state_reg     <= sync_after1[5:2];
+      good_cgs_reg       <= sync_after1[1:0];
+      s2_carrier_reg     <= carrier_lane0;
+      code_err_count_reg <= {1'b0, code_err0} + {1'b0, code_err1};
+      disp_err_count_reg <= {1'b0, disp_err0} + {1'b0, disp_err1};
+      sync_lost_reg      <= acquired_before && !acquired_after1;
+      s2_octet_reg[0]    <= s1_octet_reg[0];
+      s2_octet_reg[1]    <= s1_octet_reg[1];
+      s2_is_k_reg[0]     <= s1_is_k_reg[0];
+      s2_is_k_reg[1]     <= s1_is_k_reg[1];
+      s2_valid_reg[0]    <= valid_lane0;
+      s2_valid_reg[1]    <= valid_lane1;
+      s2_known_reg[0]    <= known_lane0;
+      s2_known_reg[1]    <= known_lane1;
+      s2_sync_reg[0]     <= acquired_after0;
+      s2_sync_reg[1]     <= acquired_after1;
     end
   end
 
@@ -330,13 +341,13 @@ module sq_pcs_rx (
 
   always @(posedge clk) begin
     if (rst) begin
-      serdes_rx_bitslip <= 1'b0;
-      slip_hold_reg     <= {HOLD_W{1'b0}};
-      last_pos_reg      <= 5'd0;
-      repeat_reg        <= 3'd0;
-      bitslide_reg      <= 5'd0;
+      serdes_rx_bitslip_reg <= 1'b0;
+      slip_hold_reg         <= {HOLD_W{1'b0}};
+      last_pos_reg          <= 5'd0;
+      repeat_reg            <= 3'd0;
+      bitslide_reg          <= 5'd0;
     end else begin
-      serdes_rx_bitslip <= slip;
+      serdes_rx_bitslip_reg <= slip;
 
       if (slip) begin
         slip_hold_reg <= SLIP_HOLD[HOLD_W-1:0];
@@ -368,9 +379,9 @@ module sq_pcs_rx (
   // stage 3: receive state machine, lane 0 then lane 1
 
   reg  [ 4:0] rx_state_reg;
-  reg         dv_reg;
-  reg         er_reg;
-  reg  [ 7:0] rxd_reg;
+  reg         held_dv_reg;
+  reg         held_er_reg;
+  reg  [ 7:0] held_rxd_reg;
   reg         receiving_reg;
   reg  [ 7:0] config_lo_reg;
 
@@ -398,9 +409,9 @@ module sq_pcs_rx (
 
   sq_pcs_rx_fsm fsm0 (
       .state         (rx_state_reg),
-      .dv            (dv_reg),
-      .er            (er_reg),
-      .rxd           (rxd_reg),
+      .dv            (held_dv_reg),
+      .er            (held_er_reg),
+      .rxd           (held_rxd_reg),
       .receiving     (receiving_reg),
       .config_lo     (config_lo_reg),
       .sync_ok       (s2_sync_reg[0]),
@@ -467,26 +478,26 @@ module sq_pcs_rx (
   always @(posedge clk) begin
     if (rst) begin
       rx_state_reg  <= RX_LINK_FAILED;
-      dv_reg        <= 1'b0;
-      er_reg        <= 1'b0;
-      rxd_reg       <= 8'd0;
+      held_dv_reg   <= 1'b0;
+      held_er_reg   <= 1'b0;
+      held_rxd_reg  <= 8'd0;
       receiving_reg <= 1'b0;
       config_lo_reg <= 8'd0;
-      rx_dv         <= 2'b00;
-      rx_er         <= 2'b00;
-      rxd           <= 16'd0;
-      rx_sync       <= 1'b0;
+      rx_dv_reg     <= 2'b00;
+      rx_er_reg     <= 2'b00;
+      rxd_reg       <= 16'd0;
+      rx_sync_reg   <= 1'b0;
     end else begin
       rx_state_reg  <= state1;
-      dv_reg        <= dv1;
-      er_reg        <= er1;
-      rxd_reg       <= rxd1;
+      held_dv_reg   <= dv1;
+      held_er_reg   <= er1;
+      held_rxd_reg  <= rxd1;
       receiving_reg <= receiving1;
       config_lo_reg <= config_lo1;
-      rx_dv         <= {dv1, dv0};
-      rx_er         <= {er1, er0};
-      rxd           <= {rxd1, rxd0};
-      rx_sync       <= s2_sync_reg[1];
+      rx_dv_reg     <= {dv1, dv0};
+      rx_er_reg     <= {er1, er0};
+      rxd_reg       <= {rxd1, rxd0};
+      rx_sync_reg   <= s2_sync_reg[1];
     end
   end
 
@@ -499,26 +510,26 @@ module sq_pcs_rx (
 
   wire        config_done = config_done0 || config_done1;
   wire [15:0] config_word = config_done1 ? config_word1 : config_word0;
-  wire        same_ability = ((config_word ^ an_config_word) & 16'hBFFF) == 16'd0;
-  wire        same_ack = (config_word == an_config_word) && config_word[14];
+  wire        same_ability = ((config_word ^ an_config_word_reg) & 16'hBFFF) == 16'd0;
+  wire        same_ack = (config_word == an_config_word_reg) && config_word[14];
   wire        rudi_idle = rudi_idle0 || rudi_idle1;
   wire        rudi_invalid = rudi_invalid0 || rudi_invalid1;
 
   always @(posedge clk) begin
     if (rst) begin
-      an_config_word    <= 16'd0;
-      ability_count_reg <= 2'd0;
-      ack_count_reg     <= 2'd0;
-      idle_count_reg    <= 2'd0;
-      an_invalid        <= 1'b0;
+      an_config_word_reg <= 16'd0;
+      ability_count_reg  <= 2'd0;
+      ack_count_reg      <= 2'd0;
+      idle_count_reg     <= 2'd0;
+      an_invalid_reg     <= 1'b0;
     end else begin
-      an_invalid <= rudi_invalid;
+      an_invalid_reg <= rudi_invalid;
       if (rudi_invalid) begin
         ability_count_reg <= 2'd0;
         ack_count_reg     <= 2'd0;
         idle_count_reg    <= 2'd0;
       end else if (config_done) begin
-        an_config_word <= config_word;
+        an_config_word_reg <= config_word;
         idle_count_reg <= 2'd0;
         if (!same_ability) begin
           ability_count_reg <= 2'd1;
@@ -540,8 +551,19 @@ module sq_pcs_rx (
     end
   end
 
-  assign an_ability_match = (ability_count_reg == 2'd3);
-  assign an_ack_match     = (ack_count_reg == 2'd3);
-  assign an_idle_match    = (idle_count_reg == 2'd3);
+  assign an_ability_match  = (ability_count_reg == 2'd3);
+  assign an_ack_match      = (ack_count_reg == 2'd3);
+  assign an_idle_match     = (idle_count_reg == 2'd3);
+
+  assign an_config_word    = an_config_word_reg;
+  assign an_invalid        = an_invalid_reg;
+  assign code_err_count    = code_err_count_reg;
+  assign disp_err_count    = disp_err_count_reg;
+  assign rx_dv             = rx_dv_reg;
+  assign rx_er             = rx_er_reg;
+  assign rx_sync           = rx_sync_reg;
+  assign rxd               = rxd_reg;
+  assign serdes_rx_bitslip = serdes_rx_bitslip_reg;
+  assign sync_lost         = sync_lost_reg;
 
 endmodule

@@ -13,7 +13,7 @@ module sq_pcs_tx (
     input  wire        xmit_data,
     input  wire        xmit_config,
     input  wire [15:0] tx_config_reg,
-    output reg  [19:0] serdes_tx_data
+    output wire [19:0] serdes_tx_data
 );
 
   localparam [2:0] TX_IDLE = 3'd0;
@@ -34,6 +34,8 @@ module sq_pcs_tx (
   localparam [7:0] D5_6 = 8'hC5;
   localparam [7:0] D16_2 = 8'h50;
   localparam [7:0] TXD_EXTEND = 8'h0F;
+
+  reg [19:0] serdes_tx_data_reg;
 
   // one group inside a packet or its end: {state, is_k, octet}
   function [11:0] lane_step;
@@ -207,12 +209,14 @@ module sq_pcs_tx (
 
   always @(posedge clk) begin
     if (rst) begin
-      rd_reg         <= 1'b0;
-      serdes_tx_data <= 20'd0;
+      rd_reg             <= 1'b0;
+      serdes_tx_data_reg <= 20'd0;
     end else begin
-      rd_reg         <= rd_next;
-      serdes_tx_data <= {code1, code0};
+      rd_reg             <= rd_next;
+      serdes_tx_data_reg <= {code1, code0};
     end
   end
+
+  assign serdes_tx_data = serdes_tx_data_reg;
 
 endmodule

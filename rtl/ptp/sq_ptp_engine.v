@@ -35,8 +35,8 @@ module sq_ptp_engine #(
     input  wire [              15:0] ds_utc_offset,
     input  wire [               7:0] ds_time_source,
     input  wire [              15:0] ds_flags,
-    output reg                       ann_valid,
-    output reg  [     `SQ_ANN_W-1:0] ann_record,
+    output wire                      ann_valid,
+    output wire [     `SQ_ANN_W-1:0] ann_record,
     output wire                      sync_seen_valid,
     output wire [ `SQ_PORT_ID_W-1:0] sync_seen_src,
     output wire                      sync_pair_valid,
@@ -105,6 +105,9 @@ module sq_ptp_engine #(
 
   `include "sq_defs.vh"
 
+  reg  [   `SQ_ANN_W-1:0] ann_record_reg;
+  reg                     ann_valid_reg;
+
   // parsed message
   wire                    msg_valid;
   wire [             3:0] msg_type;
@@ -170,15 +173,15 @@ module sq_ptp_engine #(
   // Announce records go to port selection in every state
   always @(posedge clk) begin
     if (rst) begin
-      ann_valid <= 1'b0;
+      ann_valid_reg <= 1'b0;
     end else begin
-      ann_valid <= msg_valid && msg_type == SQ_MSG_ANNOUNCE;
+      ann_valid_reg <= msg_valid && msg_type == SQ_MSG_ANNOUNCE;
     end
   end
 
   always @(posedge clk) begin
     if (msg_valid && msg_type == SQ_MSG_ANNOUNCE) begin
-      ann_record <= msg_announce;
+      ann_record_reg <= msg_announce;
     end
   end
 
@@ -359,5 +362,8 @@ module sq_ptp_engine #(
       .increment(tx_cpl_valid && tx_cpl_abort),
       .count    (cnt_tx_abort)
   );
+
+  assign ann_record = ann_record_reg;
+  assign ann_valid  = ann_valid_reg;
 
 endmodule

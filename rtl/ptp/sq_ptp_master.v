@@ -39,8 +39,8 @@ module sq_ptp_master (
     output reg  [     `SQ_TI_W-1:0] req_correction,
     output reg  [`SQ_PORT_ID_W-1:0] req_requesting,
 
-    output reg dresp_drop,
-    output reg [2:0] dresp_level
+    output wire dresp_drop,
+    output wire [2:0] dresp_level
 );
 
   `include "sq_defs.vh"
@@ -50,6 +50,9 @@ module sq_ptp_master (
 
   // Sync tags are 0 to 3, Delay_Req tags of the slave side 4 to 7
   localparam SYNC_TAG_MSB = 1'b0;
+
+  reg                     dresp_drop_reg;
+  reg  [             2:0] dresp_level_reg;
 
   wire                    master_mode = port_state == SQ_PS_MASTER;
 
@@ -231,12 +234,15 @@ module sq_ptp_master (
 
   always @(posedge clk) begin
     if (rst) begin
-      dresp_drop  <= 1'b0;
-      dresp_level <= 3'd0;
+      dresp_drop_reg  <= 1'b0;
+      dresp_level_reg <= 3'd0;
     end else begin
-      dresp_drop  <= is_delay_req && !queue_wr_ready;
-      dresp_level <= queue_level;
+      dresp_drop_reg  <= is_delay_req && !queue_wr_ready;
+      dresp_level_reg <= queue_level;
     end
   end
+
+  assign dresp_drop  = dresp_drop_reg;
+  assign dresp_level = dresp_level_reg;
 
 endmodule

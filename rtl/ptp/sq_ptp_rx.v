@@ -28,10 +28,10 @@ module sq_ptp_rx (
     input wire [    `SQ_EPOCH_W-1:0] s_rx_ts_epoch,
     input wire                       s_rx_ts_valid,
 
-    output reg host_fwd_valid,
-    output reg host_fwd,
+    output wire host_fwd_valid,
+    output wire host_fwd,
 
-    output reg                      msg_valid,
+    output wire                     msg_valid,
     output wire [              3:0] msg_type,
     output wire [             15:0] msg_seq,
     output wire [`SQ_PORT_ID_W-1:0] msg_source,
@@ -89,6 +89,10 @@ module sq_ptp_rx (
 
   // tail holds message bytes 44 to 63, first byte in the top bits
   localparam integer TAIL_W = 160;
+
+  reg                       host_fwd_reg;
+  reg                       host_fwd_valid_reg;
+  reg                       msg_valid_reg;
 
   // word position
   reg                       in_frame_reg;
@@ -281,14 +285,14 @@ module sq_ptp_rx (
 
   always @(posedge clk) begin
     if (rst) begin
-      host_fwd_valid <= 1'b0;
-      host_fwd       <= 1'b0;
-      msg_valid      <= 1'b0;
+      host_fwd_valid_reg <= 1'b0;
+      host_fwd_reg       <= 1'b0;
+      msg_valid_reg      <= 1'b0;
     end else begin
-      host_fwd_valid <= end_reg;
-      msg_valid      <= end_reg && handled && status_reg == {SQ_RX_STATUS_W{1'b0}};
+      host_fwd_valid_reg <= end_reg;
+      msg_valid_reg      <= end_reg && handled && status_reg == {SQ_RX_STATUS_W{1'b0}};
       if (end_reg) begin
-        host_fwd <= !handled;
+        host_fwd_reg <= !handled;
       end
     end
   end
@@ -329,5 +333,9 @@ module sq_ptp_rx (
     ann_time_source,
     flags_reg
   };
+
+  assign host_fwd = host_fwd_reg;
+  assign host_fwd_valid = host_fwd_valid_reg;
+  assign msg_valid = msg_valid_reg;
 
 endmodule

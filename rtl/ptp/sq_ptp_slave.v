@@ -42,24 +42,24 @@ module sq_ptp_slave #(
     output wire [         15:0] dreq_seq,
     output wire [`SQ_TAG_W-1:0] dreq_tag,
 
-    output reg                            xr_valid,
-    output reg                            xr_kind,
-    output reg [`SQ_SEC_W + `SQ_NS_W-1:0] xr_master_ts,
-    output reg [            `SQ_TS_W-1:0] xr_slave_ts,
-    output reg [         `SQ_EPOCH_W-1:0] xr_slave_epoch,
-    output reg [            `SQ_TI_W-1:0] xr_correction,
-    output reg [                    15:0] xr_seq_id,
+    output wire                            xr_valid,
+    output wire                            xr_kind,
+    output wire [`SQ_SEC_W + `SQ_NS_W-1:0] xr_master_ts,
+    output wire [            `SQ_TS_W-1:0] xr_slave_ts,
+    output wire [         `SQ_EPOCH_W-1:0] xr_slave_epoch,
+    output wire [            `SQ_TI_W-1:0] xr_correction,
+    output wire [                    15:0] xr_seq_id,
 
-    output reg                     sync_seen_valid,
-    output reg [`SQ_PORT_ID_W-1:0] sync_seen_src,
-    output reg                     sync_pair_valid,
-    output reg [`SQ_PORT_ID_W-1:0] sync_pair_src,
+    output wire                     sync_seen_valid,
+    output wire [`SQ_PORT_ID_W-1:0] sync_seen_src,
+    output wire                     sync_pair_valid,
+    output wire [`SQ_PORT_ID_W-1:0] sync_pair_src,
 
-    output reg        evt_followup_lost,
-    output reg [31:0] evt_followup_lost_data,
-    output reg        evt_seq_gap,
-    output reg [31:0] evt_seq_gap_data,
-    output reg        evt_delay_resp_lost
+    output wire        evt_followup_lost,
+    output wire [31:0] evt_followup_lost_data,
+    output wire        evt_seq_gap,
+    output wire [31:0] evt_seq_gap_data,
+    output wire        evt_delay_resp_lost
 );
 
   `include "sq_defs.vh"
@@ -69,6 +69,23 @@ module sq_ptp_slave #(
 
   // Delay_Req tags are 4 to 7, Sync tags of the master side 0 to 3
   localparam DREQ_TAG_MSB = 1'b1;
+
+  reg evt_delay_resp_lost_reg;
+  reg evt_followup_lost_reg;
+  reg [31:0] evt_followup_lost_data_reg;
+  reg evt_seq_gap_reg;
+  reg [31:0] evt_seq_gap_data_reg;
+  reg [`SQ_PORT_ID_W-1:0] sync_pair_src_reg;
+  reg sync_pair_valid_reg;
+  reg [`SQ_PORT_ID_W-1:0] sync_seen_src_reg;
+  reg sync_seen_valid_reg;
+  reg [`SQ_TI_W-1:0] xr_correction_reg;
+  reg xr_kind_reg;
+  reg [`SQ_SEC_W + `SQ_NS_W-1:0] xr_master_ts_reg;
+  reg [15:0] xr_seq_id_reg;
+  reg [`SQ_EPOCH_W-1:0] xr_slave_epoch_reg;
+  reg [`SQ_TS_W-1:0] xr_slave_ts_reg;
+  reg xr_valid_reg;
 
   wire slave_mode = port_state == SQ_PS_UNCALIBRATED || port_state == SQ_PS_SLAVE;
   wire [SQ_PORT_ID_W-1:0] own_port_id = {cfg_clock_identity, PORT_NUMBER};
@@ -220,70 +237,87 @@ module sq_ptp_slave #(
   // exchange records
   always @(posedge clk) begin
     if (rst) begin
-      xr_valid <= 1'b0;
+      xr_valid_reg <= 1'b0;
     end else begin
-      xr_valid <= (pair_parent && sync_t2_valid_reg) || resp_match;
+      xr_valid_reg <= (pair_parent && sync_t2_valid_reg) || resp_match;
     end
   end
 
   always @(posedge clk) begin
     if (is_follow_up) begin
-      xr_kind        <= 1'b0;
-      xr_slave_ts    <= sync_t2_reg;
-      xr_slave_epoch <= sync_epoch_reg;
-      xr_correction  <= sync_correction_reg + msg_correction;
-      xr_seq_id      <= sync_seq_reg;
+      xr_kind_reg        <= 1'b0;
+      xr_slave_ts_reg    <= sync_t2_reg;
+      xr_slave_epoch_reg <= sync_epoch_reg;
+      xr_correction_reg  <= sync_correction_reg + msg_correction;
+      xr_seq_id_reg      <= sync_seq_reg;
     end else if (is_delay_resp) begin
-      xr_kind        <= 1'b1;
-      xr_slave_ts    <= t3_reg;
-      xr_slave_epoch <= t3_epoch_reg;
-      xr_correction  <= msg_correction;
-      xr_seq_id      <= dreq_sent_seq_reg;
+      xr_kind_reg        <= 1'b1;
+      xr_slave_ts_reg    <= t3_reg;
+      xr_slave_epoch_reg <= t3_epoch_reg;
+      xr_correction_reg  <= msg_correction;
+      xr_seq_id_reg      <= dreq_sent_seq_reg;
     end
     if (msg_valid) begin
-      xr_master_ts <= {msg_ts_sec, msg_ts_ns[SQ_NS_W-1:0]};
+      xr_master_ts_reg <= {msg_ts_sec, msg_ts_ns[SQ_NS_W-1:0]};
     end
   end
 
   // port selection feeds
   always @(posedge clk) begin
     if (rst) begin
-      sync_seen_valid <= 1'b0;
-      sync_pair_valid <= 1'b0;
+      sync_seen_valid_reg <= 1'b0;
+      sync_pair_valid_reg <= 1'b0;
     end else begin
-      sync_seen_valid <= is_sync;
-      sync_pair_valid <= pair;
+      sync_seen_valid_reg <= is_sync;
+      sync_pair_valid_reg <= pair;
     end
   end
 
   always @(posedge clk) begin
     if (is_sync) begin
-      sync_seen_src <= msg_source;
+      sync_seen_src_reg <= msg_source;
     end
     if (pair) begin
-      sync_pair_src <= msg_source;
+      sync_pair_src_reg <= msg_source;
     end
   end
 
   // events
   always @(posedge clk) begin
     if (rst) begin
-      evt_followup_lost      <= 1'b0;
-      evt_followup_lost_data <= 32'd0;
-      evt_seq_gap            <= 1'b0;
-      evt_seq_gap_data       <= 32'd0;
-      evt_delay_resp_lost    <= 1'b0;
+      evt_followup_lost_reg      <= 1'b0;
+      evt_followup_lost_data_reg <= 32'd0;
+      evt_seq_gap_reg            <= 1'b0;
+      evt_seq_gap_data_reg       <= 32'd0;
+      evt_delay_resp_lost_reg    <= 1'b0;
     end else begin
-      evt_followup_lost   <= watched && (is_sync || (sync_timeout && !pair));
-      evt_seq_gap         <= is_sync && gap;
-      evt_delay_resp_lost <= dreq_accept && resp_wait_reg && slave_mode;
+      evt_followup_lost_reg   <= watched && (is_sync || (sync_timeout && !pair));
+      evt_seq_gap_reg         <= is_sync && gap;
+      evt_delay_resp_lost_reg <= dreq_accept && resp_wait_reg && slave_mode;
       if (watched && (is_sync || sync_timeout)) begin
-        evt_followup_lost_data <= {16'd0, sync_seq_reg};
+        evt_followup_lost_data_reg <= {16'd0, sync_seq_reg};
       end
       if (is_sync && gap) begin
-        evt_seq_gap_data <= {seq_expected, msg_seq};
+        evt_seq_gap_data_reg <= {seq_expected, msg_seq};
       end
     end
   end
+
+  assign evt_delay_resp_lost = evt_delay_resp_lost_reg;
+  assign evt_followup_lost = evt_followup_lost_reg;
+  assign evt_followup_lost_data = evt_followup_lost_data_reg;
+  assign evt_seq_gap = evt_seq_gap_reg;
+  assign evt_seq_gap_data = evt_seq_gap_data_reg;
+  assign sync_pair_src = sync_pair_src_reg;
+  assign sync_pair_valid = sync_pair_valid_reg;
+  assign sync_seen_src = sync_seen_src_reg;
+  assign sync_seen_valid = sync_seen_valid_reg;
+  assign xr_correction = xr_correction_reg;
+  assign xr_kind = xr_kind_reg;
+  assign xr_master_ts = xr_master_ts_reg;
+  assign xr_seq_id = xr_seq_id_reg;
+  assign xr_slave_epoch = xr_slave_epoch_reg;
+  assign xr_slave_ts = xr_slave_ts_reg;
+  assign xr_valid = xr_valid_reg;
 
 endmodule

@@ -42,14 +42,14 @@ module sq_ptp_tx #(
     input  wire [     `SQ_TI_W-1:0] req_correction,
     input  wire [`SQ_PORT_ID_W-1:0] req_requesting,
 
-    output reg                  m_tx_valid,
+    output wire                 m_tx_valid,
     input  wire                 m_tx_ready,
-    output reg  [         15:0] m_tx_data,
-    output reg                  m_tx_first,
-    output reg                  m_tx_last,
+    output wire [         15:0] m_tx_data,
+    output wire                 m_tx_first,
+    output wire                 m_tx_last,
     output wire [          1:0] m_tx_keep,
-    output reg                  m_tx_tag_valid,
-    output reg  [`SQ_TAG_W-1:0] m_tx_tag
+    output wire                 m_tx_tag_valid,
+    output wire [`SQ_TAG_W-1:0] m_tx_tag
 );
 
   `include "sq_defs.vh"
@@ -92,6 +92,13 @@ module sq_ptp_tx #(
   localparam [7:0] CONTROL_OTHER = 8'd5;
   localparam [7:0] LOG_INTERVAL_UNSPECIFIED = 8'h7F;
 
+  reg  [             15:0] m_tx_data_reg;
+  reg                      m_tx_first_reg;
+  reg                      m_tx_last_reg;
+  reg  [    `SQ_TAG_W-1:0] m_tx_tag_reg;
+  reg                      m_tx_tag_valid_reg;
+  reg                      m_tx_valid_reg;
+
   // latched request
   reg                      busy_reg;
   reg                      transport_reg;
@@ -118,7 +125,7 @@ module sq_ptp_tx #(
   reg  [             15:0] ann_flags_reg;
 
   wire                     accept = req_valid && !busy_reg;
-  wire                     advance = !m_tx_valid || m_tx_ready;
+  wire                     advance = !m_tx_valid_reg || m_tx_ready;
   wire                     event_message = !type_reg[3];
 
   assign req_ready = !busy_reg;
@@ -300,20 +307,27 @@ module sq_ptp_tx #(
   // output register
   always @(posedge clk) begin
     if (rst) begin
-      m_tx_valid     <= 1'b0;
-      m_tx_first     <= 1'b0;
-      m_tx_last      <= 1'b0;
-      m_tx_tag_valid <= 1'b0;
-      m_tx_tag       <= 3'd0;
-      m_tx_data      <= 16'h0000;
+      m_tx_valid_reg     <= 1'b0;
+      m_tx_first_reg     <= 1'b0;
+      m_tx_last_reg      <= 1'b0;
+      m_tx_tag_valid_reg <= 1'b0;
+      m_tx_tag_reg       <= 3'd0;
+      m_tx_data_reg      <= 16'h0000;
     end else if (advance) begin
-      m_tx_valid     <= busy_reg;
-      m_tx_first     <= busy_reg && word_reg == {WORD_W{1'b0}};
-      m_tx_last      <= busy_reg && word_reg == last_word;
-      m_tx_tag_valid <= busy_reg && word_reg == {WORD_W{1'b0}} && tag_valid_reg;
-      m_tx_tag       <= tag_reg;
-      m_tx_data      <= {word_be[7:0], word_be[15:8]};
+      m_tx_valid_reg     <= busy_reg;
+      m_tx_first_reg     <= busy_reg && word_reg == {WORD_W{1'b0}};
+      m_tx_last_reg      <= busy_reg && word_reg == last_word;
+      m_tx_tag_valid_reg <= busy_reg && word_reg == {WORD_W{1'b0}} && tag_valid_reg;
+      m_tx_tag_reg       <= tag_reg;
+      m_tx_data_reg      <= {word_be[7:0], word_be[15:8]};
     end
   end
+
+  assign m_tx_data = m_tx_data_reg;
+  assign m_tx_first = m_tx_first_reg;
+  assign m_tx_last = m_tx_last_reg;
+  assign m_tx_tag = m_tx_tag_reg;
+  assign m_tx_tag_valid = m_tx_tag_valid_reg;
+  assign m_tx_valid = m_tx_valid_reg;
 
 endmodule

@@ -10,43 +10,54 @@ module sq_xr_arbiter #(
     input wire clk,
     input wire rst,
 
-    input wire [   NUM_PORTS-1:0] s_xr_valid,
-    input wire [   NUM_PORTS-1:0] s_xr_kind,
-    input wire [NUM_PORTS*78-1:0] s_xr_master_ts,
-    input wire [NUM_PORTS*94-1:0] s_xr_slave_ts,
-    input wire [ NUM_PORTS*4-1:0] s_xr_slave_epoch,
-    input wire [NUM_PORTS*64-1:0] s_xr_correction,
-    input wire [NUM_PORTS*16-1:0] s_xr_seq_id,
+    input wire [                     NUM_PORTS-1:0] s_xr_valid,
+    input wire [                     NUM_PORTS-1:0] s_xr_kind,
+    input wire [NUM_PORTS*(`SQ_SEC_W+`SQ_NS_W)-1:0] s_xr_master_ts,
+    input wire [            NUM_PORTS*`SQ_TS_W-1:0] s_xr_slave_ts,
+    input wire [         NUM_PORTS*`SQ_EPOCH_W-1:0] s_xr_slave_epoch,
+    input wire [            NUM_PORTS*`SQ_TI_W-1:0] s_xr_correction,
+    input wire [                  NUM_PORTS*16-1:0] s_xr_seq_id,
 
-    output reg                            m_xr_valid,
-    output reg                            m_xr_port,
-    output reg                            m_xr_kind,
-    output reg [`SQ_SEC_W + `SQ_NS_W-1:0] m_xr_master_ts,
-    output reg [            `SQ_TS_W-1:0] m_xr_slave_ts,
-    output reg [         `SQ_EPOCH_W-1:0] m_xr_slave_epoch,
-    output reg [            `SQ_TI_W-1:0] m_xr_correction,
-    output reg [                    15:0] m_xr_seq_id,
+    output wire                            m_xr_valid,
+    output wire                            m_xr_port,
+    output wire                            m_xr_kind,
+    output wire [`SQ_SEC_W + `SQ_NS_W-1:0] m_xr_master_ts,
+    output wire [            `SQ_TS_W-1:0] m_xr_slave_ts,
+    output wire [         `SQ_EPOCH_W-1:0] m_xr_slave_epoch,
+    output wire [            `SQ_TI_W-1:0] m_xr_correction,
+    output wire [                    15:0] m_xr_seq_id,
 
     output wire [NUM_PORTS-1:0] overflow
 );
 
-  localparam integer RECORD_W = 1 + 78 + 94 + 4 + 64 + 16;
+  localparam integer MASTER_TS_W = `SQ_SEC_W + `SQ_NS_W;
+  localparam integer SEQ_ID_W = 16;
+  localparam integer RECORD_W = 1 + MASTER_TS_W + `SQ_TS_W + `SQ_EPOCH_W + `SQ_TI_W + SEQ_ID_W;
 
-  wire [NUM_PORTS-1:0] queue_ready;
-  wire [NUM_PORTS-1:0] queue_valid;
-  wire [NUM_PORTS*RECORD_W-1:0] queue_data;
-  reg [NUM_PORTS-1:0] queue_pop;
+  reg  [            `SQ_TI_W-1:0] m_xr_correction_reg;
+  reg                             m_xr_kind_reg;
+  reg  [`SQ_SEC_W + `SQ_NS_W-1:0] m_xr_master_ts_reg;
+  reg                             m_xr_port_reg;
+  reg  [                    15:0] m_xr_seq_id_reg;
+  reg  [         `SQ_EPOCH_W-1:0] m_xr_slave_epoch_reg;
+  reg  [            `SQ_TS_W-1:0] m_xr_slave_ts_reg;
+  reg                             m_xr_valid_reg;
+
+  wire [           NUM_PORTS-1:0] queue_ready;
+  wire [           NUM_PORTS-1:0] queue_valid;
+  wire [  NUM_PORTS*RECORD_W-1:0] queue_data;
+  reg  [           NUM_PORTS-1:0] queue_pop;
 
   genvar port;
   generate
     for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_queue
       wire [RECORD_W-1:0] record = {
         s_xr_kind[port],
-        s_xr_master_ts[port*78+:78],
-        s_xr_slave_ts[port*94+:94],
-        s_xr_slave_epoch[port*4+:4],
-        s_xr_correction[port*64+:64],
-        s_xr_seq_id[port*16+:16]
+        s_xr_master_ts[port*MASTER_TS_W+:MASTER_TS_W],
+        s_xr_slave_ts[port*`SQ_TS_W+:`SQ_TS_W],
+        s_xr_slave_epoch[port*`SQ_EPOCH_W+:`SQ_EPOCH_W],
+        s_xr_correction[port*`SQ_TI_W+:`SQ_TI_W],
+        s_xr_seq_id[port*SEQ_ID_W+:SEQ_ID_W]
       };
 
       /* verilator lint_off PINCONNECTEMPTY */
@@ -72,14 +83,14 @@ module sq_xr_arbiter #(
 
   // lowest port first
   integer index;
-  reg found;
+  reg     found;
   always @(*) begin
     queue_pop = {NUM_PORTS{1'b0}};
-    found = 1'b0;
+    found     = 1'b0;
     for (index = 0; index < NUM_PORTS; index = index + 1) begin
       if (queue_valid[index] && !found) begin
         queue_pop[index] = 1'b1;
-        found = 1'b1;
+        found            = 1'b1;
       end
     end
   end
@@ -88,24 +99,39 @@ module sq_xr_arbiter #(
   integer select;
   always @(posedge clk) begin
     if (rst) begin
-      m_xr_valid <= 1'b0;
-      m_xr_port <= 1'b0;
-      m_xr_kind <= 1'b0;
-      m_xr_master_ts <= 78'd0;
-      m_xr_slave_ts <= 94'd0;
-      m_xr_slave_epoch <= 4'd0;
-      m_xr_correction <= 64'd0;
-      m_xr_seq_id <= 16'd0;
+      m_xr_valid_reg       <= 1'b0;
+      m_xr_port_reg        <= 1'b0;
+      m_xr_kind_reg        <= 1'b0;
+      m_xr_master_ts_reg   <= {MASTER_TS_W{1'b0}};
+      m_xr_slave_ts_reg    <= {`SQ_TS_W{1'b0}};
+      m_xr_slave_epoch_reg <= {`SQ_EPOCH_W{1'b0}};
+      m_xr_correction_reg  <= {`SQ_TI_W{1'b0}};
+      m_xr_seq_id_reg      <= 16'd0;
     end else begin
-      m_xr_valid <= |queue_pop;
+      m_xr_valid_reg <= |queue_pop;
       for (select = 0; select < NUM_PORTS; select = select + 1) begin
         if (queue_pop[select]) begin
-          m_xr_port <= select[0];
-          {m_xr_kind, m_xr_master_ts, m_xr_slave_ts, m_xr_slave_epoch, m_xr_correction,
-           m_xr_seq_id} <= queue_data[select*RECORD_W+:RECORD_W];
+          m_xr_port_reg <= select[0];
+          {
+            m_xr_kind_reg,
+            m_xr_master_ts_reg,
+            m_xr_slave_ts_reg,
+            m_xr_slave_epoch_reg,
+            m_xr_correction_reg,
+            m_xr_seq_id_reg
+          } <= queue_data[select*RECORD_W+:RECORD_W];
         end
       end
     end
   end
+
+  assign m_xr_correction  = m_xr_correction_reg;
+  assign m_xr_kind        = m_xr_kind_reg;
+  assign m_xr_master_ts   = m_xr_master_ts_reg;
+  assign m_xr_port        = m_xr_port_reg;
+  assign m_xr_seq_id      = m_xr_seq_id_reg;
+  assign m_xr_slave_epoch = m_xr_slave_epoch_reg;
+  assign m_xr_slave_ts    = m_xr_slave_ts_reg;
+  assign m_xr_valid       = m_xr_valid_reg;
 
 endmodule
