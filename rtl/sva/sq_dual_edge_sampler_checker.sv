@@ -26,7 +26,9 @@ module sq_dual_edge_sampler_checker (
 
   always @(posedge clk) rise_sample <= d;
 
-  assert property (@(posedge clk) disable iff (rst) settled == 3'd5 |-> q_rise == $past(rise_sample, 3))
+  assert property (@(posedge clk) disable iff (rst) settled == 3'd5 |-> q_rise == $past(
+      rise_sample, 3
+  ))
   else $error("sq_dual_edge_sampler: q_rise latency");
 
   // falling sample half a cycle after edge m on q_fall from edge m + 3

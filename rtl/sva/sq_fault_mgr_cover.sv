@@ -1,5 +1,7 @@
 // Cover points of the fault manager: logged codes, sequencer stages and the
 // interrupt status, and of the event log on its own: the full-log and counter collisions
+`include "sq_widths.vh"
+
 module sq_fault_mgr_cover (
     input wire       clk,
     input wire       rst,
@@ -9,7 +11,7 @@ module sq_fault_mgr_cover (
     input wire       dropped,
     input wire       evt_ext_event,
     input wire       pps_tick,
-    input wire [5:0] sts_w1c_value,
+    input wire [`SQ_IRQ_W-1:0] sts_w1c_value,
     input wire       sts_w1c_strobe
 );
 
@@ -93,7 +95,7 @@ module sq_fault_mgr_cover (
   always_comb begin
     irq_condition = {pps_tick, evt_ext_event, stage_known && stage != stage_last, dropped,
                      written && written_code < 8'h80, written};
-    irq_collision = sts_w1c_strobe ? (sts_w1c_value & irq_condition) : 6'd0;
+    irq_collision = sts_w1c_strobe ? (sts_w1c_value[5:0] & irq_condition) : 6'd0;
   end
 
   covergroup cg_irq_collision @(posedge clk iff (!rst && irq_collision != 6'd0));

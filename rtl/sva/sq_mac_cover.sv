@@ -13,8 +13,12 @@ module sq_mac_cover (
   localparam [29:0] FIRST_CYCLE_NS = 30'd16;
 
   covergroup cg_mac_rollover @(posedge clk_ref iff (!rst_ref));
-    tx_capture: coverpoint tx_cpl_valid && tx_cpl_ts[45:16] < FIRST_CYCLE_NS {bins rollover = {1'b1};}
-    rx_capture: coverpoint m_rx_ts_valid && m_rx_ts[45:16] < FIRST_CYCLE_NS {bins rollover = {1'b1};}
+    tx_capture: coverpoint tx_cpl_valid && tx_cpl_ts[45:16] < FIRST_CYCLE_NS {
+      bins rollover = {1'b1};
+    }
+    rx_capture: coverpoint m_rx_ts_valid && m_rx_ts[45:16] < FIRST_CYCLE_NS {
+      bins rollover = {1'b1};
+    }
   endgroup
 
   cg_mac_rollover mac_rollover = new();

@@ -54,18 +54,18 @@ module sq_mac_tx_checker (
 
   // Cycles since the last word of a tagged frame was taken. The longest
   // wait is a one-octet frame, padded and followed by its FCS.
-  reg       tagged_frame_reg;
-  reg       last_taken_reg;
-  reg [5:0] since_last_reg;
-  wire      ptp_take;
+  reg        tagged_frame_reg;
+  reg        last_taken_reg;
+  reg  [5:0] since_last_reg;
+  wire       ptp_take;
 
   assign ptp_take = s_ptp_valid && s_ptp_ready;
 
   always @(posedge clk) begin
     if (rst) begin
       tagged_frame_reg <= 1'b0;
-      last_taken_reg <= 1'b0;
-      since_last_reg <= 6'd0;
+      last_taken_reg   <= 1'b0;
+      since_last_reg   <= 6'd0;
     end else begin
       if (ptp_take && s_ptp_first) tagged_frame_reg <= s_ptp_tag_valid;
       if (tx_cpl_valid) begin

@@ -24,16 +24,20 @@ module sq_pcs_checker (
   else $error("sq_pcs: sync reported while the receive side is in reset");
 
   // counters only move up, unless cleared or reset
-  assert property (@(posedge clk_ref) disable iff (rst_ref)
-                   !cnt_clear |=> cnt_code_err >= $past(cnt_code_err))
+  assert property (@(posedge clk_ref) disable iff (rst_ref) !cnt_clear |=> cnt_code_err >= $past(
+      cnt_code_err
+  ))
   else $error("sq_pcs: cnt_code_err went down");
 
-  assert property (@(posedge clk_ref) disable iff (rst_ref)
-                   !cnt_clear |=> cnt_disp_err >= $past(cnt_disp_err))
+  assert property (@(posedge clk_ref) disable iff (rst_ref) !cnt_clear |=> cnt_disp_err >= $past(
+      cnt_disp_err
+  ))
   else $error("sq_pcs: cnt_disp_err went down");
 
   assert property (@(posedge clk_ref) disable iff (rst_ref)
-                   !cnt_clear |=> cnt_loss_of_sync >= $past(cnt_loss_of_sync))
+                   !cnt_clear |=> cnt_loss_of_sync >= $past(
+      cnt_loss_of_sync
+  ))
   else $error("sq_pcs: cnt_loss_of_sync went down");
 
 endmodule

@@ -41,8 +41,8 @@ module sq_ptp_engine_cover (
   function automatic fields_t pick(input fields_t fields, input int index, input logic [15:0] data);
     fields_t next = fields;
     case (index)
-      6:  next.ethertype = {data[7:0], data[15:8]};
-      7:  next.l2_type = data[3:0];
+      6: next.ethertype = {data[7:0], data[15:8]};
+      7: next.l2_type = data[3:0];
       11: begin
         next.l2_negative = data[7];
         next.ip_protocol = data[15:8];
@@ -66,19 +66,19 @@ module sq_ptp_engine_cover (
   endfunction
 
   // receive side
-  fields_t rx_fields;
-  int      rx_index;
-  fields_t rx_frame;
-  logic    rx_done;
-  logic [1:0] rx_transport;
-  logic [3:0] rx_type;
-  logic rx_negative;
-  logic [15:0] rx_seq_id;
+  fields_t        rx_fields;
+  int             rx_index;
+  fields_t        rx_frame;
+  logic           rx_done;
+  logic    [ 1:0] rx_transport;
+  logic    [ 3:0] rx_type;
+  logic           rx_negative;
+  logic    [15:0] rx_seq_id;
 
   always_ff @(posedge clk) begin
     rx_done <= 1'b0;
     if (rst) begin
-      rx_index <= 0;
+      rx_index  <= 0;
       rx_fields <= '0;
     end else if (s_rx_valid) begin
       if (s_rx_first) begin
@@ -103,18 +103,18 @@ module sq_ptp_engine_cover (
   end
 
   // transmit side
-  fields_t tx_fields;
-  int      tx_index;
-  fields_t tx_frame;
-  logic    tx_done;
-  logic [1:0] tx_transport;
-  logic [3:0] tx_type;
-  logic tx_negative;
+  fields_t       tx_fields;
+  int            tx_index;
+  fields_t       tx_frame;
+  logic          tx_done;
+  logic    [1:0] tx_transport;
+  logic    [3:0] tx_type;
+  logic          tx_negative;
 
   always_ff @(posedge clk) begin
     tx_done <= 1'b0;
     if (rst) begin
-      tx_index <= 0;
+      tx_index  <= 0;
       tx_fields <= '0;
     end else if (m_tx_valid && m_tx_ready) begin
       if (m_tx_first) begin
@@ -158,7 +158,9 @@ module sq_ptp_engine_cover (
   end
 
   covergroup cg_ptp_rx_message @(posedge clk iff (rx_done && rx_transport != TRANSPORT_OTHER));
-    message: coverpoint {rx_transport, rx_type} {
+    message: coverpoint {
+      rx_transport, rx_type
+    } {
       bins l2_sync = {{TRANSPORT_L2, 4'h0}};
       bins l2_delay_req = {{TRANSPORT_L2, 4'h1}};
       bins l2_follow_up = {{TRANSPORT_L2, 4'h8}};
@@ -171,13 +173,14 @@ module sq_ptp_engine_cover (
       bins udp_announce = {{TRANSPORT_UDP, 4'hB}};
     }
     negative_correction: coverpoint rx_type iff (rx_negative) {
-      bins delay_req = {4'h1};
-      bins delay_resp = {4'h9};
+      bins delay_req = {4'h1}; bins delay_resp = {4'h9};
     }
   endgroup
 
   covergroup cg_ptp_tx_message @(posedge clk iff (tx_done && tx_transport != TRANSPORT_OTHER));
-    message: coverpoint {tx_transport, tx_type} {
+    message: coverpoint {
+      tx_transport, tx_type
+    } {
       bins l2_sync = {{TRANSPORT_L2, 4'h0}};
       bins l2_delay_req = {{TRANSPORT_L2, 4'h1}};
       bins l2_follow_up = {{TRANSPORT_L2, 4'h8}};
@@ -189,9 +192,7 @@ module sq_ptp_engine_cover (
       bins udp_delay_resp = {{TRANSPORT_UDP, 4'h9}};
       bins udp_announce = {{TRANSPORT_UDP, 4'hB}};
     }
-    negative_correction: coverpoint tx_type iff (tx_negative) {
-      bins delay_resp = {4'h9};
-    }
+    negative_correction: coverpoint tx_type iff (tx_negative) {bins delay_resp = {4'h9};}
   endgroup
 
   covergroup cg_ptp_sequence @(posedge clk iff (sync_wrap));

@@ -43,22 +43,30 @@ module sq_tod_checker #(
   else $error("sq_tod: nanoseconds at or above 10^9");
 
   // never a decrease while valid
-  assert property (@(posedge clk) disable iff (rst)
-      started && time_valid && $past(time_valid) |-> tod > $past(tod))
+  assert property (@(posedge clk) disable iff (rst) started && time_valid && $past(
+      time_valid
+  ) |-> tod > $past(
+      tod
+  ))
   else $error("sq_tod: time did not advance while valid");
 
   // the edge grid holds while the main loop is engaged
-  assert property (@(posedge clk) disable iff (rst)
-      started && $past(main_engaged) && $past(on_grid) |-> on_grid)
+  assert property (@(posedge clk) disable iff (rst) started && $past(
+      main_engaged
+  ) && $past(
+      on_grid
+  ) |-> on_grid)
   else $error("sq_tod: left the 16 ns grid while engaged");
 
   // the epoch moves by one, exactly when a jump lands
-  assert property (@(posedge clk) disable iff (rst)
-      started |-> (tod_epoch == $past(tod_epoch) + 4'd1) == $past(jump_apply))
+  assert property (@(posedge clk) disable iff (rst) started |-> (tod_epoch == $past(
+      tod_epoch
+  ) + 4'd1) == $past(
+      jump_apply
+  ))
   else $error("sq_tod: epoch changed without a jump, or a jump without an epoch change");
 
-  assert property (@(posedge clk) disable iff (rst)
-      started && $past(jump_apply) |-> !jump_apply)
+  assert property (@(posedge clk) disable iff (rst) started && $past(jump_apply) |-> !jump_apply)
   else $error("sq_tod: jump applied in two consecutive cycles");
 
   assert property (@(posedge clk) disable iff (rst) pps_tick |=> !pps_tick)
