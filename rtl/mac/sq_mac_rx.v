@@ -33,11 +33,11 @@ module sq_mac_rx (
   localparam integer INFO_W = SQ_SFD_NUM_W + 1 + SQ_SLIDE_W;
   localparam integer DATA_W = 16;
   localparam integer KEEP_W = 2;
-  localparam integer DATA_LSB = INFO_W;
-  localparam integer KEEP_LSB = DATA_LSB + DATA_W;
-  localparam integer STATUS_LSB = KEEP_LSB + KEEP_W;
-  localparam integer LAST_BIT = STATUS_LSB + SQ_RX_STATUS_W;
-  localparam integer FIRST_BIT = LAST_BIT + 1;
+  localparam integer ENTRY_DATA_LSB = INFO_W;
+  localparam integer ENTRY_KEEP_LSB = ENTRY_DATA_LSB + DATA_W;
+  localparam integer ENTRY_STATUS_LSB = ENTRY_KEEP_LSB + KEEP_W;
+  localparam integer ENTRY_LAST = ENTRY_STATUS_LSB + SQ_RX_STATUS_W;
+  localparam integer ENTRY_FIRST = ENTRY_LAST + 1;
 
   localparam [1:0] FRAME_IDLE = 2'd0;
   localparam [1:0] FRAME_PREAMBLE = 2'd1;
@@ -445,20 +445,22 @@ module sq_mac_rx (
           // Frames without a data octet leave their oldest octet as a
           // one-octet frame, so the ref side still sees it (as a runt).
           wr_valid_reg <= 1'b1;
-          wr_data_reg[FIRST_BIT] <= first_flag;
-          wr_data_reg[LAST_BIT] <= 1'b1;
-          wr_data_reg[STATUS_LSB+:SQ_RX_STATUS_W] <= {2'b00, b_err_reg, crc_after != CRC_RESIDUE};
+          wr_data_reg[ENTRY_FIRST] <= first_flag;
+          wr_data_reg[ENTRY_LAST] <= 1'b1;
+          wr_data_reg[ENTRY_STATUS_LSB+:SQ_RX_STATUS_W] <= {
+            2'b00, b_err_reg, crc_after != CRC_RESIDUE
+          };
           wr_data_reg[INFO_W-1:0] <= info_now;
           if (line_count_base == 2'd2 && !b_empty_reg) begin
-            wr_data_reg[KEEP_LSB+:KEEP_W] <= {b_two_reg, 1'b1};
-            wr_data_reg[DATA_LSB+:DATA_W] <= b_two_reg ? line_old_reg : {8'h00, line_old_reg[7:0]};
+            wr_data_reg[ENTRY_KEEP_LSB+:KEEP_W] <= {b_two_reg, 1'b1};
+            wr_data_reg[ENTRY_DATA_LSB+:DATA_W] <= b_two_reg ? line_old_reg : {8'h00, line_old_reg[7:0]};
           end else begin
-            wr_data_reg[KEEP_LSB+:KEEP_W] <= 2'b01;
+            wr_data_reg[ENTRY_KEEP_LSB+:KEEP_W] <= 2'b01;
             case (line_count_base)
-              2'd2: wr_data_reg[DATA_LSB+:DATA_W] <= {8'h00, line_old_reg[7:0]};
-              2'd1: wr_data_reg[DATA_LSB+:DATA_W] <= {8'h00, line_new_reg[7:0]};
+              2'd2: wr_data_reg[ENTRY_DATA_LSB+:DATA_W] <= {8'h00, line_old_reg[7:0]};
+              2'd1: wr_data_reg[ENTRY_DATA_LSB+:DATA_W] <= {8'h00, line_new_reg[7:0]};
               default:
-              wr_data_reg[DATA_LSB+:DATA_W] <= {8'h00, b_empty_reg ? 8'h00 : b_data_reg[7:0]};
+              wr_data_reg[ENTRY_DATA_LSB+:DATA_W] <= {8'h00, b_empty_reg ? 8'h00 : b_data_reg[7:0]};
             endcase
           end
           line_count_reg <= 2'd0;
