@@ -264,7 +264,9 @@ loop starts from its kept integrator.
 SPI DACs
 --------
 
-``sq_spi_dac`` is instanced for each DAC. A new code is sent after every
+The codes are kept in ``sq_servo_codes``, which also counts the saturation
+runs, holds the frequency memory (``sq_servo_freq_mem``) and has one
+``sq_spi_dac`` for each DAC. A new code is sent after every
 update of its loop, after reset (``32768`` clamped to the DAC range) and at
 holdover entry. A code that arrives during a frame is sent right after it,
 the latest one winning.
@@ -601,9 +603,10 @@ the rules above. A DAC model decodes both SPI outputs every cycle and checks
 the frame rules of the interface, and the codes against the range in force.
 Every model-checked update also compares ``helper_sat``, ``main_sat`` and
 the saturation events with the model. ``sq_servo_checker``,
-``sq_servo_pi_checker``, ``sq_servo_ramp_checker`` and
-``sq_servo_spi_checker`` are bound in every run, and ``sq_servo_checker``
-keeps its own count of clamped responses to check both levels and events.
+``sq_servo_codes_checker``, ``sq_servo_pi_checker``,
+``sq_servo_ramp_checker`` and ``sq_servo_spi_checker`` are bound in every
+run, and ``sq_servo_codes_checker`` keeps its own count of clamped responses
+to check both levels and events.
 Every model-checked offset also compares ``slew_progress``, and
 ``sq_servo_time_checker`` asserts that each pulse follows a clamped update
 and lowers the mark by more than half the limit. ``servo_unit`` builds the
