@@ -375,7 +375,9 @@ module sq_fault_mgr #(
   // records to the log's source buses
   generate
     for (source = 0; source < NUM_SRC; source = source + 1) begin : g_sources
-      assign {src_valid[source], src_data[source*32+:32], src_code[source*8+:8], src_port[source*4+:4]} =
+      assign {
+        src_valid[source], src_data[source*32+:32], src_code[source*8+:8], src_port[source*4+:4]
+      } =
           src_record[source*RECORD_W+:RECORD_W];
     end
   endgenerate

@@ -53,7 +53,8 @@ module sq_port_sel_run #(
 
   // A run must not grow past 14 steps. Each table buffers one Announce while
   // the run holds it, and Announces may come 16 cycles apart.
-  localparam [3:0] RUN_STEPS = (NUM_PORTS > 1) ? STEP_D0_1 + LATENCY + 4'd1 : STEP_D0_0 + LATENCY + 4'd1;
+  localparam [3:0] RUN_STEPS =
+      (NUM_PORTS > 1) ? STEP_D0_1 + LATENCY + 4'd1 : STEP_D0_0 + LATENCY + 4'd1;
 
   // An error result (equal identities) keeps A.
   function a_wins;

@@ -84,7 +84,7 @@ module sq_port_sel_table #(
   end
 
   // Announce filter and lookup
-  wire [79:0] ann_sender = ann_held_reg[SENDER_LSB+:80];
+  wire [`SQ_PORT_ID_W-1:0] ann_sender = ann_held_reg[SENDER_LSB+:`SQ_PORT_ID_W];
   wire [15:0] ann_steps = ann_held_reg[STEPS_LSB+:16];
   wire ann_own = ann_sender[79:16] == cfg_clock_identity;
   wire ann_take = ann_pending_reg && !hold && !ann_own && (ann_steps < STEPS_LIMIT);
@@ -106,10 +106,12 @@ module sq_port_sel_table #(
   genvar entry;
   generate
     for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_match
-      assign ann_match[entry]  = valid_reg[entry] && (record_reg[entry][SENDER_LSB+:80] == ann_sender);
-      assign seen_match[entry] = valid_reg[entry] && (record_reg[entry][SENDER_LSB+:80] == seen_src_reg);
-      assign pair_match[entry] = valid_reg[entry] && (record_reg[entry][SENDER_LSB+:80] == pair_src_reg);
-      assign expired[entry]    = valid_reg[entry] && (age_intervals_reg[entry] >= cfg_announce_timeout);
+      wire [`SQ_PORT_ID_W-1:0] sender = record_reg[entry][SENDER_LSB+:`SQ_PORT_ID_W];
+      assign ann_match[entry] = valid_reg[entry] && (sender == ann_sender);
+      assign seen_match[entry] = valid_reg[entry] && (sender == seen_src_reg);
+      assign pair_match[entry] = valid_reg[entry] && (sender == pair_src_reg);
+      assign expired[entry] =
+          valid_reg[entry] && (age_intervals_reg[entry] >= cfg_announce_timeout);
     end
   endgenerate
 

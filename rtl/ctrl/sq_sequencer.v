@@ -138,7 +138,8 @@ module sq_sequencer #(
   wire timeout = acquiring && !lost && (stage_cycles_reg >= timeout_limit);
   wire time_progress = slew_progress && (stage_reg == SQ_STAGE_TIME_ACQUIRE);
   wire fall_back = lost || timeout;
-  wire engage_main = (stage_reg == SQ_STAGE_MAIN_ACQUIRE) && !main_engaged_reg && on_grid && !fall_back;
+  wire engage_main =
+      (stage_reg == SQ_STAGE_MAIN_ACQUIRE) && !main_engaged_reg && on_grid && !fall_back;
 
   // stage walk
   always @(*) begin
@@ -221,7 +222,8 @@ module sq_sequencer #(
       end
 
       // no time step on a new port while time is valid, until locked there
-      if (start_acquire && time_valid && last_port_valid_reg && (recovery_port != last_port_reg)) begin
+      if (start_acquire && time_valid && last_port_valid_reg &&
+          (recovery_port != last_port_reg)) begin
         step_allow_reg <= 1'b0;
       end else if (enter_locked) begin
         step_allow_reg <= 1'b1;

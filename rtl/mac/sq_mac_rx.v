@@ -453,7 +453,8 @@ module sq_mac_rx (
           wr_data_reg[INFO_W-1:0] <= info_now;
           if (line_count_base == 2'd2 && !b_empty_reg) begin
             wr_data_reg[ENTRY_KEEP_LSB+:KEEP_W] <= {b_two_reg, 1'b1};
-            wr_data_reg[ENTRY_DATA_LSB+:DATA_W] <= b_two_reg ? line_old_reg : {8'h00, line_old_reg[7:0]};
+            wr_data_reg[ENTRY_DATA_LSB+:DATA_W] <=
+                b_two_reg ? line_old_reg : {8'h00, line_old_reg[7:0]};
           end else begin
             wr_data_reg[ENTRY_KEEP_LSB+:KEEP_W] <= 2'b01;
             case (line_count_base)

@@ -205,7 +205,8 @@ module sq_ptp_rx (
         PTP_CORRECTION, PTP_CORRECTION + 6'd1, PTP_CORRECTION + 6'd2, PTP_CORRECTION + 6'd3: begin
           correction_reg <= {correction_reg[47:0], word_be};
         end
-        PTP_SOURCE, PTP_SOURCE + 6'd1, PTP_SOURCE + 6'd2, PTP_SOURCE + 6'd3, PTP_SOURCE + 6'd4: begin
+        PTP_SOURCE, PTP_SOURCE + 6'd1, PTP_SOURCE + 6'd2, PTP_SOURCE + 6'd3,
+        PTP_SOURCE + 6'd4: begin
           source_reg <= {source_reg[63:0], word_be};
         end
         PTP_SEQ: seq_reg <= word_be;
@@ -261,10 +262,11 @@ module sq_ptp_rx (
 
   // frame decision
   wire l2_ok = !transport_reg && ethertype_reg == ETHERTYPE_PTP;
-  wire port_ok = type_reg[3] ? (udp_port_reg == UDP_PORT_GENERAL) : (udp_port_reg == UDP_PORT_EVENT);
-  wire udp_ok = transport_reg && ethertype_reg == ETHERTYPE_IPV4 && ip_version_reg == IP_VERSION_IHL &&
-      ip_fragment_reg == 14'd0 && ip_protocol_reg == IP_PROTOCOL_UDP && ip_sum_reg == 16'hFFFF &&
-      port_ok;
+  wire port_ok =
+      type_reg[3] ? (udp_port_reg == UDP_PORT_GENERAL) : (udp_port_reg == UDP_PORT_EVENT);
+  wire udp_ok = transport_reg && ethertype_reg == ETHERTYPE_IPV4 &&
+      ip_version_reg == IP_VERSION_IHL && ip_fragment_reg == 14'd0 &&
+      ip_protocol_reg == IP_PROTOCOL_UDP && ip_sum_reg == 16'hFFFF && port_ok;
   wire header_ok = version_reg == PTP_VERSION && domain_reg == cfg_domain;
 
   reg known_type;

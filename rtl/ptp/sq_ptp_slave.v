@@ -120,11 +120,12 @@ module sq_ptp_slave #(
   wire is_delay_resp = msg_valid && msg_type == SQ_MSG_DELAY_RESP;
 
   wire sync_from_parent = slave_mode && msg_source == parent_port_id;
-  wire watched = sync_active_reg && sync_watch_reg && slave_mode && sync_source_reg == parent_port_id;
+  wire watched =
+      sync_active_reg && sync_watch_reg && slave_mode && sync_source_reg == parent_port_id;
   wire sync_timeout = sync_active_reg && sync_timer_reg == 32'd0;
   wire [15:0] seq_expected = sync_seq_reg + 16'd1;
-  wire gap = sync_from_parent && sync_stored_reg && sync_watch_reg && msg_source == sync_source_reg &&
-      msg_seq != seq_expected;
+  wire gap = sync_from_parent && sync_stored_reg && sync_watch_reg &&
+      msg_source == sync_source_reg && msg_seq != seq_expected;
 
   wire pair = is_follow_up && sync_active_reg && msg_source == sync_source_reg &&
       msg_seq == sync_seq_reg && ts_ok;

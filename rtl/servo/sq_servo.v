@@ -106,6 +106,7 @@ module sq_servo #(
   // The main loop sees its error modulo one cycle, so a setpoint change of
   // half a cycle or more per update would slip instead of slew.
   localparam [31:0] SLEW_MAX = 32'h0007_ffff;
+
   function automatic [31:0] widen_tag_difference;
     input [TAG_W-1:0] difference;
     begin
@@ -119,7 +120,8 @@ module sq_servo #(
   wire [CHANNEL_SLOTS*TAG_W-1:0] tag_all = {
     {((CHANNEL_SLOTS - 1 - NUM_PORTS) * TAG_W) {1'b0}}, tag
   };
-  wire [CHANNEL_W-1:0] helper_channel = (holdover || !helper_ref_rx) ? CHANNEL_REF : {1'b0, port_sel} + CHANNEL_PORT_0;
+  wire [CHANNEL_W-1:0] helper_channel =
+      (holdover || !helper_ref_rx) ? CHANNEL_REF : {1'b0, port_sel} + CHANNEL_PORT_0;
   wire helper_tag_valid = tag_valid_all[helper_channel];
   wire [TAG_W-1:0] helper_tag = tag_all[helper_channel*TAG_W+:TAG_W];
   wire main_phase_valid = phase_valid[port_sel];

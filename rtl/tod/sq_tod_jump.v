@@ -60,7 +60,8 @@ module sq_tod_jump #(
   endfunction
 
   localparam integer REDUCE_STEPS = reduce_steps(PPS_PERIOD_NS);
-  localparam [LOW_W-1:0] REDUCE_TOP = (REDUCE_STEPS > 0) ? (PPS_LOW << (REDUCE_STEPS - 1)) : PPS_LOW;
+  localparam [LOW_W-1:0] REDUCE_TOP =
+      (REDUCE_STEPS > 0) ? (PPS_LOW << (REDUCE_STEPS - 1)) : PPS_LOW;
   localparam [4:0] REDUCE_COUNT = (REDUCE_STEPS > 0) ? REDUCE_STEPS[4:0] - 5'd1 : 5'd0;
 
   localparam [2:0] STATE_IDLE = 3'd0;
