@@ -1,9 +1,5 @@
-// Invariants of the event log. They hold the properties of the formal proof
-// (dv/formal/sq_event_log_props.sv) as concurrent assertions: the FIFO level,
-// the record balance (written = popped + held), the event balance (every
-// raised event is coalesced, still pending, written or dropped, exactly one
-// of them), drops counted with sts_overflow, a push with a pop when full
-// kept, and the round-robin bound.
+// Invariants of the event log, the properties of its formal proof bound as
+// concurrent assertions
 module sq_event_log_checker #(
     parameter integer NUM_SRC = 8
 ) (

@@ -1,5 +1,4 @@
-// Cover points of the fault manager: logged codes, sequencer stages and the
-// interrupt status, and of the event log on its own: the full-log and counter collisions
+// Cover points of the fault manager and of the event log on its own
 `include "sq_widths.vh"
 
 module sq_fault_mgr_cover (
