@@ -28,4 +28,13 @@
 `define SQ_DELAY_STATE_W 6
 `define SQ_IRQ_W 7
 
+// event log records and codes, 32 records deep
+`define SQ_EVT_CODE_W 8
+`define SQ_EVT_RECORD_W 128
+`define SQ_EVT_LOG_ADDR_W 5
+
+// register slots and counter indices
+`define SQ_REG_SLOT_W 7
+`define SQ_REG_COUNTER_W 7
+
 `endif

@@ -8,28 +8,28 @@
 module sq_event_log #(
     parameter integer NUM_SRC = 8
 ) (
-    input  wire                  clk,
-    input  wire                  rst,
-    input  wire [   NUM_SRC-1:0] src_valid,
-    input  wire [NUM_SRC*32-1:0] src_data,
-    input  wire [ NUM_SRC*8-1:0] src_code,
-    input  wire [ NUM_SRC*4-1:0] src_port,
-    input  wire [ `SQ_SEC_W-1:0] tod_sec,
-    input  wire [  `SQ_NS_W-1:0] tod_ns,
-    input  wire                  evt_pop,
-    input  wire                  cnt_clear,
-    output wire [         127:0] evt_head,
-    output wire [           5:0] evt_level,
-    output wire                  evt_empty,
-    output wire                  sts_overflow,
-    output wire [          31:0] cnt_evt_coalesced,
-    output wire [          31:0] cnt_evt_drop,
-    output wire                  written,
-    output wire [           7:0] written_code,
-    output wire                  dropped
+    input  wire                        clk,
+    input  wire                        rst,
+    input  wire [         NUM_SRC-1:0] src_valid,
+    input  wire [      NUM_SRC*32-1:0] src_data,
+    input  wire [       NUM_SRC*8-1:0] src_code,
+    input  wire [       NUM_SRC*4-1:0] src_port,
+    input  wire [       `SQ_SEC_W-1:0] tod_sec,
+    input  wire [        `SQ_NS_W-1:0] tod_ns,
+    input  wire                        evt_pop,
+    input  wire                        cnt_clear,
+    output wire [`SQ_EVT_RECORD_W-1:0] evt_head,
+    output wire [`SQ_EVT_LOG_ADDR_W:0] evt_level,
+    output wire                        evt_empty,
+    output wire                        sts_overflow,
+    output wire [                31:0] cnt_evt_coalesced,
+    output wire [                31:0] cnt_evt_drop,
+    output wire                        written,
+    output wire [  `SQ_EVT_CODE_W-1:0] written_code,
+    output wire                        dropped
 );
 
-  localparam integer ADDR_W = 5;
+  localparam integer ADDR_W = `SQ_EVT_LOG_ADDR_W;
   localparam [ADDR_W:0] DEPTH = 6'd32;
   localparam integer INDEX_W = (NUM_SRC > 1) ? $clog2(NUM_SRC) : 1;
   localparam integer LAST_SRC_VALUE = NUM_SRC - 1;
@@ -103,7 +103,7 @@ module sq_event_log #(
   wire [ADDR_W-1:0] read_pointer_next = read_pointer_reg + {{(ADDR_W - 1) {1'b0}}, pop};
 
   sq_ram_2p #(
-      .WIDTH (128),
+      .WIDTH (`SQ_EVT_RECORD_W),
       .ADDR_W(ADDR_W)
   ) u_ram (
       .wr_clk (clk),

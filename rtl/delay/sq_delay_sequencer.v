@@ -63,17 +63,17 @@ module sq_delay_sequencer #(
     output wire       round_trip_write,
     output wire       offset_write,
 
-    output wire        off_valid,
-    output wire        off_outlier,
-    output wire        evt_order_error,
-    output wire        evt_rt_outlier,
-    output wire        evt_off_outlier,
-    output wire        evt_range_fault,
-    output wire        evt_forward_set,
-    output wire [ 7:0] evt_code,
-    output wire [31:0] cnt_epoch_discard,
-    output wire [31:0] cnt_outlier,
-    output wire [31:0] cnt_order_error
+    output wire                      off_valid,
+    output wire                      off_outlier,
+    output wire                      evt_order_error,
+    output wire                      evt_rt_outlier,
+    output wire                      evt_off_outlier,
+    output wire                      evt_range_fault,
+    output wire                      evt_forward_set,
+    output wire [`SQ_EVT_CODE_W-1:0] evt_code,
+    output wire [              31:0] cnt_epoch_discard,
+    output wire [              31:0] cnt_outlier,
+    output wire [              31:0] cnt_order_error
 );
 
   `include "sq_delay_states.vh"

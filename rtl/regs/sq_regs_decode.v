@@ -1,4 +1,6 @@
 // Address decode of the register block: shadowed slot, port and counter
+`include "sq_widths.vh"
+
 module sq_regs_decode #(
     parameter integer NUM_PORTS = 1,
     parameter integer PORT_COUNTERS = 24
@@ -10,9 +12,9 @@ module sq_regs_decode #(
     output wire [((NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1)-1:0] port,
     output wire [                                          7:0] port_offset,
     output wire                                                 slot_hit,
-    output wire [                                          6:0] slot,
+    output wire [                           `SQ_REG_SLOT_W-1:0] slot,
     output wire                                                 counter_hit,
-    output wire [                                          6:0] counter_index
+    output wire [                        `SQ_REG_COUNTER_W-1:0] counter_index
 );
 
   `include "sq_regs_map.vh"

@@ -2,6 +2,8 @@
 // reads, and an active copy that drives the block. The whole shadow set is
 // copied into the active set at the first PPS tick after a commit request,
 // so a change spread over several registers takes effect in one cycle.
+`include "sq_widths.vh"
+
 module sq_regs_file #(
     parameter integer NUM_SLOTS = 47,
     parameter integer PPS_PERIOD_NS = 1000000000,
@@ -25,17 +27,17 @@ module sq_regs_file #(
     input wire clk,
     input wire rst,
 
-    input  wire        write,
+    input  wire                      write,
     /* verilator lint_off UNUSEDSIGNAL */
     // only the bits that can name a slot are decoded
-    input  wire [ 6:0] write_slot,
+    input  wire [`SQ_REG_SLOT_W-1:0] write_slot,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [31:0] write_data,
+    input  wire [              31:0] write_data,
     /* verilator lint_off UNUSEDSIGNAL */
     // only the bits that can name a slot are decoded
-    input  wire [ 6:0] read_slot,
+    input  wire [`SQ_REG_SLOT_W-1:0] read_slot,
     /* verilator lint_on UNUSEDSIGNAL */
-    output wire [31:0] read_data,
+    output wire [              31:0] read_data,
 
     input  wire commit_request,
     input  wire pps_tick,

@@ -6,8 +6,8 @@
 /* verilator lint_off UNUSEDPARAM */
 
 // slot, counter and port index widths, and the slot code of no slot
-localparam integer SLOT_W = 7;
-localparam integer COUNTER_W = 7;
+localparam integer SLOT_W = `SQ_REG_SLOT_W;
+localparam integer COUNTER_W = `SQ_REG_COUNTER_W;
 localparam integer PORT_W = 3;
 localparam integer NO_SLOT = 127;
 
