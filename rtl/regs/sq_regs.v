@@ -195,9 +195,9 @@ module sq_regs #(
   wire [PORT_SEL_W-1:0] port_sel;
   wire [           7:0] port_offset;
   wire                  slot_hit;
-  wire [           6:0] slot;
+  wire [    SLOT_W-1:0] slot;
   wire                  counter_hit;
-  wire [           6:0] counter_index;
+  wire [ COUNTER_W-1:0] counter_index;
 
   sq_regs_decode #(
       .NUM_PORTS    (NUM_PORTS),
@@ -264,8 +264,8 @@ module sq_regs #(
 
   // registers that act at once, and commands
   reg  [  IRQ_BITS-1:0] irq_mask_reg;
-  reg  [          29:0] set_ns_reg;
-  reg  [          47:0] set_sec_reg;
+  reg  [  `SQ_NS_W-1:0] set_ns_reg;
+  reg  [ `SQ_SEC_W-1:0] set_sec_reg;
   reg  [          63:0] step_ns_reg;
   reg  [CTRL_EVT_POP:0] ctrl_pulse_reg;
   reg                   set_pulse_reg;
@@ -276,8 +276,8 @@ module sq_regs #(
   always @(posedge clk) begin
     if (rst) begin
       irq_mask_reg   <= {IRQ_BITS{1'b0}};
-      set_ns_reg     <= 30'd0;
-      set_sec_reg    <= 48'd0;
+      set_ns_reg     <= {`SQ_NS_W{1'b0}};
+      set_sec_reg    <= {`SQ_SEC_W{1'b0}};
       step_ns_reg    <= 64'd0;
       ctrl_pulse_reg <= {(CTRL_EVT_POP + 1) {1'b0}};
       set_pulse_reg  <= 1'b0;
@@ -292,7 +292,7 @@ module sq_regs #(
         case (word_addr)
           ADDR_CTRL: ctrl_pulse_reg <= s_apb_pwdata[CTRL_EVT_POP:0];
           ADDR_IRQ_MASK: irq_mask_reg <= s_apb_pwdata[IRQ_BITS-1:0];
-          ADDR_TOD_SET_NS: set_ns_reg <= s_apb_pwdata[29:0];
+          ADDR_TOD_SET_NS: set_ns_reg <= s_apb_pwdata[`SQ_NS_W-1:0];
           ADDR_TOD_SET_SEC_LO: set_sec_reg[31:0] <= s_apb_pwdata;
           ADDR_TOD_SET_SEC_HI: set_sec_reg[47:32] <= s_apb_pwdata[15:0];
           ADDR_TOD_STEP_LO: step_ns_reg[31:0] <= s_apb_pwdata;
