@@ -412,10 +412,10 @@ module sq_fault_mgr #(
   );
 
   // interrupt status, a set in the cycle of a clear wins
-  reg  [         2:0] stage_last_reg;
-  reg  [IRQ_BITS-1:0] irq_status_reg;
-  reg  [IRQ_BITS-1:0] irq_set;
-  wire [IRQ_BITS-1:0] irq_clear = sts_w1c_strobe ? sts_w1c_value : {IRQ_BITS{1'b0}};
+  reg  [SQ_STAGE_W-1:0] stage_last_reg;
+  reg  [  IRQ_BITS-1:0] irq_status_reg;
+  reg  [  IRQ_BITS-1:0] irq_set;
+  wire [  IRQ_BITS-1:0] irq_clear = sts_w1c_strobe ? sts_w1c_value : {IRQ_BITS{1'b0}};
 
   always @(*) begin
     irq_set                   = {IRQ_BITS{1'b0}};

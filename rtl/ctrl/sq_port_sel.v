@@ -10,51 +10,51 @@ module sq_port_sel #(
     parameter integer NUM_PORTS = 1,
     parameter [15:0] GM_FLAGS = 16'h000C
 ) (
-    input  wire                      clk,
-    input  wire                      rst,
-    input  wire [     NUM_PORTS-1:0] cfg_port_enable,
-    input  wire [     NUM_PORTS-1:0] cfg_slave_only,
-    input  wire [     NUM_PORTS-1:0] cfg_master_only,
-    input  wire [`SQ_CLOCK_ID_W-1:0] cfg_clock_identity,
-    input  wire [               7:0] cfg_priority1,
-    input  wire [               7:0] cfg_priority2,
-    input  wire [               7:0] cfg_clock_class,
-    input  wire [               7:0] cfg_clock_accuracy,
-    input  wire [              15:0] cfg_variance,
-    input  wire [              15:0] cfg_utc_offset,
-    input  wire [               7:0] cfg_time_source,
-    input  wire [              31:0] cfg_announce_interval,
-    input  wire [               3:0] cfg_announce_timeout,
-    input  wire [              31:0] cfg_sync_interval,
-    input  wire [     NUM_PORTS-1:0] link_up,
-    input  wire [     NUM_PORTS-1:0] ann_valid,
-    input  wire [ NUM_PORTS*248-1:0] ann_record,
-    input  wire [     NUM_PORTS-1:0] sync_seen_valid,
-    input  wire [  NUM_PORTS*80-1:0] sync_seen_src,
-    input  wire [     NUM_PORTS-1:0] sync_pair_valid,
-    input  wire [  NUM_PORTS*80-1:0] sync_pair_src,
-    input  wire                      locked,
-    output wire [   NUM_PORTS*4-1:0] port_state,
-    output wire [  NUM_PORTS*80-1:0] parent_port_id,
-    output wire                      recovery_valid,
-    output wire                      recovery_port,
-    output wire [               7:0] ds_priority1,
-    output wire [               7:0] ds_clock_class,
-    output wire [               7:0] ds_clock_accuracy,
-    output wire [              15:0] ds_variance,
-    output wire [               7:0] ds_priority2,
-    output wire [`SQ_CLOCK_ID_W-1:0] ds_gm_identity,
-    output wire [              15:0] ds_steps_removed,
-    output wire [              15:0] ds_utc_offset,
-    output wire [               7:0] ds_time_source,
-    output wire [              15:0] ds_flags,
-    output wire [     NUM_PORTS-1:0] clear_port,
-    output wire [     NUM_PORTS-1:0] evt_master_loss,
-    output wire [  NUM_PORTS*32-1:0] evt_master_loss_data,
-    output wire [     NUM_PORTS-1:0] evt_master_change,
-    output wire [  NUM_PORTS*32-1:0] evt_master_change_data,
-    output wire                      evt_utc_offset_change,
-    output wire [              31:0] evt_utc_offset_change_data
+    input  wire                               clk,
+    input  wire                               rst,
+    input  wire [              NUM_PORTS-1:0] cfg_port_enable,
+    input  wire [              NUM_PORTS-1:0] cfg_slave_only,
+    input  wire [              NUM_PORTS-1:0] cfg_master_only,
+    input  wire [         `SQ_CLOCK_ID_W-1:0] cfg_clock_identity,
+    input  wire [                        7:0] cfg_priority1,
+    input  wire [                        7:0] cfg_priority2,
+    input  wire [                        7:0] cfg_clock_class,
+    input  wire [                        7:0] cfg_clock_accuracy,
+    input  wire [                       15:0] cfg_variance,
+    input  wire [                       15:0] cfg_utc_offset,
+    input  wire [                        7:0] cfg_time_source,
+    input  wire [                       31:0] cfg_announce_interval,
+    input  wire [                        3:0] cfg_announce_timeout,
+    input  wire [                       31:0] cfg_sync_interval,
+    input  wire [              NUM_PORTS-1:0] link_up,
+    input  wire [              NUM_PORTS-1:0] ann_valid,
+    input  wire [          NUM_PORTS*248-1:0] ann_record,
+    input  wire [              NUM_PORTS-1:0] sync_seen_valid,
+    input  wire [NUM_PORTS*`SQ_PORT_ID_W-1:0] sync_seen_src,
+    input  wire [              NUM_PORTS-1:0] sync_pair_valid,
+    input  wire [NUM_PORTS*`SQ_PORT_ID_W-1:0] sync_pair_src,
+    input  wire                               locked,
+    output wire [            NUM_PORTS*4-1:0] port_state,
+    output wire [NUM_PORTS*`SQ_PORT_ID_W-1:0] parent_port_id,
+    output wire                               recovery_valid,
+    output wire                               recovery_port,
+    output wire [                        7:0] ds_priority1,
+    output wire [                        7:0] ds_clock_class,
+    output wire [                        7:0] ds_clock_accuracy,
+    output wire [                       15:0] ds_variance,
+    output wire [                        7:0] ds_priority2,
+    output wire [         `SQ_CLOCK_ID_W-1:0] ds_gm_identity,
+    output wire [                       15:0] ds_steps_removed,
+    output wire [                       15:0] ds_utc_offset,
+    output wire [                        7:0] ds_time_source,
+    output wire [                       15:0] ds_flags,
+    output wire [              NUM_PORTS-1:0] clear_port,
+    output wire [              NUM_PORTS-1:0] evt_master_loss,
+    output wire [           NUM_PORTS*32-1:0] evt_master_loss_data,
+    output wire [              NUM_PORTS-1:0] evt_master_change,
+    output wire [           NUM_PORTS*32-1:0] evt_master_change_data,
+    output wire                               evt_utc_offset_change,
+    output wire [                       31:0] evt_utc_offset_change_data
 );
 
   `include "sq_defs.vh"
@@ -114,9 +114,9 @@ module sq_port_sel #(
           .ann_valid            (ann_valid[port]),
           .ann_record           (ann_record[port*ANN_W+:ANN_W]),
           .sync_seen_valid      (sync_seen_valid[port]),
-          .sync_seen_src        (sync_seen_src[port*80+:80]),
+          .sync_seen_src        (sync_seen_src[port*SQ_PORT_ID_W+:SQ_PORT_ID_W]),
           .sync_pair_valid      (sync_pair_valid[port]),
-          .sync_pair_src        (sync_pair_src[port*80+:80]),
+          .sync_pair_src        (sync_pair_src[port*SQ_PORT_ID_W+:SQ_PORT_ID_W]),
           .exclude_valid        (exclude_valid[port]),
           .exclude_index        (exclude_index[port*2+:2]),
           .entry_valid          (entry_valid[port*4+:4]),
@@ -182,19 +182,19 @@ module sq_port_sel #(
     end
   endgenerate
 
-  wire                         slave_decided = !d0_class_low && !d0_wins_ebest;
-  wire [                 79:0] ebest_sender = ebest_record[SENDER_LSB+:80];
-  wire [                 15:0] ebest_steps = ebest_record[STEPS_LSB+:16];
+  wire                              slave_decided = !d0_class_low && !d0_wins_ebest;
+  wire [          SQ_PORT_ID_W-1:0] ebest_sender = ebest_record[SENDER_LSB+:SQ_PORT_ID_W];
+  wire [                      15:0] ebest_steps = ebest_record[STEPS_LSB+:16];
 
   // per-port state machines
-  wire [NUM_PORTS*SQ_PS_W-1:0] state_flat;
-  wire [     NUM_PORTS*80-1:0] parent_flat;
-  wire [        NUM_PORTS-1:0] in_recovery;
-  reg  [        NUM_PORTS-1:0] link_up_last_reg;
-  reg  [        NUM_PORTS-1:0] in_recovery_last_reg;
-  reg  [     NUM_PORTS*80-1:0] parent_last_reg;
-  reg  [                 15:0] steps_removed_reg;
-  reg  [                 33:0] sync_limit_reg;
+  wire [     NUM_PORTS*SQ_PS_W-1:0] state_flat;
+  wire [NUM_PORTS*SQ_PORT_ID_W-1:0] parent_flat;
+  wire [             NUM_PORTS-1:0] in_recovery;
+  reg  [             NUM_PORTS-1:0] link_up_last_reg;
+  reg  [             NUM_PORTS-1:0] in_recovery_last_reg;
+  reg  [NUM_PORTS*SQ_PORT_ID_W-1:0] parent_last_reg;
+  reg  [                      15:0] steps_removed_reg;
+  reg  [                      33:0] sync_limit_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -232,8 +232,8 @@ module sq_port_sel #(
       // state and timers
       reg [SQ_PS_W-1:0] state_reg;
       reg [SQ_PS_W-1:0] state_next;
-      reg [79:0] parent_reg;
-      reg [79:0] parent_next;
+      reg [SQ_PORT_ID_W-1:0] parent_reg;
+      reg [SQ_PORT_ID_W-1:0] parent_next;
       reg [1:0] parent_index_reg;
       reg [1:0] parent_index_next;
       reg [16:0] qualify_reg;
@@ -252,7 +252,8 @@ module sq_port_sel #(
       wire parent_gone = !entry_valid[port*4+parent_index_reg];
       wire listen_expired = state_intervals_reg >= {13'd0, cfg_announce_timeout};
       wire qualify_expired = state_intervals_reg >= qualify_reg;
-      wire sync_from_parent = sync_seen_valid[port] && (sync_seen_src[port*80+:80] == parent_reg);
+      wire sync_from_parent = sync_seen_valid[port] &&
+          (sync_seen_src[port*SQ_PORT_ID_W+:SQ_PORT_ID_W] == parent_reg);
       wire operational = (state_reg == SQ_PS_LISTENING) || (state_reg == SQ_PS_PRE_MASTER) ||
           (state_reg == SQ_PS_MASTER) || (state_reg == SQ_PS_PASSIVE) || tracking;
 
@@ -318,7 +319,7 @@ module sq_port_sel #(
       always @(posedge clk) begin
         if (rst) begin
           state_reg               <= SQ_PS_INITIALIZING;
-          parent_reg              <= 80'd0;
+          parent_reg              <= {SQ_PORT_ID_W{1'b0}};
           parent_index_reg        <= 2'd0;
           qualify_reg             <= 17'd1;
           state_cycles_reg        <= 32'd0;
@@ -367,7 +368,8 @@ module sq_port_sel #(
       end
 
       assign state_flat[port*SQ_PS_W+:SQ_PS_W] = state_reg;
-      assign parent_flat[port*80+:80] = tracking ? parent_reg : 80'd0;
+      assign parent_flat[port*SQ_PORT_ID_W+:SQ_PORT_ID_W] =
+          tracking ? parent_reg : {SQ_PORT_ID_W{1'b0}};
       assign in_recovery[port] = tracking;
       assign state_changed[port] = (state_next != state_reg) && !apply;
       assign listen_expired_rise[port]         = (state_reg == SQ_PS_LISTENING) && listen_expired &&
@@ -406,18 +408,18 @@ module sq_port_sel #(
   endgenerate
 
   // clock datasets, updated by each run
-  reg  [ 7:0] ds_priority1_reg;
-  reg  [ 7:0] ds_clock_class_reg;
-  reg  [ 7:0] ds_clock_accuracy_reg;
-  reg  [15:0] ds_variance_reg;
-  reg  [ 7:0] ds_priority2_reg;
-  reg  [63:0] ds_gm_identity_reg;
-  reg  [15:0] ds_utc_offset_reg;
-  reg  [ 7:0] ds_time_source_reg;
-  reg  [15:0] ds_flags_reg;
-  reg         ds_set_reg;
-  reg         utc_change_reg;
-  reg  [31:0] utc_change_data_reg;
+  reg [7:0] ds_priority1_reg;
+  reg [7:0] ds_clock_class_reg;
+  reg [7:0] ds_clock_accuracy_reg;
+  reg [15:0] ds_variance_reg;
+  reg [7:0] ds_priority2_reg;
+  reg [SQ_CLOCK_ID_W-1:0] ds_gm_identity_reg;
+  reg [15:0] ds_utc_offset_reg;
+  reg [7:0] ds_time_source_reg;
+  reg [15:0] ds_flags_reg;
+  reg ds_set_reg;
+  reg utc_change_reg;
+  reg [31:0] utc_change_data_reg;
 
   wire [15:0] next_utc_offset = slave_decided ? ebest_record[UTC_LSB+:16] : cfg_utc_offset;
 
@@ -472,7 +474,7 @@ module sq_port_sel #(
     if (rst) begin
       link_up_last_reg     <= {NUM_PORTS{1'b0}};
       in_recovery_last_reg <= {NUM_PORTS{1'b0}};
-      parent_last_reg      <= {NUM_PORTS * 80{1'b0}};
+      parent_last_reg      <= {NUM_PORTS * SQ_PORT_ID_W{1'b0}};
       clear_reg            <= {NUM_PORTS{1'b0}};
       change_reg           <= {NUM_PORTS{1'b0}};
       change_data_reg      <= {NUM_PORTS * 32{1'b0}};
@@ -482,10 +484,13 @@ module sq_port_sel #(
       parent_last_reg      <= parent_flat;
       for (i = 0; i < NUM_PORTS; i = i + 1) begin
         clear_reg[i] <= (link_up[i] != link_up_last_reg[i]) ||
-            (parent_flat[i*80+:80] != parent_last_reg[i*80+:80]) ||
+            (parent_flat[i*SQ_PORT_ID_W+:SQ_PORT_ID_W] !=
+             parent_last_reg[i*SQ_PORT_ID_W+:SQ_PORT_ID_W]) ||
             (in_recovery[i] != in_recovery_last_reg[i]);
-        change_reg[i] <= in_recovery[i] && (parent_flat[i*80+:80] != parent_last_reg[i*80+:80]);
-        change_data_reg[i*32+:32] <= parent_flat[i*80+16+:32];
+        change_reg[i] <= in_recovery[i] &&
+            (parent_flat[i*SQ_PORT_ID_W+:SQ_PORT_ID_W] !=
+             parent_last_reg[i*SQ_PORT_ID_W+:SQ_PORT_ID_W]);
+        change_data_reg[i*32+:32] <= parent_flat[i*SQ_PORT_ID_W+16+:32];
       end
     end
   end

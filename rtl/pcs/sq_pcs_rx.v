@@ -332,7 +332,7 @@ module sq_pcs_rx (
   reg [HOLD_W-1:0] slip_hold_reg;
   reg [4:0] last_pos_reg;
   reg [2:0] repeat_reg;
-  reg [4:0] bitslide_reg;
+  reg [SQ_SLIDE_W-1:0] bitslide_reg;
 
   wire in_loss = (sync_state_reg == SY_LOSS_OF_SYNC);
   wire same_pos = s1_comma_found_reg && (s1_comma_pos_reg == last_pos_reg);
