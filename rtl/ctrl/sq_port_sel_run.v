@@ -4,6 +4,8 @@
 // comparator through a fixed schedule: entry pairs, Erbest of each port, D0
 // against each Erbest, and in a BC the two Erbests against each other. The
 // tables must hold still while busy is high.
+`include "sq_widths.vh"
+
 module sq_port_sel_run #(
     parameter integer NUM_PORTS = 1,
     parameter integer ANN_W = 248
@@ -109,7 +111,7 @@ module sq_port_sel_run #(
           entry_usable[slot],
           entry_record[slot*ANN_W+PRIORITY_LSB+:112],
           entry_record[slot*ANN_W+STEPS_LSB+:16],
-          entry_record[slot*ANN_W+SENDER_LSB+:80]
+          entry_record[slot*ANN_W+SENDER_LSB+:`SQ_PORT_ID_W]
         };
       end else begin : g_unused
         assign candidates[slot*CANDIDATE_W+:CANDIDATE_W] = {CANDIDATE_W{1'b0}};
@@ -193,12 +195,12 @@ module sq_port_sel_run #(
       .a_valid   (a_default || a_candidate[CANDIDATE_W-1]),
       .a_priority(a_default ? d0_priority_reg : a_candidate[96+:112]),
       .a_steps   (a_default ? 16'd0 : a_candidate[80+:16]),
-      .a_sender  (a_default ? d0_port_identity : a_candidate[0+:80]),
+      .a_sender  (a_default ? d0_port_identity : a_candidate[0+:`SQ_PORT_ID_W]),
       .a_receiver(a_default ? d0_port_identity : {d0_identity, a_port_number}),
       .b_valid   (b_candidate[CANDIDATE_W-1]),
       .b_priority(b_candidate[96+:112]),
       .b_steps   (b_candidate[80+:16]),
-      .b_sender  (b_candidate[0+:80]),
+      .b_sender  (b_candidate[0+:`SQ_PORT_ID_W]),
       .b_receiver({d0_identity, b_port_number}),
       .result    (result)
   );

@@ -46,12 +46,12 @@ module sq_delay_engine #(
     output wire                   off_outlier,
     output wire [`SQ_EPOCH_W-1:0] off_epoch,
 
-    output wire [   NUM_PORTS-1:0] delay_valid,
-    output wire [NUM_PORTS*64-1:0] delay_ms,
-    output wire [NUM_PORTS*64-1:0] round_trip,
-    output wire [NUM_PORTS*64-1:0] sts_offset,
-    output wire [NUM_PORTS*32-1:0] sts_factor,
-    output wire                    sts_busy,
+    output wire [         NUM_PORTS-1:0] delay_valid,
+    output wire [NUM_PORTS*`SQ_TI_W-1:0] delay_ms,
+    output wire [NUM_PORTS*`SQ_TI_W-1:0] round_trip,
+    output wire [NUM_PORTS*`SQ_TI_W-1:0] sts_offset,
+    output wire [      NUM_PORTS*32-1:0] sts_factor,
+    output wire                          sts_busy,
 
     output wire                 set_valid,
     output wire [`SQ_SEC_W-1:0] set_sec,

@@ -53,9 +53,9 @@ module sq_delay_port_state #(
 
     // every port
     output wire [   NUM_PORTS-1:0] delay_valid,
-    output wire [NUM_PORTS*64-1:0] delay_ms,
-    output wire [NUM_PORTS*64-1:0] round_trip,
-    output wire [NUM_PORTS*64-1:0] sts_offset,
+    output wire [NUM_PORTS*`SQ_TI_W-1:0] delay_ms,
+    output wire [NUM_PORTS*`SQ_TI_W-1:0] round_trip,
+    output wire [NUM_PORTS*`SQ_TI_W-1:0] sts_offset,
     output wire [NUM_PORTS*32-1:0] sts_factor
 );
 
@@ -169,11 +169,11 @@ module sq_delay_port_state #(
   genvar o;
   generate
     for (o = 0; o < NUM_PORTS; o = o + 1) begin : g_port_out
-      assign delay_valid[o]       = delay_valid_reg[o];
-      assign delay_ms[o*64+:64]   = delay_reg[o];
-      assign round_trip[o*64+:64] = round_trip_reg[o];
-      assign sts_offset[o*64+:64] = offset_reg[o];
-      assign sts_factor[o*32+:32] = factor_reg[o];
+      assign delay_valid[o]                   = delay_valid_reg[o];
+      assign delay_ms[o*`SQ_TI_W+:`SQ_TI_W]   = delay_reg[o];
+      assign round_trip[o*`SQ_TI_W+:`SQ_TI_W] = round_trip_reg[o];
+      assign sts_offset[o*`SQ_TI_W+:`SQ_TI_W] = offset_reg[o];
+      assign sts_factor[o*32+:32]             = factor_reg[o];
     end
   endgenerate
 

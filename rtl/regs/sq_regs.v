@@ -173,9 +173,9 @@ module sq_regs #(
     input wire [                 NUM_PORTS-1:0] sts_delay_valid,
     input wire [               NUM_PORTS*5-1:0] sts_bitslide,
     input wire [              NUM_PORTS*16-1:0] sts_an_partner,
-    input wire [              NUM_PORTS*80-1:0] sts_parent_port_id,
-    input wire [              NUM_PORTS*64-1:0] sts_offset,
-    input wire [              NUM_PORTS*64-1:0] sts_delay,
+    input wire [   NUM_PORTS*`SQ_PORT_ID_W-1:0] sts_parent_port_id,
+    input wire [        NUM_PORTS*`SQ_TI_W-1:0] sts_offset,
+    input wire [        NUM_PORTS*`SQ_TI_W-1:0] sts_delay,
     input wire [NUM_PORTS*PORT_COUNTERS*32-1:0] cnt_port
 );
 
