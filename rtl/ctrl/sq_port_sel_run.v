@@ -180,14 +180,14 @@ module sq_port_sel_run #(
     endcase
   end
 
-  wire [CANDIDATE_W-1:0] a_candidate = candidates[a_slot*CANDIDATE_W+:CANDIDATE_W];
-  wire [CANDIDATE_W-1:0] b_candidate = candidates[b_slot*CANDIDATE_W+:CANDIDATE_W];
-  wire [           63:0] d0_identity = d0_priority_reg[63:0];
-  wire [           79:0] d0_port_identity = {d0_identity, 16'd0};
-  wire [           15:0] a_port_number = {15'd0, a_slot[2]} + 16'd1;
-  wire [           15:0] b_port_number = {15'd0, b_slot[2]} + 16'd1;
-  wire [            2:0] result;
-  wire                   a_won = a_wins(result);
+  wire [   CANDIDATE_W-1:0] a_candidate = candidates[a_slot*CANDIDATE_W+:CANDIDATE_W];
+  wire [   CANDIDATE_W-1:0] b_candidate = candidates[b_slot*CANDIDATE_W+:CANDIDATE_W];
+  wire [`SQ_CLOCK_ID_W-1:0] d0_identity = d0_priority_reg[63:0];
+  wire [ `SQ_PORT_ID_W-1:0] d0_port_identity = {d0_identity, 16'd0};
+  wire [              15:0] a_port_number = {15'd0, a_slot[2]} + 16'd1;
+  wire [              15:0] b_port_number = {15'd0, b_slot[2]} + 16'd1;
+  wire [               2:0] result;
+  wire                      a_won = a_wins(result);
 
   sq_port_sel_compare u_compare (
       .clk       (clk),

@@ -40,12 +40,12 @@ module sq_port_sel_table #(
   localparam [15:0] STEPS_LIMIT = 16'd255;
 
   // held inputs
-  reg             ann_pending_reg;
-  reg [ANN_W-1:0] ann_held_reg;
-  reg             seen_pending_reg;
-  reg [     79:0] seen_src_reg;
-  reg             pair_pending_reg;
-  reg [     79:0] pair_src_reg;
+  reg                     ann_pending_reg;
+  reg [        ANN_W-1:0] ann_held_reg;
+  reg                     seen_pending_reg;
+  reg [`SQ_PORT_ID_W-1:0] seen_src_reg;
+  reg                     pair_pending_reg;
+  reg [`SQ_PORT_ID_W-1:0] pair_src_reg;
 
   always @(posedge clk) begin
     if (rst || (flush && !hold)) begin

@@ -60,48 +60,48 @@ module sq_delay_arith (
   localparam [31:0] NS_PER_SEC_32 = 32'd1000000000;
   localparam signed [ACC_W-1:0] ONE_MS_LOW = 66'sd65536000000;
 
-  reg         [     47:0] diff_sec_reg;
-  reg         [     31:0] diff_ns_reg;
-  reg         [     16:0] diff_frac_reg;
-  reg         [     47:0] prev_sec_reg;
-  reg         [     31:0] prev_ns_reg;
-  reg         [     16:0] prev_frac_reg;
-  reg         [ACC_W-1:0] acc_reg;
-  reg         [     63:0] sample_reg;
-  reg         [     33:0] fixed_reg;
+  reg         [`SQ_SEC_W-1:0] diff_sec_reg;
+  reg         [         31:0] diff_ns_reg;
+  reg         [         16:0] diff_frac_reg;
+  reg         [`SQ_SEC_W-1:0] prev_sec_reg;
+  reg         [         31:0] prev_ns_reg;
+  reg         [         16:0] prev_frac_reg;
+  reg         [    ACC_W-1:0] acc_reg;
+  reg         [         63:0] sample_reg;
+  reg         [         33:0] fixed_reg;
 
-  reg                     mul_start;
-  reg         [     63:0] mul_a;
-  reg         [     31:0] mul_b;
+  reg                         mul_start;
+  reg         [         63:0] mul_a;
+  reg         [         31:0] mul_b;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                    mul_busy;
-  wire        [     95:0] mul_product;
+  wire                        mul_busy;
+  wire        [         95:0] mul_product;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  reg         [     47:0] split_sec_a;
-  reg         [     47:0] split_sec_b;
-  reg         [     31:0] split_ns_a;
-  reg         [     31:0] split_ns_b;
-  reg         [     16:0] split_frac_a;
-  reg         [     16:0] split_frac_b;
-  wire        [     47:0] split_sec;
-  wire        [     31:0] split_ns;
-  wire        [     16:0] split_frac;
+  reg         [`SQ_SEC_W-1:0] split_sec_a;
+  reg         [`SQ_SEC_W-1:0] split_sec_b;
+  reg         [         31:0] split_ns_a;
+  reg         [         31:0] split_ns_b;
+  reg         [         16:0] split_frac_a;
+  reg         [         16:0] split_frac_b;
+  wire        [`SQ_SEC_W-1:0] split_sec;
+  wire        [         31:0] split_ns;
+  wire        [         16:0] split_frac;
 
-  reg         [ACC_W-1:0] add_a;
-  reg         [ACC_W-1:0] add_b;
-  reg                     add_subtract;
-  wire        [ACC_W-1:0] add_sum;
+  reg         [    ACC_W-1:0] add_a;
+  reg         [    ACC_W-1:0] add_b;
+  reg                         add_subtract;
+  wire        [    ACC_W-1:0] add_sum;
 
-  wire signed [     47:0] diff_sec_signed;
-  wire signed [ACC_W-1:0] acc_signed;
-  wire signed [     63:0] sample_signed;
-  wire        [ACC_W-1:0] diff_ns_ext;
-  wire        [ACC_W-1:0] diff_frac_ext;
-  wire        [ACC_W-1:0] corr_ext;
-  wire        [ACC_W-1:0] sync_corr_ext;
-  wire        [ACC_W-1:0] sync_interval_ext;
-  wire        [ACC_W-1:0] delay_ext;
+  wire signed [`SQ_SEC_W-1:0] diff_sec_signed;
+  wire signed [    ACC_W-1:0] acc_signed;
+  wire signed [         63:0] sample_signed;
+  wire        [    ACC_W-1:0] diff_ns_ext;
+  wire        [    ACC_W-1:0] diff_frac_ext;
+  wire        [    ACC_W-1:0] corr_ext;
+  wire        [    ACC_W-1:0] sync_corr_ext;
+  wire        [    ACC_W-1:0] sync_interval_ext;
+  wire        [    ACC_W-1:0] delay_ext;
 
   // operands
   assign diff_sec_signed = diff_sec_reg;

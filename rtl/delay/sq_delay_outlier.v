@@ -30,7 +30,7 @@ module sq_delay_outlier #(
 
   localparam [2:0] MIN_SAMPLES = 3'd3;
 
-  reg  [            3:0] last_epoch_reg;
+  reg  [`SQ_EPOCH_W-1:0] last_epoch_reg;
   reg  [           64:0] deviation_reg;
   reg                    outlier_reg;
 

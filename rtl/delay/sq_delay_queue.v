@@ -41,31 +41,31 @@ module sq_delay_queue #(
   localparam integer GEN_W = 4;
   localparam integer REC_W = 1 + 1 + 78 + 94 + 4 + 64 + GEN_W;
 
-  wire                queue_wr_ready;
-  wire                queue_rd_valid;
-  wire    [REC_W-1:0] queue_wr_data;
-  wire    [REC_W-1:0] queue_rd_data;
+  wire                      queue_wr_ready;
+  wire                      queue_rd_valid;
+  wire    [      REC_W-1:0] queue_wr_data;
+  wire    [      REC_W-1:0] queue_rd_data;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire    [      2:0] queue_level;  // fullness comes from wr_ready
+  wire    [            2:0] queue_level;  // fullness comes from wr_ready
   /* verilator lint_on UNUSEDSIGNAL */
-  wire                xr_port_ok;
-  wire                xr_index;
-  wire                port;
+  wire                      xr_port_ok;
+  wire                      xr_index;
+  wire                      port;
 
-  reg     [GEN_W-1:0] gen_reg                                      [0:NUM_PORTS-1];
+  reg     [      GEN_W-1:0] gen_reg                                      [0:NUM_PORTS-1];
 
-  reg                 rec_port_reg;
-  reg                 rec_kind_reg;
-  reg     [     47:0] rec_master_sec_reg;
-  reg     [     29:0] rec_master_ns_reg;
-  reg     [     47:0] rec_slave_sec_reg;
-  reg     [     29:0] rec_slave_ns_reg;
-  reg     [     15:0] rec_slave_frac_reg;
-  reg     [      3:0] rec_epoch_reg;
-  reg     [     63:0] rec_correction_reg;
-  reg     [GEN_W-1:0] rec_gen_reg;
+  reg                       rec_port_reg;
+  reg                       rec_kind_reg;
+  reg     [  `SQ_SEC_W-1:0] rec_master_sec_reg;
+  reg     [           29:0] rec_master_ns_reg;
+  reg     [  `SQ_SEC_W-1:0] rec_slave_sec_reg;
+  reg     [           29:0] rec_slave_ns_reg;
+  reg     [           15:0] rec_slave_frac_reg;
+  reg     [`SQ_EPOCH_W-1:0] rec_epoch_reg;
+  reg     [   `SQ_TI_W-1:0] rec_correction_reg;
+  reg     [      GEN_W-1:0] rec_gen_reg;
 
-  integer             p;
+  integer                   p;
 
   // queue
   assign xr_port_ok = (NUM_PORTS > 1) || !xr_port;

@@ -138,11 +138,11 @@ module sq_regs_read #(
   end
 
   // global registers other than slots
-  reg [47:0] snapshot_sec_reg;
-  reg [15:0] snapshot_frac_reg;
-  reg [ 3:0] snapshot_epoch_reg;
-  reg [31:0] global_data;
-  reg        global_error;
+  reg [  `SQ_SEC_W-1:0] snapshot_sec_reg;
+  reg [           15:0] snapshot_frac_reg;
+  reg [`SQ_EPOCH_W-1:0] snapshot_epoch_reg;
+  reg [           31:0] global_data;
+  reg                   global_error;
 
   always @(*) begin
     global_data  = 32'd0;

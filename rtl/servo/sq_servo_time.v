@@ -65,7 +65,7 @@ module sq_servo_time (
   localparam [31:0] MARK_TOP = 32'hffff_ffff;
 
   reg [STATE_W-1:0] state_reg;
-  reg [63:0] offset_reg;
+  reg [`SQ_TI_W-1:0] offset_reg;
   reg [63:0] magnitude_reg;
   // the low bits are the remainder of a step, which is left to the slew path
   /* verilator lint_off UNUSEDSIGNAL */
@@ -87,7 +87,7 @@ module sq_servo_time (
   reg update_reg;
   reg step_valid_reg;
   reg [63:0] step_ns_reg;
-  reg [3:0] step_epoch_reg;
+  reg [`SQ_EPOCH_W-1:0] step_epoch_reg;
 
   wire accept = off_valid && enable && !off_outlier && (off_port == ref_port) &&
       (off_epoch == tod_epoch);
