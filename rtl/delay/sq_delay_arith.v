@@ -26,7 +26,7 @@ module sq_delay_arith (
     input wire [`SQ_SEC_W-1:0] sync_t2_sec,
     input wire [ `SQ_NS_W-1:0] sync_t2_ns,
     input wire [         15:0] sync_t2_frac,
-    input wire [ `SQ_TI_W-1:0] sync_corr,
+    input wire [ `SQ_TI_W-1:0] sync_correction,
     input wire [         63:0] sync_interval,
     input wire                 port_delay_valid,
     input wire [ `SQ_TI_W-1:0] port_delay,
@@ -98,8 +98,8 @@ module sq_delay_arith (
   wire signed [         63:0] sample_signed;
   wire        [    ACC_W-1:0] diff_ns_ext;
   wire        [    ACC_W-1:0] diff_frac_ext;
-  wire        [    ACC_W-1:0] corr_ext;
-  wire        [    ACC_W-1:0] sync_corr_ext;
+  wire        [    ACC_W-1:0] rec_correction_ext;
+  wire        [    ACC_W-1:0] sync_correction_ext;
   wire        [    ACC_W-1:0] sync_interval_ext;
   wire        [    ACC_W-1:0] delay_ext;
 
@@ -109,8 +109,8 @@ module sq_delay_arith (
   assign sample_signed = sample_reg;
   assign diff_ns_ext = {{(ACC_W - 32) {diff_ns_reg[31]}}, diff_ns_reg};
   assign diff_frac_ext = {{(ACC_W - 17) {diff_frac_reg[16]}}, diff_frac_reg};
-  assign corr_ext = {{(ACC_W - 64) {rec_correction[63]}}, rec_correction};
-  assign sync_corr_ext = {{(ACC_W - 64) {sync_corr[63]}}, sync_corr};
+  assign rec_correction_ext = {{(ACC_W - 64) {rec_correction[63]}}, rec_correction};
+  assign sync_correction_ext = {{(ACC_W - 64) {sync_correction[63]}}, sync_correction};
   assign sync_interval_ext = {{(ACC_W - 64) {sync_interval[63]}}, sync_interval};
   assign delay_ext = port_delay_valid ? {{(ACC_W - 64) {port_delay[63]}}, port_delay} :
       {ACC_W{1'b0}};
@@ -181,7 +181,7 @@ module sq_delay_arith (
         add_b = diff_frac_ext;
       end
       ST_S_OFF_CORR, ST_D_RT_CDRESP: begin
-        add_b        = corr_ext;
+        add_b        = rec_correction_ext;
         add_subtract = 1'b1;
       end
       ST_S_OFF_DELAY: begin
@@ -189,7 +189,7 @@ module sq_delay_arith (
         add_subtract = 1'b1;
       end
       ST_SET_SPLIT: begin
-        add_a        = corr_ext;
+        add_a        = rec_correction_ext;
         add_b        = {diff_ns_ext[ACC_W-17:0], diff_frac_reg[15:0]};
         add_subtract = 1'b1;
       end
@@ -205,7 +205,7 @@ module sq_delay_arith (
         add_b = sync_interval_ext;
       end
       ST_D_RT_CSYNC: begin
-        add_b        = sync_corr_ext;
+        add_b        = sync_correction_ext;
         add_subtract = 1'b1;
       end
       ST_D_FIBER: begin

@@ -97,7 +97,7 @@ module sq_delay_engine #(
   wire [         `SQ_NS_W-1:0] sync_t2_ns;
   wire [                 15:0] sync_t2_frac;
   wire [      `SQ_EPOCH_W-1:0] sync_epoch;
-  wire [         `SQ_TI_W-1:0] sync_corr;
+  wire [         `SQ_TI_W-1:0] sync_correction;
   wire [                 63:0] sync_interval;
   wire                         sync_in_range;
   wire [                  1:0] forward_count;
@@ -188,7 +188,7 @@ module sq_delay_engine #(
       .t2_ns             (rec_slave_ns),
       .t2_frac           (rec_slave_frac),
       .t2_epoch          (rec_epoch),
-      .sync_correction   (rec_correction),
+      .correction        (rec_correction),
       .sync_interval_next(interval),
       .forward_write     (forward_write),
       .forward_count_next(forward_count_next),
@@ -206,7 +206,7 @@ module sq_delay_engine #(
       .sync_t2_ns        (sync_t2_ns),
       .sync_t2_frac      (sync_t2_frac),
       .sync_epoch        (sync_epoch),
-      .sync_corr         (sync_corr),
+      .sync_correction   (sync_correction),
       .sync_interval     (sync_interval),
       .sync_in_range     (sync_in_range),
       .forward_count     (forward_count),
@@ -295,7 +295,7 @@ module sq_delay_engine #(
       .sync_t2_sec     (sync_t2_sec),
       .sync_t2_ns      (sync_t2_ns),
       .sync_t2_frac    (sync_t2_frac),
-      .sync_corr       (sync_corr),
+      .sync_correction (sync_correction),
       .sync_interval   (sync_interval),
       .port_delay_valid(port_delay_valid),
       .port_delay      (port_delay),

@@ -23,7 +23,7 @@ module sq_delay_port_state #(
     input wire [   `SQ_NS_W-1:0] t2_ns,
     input wire [           15:0] t2_frac,
     input wire [`SQ_EPOCH_W-1:0] t2_epoch,
-    input wire [   `SQ_TI_W-1:0] sync_correction,
+    input wire [   `SQ_TI_W-1:0] correction,
     input wire [           63:0] sync_interval_next,
     input wire                   forward_write,
     input wire [            1:0] forward_count_next,
@@ -43,7 +43,7 @@ module sq_delay_port_state #(
     output wire [   `SQ_NS_W-1:0] sync_t2_ns,
     output wire [           15:0] sync_t2_frac,
     output wire [`SQ_EPOCH_W-1:0] sync_epoch,
-    output wire [   `SQ_TI_W-1:0] sync_corr,
+    output wire [   `SQ_TI_W-1:0] sync_correction,
     output wire [           63:0] sync_interval,
     output wire                   sync_in_range,
     output wire [            1:0] forward_count,
@@ -59,57 +59,57 @@ module sq_delay_port_state #(
     output wire [NUM_PORTS*32-1:0] sts_factor
 );
 
-  reg            sync_valid_reg   [0:NUM_PORTS-1];
-  reg     [47:0] sync_t1_sec_reg  [0:NUM_PORTS-1];
-  reg     [29:0] sync_t1_ns_reg   [0:NUM_PORTS-1];
-  reg     [47:0] sync_t2_sec_reg  [0:NUM_PORTS-1];
-  reg     [29:0] sync_t2_ns_reg   [0:NUM_PORTS-1];
-  reg     [15:0] sync_t2_frac_reg [0:NUM_PORTS-1];
-  reg     [ 3:0] sync_epoch_reg   [0:NUM_PORTS-1];
-  reg     [63:0] sync_corr_reg    [0:NUM_PORTS-1];
-  reg     [63:0] sync_interval_reg[0:NUM_PORTS-1];
-  reg            sync_in_range_reg[0:NUM_PORTS-1];
-  reg     [ 1:0] forward_count_reg[0:NUM_PORTS-1];
-  reg            delay_valid_reg  [0:NUM_PORTS-1];
-  reg     [63:0] delay_reg        [0:NUM_PORTS-1];
-  reg     [63:0] round_trip_reg   [0:NUM_PORTS-1];
-  reg     [63:0] offset_reg       [0:NUM_PORTS-1];
-  reg     [31:0] factor_reg       [0:NUM_PORTS-1];
+  reg                       sync_valid_reg     [0:NUM_PORTS-1];
+  reg     [  `SQ_SEC_W-1:0] sync_t1_sec_reg    [0:NUM_PORTS-1];
+  reg     [   `SQ_NS_W-1:0] sync_t1_ns_reg     [0:NUM_PORTS-1];
+  reg     [  `SQ_SEC_W-1:0] sync_t2_sec_reg    [0:NUM_PORTS-1];
+  reg     [   `SQ_NS_W-1:0] sync_t2_ns_reg     [0:NUM_PORTS-1];
+  reg     [ `SQ_FRAC_W-1:0] sync_t2_frac_reg   [0:NUM_PORTS-1];
+  reg     [`SQ_EPOCH_W-1:0] sync_epoch_reg     [0:NUM_PORTS-1];
+  reg     [   `SQ_TI_W-1:0] sync_correction_reg[0:NUM_PORTS-1];
+  reg     [           63:0] sync_interval_reg  [0:NUM_PORTS-1];
+  reg                       sync_in_range_reg  [0:NUM_PORTS-1];
+  reg     [            1:0] forward_count_reg  [0:NUM_PORTS-1];
+  reg                       delay_valid_reg    [0:NUM_PORTS-1];
+  reg     [   `SQ_TI_W-1:0] delay_reg          [0:NUM_PORTS-1];
+  reg     [   `SQ_TI_W-1:0] round_trip_reg     [0:NUM_PORTS-1];
+  reg     [   `SQ_TI_W-1:0] offset_reg         [0:NUM_PORTS-1];
+  reg     [           31:0] factor_reg         [0:NUM_PORTS-1];
 
-  integer        p;
+  integer                   p;
 
   always @(posedge clk) begin
     if (rst) begin
       for (p = 0; p < NUM_PORTS; p = p + 1) begin
-        sync_valid_reg[p]    <= 1'b0;
-        sync_t1_sec_reg[p]   <= 48'd0;
-        sync_t1_ns_reg[p]    <= 30'd0;
-        sync_t2_sec_reg[p]   <= 48'd0;
-        sync_t2_ns_reg[p]    <= 30'd0;
-        sync_t2_frac_reg[p]  <= 16'd0;
-        sync_epoch_reg[p]    <= 4'd0;
-        sync_corr_reg[p]     <= 64'd0;
-        sync_interval_reg[p] <= 64'd0;
-        sync_in_range_reg[p] <= 1'b0;
-        forward_count_reg[p] <= 2'd0;
-        delay_valid_reg[p]   <= 1'b0;
-        delay_reg[p]         <= 64'd0;
-        round_trip_reg[p]    <= 64'd0;
-        offset_reg[p]        <= 64'd0;
-        factor_reg[p]        <= 32'd0;
+        sync_valid_reg[p]      <= 1'b0;
+        sync_t1_sec_reg[p]     <= 48'd0;
+        sync_t1_ns_reg[p]      <= 30'd0;
+        sync_t2_sec_reg[p]     <= 48'd0;
+        sync_t2_ns_reg[p]      <= 30'd0;
+        sync_t2_frac_reg[p]    <= 16'd0;
+        sync_epoch_reg[p]      <= 4'd0;
+        sync_correction_reg[p] <= 64'd0;
+        sync_interval_reg[p]   <= 64'd0;
+        sync_in_range_reg[p]   <= 1'b0;
+        forward_count_reg[p]   <= 2'd0;
+        delay_valid_reg[p]     <= 1'b0;
+        delay_reg[p]           <= 64'd0;
+        round_trip_reg[p]      <= 64'd0;
+        offset_reg[p]          <= 64'd0;
+        factor_reg[p]          <= 32'd0;
       end
     end else begin
       // Sync pair, with its interval only when t2 - t1 was in range
       if (sync_write) begin
-        sync_valid_reg[port]    <= 1'b1;
-        sync_t1_sec_reg[port]   <= t1_sec;
-        sync_t1_ns_reg[port]    <= t1_ns;
-        sync_t2_sec_reg[port]   <= t2_sec;
-        sync_t2_ns_reg[port]    <= t2_ns;
-        sync_t2_frac_reg[port]  <= t2_frac;
-        sync_epoch_reg[port]    <= t2_epoch;
-        sync_corr_reg[port]     <= sync_correction;
-        sync_in_range_reg[port] <= sync_in_range_next;
+        sync_valid_reg[port]      <= 1'b1;
+        sync_t1_sec_reg[port]     <= t1_sec;
+        sync_t1_ns_reg[port]      <= t1_ns;
+        sync_t2_sec_reg[port]     <= t2_sec;
+        sync_t2_ns_reg[port]      <= t2_ns;
+        sync_t2_frac_reg[port]    <= t2_frac;
+        sync_epoch_reg[port]      <= t2_epoch;
+        sync_correction_reg[port] <= correction;
+        sync_in_range_reg[port]   <= sync_in_range_next;
         if (sync_in_range_next) begin
           sync_interval_reg[port] <= sync_interval_next;
         end
@@ -157,7 +157,7 @@ module sq_delay_port_state #(
   assign sync_t2_ns = sync_t2_ns_reg[port];
   assign sync_t2_frac = sync_t2_frac_reg[port];
   assign sync_epoch = sync_epoch_reg[port];
-  assign sync_corr = sync_corr_reg[port];
+  assign sync_correction = sync_correction_reg[port];
   assign sync_interval = sync_interval_reg[port];
   assign sync_in_range = sync_in_range_reg[port];
   assign forward_count = forward_count_reg[port];
