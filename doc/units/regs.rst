@@ -161,3 +161,8 @@ The tests are in ``dv/tests/regs`` and run on both port counts with
      - counters and status read from the right port
    * - ``access_right_after_reset``
      - an access in the first cycle after reset
+
+``sq_regs_checker`` and ``sq_regs_file_checker`` are bound in every run. They
+assert that an access phase never waits and is the only phase that can raise
+``s_apb_pslverr``, and that the active configuration changes only with a
+commit, which lands on a PPS tick.

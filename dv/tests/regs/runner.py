@@ -11,8 +11,8 @@ PARAMS_OC = {
 PARAMS_BC = dict(PARAMS_OC, NUM_PORTS=2)
 
 TESTS = [
-    dict(name="regs_oc", toplevel="sq_regs", sources=[], filelists=["rtl/regs/files.f"],
+    dict(name="regs_oc", toplevel="sq_regs", sources=[], filelists=["rtl/regs/files.f", "rtl/regs/sva.f"],
          test_module="test_regs", parameters=PARAMS_OC),
-    dict(name="regs_bc", toplevel="sq_regs", sources=[], filelists=["rtl/regs/files.f"],
+    dict(name="regs_bc", toplevel="sq_regs", sources=[], filelists=["rtl/regs/files.f", "rtl/regs/sva.f"],
          test_module="test_regs", parameters=PARAMS_BC),
 ]
