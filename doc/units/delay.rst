@@ -292,7 +292,9 @@ events and set requests are compared record by record, and the delay, round
 trip, offset and counters of every port after each record. The bound checker
 asserts that an offset only leaves with a valid delay, that a clear leaves no
 delay, that set requests are on the grid, that q stays below 0.75, one fault
-event per cycle, and a bound on the sequencer.
+event per cycle, and a bound on the sequencer. A second checker on the
+divider asserts that every division starts with the upper dividend below the
+divisor and a bit count of 1 to 32.
 
 .. list-table::
    :header-rows: 1
