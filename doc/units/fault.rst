@@ -519,7 +519,9 @@ The tests are in ``dv/tests/fault`` and run with
        raises ``irq``, and a clear in the cycle of a new refusal keeps it
 
 The re-lock bound is checked by the testbench on every acquisition and by
-the bound assertion. All tests pass. The servo, time of day, port selection
+the bound assertion. ``sq_lock_detect_checker`` is bound to every lock
+detector and asserts that lock is gained only on an in-window sample and lost
+only on an out-of-window sample, a restart or a reset. All tests pass. The servo, time of day, port selection
 and DDMTD inputs are driven by the testbench, so these runs say nothing about
 the loop dynamics. Re-lock time with the real loops is measured by the
 top-level tests.

@@ -13,7 +13,8 @@ TESTS += [
          test_module="test_fault_mgr", parameters={"NUM_PORTS": 1}),
 ]
 TESTS += [
-    dict(name=f"fault_lock_detect_{width}", toplevel="sq_lock_detect", sources=["rtl/ctrl/sq_lock_detect.v"],
+    dict(name=f"fault_lock_detect_{width}", toplevel="sq_lock_detect",
+         sources=["rtl/ctrl/sq_lock_detect.v", "rtl/sva/sq_lock_detect_checker.sv"],
          test_module="test_lock_detect", parameters={"ERR_W": width})
     for width in (32, 64)
 ]
