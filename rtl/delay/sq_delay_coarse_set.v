@@ -38,6 +38,8 @@ module sq_delay_coarse_set (
   localparam [LOW_W+1:0] ONE_SEC_LOW_48 = 48'd65536000000000;
   localparam [LOW_W+1:0] TWO_SEC_LOW_48 = 48'd131072000000000;
   localparam [LOW_W+1:0] SET_LEAD_LOW = 48'd2097152;
+  localparam integer DIV_BITS = 32;
+  localparam integer SET_QUOTIENT_BITS = 20;
 
   reg                 negative_reg;
   reg  [SQ_SEC_W-1:0] set_quotient_reg;
@@ -70,13 +72,13 @@ module sq_delay_coarse_set (
     div_start    = factor_start;
     div_rem_init = {15'd0, factor_numerator};
     div_low_bits = 32'd0;
-    div_count    = 6'd32;
+    div_count    = DIV_BITS[5:0];
     div_divisor  = {15'd0, factor_divisor};
     if (state == ST_SET_DIV) begin
       div_start    = 1'b1;
-      div_rem_init = {1'b0, acc[ACC_W-1:20]};
-      div_low_bits = {acc[19:0], 12'd0};
-      div_count    = 6'd20;
+      div_rem_init = {1'b0, acc[ACC_W-1:SET_QUOTIENT_BITS]};
+      div_low_bits = {acc[SET_QUOTIENT_BITS-1:0], {(DIV_BITS - SET_QUOTIENT_BITS) {1'b0}}};
+      div_count    = SET_QUOTIENT_BITS[5:0];
       div_divisor  = ONE_SEC_LOW;
     end
   end
