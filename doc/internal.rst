@@ -4,7 +4,9 @@ Internal interfaces
 The units pass frames on one 16-bit frame bus, and timestamps, exchanges,
 offsets, requests and events as the records and handshakes below. Widths,
 codes and record layouts are shared through ``rtl/common/sq_defs.vh``, which
-every unit includes inside its module body. The ports and registers that an
+every unit includes inside its module body. The widths that port lists need
+are also macros in ``rtl/common/sq_widths.vh``, which a file includes ahead of
+its module header (``[`SQ_TS_W-1:0]``). The ports and registers that an
 integrator sees are in the interface specification.
 
 Conventions
@@ -237,11 +239,11 @@ Requests, all whole cycles with zero fraction:
      - signals
      - rule
    * - servo step
-     - ``srv_step_valid``, ``srv_step_ns[63:0]`` signed multiple of 16
+     - ``servo_step_valid``, ``servo_step_ns[63:0]`` signed multiple of 16
      - forward always, backward only while time is not valid (else refused
-       and ``srv_step_refused`` pulses)
+       and ``servo_step_refused`` pulses)
    * - servo set
-     - ``srv_set_valid``, ``srv_set_sec``, ``srv_set_ns``
+     - ``servo_set_valid``, ``servo_set_sec``, ``servo_set_ns``
      - while time is not valid, or forward while it is valid. Sets
        ``time_valid``
    * - host step and set
@@ -251,7 +253,7 @@ Requests, all whole cycles with zero fraction:
    * - same cycle
      -
      - a host request wins, and a servo request in that cycle is dropped and
-       ``srv_step_dropped`` pulses
+       ``servo_step_dropped`` pulses
 
 Every applied step or set advances ``tod_epoch`` in the cycle the new time
 appears. Rate trim (``trim[31:0]``, signed 2^-16 ns per cycle) is applied only

@@ -164,3 +164,8 @@ registers), the csv files that also generate the C header. Both builds,
      - counters and status read from the right port
    * - ``access_right_after_reset``
      - an access in the first cycle after reset
+
+``sq_regs_checker`` and ``sq_regs_file_checker`` are bound in every run. They
+assert that an access phase never waits and is the only phase that can raise
+``s_apb_pslverr``, and that the active configuration changes only with a
+commit, which lands on a PPS tick.

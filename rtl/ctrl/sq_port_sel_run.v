@@ -1,10 +1,11 @@
 // Comparison run of port selection on one time-shared comparator. A run
 // starts when anything the decision depends on has changed, and once per
 // announce interval. It takes the default dataset as D0 and steps the
-// comparator through a fixed schedule (entry pairs, Erbest of each port, D0
-// against each Erbest, and in a BC the two Erbests against each other). The
-// tables must hold still while busy is high, and the results are read in the
-// apply cycle.
+// comparator through a fixed schedule: entry pairs, Erbest of each port, D0
+// against each Erbest, and in a BC the two Erbests against each other. The
+// tables must hold still while busy is high.
+`include "sq_widths.vh"
+
 module sq_port_sel_run #(
     parameter integer NUM_PORTS = 1,
     parameter integer ANN_W = 248
@@ -54,7 +55,8 @@ module sq_port_sel_run #(
 
   // A run must not grow past 14 steps. Each table buffers one Announce while
   // the run holds it, and Announces may come 16 cycles apart.
-  localparam [3:0] RUN_STEPS = (NUM_PORTS > 1) ? STEP_D0_1 + LATENCY + 4'd1 : STEP_D0_0 + LATENCY + 4'd1;
+  localparam [3:0] RUN_STEPS =
+      (NUM_PORTS > 1) ? STEP_D0_1 + LATENCY + 4'd1 : STEP_D0_0 + LATENCY + 4'd1;
 
   // An error result (equal identities) keeps A.
   function a_wins;
@@ -109,7 +111,7 @@ module sq_port_sel_run #(
           entry_usable[slot],
           entry_record[slot*ANN_W+PRIORITY_LSB+:112],
           entry_record[slot*ANN_W+STEPS_LSB+:16],
-          entry_record[slot*ANN_W+SENDER_LSB+:80]
+          entry_record[slot*ANN_W+SENDER_LSB+:`SQ_PORT_ID_W]
         };
       end else begin : g_unused
         assign candidates[slot*CANDIDATE_W+:CANDIDATE_W] = {CANDIDATE_W{1'b0}};
@@ -178,14 +180,14 @@ module sq_port_sel_run #(
     endcase
   end
 
-  wire [CANDIDATE_W-1:0] a_candidate = candidates[a_slot*CANDIDATE_W+:CANDIDATE_W];
-  wire [CANDIDATE_W-1:0] b_candidate = candidates[b_slot*CANDIDATE_W+:CANDIDATE_W];
-  wire [           63:0] d0_identity = d0_priority_reg[63:0];
-  wire [           79:0] d0_port_identity = {d0_identity, 16'd0};
-  wire [           15:0] a_port_number = {15'd0, a_slot[2]} + 16'd1;
-  wire [           15:0] b_port_number = {15'd0, b_slot[2]} + 16'd1;
-  wire [            2:0] result;
-  wire                   a_won = a_wins(result);
+  wire [   CANDIDATE_W-1:0] a_candidate = candidates[a_slot*CANDIDATE_W+:CANDIDATE_W];
+  wire [   CANDIDATE_W-1:0] b_candidate = candidates[b_slot*CANDIDATE_W+:CANDIDATE_W];
+  wire [`SQ_CLOCK_ID_W-1:0] d0_identity = d0_priority_reg[63:0];
+  wire [ `SQ_PORT_ID_W-1:0] d0_port_identity = {d0_identity, 16'd0};
+  wire [              15:0] a_port_number = {15'd0, a_slot[2]} + 16'd1;
+  wire [              15:0] b_port_number = {15'd0, b_slot[2]} + 16'd1;
+  wire [               2:0] result;
+  wire                      a_won = a_wins(result);
 
   sq_port_sel_compare u_compare (
       .clk       (clk),
@@ -193,12 +195,12 @@ module sq_port_sel_run #(
       .a_valid   (a_default || a_candidate[CANDIDATE_W-1]),
       .a_priority(a_default ? d0_priority_reg : a_candidate[96+:112]),
       .a_steps   (a_default ? 16'd0 : a_candidate[80+:16]),
-      .a_sender  (a_default ? d0_port_identity : a_candidate[0+:80]),
+      .a_sender  (a_default ? d0_port_identity : a_candidate[0+:`SQ_PORT_ID_W]),
       .a_receiver(a_default ? d0_port_identity : {d0_identity, a_port_number}),
       .b_valid   (b_candidate[CANDIDATE_W-1]),
       .b_priority(b_candidate[96+:112]),
       .b_steps   (b_candidate[80+:16]),
-      .b_sender  (b_candidate[0+:80]),
+      .b_sender  (b_candidate[0+:`SQ_PORT_ID_W]),
       .b_receiver({d0_identity, b_port_number}),
       .result    (result)
   );

@@ -5,29 +5,31 @@
 // its Syncs is excluded from the comparison until it delivers three
 // consecutive Sync and Follow_Up pairs. While hold is high the table does not
 // change, and Announces and pairs that arrive then wait in one-deep buffers.
+`include "sq_widths.vh"
+
 module sq_port_sel_table #(
     parameter integer ANN_W = 248
 ) (
-    input  wire               clk,
-    input  wire               rst,
-    input  wire               hold,
-    input  wire               flush,
-    input  wire               accept,
-    input  wire [       63:0] cfg_clock_identity,
-    input  wire [       31:0] cfg_announce_interval,
-    input  wire [        3:0] cfg_announce_timeout,
-    input  wire               ann_valid,
-    input  wire [  ANN_W-1:0] ann_record,
-    input  wire               sync_seen_valid,
-    input  wire [       79:0] sync_seen_src,
-    input  wire               sync_pair_valid,
-    input  wire [       79:0] sync_pair_src,
-    input  wire               exclude_valid,
-    input  wire [        1:0] exclude_index,
-    output wire [        3:0] entry_valid,
-    output wire [        3:0] entry_usable,
-    output wire [4*ANN_W-1:0] entry_record,
-    output wire               changed
+    input  wire                      clk,
+    input  wire                      rst,
+    input  wire                      hold,
+    input  wire                      flush,
+    input  wire                      accept,
+    input  wire [`SQ_CLOCK_ID_W-1:0] cfg_clock_identity,
+    input  wire [              31:0] cfg_announce_interval,
+    input  wire [               3:0] cfg_announce_timeout,
+    input  wire                      ann_valid,
+    input  wire [         ANN_W-1:0] ann_record,
+    input  wire                      sync_seen_valid,
+    input  wire [ `SQ_PORT_ID_W-1:0] sync_seen_src,
+    input  wire                      sync_pair_valid,
+    input  wire [ `SQ_PORT_ID_W-1:0] sync_pair_src,
+    input  wire                      exclude_valid,
+    input  wire [               1:0] exclude_index,
+    output wire [               3:0] entry_valid,
+    output wire [               3:0] entry_usable,
+    output wire [       4*ANN_W-1:0] entry_record,
+    output wire                      changed
 );
 
   localparam integer ENTRIES = 4;
@@ -38,12 +40,12 @@ module sq_port_sel_table #(
   localparam [15:0] STEPS_LIMIT = 16'd255;
 
   // held inputs
-  reg             ann_pending_reg;
-  reg [ANN_W-1:0] ann_held_reg;
-  reg             seen_pending_reg;
-  reg [     79:0] seen_src_reg;
-  reg             pair_pending_reg;
-  reg [     79:0] pair_src_reg;
+  reg                     ann_pending_reg;
+  reg [        ANN_W-1:0] ann_held_reg;
+  reg                     seen_pending_reg;
+  reg [`SQ_PORT_ID_W-1:0] seen_src_reg;
+  reg                     pair_pending_reg;
+  reg [`SQ_PORT_ID_W-1:0] pair_src_reg;
 
   always @(posedge clk) begin
     if (rst || (flush && !hold)) begin
@@ -82,7 +84,7 @@ module sq_port_sel_table #(
   end
 
   // Announce filter and lookup
-  wire [79:0] ann_sender = ann_held_reg[SENDER_LSB+:80];
+  wire [`SQ_PORT_ID_W-1:0] ann_sender = ann_held_reg[SENDER_LSB+:`SQ_PORT_ID_W];
   wire [15:0] ann_steps = ann_held_reg[STEPS_LSB+:16];
   wire ann_own = ann_sender[79:16] == cfg_clock_identity;
   wire ann_take = ann_pending_reg && !hold && !ann_own && (ann_steps < STEPS_LIMIT);
@@ -104,10 +106,12 @@ module sq_port_sel_table #(
   genvar entry;
   generate
     for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_match
-      assign ann_match[entry]  = valid_reg[entry] && (record_reg[entry][SENDER_LSB+:80] == ann_sender);
-      assign seen_match[entry] = valid_reg[entry] && (record_reg[entry][SENDER_LSB+:80] == seen_src_reg);
-      assign pair_match[entry] = valid_reg[entry] && (record_reg[entry][SENDER_LSB+:80] == pair_src_reg);
-      assign expired[entry]    = valid_reg[entry] && (age_intervals_reg[entry] >= cfg_announce_timeout);
+      wire [`SQ_PORT_ID_W-1:0] sender = record_reg[entry][SENDER_LSB+:`SQ_PORT_ID_W];
+      assign ann_match[entry] = valid_reg[entry] && (sender == ann_sender);
+      assign seen_match[entry] = valid_reg[entry] && (sender == seen_src_reg);
+      assign pair_match[entry] = valid_reg[entry] && (sender == pair_src_reg);
+      assign expired[entry] =
+          valid_reg[entry] && (age_intervals_reg[entry] >= cfg_announce_timeout);
     end
   endgenerate
 

@@ -4,55 +4,57 @@
 // memory is valid and to FREE_RUN otherwise. Acquisition restarts as soon as
 // the reference is usable again. The time timeout restarts on every slew
 // progress pulse of the servo, so a long slew at the limit ends in one pass.
+`include "sq_widths.vh"
+
 module sq_sequencer #(
     parameter integer NUM_PORTS = 1
 ) (
-    input  wire                 clk,
-    input  wire                 rst,
-    input  wire [         31:0] cfg_helper_timeout,
-    input  wire [         31:0] cfg_main_timeout,
-    input  wire [         31:0] cfg_time_timeout,
-    input  wire [         31:0] cfg_phase_jump_thr,
-    input  wire                 recovery_valid,
-    input  wire                 recovery_port,
-    input  wire [NUM_PORTS-1:0] link_up,
-    input  wire [NUM_PORTS-1:0] master_loss,
-    input  wire [NUM_PORTS-1:0] master_change,
-    input  wire [  NUM_PORTS:0] dmtd_lost,
-    input  wire                 helper_sat,
-    input  wire                 main_sat,
-    input  wire                 main_err_valid,
-    input  wire [         31:0] main_err,
-    input  wire                 freq_mem_valid,
-    input  wire                 slew_progress,
-    input  wire                 helper_locked,
-    input  wire                 main_locked,
-    input  wire                 time_locked,
-    input  wire                 on_grid,
-    input  wire                 time_valid,
-    output wire [          2:0] stage,
-    output wire                 helper_ref_rx,
-    output wire                 ref_port,
-    output wire                 helper_run,
-    output wire                 main_run,
-    output wire                 time_run,
-    output wire                 main_engage,
-    output wire                 time_engage,
-    output wire                 holdover,
-    output wire                 step_allow,
-    output wire                 align_req,
-    output wire                 locked,
-    output wire                 helper_restart,
-    output wire                 main_restart,
-    output wire                 time_restart,
-    output wire                 evt_stage_timeout,
-    output wire [         31:0] evt_stage_timeout_data,
-    output wire                 evt_lock_lost,
-    output wire [         31:0] evt_lock_lost_data,
-    output wire                 evt_holdover_entry,
-    output wire [         31:0] evt_holdover_entry_data,
-    output wire                 evt_locked,
-    output wire [         31:0] evt_locked_data
+    input  wire                   clk,
+    input  wire                   rst,
+    input  wire [           31:0] cfg_helper_timeout,
+    input  wire [           31:0] cfg_main_timeout,
+    input  wire [           31:0] cfg_time_timeout,
+    input  wire [           31:0] cfg_phase_jump_thr,
+    input  wire                   recovery_valid,
+    input  wire                   recovery_port,
+    input  wire [  NUM_PORTS-1:0] link_up,
+    input  wire [  NUM_PORTS-1:0] master_loss,
+    input  wire [  NUM_PORTS-1:0] master_change,
+    input  wire [    NUM_PORTS:0] dmtd_lost,
+    input  wire                   helper_sat,
+    input  wire                   main_sat,
+    input  wire                   main_err_valid,
+    input  wire [           31:0] main_err,
+    input  wire                   freq_mem_valid,
+    input  wire                   slew_progress,
+    input  wire                   helper_locked,
+    input  wire                   main_locked,
+    input  wire                   time_locked,
+    input  wire                   on_grid,
+    input  wire                   time_valid,
+    output wire [`SQ_STAGE_W-1:0] stage,
+    output wire                   helper_ref_rx,
+    output wire                   ref_port,
+    output wire                   helper_run,
+    output wire                   main_run,
+    output wire                   time_run,
+    output wire                   main_engage,
+    output wire                   time_engage,
+    output wire                   holdover,
+    output wire                   step_allow,
+    output wire                   align_req,
+    output wire                   locked,
+    output wire                   helper_restart,
+    output wire                   main_restart,
+    output wire                   time_restart,
+    output wire                   evt_stage_timeout,
+    output wire [           31:0] evt_stage_timeout_data,
+    output wire                   evt_lock_lost,
+    output wire [           31:0] evt_lock_lost_data,
+    output wire                   evt_holdover_entry,
+    output wire [           31:0] evt_holdover_entry_data,
+    output wire                   evt_locked,
+    output wire [           31:0] evt_locked_data
 );
 
   `include "sq_defs.vh"
@@ -136,7 +138,8 @@ module sq_sequencer #(
   wire timeout = acquiring && !lost && (stage_cycles_reg >= timeout_limit);
   wire time_progress = slew_progress && (stage_reg == SQ_STAGE_TIME_ACQUIRE);
   wire fall_back = lost || timeout;
-  wire engage_main = (stage_reg == SQ_STAGE_MAIN_ACQUIRE) && !main_engaged_reg && on_grid && !fall_back;
+  wire engage_main =
+      (stage_reg == SQ_STAGE_MAIN_ACQUIRE) && !main_engaged_reg && on_grid && !fall_back;
 
   // stage walk
   always @(*) begin
@@ -219,7 +222,8 @@ module sq_sequencer #(
       end
 
       // no time step on a new port while time is valid, until locked there
-      if (start_acquire && time_valid && last_port_valid_reg && (recovery_port != last_port_reg)) begin
+      if (start_acquire && time_valid && last_port_valid_reg &&
+          (recovery_port != last_port_reg)) begin
         step_allow_reg <= 1'b0;
       end else if (enter_locked) begin
         step_allow_reg <= 1'b1;

@@ -4,42 +4,44 @@
 // with the sequential multiplier. Everything else goes through one shared
 // 66-bit adder, one add a step, and one split subtractor for the timestamp
 // pairs, both steered by the sequencer state.
+`include "sq_widths.vh"
+
 module sq_delay_arith (
     input wire clk,
     input wire rst,
 
-    input wire [5:0] state,
+    input wire [`SQ_DELAY_STATE_W-1:0] state,
 
     // record in work
-    input wire [47:0] rec_master_sec,
-    input wire [29:0] rec_master_ns,
-    input wire [47:0] rec_slave_sec,
-    input wire [29:0] rec_slave_ns,
+    input wire [`SQ_SEC_W-1:0] rec_master_sec,
+    input wire [`SQ_NS_W-1:0] rec_master_ns,
+    input wire [`SQ_SEC_W-1:0] rec_slave_sec,
+    input wire [`SQ_NS_W-1:0] rec_slave_ns,
     input wire [15:0] rec_slave_frac,
-    input wire [63:0] rec_correction,
+    input wire [`SQ_TI_W-1:0] rec_correction,
 
     // its port
-    input wire [47:0] sync_t1_sec,
-    input wire [29:0] sync_t1_ns,
-    input wire [47:0] sync_t2_sec,
-    input wire [29:0] sync_t2_ns,
-    input wire [15:0] sync_t2_frac,
-    input wire [63:0] sync_corr,
-    input wire [63:0] sync_interval,
-    input wire        port_delay_valid,
-    input wire [63:0] port_delay,
-    input wire [31:0] port_factor,
-    input wire [31:0] tx_local,
-    input wire [31:0] rx_local,
-    input wire [31:0] tx_peer,
-    input wire [31:0] rx_peer,
-    input wire [31:0] cfg_rt_limit,
+    input wire [`SQ_SEC_W-1:0] sync_t1_sec,
+    input wire [ `SQ_NS_W-1:0] sync_t1_ns,
+    input wire [`SQ_SEC_W-1:0] sync_t2_sec,
+    input wire [ `SQ_NS_W-1:0] sync_t2_ns,
+    input wire [         15:0] sync_t2_frac,
+    input wire [ `SQ_TI_W-1:0] sync_correction,
+    input wire [         63:0] sync_interval,
+    input wire                 port_delay_valid,
+    input wire [ `SQ_TI_W-1:0] port_delay,
+    input wire [         31:0] port_factor,
+    input wire [         31:0] tx_local,
+    input wire [         31:0] rx_local,
+    input wire [         31:0] tx_peer,
+    input wire [         31:0] rx_peer,
+    input wire [         31:0] cfg_rt_limit,
 
-    output wire [47:0] diff_sec,
+    output wire [`SQ_SEC_W-1:0] diff_sec,
     output wire [65:0] acc,
     output wire [63:0] sample,
     output wire [63:0] interval,
-    output wire [63:0] delay_next,
+    output wire [`SQ_TI_W-1:0] delay_next,
 
     // checks
     output wire diff_in_range,
@@ -58,48 +60,48 @@ module sq_delay_arith (
   localparam [31:0] NS_PER_SEC_32 = 32'd1000000000;
   localparam signed [ACC_W-1:0] ONE_MS_LOW = 66'sd65536000000;
 
-  reg         [     47:0] diff_sec_reg;
-  reg         [     31:0] diff_ns_reg;
-  reg         [     16:0] diff_frac_reg;
-  reg         [     47:0] prev_sec_reg;
-  reg         [     31:0] prev_ns_reg;
-  reg         [     16:0] prev_frac_reg;
-  reg         [ACC_W-1:0] acc_reg;
-  reg         [     63:0] sample_reg;
-  reg         [     33:0] fixed_reg;
+  reg         [`SQ_SEC_W-1:0] diff_sec_reg;
+  reg         [         31:0] diff_ns_reg;
+  reg         [         16:0] diff_frac_reg;
+  reg         [`SQ_SEC_W-1:0] prev_sec_reg;
+  reg         [         31:0] prev_ns_reg;
+  reg         [         16:0] prev_frac_reg;
+  reg         [    ACC_W-1:0] acc_reg;
+  reg         [         63:0] sample_reg;
+  reg         [         33:0] fixed_reg;
 
-  reg                     mul_start;
-  reg         [     63:0] mul_a;
-  reg         [     31:0] mul_b;
+  reg                         mul_start;
+  reg         [         63:0] mul_a;
+  reg         [         31:0] mul_b;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                    mul_busy;
-  wire        [     95:0] mul_product;
+  wire                        mul_busy;
+  wire        [         95:0] mul_product;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  reg         [     47:0] split_sec_a;
-  reg         [     47:0] split_sec_b;
-  reg         [     31:0] split_ns_a;
-  reg         [     31:0] split_ns_b;
-  reg         [     16:0] split_frac_a;
-  reg         [     16:0] split_frac_b;
-  wire        [     47:0] split_sec;
-  wire        [     31:0] split_ns;
-  wire        [     16:0] split_frac;
+  reg         [`SQ_SEC_W-1:0] split_sec_a;
+  reg         [`SQ_SEC_W-1:0] split_sec_b;
+  reg         [         31:0] split_ns_a;
+  reg         [         31:0] split_ns_b;
+  reg         [         16:0] split_frac_a;
+  reg         [         16:0] split_frac_b;
+  wire        [`SQ_SEC_W-1:0] split_sec;
+  wire        [         31:0] split_ns;
+  wire        [         16:0] split_frac;
 
-  reg         [ACC_W-1:0] add_a;
-  reg         [ACC_W-1:0] add_b;
-  reg                     add_subtract;
-  wire        [ACC_W-1:0] add_sum;
+  reg         [    ACC_W-1:0] add_a;
+  reg         [    ACC_W-1:0] add_b;
+  reg                         add_subtract;
+  wire        [    ACC_W-1:0] add_sum;
 
-  wire signed [     47:0] diff_sec_signed;
-  wire signed [ACC_W-1:0] acc_signed;
-  wire signed [     63:0] sample_signed;
-  wire        [ACC_W-1:0] diff_ns_ext;
-  wire        [ACC_W-1:0] diff_frac_ext;
-  wire        [ACC_W-1:0] corr_ext;
-  wire        [ACC_W-1:0] sync_corr_ext;
-  wire        [ACC_W-1:0] sync_interval_ext;
-  wire        [ACC_W-1:0] delay_ext;
+  wire signed [`SQ_SEC_W-1:0] diff_sec_signed;
+  wire signed [    ACC_W-1:0] acc_signed;
+  wire signed [         63:0] sample_signed;
+  wire        [    ACC_W-1:0] diff_ns_ext;
+  wire        [    ACC_W-1:0] diff_frac_ext;
+  wire        [    ACC_W-1:0] rec_correction_ext;
+  wire        [    ACC_W-1:0] sync_correction_ext;
+  wire        [    ACC_W-1:0] sync_interval_ext;
+  wire        [    ACC_W-1:0] delay_ext;
 
   // operands
   assign diff_sec_signed = diff_sec_reg;
@@ -107,8 +109,8 @@ module sq_delay_arith (
   assign sample_signed = sample_reg;
   assign diff_ns_ext = {{(ACC_W - 32) {diff_ns_reg[31]}}, diff_ns_reg};
   assign diff_frac_ext = {{(ACC_W - 17) {diff_frac_reg[16]}}, diff_frac_reg};
-  assign corr_ext = {{(ACC_W - 64) {rec_correction[63]}}, rec_correction};
-  assign sync_corr_ext = {{(ACC_W - 64) {sync_corr[63]}}, sync_corr};
+  assign rec_correction_ext = {{(ACC_W - 64) {rec_correction[63]}}, rec_correction};
+  assign sync_correction_ext = {{(ACC_W - 64) {sync_correction[63]}}, sync_correction};
   assign sync_interval_ext = {{(ACC_W - 64) {sync_interval[63]}}, sync_interval};
   assign delay_ext = port_delay_valid ? {{(ACC_W - 64) {port_delay[63]}}, port_delay} :
       {ACC_W{1'b0}};
@@ -179,7 +181,7 @@ module sq_delay_arith (
         add_b = diff_frac_ext;
       end
       ST_S_OFF_CORR, ST_D_RT_CDRESP: begin
-        add_b        = corr_ext;
+        add_b        = rec_correction_ext;
         add_subtract = 1'b1;
       end
       ST_S_OFF_DELAY: begin
@@ -187,7 +189,7 @@ module sq_delay_arith (
         add_subtract = 1'b1;
       end
       ST_SET_SPLIT: begin
-        add_a        = corr_ext;
+        add_a        = rec_correction_ext;
         add_b        = {diff_ns_ext[ACC_W-17:0], diff_frac_reg[15:0]};
         add_subtract = 1'b1;
       end
@@ -203,7 +205,7 @@ module sq_delay_arith (
         add_b = sync_interval_ext;
       end
       ST_D_RT_CSYNC: begin
-        add_b        = sync_corr_ext;
+        add_b        = sync_correction_ext;
         add_subtract = 1'b1;
       end
       ST_D_FIBER: begin

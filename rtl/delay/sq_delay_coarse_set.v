@@ -4,16 +4,18 @@
 // back, and the time of day of the output cycle plus two cycles completes the
 // set value, rounded down to the 16 ns grid. The divider also serves the
 // asymmetry factor, which the sequencer computes after each commit.
+`include "sq_widths.vh"
+
 module sq_delay_coarse_set (
     input wire clk,
     input wire rst,
 
-    input wire [5:0] state,
+    input wire [`SQ_DELAY_STATE_W-1:0] state,
 
-    input wire [65:0] acc,
-    input wire [47:0] diff_sec,
-    input wire [93:0] tod,
-    input wire        rec_current,
+    input wire [         65:0] acc,
+    input wire [`SQ_SEC_W-1:0] diff_sec,
+    input wire [ `SQ_TS_W-1:0] tod,
+    input wire                 rec_current,
 
     // asymmetry factor
     input  wire        factor_start,
@@ -22,9 +24,9 @@ module sq_delay_coarse_set (
     output wire        div_done,
     output wire [31:0] div_quotient,
 
-    output wire        set_valid,
-    output wire [47:0] set_sec,
-    output wire [29:0] set_ns
+    output wire                 set_valid,
+    output wire [`SQ_SEC_W-1:0] set_sec,
+    output wire [ `SQ_NS_W-1:0] set_ns
 );
 
   `include "sq_defs.vh"
@@ -36,6 +38,8 @@ module sq_delay_coarse_set (
   localparam [LOW_W+1:0] ONE_SEC_LOW_48 = 48'd65536000000000;
   localparam [LOW_W+1:0] TWO_SEC_LOW_48 = 48'd131072000000000;
   localparam [LOW_W+1:0] SET_LEAD_LOW = 48'd2097152;
+  localparam integer DIV_BITS = 32;
+  localparam integer SET_QUOTIENT_BITS = 20;
 
   reg                 negative_reg;
   reg  [SQ_SEC_W-1:0] set_quotient_reg;
@@ -68,13 +72,13 @@ module sq_delay_coarse_set (
     div_start    = factor_start;
     div_rem_init = {15'd0, factor_numerator};
     div_low_bits = 32'd0;
-    div_count    = 6'd32;
+    div_count    = DIV_BITS[5:0];
     div_divisor  = {15'd0, factor_divisor};
     if (state == ST_SET_DIV) begin
       div_start    = 1'b1;
-      div_rem_init = {1'b0, acc[ACC_W-1:20]};
-      div_low_bits = {acc[19:0], 12'd0};
-      div_count    = 6'd20;
+      div_rem_init = {1'b0, acc[ACC_W-1:SET_QUOTIENT_BITS]};
+      div_low_bits = {acc[SET_QUOTIENT_BITS-1:0], {(DIV_BITS - SET_QUOTIENT_BITS) {1'b0}}};
+      div_count    = SET_QUOTIENT_BITS[5:0];
       div_divisor  = ONE_SEC_LOW;
     end
   end

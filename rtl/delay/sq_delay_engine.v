@@ -4,22 +4,24 @@
 // since records arrive a few times per Sync interval at most. Each port keeps
 // its last Sync pair, its delay and two median windows, and an out-of-range
 // Sync requests a coarse set of the time of day while time is not valid.
+`include "sq_widths.vh"
+
 module sq_delay_engine #(
     parameter integer NUM_PORTS = 1
 ) (
     input wire clk,
     input wire rst,
 
-    input wire        xr_valid,
-    input wire        xr_port,
-    input wire        xr_kind,
-    input wire [77:0] xr_master_ts,
-    input wire [93:0] xr_slave_ts,
-    input wire [ 3:0] xr_slave_epoch,
-    input wire [63:0] xr_correction,
+    input wire                            xr_valid,
+    input wire                            xr_port,
+    input wire                            xr_kind,
+    input wire [`SQ_SEC_W + `SQ_NS_W-1:0] xr_master_ts,
+    input wire [            `SQ_TS_W-1:0] xr_slave_ts,
+    input wire [         `SQ_EPOCH_W-1:0] xr_slave_epoch,
+    input wire [            `SQ_TI_W-1:0] xr_correction,
     /* verilator lint_off UNUSEDSIGNAL */
     // matching is done by the frame engine, the delay engine only sees pairs
-    input wire [15:0] xr_seq_id,
+    input wire [                    15:0] xr_seq_id,
     /* verilator lint_on UNUSEDSIGNAL */
 
     input wire [NUM_PORTS*32-1:0] cfg_tx_delay_local,
@@ -34,26 +36,26 @@ module sq_delay_engine #(
     input wire [   NUM_PORTS-1:0] clear_port,
     input wire                    cnt_clear,
 
-    input wire [93:0] tod,
-    input wire [ 3:0] tod_epoch,
-    input wire        time_valid,
+    input wire [   `SQ_TS_W-1:0] tod,
+    input wire [`SQ_EPOCH_W-1:0] tod_epoch,
+    input wire                   time_valid,
 
-    output wire        off_valid,
-    output wire        off_port,
-    output wire [63:0] off_value,
-    output wire        off_outlier,
-    output wire [ 3:0] off_epoch,
+    output wire                   off_valid,
+    output wire                   off_port,
+    output wire [   `SQ_TI_W-1:0] off_value,
+    output wire                   off_outlier,
+    output wire [`SQ_EPOCH_W-1:0] off_epoch,
 
-    output wire [   NUM_PORTS-1:0] delay_valid,
-    output wire [NUM_PORTS*64-1:0] delay_ms,
-    output wire [NUM_PORTS*64-1:0] round_trip,
-    output wire [NUM_PORTS*64-1:0] sts_offset,
-    output wire [NUM_PORTS*32-1:0] sts_factor,
-    output wire                    sts_busy,
+    output wire [         NUM_PORTS-1:0] delay_valid,
+    output wire [NUM_PORTS*`SQ_TI_W-1:0] delay_ms,
+    output wire [NUM_PORTS*`SQ_TI_W-1:0] round_trip,
+    output wire [NUM_PORTS*`SQ_TI_W-1:0] sts_offset,
+    output wire [      NUM_PORTS*32-1:0] sts_factor,
+    output wire                          sts_busy,
 
-    output wire        set_valid,
-    output wire [47:0] set_sec,
-    output wire [29:0] set_ns,
+    output wire                 set_valid,
+    output wire [`SQ_SEC_W-1:0] set_sec,
+    output wire [ `SQ_NS_W-1:0] set_ns,
 
     output wire        evt_order_error,
     output wire [31:0] evt_order_error_data,
@@ -73,71 +75,71 @@ module sq_delay_engine #(
 );
 
   // record in work
-  wire        rec_ready;
-  wire        rec_waiting;
-  wire        rec_port;
-  wire        rec_kind;
-  wire [47:0] rec_master_sec;
-  wire [29:0] rec_master_ns;
-  wire [47:0] rec_slave_sec;
-  wire [29:0] rec_slave_ns;
-  wire [15:0] rec_slave_frac;
-  wire [ 3:0] rec_epoch;
-  wire [63:0] rec_correction;
-  wire        rec_current;
-  wire        port;
+  wire                         rec_ready;
+  wire                         rec_waiting;
+  wire                         rec_port;
+  wire                         rec_kind;
+  wire [        `SQ_SEC_W-1:0] rec_master_sec;
+  wire [         `SQ_NS_W-1:0] rec_master_ns;
+  wire [        `SQ_SEC_W-1:0] rec_slave_sec;
+  wire [         `SQ_NS_W-1:0] rec_slave_ns;
+  wire [                 15:0] rec_slave_frac;
+  wire [      `SQ_EPOCH_W-1:0] rec_epoch;
+  wire [         `SQ_TI_W-1:0] rec_correction;
+  wire                         rec_current;
+  wire                         port;
 
   // state of that port
-  wire        sync_valid;
-  wire [47:0] sync_t1_sec;
-  wire [29:0] sync_t1_ns;
-  wire [47:0] sync_t2_sec;
-  wire [29:0] sync_t2_ns;
-  wire [15:0] sync_t2_frac;
-  wire [ 3:0] sync_epoch;
-  wire [63:0] sync_corr;
-  wire [63:0] sync_interval;
-  wire        sync_in_range;
-  wire [ 1:0] forward_count;
-  wire        port_delay_valid;
-  wire [63:0] port_delay;
-  wire [31:0] port_factor;
+  wire                         sync_valid;
+  wire [        `SQ_SEC_W-1:0] sync_t1_sec;
+  wire [         `SQ_NS_W-1:0] sync_t1_ns;
+  wire [        `SQ_SEC_W-1:0] sync_t2_sec;
+  wire [         `SQ_NS_W-1:0] sync_t2_ns;
+  wire [                 15:0] sync_t2_frac;
+  wire [      `SQ_EPOCH_W-1:0] sync_epoch;
+  wire [         `SQ_TI_W-1:0] sync_correction;
+  wire [                 63:0] sync_interval;
+  wire                         sync_in_range;
+  wire [                  1:0] forward_count;
+  wire                         port_delay_valid;
+  wire [         `SQ_TI_W-1:0] port_delay;
+  wire [                 31:0] port_factor;
 
   // sequencer
-  wire [ 5:0] state;
-  wire        factor_port;
-  wire        factor_start;
-  wire [31:0] factor_numerator;
-  wire [31:0] factor_divisor;
-  wire        factor_write;
-  wire [31:0] factor_next;
-  wire        sync_write;
-  wire        sync_in_range_next;
-  wire        forward_write;
-  wire [ 1:0] forward_count_next;
-  wire        delay_write;
-  wire        round_trip_write;
-  wire        offset_write;
-  wire [ 7:0] evt_code;
+  wire [`SQ_DELAY_STATE_W-1:0] state;
+  wire                         factor_port;
+  wire                         factor_start;
+  wire [                 31:0] factor_numerator;
+  wire [                 31:0] factor_divisor;
+  wire                         factor_write;
+  wire [                 31:0] factor_next;
+  wire                         sync_write;
+  wire                         sync_in_range_next;
+  wire                         forward_write;
+  wire [                  1:0] forward_count_next;
+  wire                         delay_write;
+  wire                         round_trip_write;
+  wire                         offset_write;
+  wire [                  7:0] evt_code;
 
   // datapath
-  wire [47:0] diff_sec;
-  wire [65:0] acc;
-  wire [63:0] sample;
-  wire [63:0] interval;
-  wire [63:0] delay_next;
-  wire        diff_in_range;
-  wire        master_ordered;
-  wire        slave_ordered;
-  wire        within_one_ms;
-  wire        rt_positive;
-  wire        rt_limit_ok;
-  wire        mul_done;
-  wire        div_done;
-  wire [31:0] div_quotient;
-  wire        window_ready;
-  wire        median_done;
-  wire        outlier;
+  wire [        `SQ_SEC_W-1:0] diff_sec;
+  wire [                 65:0] acc;
+  wire [                 63:0] sample;
+  wire [                 63:0] interval;
+  wire [         `SQ_TI_W-1:0] delay_next;
+  wire                         diff_in_range;
+  wire                         master_ordered;
+  wire                         slave_ordered;
+  wire                         within_one_ms;
+  wire                         rt_positive;
+  wire                         rt_limit_ok;
+  wire                         mul_done;
+  wire                         div_done;
+  wire [                 31:0] div_quotient;
+  wire                         window_ready;
+  wire                         median_done;
+  wire                         outlier;
 
   sq_delay_queue #(
       .NUM_PORTS(NUM_PORTS)
@@ -186,7 +188,7 @@ module sq_delay_engine #(
       .t2_ns             (rec_slave_ns),
       .t2_frac           (rec_slave_frac),
       .t2_epoch          (rec_epoch),
-      .sync_correction   (rec_correction),
+      .correction        (rec_correction),
       .sync_interval_next(interval),
       .forward_write     (forward_write),
       .forward_count_next(forward_count_next),
@@ -204,7 +206,7 @@ module sq_delay_engine #(
       .sync_t2_ns        (sync_t2_ns),
       .sync_t2_frac      (sync_t2_frac),
       .sync_epoch        (sync_epoch),
-      .sync_corr         (sync_corr),
+      .sync_correction   (sync_correction),
       .sync_interval     (sync_interval),
       .sync_in_range     (sync_in_range),
       .forward_count     (forward_count),
@@ -293,7 +295,7 @@ module sq_delay_engine #(
       .sync_t2_sec     (sync_t2_sec),
       .sync_t2_ns      (sync_t2_ns),
       .sync_t2_frac    (sync_t2_frac),
-      .sync_corr       (sync_corr),
+      .sync_correction (sync_correction),
       .sync_interval   (sync_interval),
       .port_delay_valid(port_delay_valid),
       .port_delay      (port_delay),

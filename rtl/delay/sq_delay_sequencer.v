@@ -3,6 +3,8 @@
 // then takes one record at a time from the queue and steps it through the
 // arithmetic, the checks and the median window. The datapath modules decode
 // the state themselves, and per-port results are written through strobes.
+`include "sq_widths.vh"
+
 module sq_delay_sequencer #(
     parameter integer NUM_PORTS = 1
 ) (
@@ -15,16 +17,16 @@ module sq_delay_sequencer #(
     input wire                    time_valid,
 
     // record in work and its port
-    input  wire       rec_waiting,
-    output wire       rec_ready,
-    input  wire       rec_kind,
-    input  wire       rec_current,
-    input  wire [3:0] rec_epoch,
-    input  wire       sync_valid,
-    input  wire [3:0] sync_epoch,
-    input  wire       sync_in_range,
-    input  wire [1:0] forward_count,
-    input  wire       port_delay_valid,
+    input  wire                   rec_waiting,
+    output wire                   rec_ready,
+    input  wire                   rec_kind,
+    input  wire                   rec_current,
+    input  wire [`SQ_EPOCH_W-1:0] rec_epoch,
+    input  wire                   sync_valid,
+    input  wire [`SQ_EPOCH_W-1:0] sync_epoch,
+    input  wire                   sync_in_range,
+    input  wire [            1:0] forward_count,
+    input  wire                   port_delay_valid,
 
     // datapath status
     input wire        diff_negative,
@@ -41,8 +43,8 @@ module sq_delay_sequencer #(
     input wire        median_done,
     input wire        outlier,
 
-    output wire [5:0] state,
-    output wire       busy,
+    output wire [`SQ_DELAY_STATE_W-1:0] state,
+    output wire                         busy,
 
     // asymmetry factor
     output wire        factor_port,
@@ -61,17 +63,17 @@ module sq_delay_sequencer #(
     output wire       round_trip_write,
     output wire       offset_write,
 
-    output wire        off_valid,
-    output wire        off_outlier,
-    output wire        evt_order_error,
-    output wire        evt_rt_outlier,
-    output wire        evt_off_outlier,
-    output wire        evt_range_fault,
-    output wire        evt_forward_set,
-    output wire [ 7:0] evt_code,
-    output wire [31:0] cnt_epoch_discard,
-    output wire [31:0] cnt_outlier,
-    output wire [31:0] cnt_order_error
+    output wire                      off_valid,
+    output wire                      off_outlier,
+    output wire                      evt_order_error,
+    output wire                      evt_rt_outlier,
+    output wire                      evt_off_outlier,
+    output wire                      evt_range_fault,
+    output wire                      evt_forward_set,
+    output wire [`SQ_EVT_CODE_W-1:0] evt_code,
+    output wire [              31:0] cnt_epoch_discard,
+    output wire [              31:0] cnt_outlier,
+    output wire [              31:0] cnt_order_error
 );
 
   `include "sq_delay_states.vh"
@@ -101,9 +103,9 @@ module sq_delay_sequencer #(
   reg                    evt_range_reg;
   reg                    evt_forward_set_reg;
   reg         [     7:0] evt_code_reg;
-  reg                    inc_epoch_discard;
-  reg                    inc_outlier;
-  reg                    inc_order_error;
+  reg                    inc_epoch_discard_reg;
+  reg                    inc_outlier_reg;
+  reg                    inc_order_error_reg;
 
   wire signed [    31:0] asymmetry;
   wire                   asymmetry_above_floor;
@@ -175,31 +177,31 @@ module sq_delay_sequencer #(
 
   always @(posedge clk) begin
     if (rst) begin
-      state_reg           <= ST_IDLE;
-      q_port_reg          <= 1'b0;
-      q_pending_reg       <= 1'b1;
-      disagree_reg        <= 1'b0;
-      off_valid_reg       <= 1'b0;
-      off_outlier_reg     <= 1'b0;
-      evt_order_reg       <= 1'b0;
-      evt_rt_outlier_reg  <= 1'b0;
-      evt_off_outlier_reg <= 1'b0;
-      evt_range_reg       <= 1'b0;
-      evt_forward_set_reg <= 1'b0;
-      evt_code_reg        <= 8'd0;
-      inc_epoch_discard   <= 1'b0;
-      inc_outlier         <= 1'b0;
-      inc_order_error     <= 1'b0;
+      state_reg             <= ST_IDLE;
+      q_port_reg            <= 1'b0;
+      q_pending_reg         <= 1'b1;
+      disagree_reg          <= 1'b0;
+      off_valid_reg         <= 1'b0;
+      off_outlier_reg       <= 1'b0;
+      evt_order_reg         <= 1'b0;
+      evt_rt_outlier_reg    <= 1'b0;
+      evt_off_outlier_reg   <= 1'b0;
+      evt_range_reg         <= 1'b0;
+      evt_forward_set_reg   <= 1'b0;
+      evt_code_reg          <= 8'd0;
+      inc_epoch_discard_reg <= 1'b0;
+      inc_outlier_reg       <= 1'b0;
+      inc_order_error_reg   <= 1'b0;
     end else begin
-      off_valid_reg       <= 1'b0;
-      evt_order_reg       <= 1'b0;
-      evt_rt_outlier_reg  <= 1'b0;
-      evt_off_outlier_reg <= 1'b0;
-      evt_range_reg       <= 1'b0;
-      evt_forward_set_reg <= 1'b0;
-      inc_epoch_discard   <= 1'b0;
-      inc_outlier         <= 1'b0;
-      inc_order_error     <= 1'b0;
+      off_valid_reg         <= 1'b0;
+      evt_order_reg         <= 1'b0;
+      evt_rt_outlier_reg    <= 1'b0;
+      evt_off_outlier_reg   <= 1'b0;
+      evt_range_reg         <= 1'b0;
+      evt_forward_set_reg   <= 1'b0;
+      inc_epoch_discard_reg <= 1'b0;
+      inc_outlier_reg       <= 1'b0;
+      inc_order_error_reg   <= 1'b0;
 
       if (cfg_commit) begin
         q_pending_reg <= 1'b1;
@@ -372,13 +374,13 @@ module sq_delay_sequencer #(
           if (!sync_valid) begin
             state_reg <= ST_IDLE;
           end else if (rec_epoch != sync_epoch) begin
-            inc_epoch_discard <= rec_current;
-            state_reg         <= ST_IDLE;
+            inc_epoch_discard_reg <= rec_current;
+            state_reg             <= ST_IDLE;
           end else if (!master_ordered || !slave_ordered) begin
-            evt_order_reg   <= rec_current;
-            inc_order_error <= rec_current;
-            evt_code_reg    <= !master_ordered ? ORDER_MASTER : ORDER_SLAVE;
-            state_reg       <= ST_IDLE;
+            evt_order_reg       <= rec_current;
+            inc_order_error_reg <= rec_current;
+            evt_code_reg        <= !master_ordered ? ORDER_MASTER : ORDER_SLAVE;
+            state_reg           <= ST_IDLE;
           end else begin
             state_reg <= ST_D_DIFF;
           end
@@ -425,10 +427,10 @@ module sq_delay_sequencer #(
 
         ST_D_RT_CHECK: begin
           if (!rt_positive) begin
-            evt_order_reg   <= rec_current;
-            inc_order_error <= rec_current;
-            evt_code_reg    <= ORDER_ROUND_TRIP;
-            state_reg       <= ST_IDLE;
+            evt_order_reg       <= rec_current;
+            inc_order_error_reg <= rec_current;
+            evt_code_reg        <= ORDER_ROUND_TRIP;
+            state_reg           <= ST_IDLE;
           end else if (!rt_limit_ok) begin
             evt_range_reg <= rec_current;
             evt_code_reg  <= RANGE_ROUND_TRIP;
@@ -462,11 +464,11 @@ module sq_delay_sequencer #(
             off_valid_reg       <= rec_current;
             off_outlier_reg     <= outlier;
             evt_off_outlier_reg <= rec_current && outlier;
-            inc_outlier         <= rec_current && outlier;
+            inc_outlier_reg     <= rec_current && outlier;
             state_reg           <= ST_IDLE;
           end else begin
             evt_rt_outlier_reg <= rec_current && outlier;
-            inc_outlier        <= rec_current && outlier;
+            inc_outlier_reg    <= rec_current && outlier;
             state_reg          <= outlier ? ST_IDLE : ST_D_FIXED;
           end
         end
@@ -510,7 +512,7 @@ module sq_delay_sequencer #(
       .clk      (clk),
       .rst      (rst),
       .clear    (cnt_clear),
-      .increment(inc_epoch_discard),
+      .increment(inc_epoch_discard_reg),
       .count    (cnt_epoch_discard)
   );
 
@@ -518,7 +520,7 @@ module sq_delay_sequencer #(
       .clk      (clk),
       .rst      (rst),
       .clear    (cnt_clear),
-      .increment(inc_outlier),
+      .increment(inc_outlier_reg),
       .count    (cnt_outlier)
   );
 
@@ -526,7 +528,7 @@ module sq_delay_sequencer #(
       .clk      (clk),
       .rst      (rst),
       .clear    (cnt_clear),
-      .increment(inc_order_error),
+      .increment(inc_order_error_reg),
       .count    (cnt_order_error)
   );
 

@@ -4,21 +4,23 @@
 // SerDes port, is returned with the frame's tag once the frame has been sent
 // whole. With the link down, or when a source runs dry inside a frame, the
 // frame is cut or discarded and its tag comes back aborted.
+`include "sq_widths.vh"
+
 module sq_mac_tx (
     input wire clk,
     input wire rst,
 
-    input  wire        s_ptp_valid,
-    output wire        s_ptp_ready,
-    input  wire [15:0] s_ptp_data,
+    input  wire                 s_ptp_valid,
+    output wire                 s_ptp_ready,
+    input  wire [         15:0] s_ptp_data,
     // Frames are delimited by last alone, and a word always carries its
     // low octet, so first and keep[0] are not looked at.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire        s_ptp_first,
-    input  wire        s_ptp_last,
-    input  wire [ 1:0] s_ptp_keep,
-    input  wire        s_ptp_tag_valid,
-    input  wire [ 2:0] s_ptp_tag,
+    input  wire                 s_ptp_first,
+    input  wire                 s_ptp_last,
+    input  wire [          1:0] s_ptp_keep,
+    input  wire                 s_ptp_tag_valid,
+    input  wire [`SQ_TAG_W-1:0] s_ptp_tag,
 
     input  wire        s_host_valid,
     output wire        s_host_ready,
@@ -28,19 +30,19 @@ module sq_mac_tx (
     input  wire [ 1:0] s_host_keep,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    input wire        link_up,
-    input wire [93:0] tod,
-    input wire [ 3:0] tod_epoch,
+    input wire                   link_up,
+    input wire [   `SQ_TS_W-1:0] tod,
+    input wire [`SQ_EPOCH_W-1:0] tod_epoch,
 
     output wire [ 1:0] tx_en,
     output wire [ 1:0] tx_er,
     output wire [15:0] txd,
 
-    output wire        tx_cpl_valid,
-    output wire [ 2:0] tx_cpl_tag,
-    output wire        tx_cpl_abort,
-    output wire [93:0] tx_cpl_ts,
-    output wire [ 3:0] tx_cpl_epoch,
+    output wire                   tx_cpl_valid,
+    output wire [  `SQ_TAG_W-1:0] tx_cpl_tag,
+    output wire                   tx_cpl_abort,
+    output wire [   `SQ_TS_W-1:0] tx_cpl_ts,
+    output wire [`SQ_EPOCH_W-1:0] tx_cpl_epoch,
 
     input  wire        cnt_clear,
     output wire [31:0] cnt_tx_frames,
@@ -67,62 +69,62 @@ module sq_mac_tx (
   // SFD on lane 1, SQ_PCS_TX_LATENCY cycles to the SerDes port
   localparam integer TS_OFFSET_NS = SQ_PCS_TX_LATENCY * 16 + 8;
 
-  reg  [        2:0] state_reg;
-  reg  [        2:0] state_next;
-  reg  [        2:0] step_reg;
-  reg  [        2:0] step_next;
-  reg                source_host_reg;
-  reg                source_host_next;
-  reg                tag_pending_reg;
-  reg                tag_pending_next;
-  reg  [        2:0] tag_reg;
-  reg  [        2:0] tag_next;
-  reg                link_drop_reg;
-  reg                link_drop_next;
-  reg  [        5:0] octet_count_reg;
-  reg  [        5:0] octet_count_next;
-  reg  [       31:0] crc_reg;
-  reg  [       31:0] crc_next;
-  reg  [       31:0] fcs_reg;
-  reg  [       31:0] fcs_next;
-  reg                fcs_odd_reg;
-  reg                fcs_odd_next;
+  reg  [           2:0] state_reg;
+  reg  [           2:0] state_next;
+  reg  [           2:0] step_reg;
+  reg  [           2:0] step_next;
+  reg                   source_host_reg;
+  reg                   source_host_next;
+  reg                   tag_pending_reg;
+  reg                   tag_pending_next;
+  reg  [           2:0] tag_reg;
+  reg  [           2:0] tag_next;
+  reg                   link_drop_reg;
+  reg                   link_drop_next;
+  reg  [           5:0] octet_count_reg;
+  reg  [           5:0] octet_count_next;
+  reg  [          31:0] crc_reg;
+  reg  [          31:0] crc_next;
+  reg  [          31:0] fcs_reg;
+  reg  [          31:0] fcs_next;
+  reg                   fcs_odd_reg;
+  reg                   fcs_odd_next;
 
-  reg  [        1:0] tx_en_reg;
-  reg  [        1:0] tx_en_next;
-  reg  [        1:0] tx_er_reg;
-  reg  [        1:0] tx_er_next;
-  reg  [       15:0] txd_reg;
-  reg  [       15:0] txd_next;
-  reg                sfd_out_reg;
-  reg                sfd_out_next;
+  reg  [           1:0] tx_en_reg;
+  reg  [           1:0] tx_en_next;
+  reg  [           1:0] tx_er_reg;
+  reg  [           1:0] tx_er_next;
+  reg  [          15:0] txd_reg;
+  reg  [          15:0] txd_next;
+  reg                   sfd_out_reg;
+  reg                   sfd_out_next;
 
-  reg                done;
-  reg                done_abort;
-  reg                crc_update;
-  reg  [       15:0] crc_data;
-  reg                crc_two_octets;
-  wire [       31:0] crc_result;
+  reg                   done;
+  reg                   done_abort;
+  reg                   crc_update;
+  reg  [          15:0] crc_data;
+  reg                   crc_two_octets;
+  wire [          31:0] crc_result;
 
-  wire               in_valid;
-  wire [       15:0] in_data;
-  wire               in_last;
-  wire               in_two_octets;
-  wire               in_ready;
-  wire [        6:0] octets_after_word;
+  wire                  in_valid;
+  wire [          15:0] in_data;
+  wire                  in_last;
+  wire                  in_two_octets;
+  wire                  in_ready;
+  wire [           6:0] octets_after_word;
 
-  reg  [SQ_TS_W-1:0] sfd_tod_reg;
-  reg  [        3:0] sfd_epoch_reg;
-  reg  [SQ_TS_W-1:0] ts_reg;
-  reg  [        3:0] ts_epoch_reg;
-  wire [  SQ_NS_W:0] ts_ns_sum;
-  wire [  SQ_NS_W:0] ts_ns_wrapped;
+  reg  [   SQ_TS_W-1:0] sfd_tod_reg;
+  reg  [SQ_EPOCH_W-1:0] sfd_epoch_reg;
+  reg  [   SQ_TS_W-1:0] ts_reg;
+  reg  [SQ_EPOCH_W-1:0] ts_epoch_reg;
+  wire [     SQ_NS_W:0] ts_ns_sum;
+  wire [     SQ_NS_W:0] ts_ns_wrapped;
 
-  reg                cpl_valid_reg;
-  reg  [        2:0] cpl_tag_reg;
-  reg                cpl_abort_reg;
-  reg  [SQ_TS_W-1:0] cpl_ts_reg;
-  reg  [        3:0] cpl_epoch_reg;
+  reg                   cpl_valid_reg;
+  reg  [           2:0] cpl_tag_reg;
+  reg                   cpl_abort_reg;
+  reg  [   SQ_TS_W-1:0] cpl_ts_reg;
+  reg  [SQ_EPOCH_W-1:0] cpl_epoch_reg;
 
   // selected source
   assign in_valid = source_host_reg ? s_host_valid : s_ptp_valid;

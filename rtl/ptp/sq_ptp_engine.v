@@ -2,6 +2,8 @@
 // counters. The master side has priority at the builder, because the slave
 // side only sends Delay_Req and the two are rarely active together.
 
+`include "sq_widths.vh"
+
 module sq_ptp_engine #(
     parameter integer PORT = 0
 ) (
@@ -9,78 +11,78 @@ module sq_ptp_engine #(
     input wire rst,
 
     // configuration
-    input wire        cfg_transport,
-    input wire [ 7:0] cfg_domain,
-    input wire [47:0] cfg_mac_addr,
-    input wire [31:0] cfg_ip_addr,
-    input wire [63:0] cfg_clock_identity,
-    input wire [31:0] cfg_sync_interval,
-    input wire [31:0] cfg_announce_interval,
-    input wire [ 7:0] cfg_log_sync_interval,
-    input wire [ 7:0] cfg_log_announce_interval,
-    input wire [31:0] cfg_delay_req_delay,
+    input wire                      cfg_transport,
+    input wire [               7:0] cfg_domain,
+    input wire [              47:0] cfg_mac_addr,
+    input wire [              31:0] cfg_ip_addr,
+    input wire [`SQ_CLOCK_ID_W-1:0] cfg_clock_identity,
+    input wire [              31:0] cfg_sync_interval,
+    input wire [              31:0] cfg_announce_interval,
+    input wire [               7:0] cfg_log_sync_interval,
+    input wire [               7:0] cfg_log_announce_interval,
+    input wire [              31:0] cfg_delay_req_delay,
 
     // port selection
-    input  wire [  3:0] port_state,
-    input  wire [ 79:0] parent_port_id,
-    input  wire [  7:0] ds_priority1,
-    input  wire [  7:0] ds_clock_class,
-    input  wire [  7:0] ds_clock_accuracy,
-    input  wire [ 15:0] ds_variance,
-    input  wire [  7:0] ds_priority2,
-    input  wire [ 63:0] ds_gm_identity,
-    input  wire [ 15:0] ds_steps_removed,
-    input  wire [ 15:0] ds_utc_offset,
-    input  wire [  7:0] ds_time_source,
-    input  wire [ 15:0] ds_flags,
-    output reg          ann_valid,
-    output reg  [247:0] ann_record,
-    output wire         sync_seen_valid,
-    output wire [ 79:0] sync_seen_src,
-    output wire         sync_pair_valid,
-    output wire [ 79:0] sync_pair_src,
+    input  wire [      `SQ_PS_W-1:0] port_state,
+    input  wire [ `SQ_PORT_ID_W-1:0] parent_port_id,
+    input  wire [               7:0] ds_priority1,
+    input  wire [               7:0] ds_clock_class,
+    input  wire [               7:0] ds_clock_accuracy,
+    input  wire [              15:0] ds_variance,
+    input  wire [               7:0] ds_priority2,
+    input  wire [`SQ_CLOCK_ID_W-1:0] ds_gm_identity,
+    input  wire [              15:0] ds_steps_removed,
+    input  wire [              15:0] ds_utc_offset,
+    input  wire [               7:0] ds_time_source,
+    input  wire [              15:0] ds_flags,
+    output wire                      ann_valid,
+    output wire [     `SQ_ANN_W-1:0] ann_record,
+    output wire                      sync_seen_valid,
+    output wire [ `SQ_PORT_ID_W-1:0] sync_seen_src,
+    output wire                      sync_pair_valid,
+    output wire [ `SQ_PORT_ID_W-1:0] sync_pair_src,
 
     // RX frame bus from the MAC
-    input wire        s_rx_valid,
-    input wire        s_rx_first,
-    input wire        s_rx_last,
-    input wire [15:0] s_rx_data,
-    input wire [ 1:0] s_rx_keep,
-    input wire [ 3:0] s_rx_status,
-    input wire [93:0] s_rx_ts,
-    input wire [ 3:0] s_rx_ts_epoch,
-    input wire        s_rx_ts_valid,
+    input wire                       s_rx_valid,
+    input wire                       s_rx_first,
+    input wire                       s_rx_last,
+    input wire [               15:0] s_rx_data,
+    input wire [                1:0] s_rx_keep,
+    input wire [`SQ_RX_STATUS_W-1:0] s_rx_status,
+    input wire [       `SQ_TS_W-1:0] s_rx_ts,
+    input wire [    `SQ_EPOCH_W-1:0] s_rx_ts_epoch,
+    input wire                       s_rx_ts_valid,
 
     // host decision
     output wire host_fwd_valid,
     output wire host_fwd,
 
     // TX frame bus to the MAC
-    output wire        m_tx_valid,
-    input  wire        m_tx_ready,
-    output wire [15:0] m_tx_data,
-    output wire        m_tx_first,
-    output wire        m_tx_last,
-    output wire [ 1:0] m_tx_keep,
-    output wire        m_tx_tag_valid,
-    output wire [ 2:0] m_tx_tag,
+    output wire                 m_tx_valid,
+    input  wire                 m_tx_ready,
+    output wire [         15:0] m_tx_data,
+    output wire                 m_tx_first,
+    output wire                 m_tx_last,
+    output wire [          1:0] m_tx_keep,
+    output wire                 m_tx_tag_valid,
+    output wire [`SQ_TAG_W-1:0] m_tx_tag,
 
     // TX completions
-    input wire        tx_cpl_valid,
-    input wire [ 2:0] tx_cpl_tag,
-    input wire        tx_cpl_abort,
-    input wire [93:0] tx_cpl_ts,
-    input wire [ 3:0] tx_cpl_epoch,
+    input wire                   tx_cpl_valid,
+    input wire [  `SQ_TAG_W-1:0] tx_cpl_tag,
+    input wire                   tx_cpl_abort,
+    input wire [   `SQ_TS_W-1:0] tx_cpl_ts,
+    input wire [`SQ_EPOCH_W-1:0] tx_cpl_epoch,
 
     // exchange records to the delay engine
-    output wire        xr_valid,
-    output wire        xr_port,
-    output wire        xr_kind,
-    output wire [77:0] xr_master_ts,
-    output wire [93:0] xr_slave_ts,
-    output wire [ 3:0] xr_slave_epoch,
-    output wire [63:0] xr_correction,
-    output wire [15:0] xr_seq_id,
+    output wire                            xr_valid,
+    output wire                            xr_port,
+    output wire                            xr_kind,
+    output wire [`SQ_SEC_W + `SQ_NS_W-1:0] xr_master_ts,
+    output wire [            `SQ_TS_W-1:0] xr_slave_ts,
+    output wire [         `SQ_EPOCH_W-1:0] xr_slave_epoch,
+    output wire [            `SQ_TI_W-1:0] xr_correction,
+    output wire [                    15:0] xr_seq_id,
 
     // events
     output wire        evt_followup_lost,
@@ -102,6 +104,9 @@ module sq_ptp_engine #(
 );
 
   `include "sq_defs.vh"
+
+  reg  [   `SQ_ANN_W-1:0] ann_record_reg;
+  reg                     ann_valid_reg;
 
   // parsed message
   wire                    msg_valid;
@@ -168,15 +173,15 @@ module sq_ptp_engine #(
   // Announce records go to port selection in every state
   always @(posedge clk) begin
     if (rst) begin
-      ann_valid <= 1'b0;
+      ann_valid_reg <= 1'b0;
     end else begin
-      ann_valid <= msg_valid && msg_type == SQ_MSG_ANNOUNCE;
+      ann_valid_reg <= msg_valid && msg_type == SQ_MSG_ANNOUNCE;
     end
   end
 
   always @(posedge clk) begin
     if (msg_valid && msg_type == SQ_MSG_ANNOUNCE) begin
-      ann_record <= msg_announce;
+      ann_record_reg <= msg_announce;
     end
   end
 
@@ -357,5 +362,8 @@ module sq_ptp_engine #(
       .increment(tx_cpl_valid && tx_cpl_abort),
       .count    (cnt_tx_abort)
   );
+
+  assign ann_record = ann_record_reg;
+  assign ann_valid  = ann_valid_reg;
 
 endmodule

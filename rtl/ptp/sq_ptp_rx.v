@@ -1,10 +1,12 @@
-// PTP frame parser. We follow the RX frame bus word by word at line rate,
-// capture the network headers and the PTP fields at fixed word positions, and
-// judge the frame in the cycle after its last word. Two cycles after last, a
-// handled message of our transport and domain with clean MAC status is
-// released as a record, and every frame gets its host decision. The field
-// registers hold their values for at least six more cycles, because the next
-// frame reaches its PTP words no earlier than that.
+// PTP frame parser. We follow the RX frame bus at line rate, capture the
+// network headers and the PTP fields at fixed word positions, and judge the
+// frame in the cycle after its last word. A message of our transport and
+// domain with clean MAC status leaves as a record two cycles after the last
+// word, and every frame gets its host decision. The field registers may hold
+// their values that long because the next frame reaches its PTP words at least
+// six cycles later.
+
+`include "sq_widths.vh"
 
 module sq_ptp_rx (
     input wire clk,
@@ -13,34 +15,34 @@ module sq_ptp_rx (
     input wire       cfg_transport,
     input wire [7:0] cfg_domain,
 
-    input wire        s_rx_valid,
-    input wire        s_rx_first,
-    input wire        s_rx_last,
-    input wire [15:0] s_rx_data,
+    input wire                       s_rx_valid,
+    input wire                       s_rx_first,
+    input wire                       s_rx_last,
+    input wire [               15:0] s_rx_data,
     // keep[0] is high on every word
     /* verilator lint_off UNUSEDSIGNAL */
-    input wire [ 1:0] s_rx_keep,
+    input wire [                1:0] s_rx_keep,
     /* verilator lint_on UNUSEDSIGNAL */
-    input wire [ 3:0] s_rx_status,
-    input wire [93:0] s_rx_ts,
-    input wire [ 3:0] s_rx_ts_epoch,
-    input wire        s_rx_ts_valid,
+    input wire [`SQ_RX_STATUS_W-1:0] s_rx_status,
+    input wire [       `SQ_TS_W-1:0] s_rx_ts,
+    input wire [    `SQ_EPOCH_W-1:0] s_rx_ts_epoch,
+    input wire                       s_rx_ts_valid,
 
-    output reg host_fwd_valid,
-    output reg host_fwd,
+    output wire host_fwd_valid,
+    output wire host_fwd,
 
-    output reg          msg_valid,
-    output wire [  3:0] msg_type,
-    output wire [ 15:0] msg_seq,
-    output wire [ 79:0] msg_source,
-    output wire [ 63:0] msg_correction,
-    output wire [ 47:0] msg_ts_sec,
-    output wire [ 31:0] msg_ts_ns,
-    output wire [ 79:0] msg_requesting,
-    output wire [247:0] msg_announce,
-    output wire [ 93:0] msg_rx_ts,
-    output wire [  3:0] msg_rx_epoch,
-    output wire         msg_rx_ts_valid
+    output wire                     msg_valid,
+    output wire [              3:0] msg_type,
+    output wire [             15:0] msg_seq,
+    output wire [`SQ_PORT_ID_W-1:0] msg_source,
+    output wire [     `SQ_TI_W-1:0] msg_correction,
+    output wire [    `SQ_SEC_W-1:0] msg_ts_sec,
+    output wire [             31:0] msg_ts_ns,
+    output wire [`SQ_PORT_ID_W-1:0] msg_requesting,
+    output wire [    `SQ_ANN_W-1:0] msg_announce,
+    output wire [     `SQ_TS_W-1:0] msg_rx_ts,
+    output wire [  `SQ_EPOCH_W-1:0] msg_rx_epoch,
+    output wire                     msg_rx_ts_valid
 );
 
   `include "sq_defs.vh"
@@ -87,6 +89,10 @@ module sq_ptp_rx (
 
   // tail holds message bytes 44 to 63, first byte in the top bits
   localparam integer TAIL_W = 160;
+
+  reg                       host_fwd_reg;
+  reg                       host_fwd_valid_reg;
+  reg                       msg_valid_reg;
 
   // word position
   reg                       in_frame_reg;
@@ -199,7 +205,8 @@ module sq_ptp_rx (
         PTP_CORRECTION, PTP_CORRECTION + 6'd1, PTP_CORRECTION + 6'd2, PTP_CORRECTION + 6'd3: begin
           correction_reg <= {correction_reg[47:0], word_be};
         end
-        PTP_SOURCE, PTP_SOURCE + 6'd1, PTP_SOURCE + 6'd2, PTP_SOURCE + 6'd3, PTP_SOURCE + 6'd4: begin
+        PTP_SOURCE, PTP_SOURCE + 6'd1, PTP_SOURCE + 6'd2, PTP_SOURCE + 6'd3,
+        PTP_SOURCE + 6'd4: begin
           source_reg <= {source_reg[63:0], word_be};
         end
         PTP_SEQ: seq_reg <= word_be;
@@ -255,10 +262,11 @@ module sq_ptp_rx (
 
   // frame decision
   wire l2_ok = !transport_reg && ethertype_reg == ETHERTYPE_PTP;
-  wire port_ok = type_reg[3] ? (udp_port_reg == UDP_PORT_GENERAL) : (udp_port_reg == UDP_PORT_EVENT);
-  wire udp_ok = transport_reg && ethertype_reg == ETHERTYPE_IPV4 && ip_version_reg == IP_VERSION_IHL &&
-      ip_fragment_reg == 14'd0 && ip_protocol_reg == IP_PROTOCOL_UDP && ip_sum_reg == 16'hFFFF &&
-      port_ok;
+  wire port_ok =
+      type_reg[3] ? (udp_port_reg == UDP_PORT_GENERAL) : (udp_port_reg == UDP_PORT_EVENT);
+  wire udp_ok = transport_reg && ethertype_reg == ETHERTYPE_IPV4 &&
+      ip_version_reg == IP_VERSION_IHL && ip_fragment_reg == 14'd0 &&
+      ip_protocol_reg == IP_PROTOCOL_UDP && ip_sum_reg == 16'hFFFF && port_ok;
   wire header_ok = version_reg == PTP_VERSION && domain_reg == cfg_domain;
 
   reg known_type;
@@ -279,14 +287,14 @@ module sq_ptp_rx (
 
   always @(posedge clk) begin
     if (rst) begin
-      host_fwd_valid <= 1'b0;
-      host_fwd       <= 1'b0;
-      msg_valid      <= 1'b0;
+      host_fwd_valid_reg <= 1'b0;
+      host_fwd_reg       <= 1'b0;
+      msg_valid_reg      <= 1'b0;
     end else begin
-      host_fwd_valid <= end_reg;
-      msg_valid      <= end_reg && handled && status_reg == {SQ_RX_STATUS_W{1'b0}};
+      host_fwd_valid_reg <= end_reg;
+      msg_valid_reg      <= end_reg && handled && status_reg == {SQ_RX_STATUS_W{1'b0}};
       if (end_reg) begin
-        host_fwd <= !handled;
+        host_fwd_reg <= !handled;
       end
     end
   end
@@ -327,5 +335,9 @@ module sq_ptp_rx (
     ann_time_source,
     flags_reg
   };
+
+  assign host_fwd = host_fwd_reg;
+  assign host_fwd_valid = host_fwd_valid_reg;
+  assign msg_valid = msg_valid_reg;
 
 endmodule

@@ -1,9 +1,10 @@
-// PTP frame builder. A request is latched whole and then the frame is read
+// PTP frame builder. A request is latched whole and the frame is then read
 // out one 16-bit word per cycle from a word table over the latched fields,
-// with the L2 or the Ethernet, IPv4 and UDP headers in front. The output word
-// sits in a register that advances whenever the MAC takes it. The IPv4 header
+// behind the L2 or the Ethernet, IPv4 and UDP headers. The IPv4 header
 // checksum is summed from the latched length and the configured source
 // address, and the UDP checksum is sent as zero.
+
+`include "sq_widths.vh"
 
 module sq_ptp_tx #(
     parameter integer PORT = 0
@@ -11,44 +12,44 @@ module sq_ptp_tx #(
     input wire clk,
     input wire rst,
 
-    input wire        cfg_transport,
-    input wire [ 7:0] cfg_domain,
-    input wire [47:0] cfg_mac_addr,
-    input wire [31:0] cfg_ip_addr,
-    input wire [63:0] cfg_clock_identity,
-    input wire [ 7:0] cfg_log_sync_interval,
-    input wire [ 7:0] cfg_log_announce_interval,
+    input wire                      cfg_transport,
+    input wire [               7:0] cfg_domain,
+    input wire [              47:0] cfg_mac_addr,
+    input wire [              31:0] cfg_ip_addr,
+    input wire [`SQ_CLOCK_ID_W-1:0] cfg_clock_identity,
+    input wire [               7:0] cfg_log_sync_interval,
+    input wire [               7:0] cfg_log_announce_interval,
 
-    input wire [ 7:0] ds_priority1,
-    input wire [ 7:0] ds_clock_class,
-    input wire [ 7:0] ds_clock_accuracy,
+    input wire [7:0] ds_priority1,
+    input wire [7:0] ds_clock_class,
+    input wire [7:0] ds_clock_accuracy,
     input wire [15:0] ds_variance,
-    input wire [ 7:0] ds_priority2,
-    input wire [63:0] ds_gm_identity,
+    input wire [7:0] ds_priority2,
+    input wire [`SQ_CLOCK_ID_W-1:0] ds_gm_identity,
     input wire [15:0] ds_steps_removed,
     input wire [15:0] ds_utc_offset,
-    input wire [ 7:0] ds_time_source,
+    input wire [7:0] ds_time_source,
     input wire [15:0] ds_flags,
 
-    input  wire        req_valid,
-    output wire        req_ready,
-    input  wire [ 3:0] req_type,
-    input  wire [15:0] req_seq,
-    input  wire        req_tag_valid,
-    input  wire [ 2:0] req_tag,
-    input  wire [47:0] req_ts_sec,
-    input  wire [29:0] req_ts_ns,
-    input  wire [63:0] req_correction,
-    input  wire [79:0] req_requesting,
+    input  wire                     req_valid,
+    output wire                     req_ready,
+    input  wire [              3:0] req_type,
+    input  wire [             15:0] req_seq,
+    input  wire                     req_tag_valid,
+    input  wire [    `SQ_TAG_W-1:0] req_tag,
+    input  wire [    `SQ_SEC_W-1:0] req_ts_sec,
+    input  wire [     `SQ_NS_W-1:0] req_ts_ns,
+    input  wire [     `SQ_TI_W-1:0] req_correction,
+    input  wire [`SQ_PORT_ID_W-1:0] req_requesting,
 
-    output reg         m_tx_valid,
-    input  wire        m_tx_ready,
-    output reg  [15:0] m_tx_data,
-    output reg         m_tx_first,
-    output reg         m_tx_last,
-    output wire [ 1:0] m_tx_keep,
-    output reg         m_tx_tag_valid,
-    output reg  [ 2:0] m_tx_tag
+    output wire                 m_tx_valid,
+    input  wire                 m_tx_ready,
+    output wire [         15:0] m_tx_data,
+    output wire                 m_tx_first,
+    output wire                 m_tx_last,
+    output wire [          1:0] m_tx_keep,
+    output wire                 m_tx_tag_valid,
+    output wire [`SQ_TAG_W-1:0] m_tx_tag
 );
 
   `include "sq_defs.vh"
@@ -91,6 +92,13 @@ module sq_ptp_tx #(
   localparam [7:0] CONTROL_OTHER = 8'd5;
   localparam [7:0] LOG_INTERVAL_UNSPECIFIED = 8'h7F;
 
+  reg  [             15:0] m_tx_data_reg;
+  reg                      m_tx_first_reg;
+  reg                      m_tx_last_reg;
+  reg  [    `SQ_TAG_W-1:0] m_tx_tag_reg;
+  reg                      m_tx_tag_valid_reg;
+  reg                      m_tx_valid_reg;
+
   // latched request
   reg                      busy_reg;
   reg                      transport_reg;
@@ -117,7 +125,7 @@ module sq_ptp_tx #(
   reg  [             15:0] ann_flags_reg;
 
   wire                     accept = req_valid && !busy_reg;
-  wire                     advance = !m_tx_valid || m_tx_ready;
+  wire                     advance = !m_tx_valid_reg || m_tx_ready;
   wire                     event_message = !type_reg[3];
 
   assign req_ready = !busy_reg;
@@ -299,20 +307,27 @@ module sq_ptp_tx #(
   // output register
   always @(posedge clk) begin
     if (rst) begin
-      m_tx_valid     <= 1'b0;
-      m_tx_first     <= 1'b0;
-      m_tx_last      <= 1'b0;
-      m_tx_tag_valid <= 1'b0;
-      m_tx_tag       <= 3'd0;
-      m_tx_data      <= 16'h0000;
+      m_tx_valid_reg     <= 1'b0;
+      m_tx_first_reg     <= 1'b0;
+      m_tx_last_reg      <= 1'b0;
+      m_tx_tag_valid_reg <= 1'b0;
+      m_tx_tag_reg       <= 3'd0;
+      m_tx_data_reg      <= 16'h0000;
     end else if (advance) begin
-      m_tx_valid     <= busy_reg;
-      m_tx_first     <= busy_reg && word_reg == {WORD_W{1'b0}};
-      m_tx_last      <= busy_reg && word_reg == last_word;
-      m_tx_tag_valid <= busy_reg && word_reg == {WORD_W{1'b0}} && tag_valid_reg;
-      m_tx_tag       <= tag_reg;
-      m_tx_data      <= {word_be[7:0], word_be[15:8]};
+      m_tx_valid_reg     <= busy_reg;
+      m_tx_first_reg     <= busy_reg && word_reg == {WORD_W{1'b0}};
+      m_tx_last_reg      <= busy_reg && word_reg == last_word;
+      m_tx_tag_valid_reg <= busy_reg && word_reg == {WORD_W{1'b0}} && tag_valid_reg;
+      m_tx_tag_reg       <= tag_reg;
+      m_tx_data_reg      <= {word_be[7:0], word_be[15:8]};
     end
   end
+
+  assign m_tx_data = m_tx_data_reg;
+  assign m_tx_first = m_tx_first_reg;
+  assign m_tx_last = m_tx_last_reg;
+  assign m_tx_tag = m_tx_tag_reg;
+  assign m_tx_tag_valid = m_tx_tag_valid_reg;
+  assign m_tx_valid = m_tx_valid_reg;
 
 endmodule

@@ -3,6 +3,8 @@
 // modules of their own. This level holds the APB phases, the registers that
 // act at once (commands, interrupt mask, time-of-day set and step) and the
 // fields of the active configuration.
+`include "sq_widths.vh"
+
 module sq_regs #(
     parameter integer NUM_PORTS = 1,
     parameter integer DMTD_LOG2N = 14,
@@ -52,64 +54,64 @@ module sq_regs #(
     output wire                 ext_overflow_clear,
     output wire                 evt_pop,
     output wire                 host_set_valid,
-    output wire [         47:0] host_set_sec,
-    output wire [         29:0] host_set_ns,
+    output wire [`SQ_SEC_W-1:0] host_set_sec,
+    output wire [ `SQ_NS_W-1:0] host_set_ns,
     output wire                 host_step_valid,
     output wire [         63:0] host_step_ns,
     output wire [NUM_PORTS-1:0] an_restart,
 
     // interrupt status, kept by the fault manager
-    input  wire [6:0] sts_irq_status,
-    output wire [6:0] irq_w1c_value,
-    output wire       irq_w1c_strobe,
-    output wire [6:0] cfg_irq_mask,
+    input  wire [`SQ_IRQ_W-1:0] sts_irq_status,
+    output wire [`SQ_IRQ_W-1:0] irq_w1c_value,
+    output wire                 irq_w1c_strobe,
+    output wire [`SQ_IRQ_W-1:0] cfg_irq_mask,
 
     // global configuration
-    output wire [31:0] cfg_trim,
-    output wire        cfg_pps_enable,
-    output wire [31:0] cfg_pps_width,
-    output wire [31:0] cfg_helper_kp,
-    output wire [31:0] cfg_helper_ki,
-    output wire [31:0] cfg_main_kp,
-    output wire [31:0] cfg_main_ki,
-    output wire [31:0] cfg_time_kp,
-    output wire [31:0] cfg_time_ki,
-    output wire [15:0] cfg_main_dac_min,
-    output wire [15:0] cfg_main_dac_max,
-    output wire [15:0] cfg_helper_dac_min,
-    output wire [15:0] cfg_helper_dac_max,
-    output wire [31:0] cfg_step_threshold,
-    output wire [31:0] cfg_slew_limit,
-    output wire [31:0] cfg_helper_timeout,
-    output wire [31:0] cfg_main_timeout,
-    output wire [31:0] cfg_time_timeout,
-    output wire [31:0] cfg_helper_lock_thr,
-    output wire [15:0] cfg_helper_lock_count,
-    output wire [31:0] cfg_main_lock_thr,
-    output wire [15:0] cfg_main_lock_count,
-    output wire [31:0] cfg_time_lock_thr,
-    output wire [15:0] cfg_time_lock_count,
-    output wire [31:0] cfg_phase_jump_thr,
-    output wire [15:0] cfg_deglitch_thr,
-    output wire [31:0] cfg_rt_limit,
-    output wire [31:0] cfg_rt_outlier_thr,
-    output wire [31:0] cfg_off_outlier_thr,
-    output wire [63:0] cfg_clock_identity,
-    output wire [ 7:0] cfg_priority1,
-    output wire [ 7:0] cfg_priority2,
-    output wire [ 7:0] cfg_clock_class,
-    output wire [ 7:0] cfg_clock_accuracy,
-    output wire [15:0] cfg_variance,
-    output wire [ 7:0] cfg_domain,
-    output wire [15:0] cfg_utc_offset,
-    output wire [ 7:0] cfg_time_source,
-    output wire [31:0] cfg_sync_interval,
-    output wire [31:0] cfg_announce_interval,
-    output wire [ 7:0] cfg_log_sync_interval,
-    output wire [ 7:0] cfg_log_announce_interval,
-    output wire [ 3:0] cfg_announce_timeout,
-    output wire [31:0] cfg_delay_req_delay,
-    output wire [15:0] cfg_max_frame_len,
+    output wire [              31:0] cfg_trim,
+    output wire                      cfg_pps_enable,
+    output wire [              31:0] cfg_pps_width,
+    output wire [              31:0] cfg_helper_kp,
+    output wire [              31:0] cfg_helper_ki,
+    output wire [              31:0] cfg_main_kp,
+    output wire [              31:0] cfg_main_ki,
+    output wire [              31:0] cfg_time_kp,
+    output wire [              31:0] cfg_time_ki,
+    output wire [              15:0] cfg_main_dac_min,
+    output wire [              15:0] cfg_main_dac_max,
+    output wire [              15:0] cfg_helper_dac_min,
+    output wire [              15:0] cfg_helper_dac_max,
+    output wire [              31:0] cfg_step_threshold,
+    output wire [              31:0] cfg_slew_limit,
+    output wire [              31:0] cfg_helper_timeout,
+    output wire [              31:0] cfg_main_timeout,
+    output wire [              31:0] cfg_time_timeout,
+    output wire [              31:0] cfg_helper_lock_thr,
+    output wire [              15:0] cfg_helper_lock_count,
+    output wire [              31:0] cfg_main_lock_thr,
+    output wire [              15:0] cfg_main_lock_count,
+    output wire [              31:0] cfg_time_lock_thr,
+    output wire [              15:0] cfg_time_lock_count,
+    output wire [              31:0] cfg_phase_jump_thr,
+    output wire [              15:0] cfg_deglitch_thr,
+    output wire [              31:0] cfg_rt_limit,
+    output wire [              31:0] cfg_rt_outlier_thr,
+    output wire [              31:0] cfg_off_outlier_thr,
+    output wire [`SQ_CLOCK_ID_W-1:0] cfg_clock_identity,
+    output wire [               7:0] cfg_priority1,
+    output wire [               7:0] cfg_priority2,
+    output wire [               7:0] cfg_clock_class,
+    output wire [               7:0] cfg_clock_accuracy,
+    output wire [              15:0] cfg_variance,
+    output wire [               7:0] cfg_domain,
+    output wire [              15:0] cfg_utc_offset,
+    output wire [               7:0] cfg_time_source,
+    output wire [              31:0] cfg_sync_interval,
+    output wire [              31:0] cfg_announce_interval,
+    output wire [               7:0] cfg_log_sync_interval,
+    output wire [               7:0] cfg_log_announce_interval,
+    output wire [               3:0] cfg_announce_timeout,
+    output wire [              31:0] cfg_delay_req_delay,
+    output wire [              15:0] cfg_max_frame_len,
 
     // port configuration
     output wire [NUM_PORTS-1:0]    cfg_port_enable,
@@ -127,41 +129,41 @@ module sq_regs #(
     output wire [NUM_PORTS*32-1:0] cfg_asymmetry,
 
     // global status
-    input wire         sts_time_valid,
-    input wire [  2:0] sts_stage,
-    input wire         sts_helper_lock,
-    input wire         sts_main_lock,
-    input wire         sts_time_lock,
-    input wire         sts_freq_mem_valid,
-    input wire         sts_recovery_valid,
-    input wire         sts_recovery_port,
-    input wire         sts_on_grid,
-    input wire         sts_main_engaged,
-    input wire [ 93:0] tod,
-    input wire [  3:0] tod_epoch,
-    input wire         ext_valid,
-    input wire         ext_overflow,
-    input wire [ 93:0] ext_ts,
-    input wire [  5:0] evt_level,
-    input wire         evt_empty,
-    input wire         evt_overflow,
+    input wire                   sts_time_valid,
+    input wire [`SQ_STAGE_W-1:0] sts_stage,
+    input wire                   sts_helper_lock,
+    input wire                   sts_main_lock,
+    input wire                   sts_time_lock,
+    input wire                   sts_freq_mem_valid,
+    input wire                   sts_recovery_valid,
+    input wire                   sts_recovery_port,
+    input wire                   sts_on_grid,
+    input wire                   sts_main_engaged,
+    input wire [   `SQ_TS_W-1:0] tod,
+    input wire [`SQ_EPOCH_W-1:0] tod_epoch,
+    input wire                   ext_valid,
+    input wire                   ext_overflow,
+    input wire [   `SQ_TS_W-1:0] ext_ts,
+    input wire [            5:0] evt_level,
+    input wire                   evt_empty,
+    input wire                   evt_overflow,
     /* verilator lint_off UNUSEDSIGNAL */
     // reserved record bits
-    input wire [127:0] evt_head,
+    input wire [          127:0] evt_head,
     /* verilator lint_on UNUSEDSIGNAL */
-    input wire [ 31:0] cnt_evt_coalesced,
-    input wire [ 31:0] cnt_evt_drop,
-    input wire [ 31:0] cnt_host_tx_drop_port,
-    input wire [ 31:0] cnt_epoch_discard,
-    input wire [ 31:0] cnt_outlier,
-    input wire [ 31:0] cnt_order_error,
-    input wire [ 31:0] cnt_delay_queue_drop,
-    input wire [ 15:0] sts_main_dac,
-    input wire [ 15:0] sts_helper_dac,
-    input wire [ 31:0] sts_setpoint,
-    input wire [ 15:0] sts_freq_mem,
-    input wire [ 31:0] sts_main_err,
-    input wire [ 31:0] sts_helper_err,
+    input wire [           31:0] cnt_evt_coalesced,
+    input wire [           31:0] cnt_evt_drop,
+    input wire [           31:0] cnt_host_tx_drop_port,
+    input wire [           31:0] cnt_epoch_discard,
+    input wire [           31:0] cnt_outlier,
+    input wire [           31:0] cnt_order_error,
+    input wire [           31:0] cnt_delay_queue_drop,
+    input wire [           15:0] sts_main_dac,
+    input wire [           15:0] sts_helper_dac,
+    input wire [           31:0] sts_setpoint,
+    input wire [           15:0] sts_freq_mem,
+    input wire [           31:0] sts_main_err,
+    input wire [           31:0] sts_helper_err,
 
     // port status and counters
     input wire [               NUM_PORTS*4-1:0] sts_port_state,
@@ -171,9 +173,9 @@ module sq_regs #(
     input wire [                 NUM_PORTS-1:0] sts_delay_valid,
     input wire [               NUM_PORTS*5-1:0] sts_bitslide,
     input wire [              NUM_PORTS*16-1:0] sts_an_partner,
-    input wire [              NUM_PORTS*80-1:0] sts_parent_port_id,
-    input wire [              NUM_PORTS*64-1:0] sts_offset,
-    input wire [              NUM_PORTS*64-1:0] sts_delay,
+    input wire [   NUM_PORTS*`SQ_PORT_ID_W-1:0] sts_parent_port_id,
+    input wire [        NUM_PORTS*`SQ_TI_W-1:0] sts_offset,
+    input wire [        NUM_PORTS*`SQ_TI_W-1:0] sts_delay,
     input wire [NUM_PORTS*PORT_COUNTERS*32-1:0] cnt_port
 );
 
@@ -193,9 +195,9 @@ module sq_regs #(
   wire [PORT_SEL_W-1:0] port_sel;
   wire [           7:0] port_offset;
   wire                  slot_hit;
-  wire [           6:0] slot;
+  wire [    SLOT_W-1:0] slot;
   wire                  counter_hit;
-  wire [           6:0] counter_index;
+  wire [ COUNTER_W-1:0] counter_index;
 
   sq_regs_decode #(
       .NUM_PORTS    (NUM_PORTS),
@@ -262,8 +264,8 @@ module sq_regs #(
 
   // registers that act at once, and commands
   reg  [  IRQ_BITS-1:0] irq_mask_reg;
-  reg  [          29:0] set_ns_reg;
-  reg  [          47:0] set_sec_reg;
+  reg  [  `SQ_NS_W-1:0] set_ns_reg;
+  reg  [ `SQ_SEC_W-1:0] set_sec_reg;
   reg  [          63:0] step_ns_reg;
   reg  [CTRL_EVT_POP:0] ctrl_pulse_reg;
   reg                   set_pulse_reg;
@@ -274,8 +276,8 @@ module sq_regs #(
   always @(posedge clk) begin
     if (rst) begin
       irq_mask_reg   <= {IRQ_BITS{1'b0}};
-      set_ns_reg     <= 30'd0;
-      set_sec_reg    <= 48'd0;
+      set_ns_reg     <= {`SQ_NS_W{1'b0}};
+      set_sec_reg    <= {`SQ_SEC_W{1'b0}};
       step_ns_reg    <= 64'd0;
       ctrl_pulse_reg <= {(CTRL_EVT_POP + 1) {1'b0}};
       set_pulse_reg  <= 1'b0;
@@ -290,7 +292,7 @@ module sq_regs #(
         case (word_addr)
           ADDR_CTRL: ctrl_pulse_reg <= s_apb_pwdata[CTRL_EVT_POP:0];
           ADDR_IRQ_MASK: irq_mask_reg <= s_apb_pwdata[IRQ_BITS-1:0];
-          ADDR_TOD_SET_NS: set_ns_reg <= s_apb_pwdata[29:0];
+          ADDR_TOD_SET_NS: set_ns_reg <= s_apb_pwdata[`SQ_NS_W-1:0];
           ADDR_TOD_SET_SEC_LO: set_sec_reg[31:0] <= s_apb_pwdata;
           ADDR_TOD_SET_SEC_HI: set_sec_reg[47:32] <= s_apb_pwdata[15:0];
           ADDR_TOD_STEP_LO: step_ns_reg[31:0] <= s_apb_pwdata;

@@ -1,6 +1,8 @@
 // Read path of the register block. The address is decoded in the setup phase
 // and the data registered, so every read completes without wait states. A
 // read of TOD_NS also latches the rest of the time of day into the snapshot.
+`include "sq_widths.vh"
+
 module sq_regs_read #(
     parameter integer NUM_PORTS = 1,
     parameter integer DMTD_LOG2N = 14,
@@ -22,56 +24,56 @@ module sq_regs_read #(
     input wire                                                 counter_hit,
     /* verilator lint_off UNUSEDSIGNAL */
     // only the bits that can name a counter are decoded
-    input wire [                                          6:0] counter_index,
+    input wire [                        `SQ_REG_COUNTER_W-1:0] counter_index,
     /* verilator lint_on UNUSEDSIGNAL */
 
     output wire [31:0] prdata,
     output wire        pslverr,
 
     // registers of the block
-    input wire        commit_pending,
-    input wire [ 6:0] irq_mask,
-    input wire [29:0] set_ns,
-    input wire [47:0] set_sec,
-    input wire [63:0] step_ns,
+    input wire                 commit_pending,
+    input wire [`SQ_IRQ_W-1:0] irq_mask,
+    input wire [ `SQ_NS_W-1:0] set_ns,
+    input wire [`SQ_SEC_W-1:0] set_sec,
+    input wire [         63:0] step_ns,
 
     // global status
-    input wire         sts_time_valid,
-    input wire [  2:0] sts_stage,
-    input wire         sts_helper_lock,
-    input wire         sts_main_lock,
-    input wire         sts_time_lock,
-    input wire         sts_freq_mem_valid,
-    input wire         sts_recovery_valid,
-    input wire         sts_recovery_port,
-    input wire         sts_on_grid,
-    input wire         sts_main_engaged,
-    input wire [  6:0] sts_irq_status,
-    input wire [ 93:0] tod,
-    input wire [  3:0] tod_epoch,
-    input wire         ext_valid,
-    input wire         ext_overflow,
-    input wire [ 93:0] ext_ts,
-    input wire [  5:0] evt_level,
-    input wire         evt_empty,
-    input wire         evt_overflow,
+    input wire                        sts_time_valid,
+    input wire [     `SQ_STAGE_W-1:0] sts_stage,
+    input wire                        sts_helper_lock,
+    input wire                        sts_main_lock,
+    input wire                        sts_time_lock,
+    input wire                        sts_freq_mem_valid,
+    input wire                        sts_recovery_valid,
+    input wire                        sts_recovery_port,
+    input wire                        sts_on_grid,
+    input wire                        sts_main_engaged,
+    input wire [       `SQ_IRQ_W-1:0] sts_irq_status,
+    input wire [        `SQ_TS_W-1:0] tod,
+    input wire [     `SQ_EPOCH_W-1:0] tod_epoch,
+    input wire                        ext_valid,
+    input wire                        ext_overflow,
+    input wire [        `SQ_TS_W-1:0] ext_ts,
+    input wire [`SQ_EVT_LOG_ADDR_W:0] evt_level,
+    input wire                        evt_empty,
+    input wire                        evt_overflow,
     /* verilator lint_off UNUSEDSIGNAL */
     // reserved record bits
-    input wire [127:0] evt_head,
+    input wire [`SQ_EVT_RECORD_W-1:0] evt_head,
     /* verilator lint_on UNUSEDSIGNAL */
-    input wire [ 31:0] cnt_evt_coalesced,
-    input wire [ 31:0] cnt_evt_drop,
-    input wire [ 31:0] cnt_host_tx_drop_port,
-    input wire [ 31:0] cnt_epoch_discard,
-    input wire [ 31:0] cnt_outlier,
-    input wire [ 31:0] cnt_order_error,
-    input wire [ 31:0] cnt_delay_queue_drop,
-    input wire [ 15:0] sts_main_dac,
-    input wire [ 15:0] sts_helper_dac,
-    input wire [ 31:0] sts_setpoint,
-    input wire [ 15:0] sts_freq_mem,
-    input wire [ 31:0] sts_main_err,
-    input wire [ 31:0] sts_helper_err,
+    input wire [                31:0] cnt_evt_coalesced,
+    input wire [                31:0] cnt_evt_drop,
+    input wire [                31:0] cnt_host_tx_drop_port,
+    input wire [                31:0] cnt_epoch_discard,
+    input wire [                31:0] cnt_outlier,
+    input wire [                31:0] cnt_order_error,
+    input wire [                31:0] cnt_delay_queue_drop,
+    input wire [                15:0] sts_main_dac,
+    input wire [                15:0] sts_helper_dac,
+    input wire [                31:0] sts_setpoint,
+    input wire [                15:0] sts_freq_mem,
+    input wire [                31:0] sts_main_err,
+    input wire [                31:0] sts_helper_err,
 
     // port status and counters
     input wire [               NUM_PORTS*4-1:0] sts_port_state,
@@ -81,9 +83,9 @@ module sq_regs_read #(
     input wire [                 NUM_PORTS-1:0] sts_delay_valid,
     input wire [               NUM_PORTS*5-1:0] sts_bitslide,
     input wire [              NUM_PORTS*16-1:0] sts_an_partner,
-    input wire [              NUM_PORTS*80-1:0] sts_parent_port_id,
-    input wire [              NUM_PORTS*64-1:0] sts_offset,
-    input wire [              NUM_PORTS*64-1:0] sts_delay,
+    input wire [   NUM_PORTS*`SQ_PORT_ID_W-1:0] sts_parent_port_id,
+    input wire [        NUM_PORTS*`SQ_TI_W-1:0] sts_offset,
+    input wire [        NUM_PORTS*`SQ_TI_W-1:0] sts_delay,
     input wire [NUM_PORTS*PORT_COUNTERS*32-1:0] cnt_port
 );
 
@@ -136,11 +138,11 @@ module sq_regs_read #(
   end
 
   // global registers other than slots
-  reg [47:0] snapshot_sec_reg;
-  reg [15:0] snapshot_frac_reg;
-  reg [ 3:0] snapshot_epoch_reg;
-  reg [31:0] global_data;
-  reg        global_error;
+  reg [  `SQ_SEC_W-1:0] snapshot_sec_reg;
+  reg [           15:0] snapshot_frac_reg;
+  reg [`SQ_EPOCH_W-1:0] snapshot_epoch_reg;
+  reg [           31:0] global_data;
+  reg                   global_error;
 
   always @(*) begin
     global_data  = 32'd0;

@@ -1,22 +1,24 @@
 // Time loop of the servo, run once per accepted PTP offset. It owns the
 // correction that is added to the main loop's setpoint base. An offset within
-// the step limit goes through the shared PI engine and its slew-limited output
-// is subtracted from the correction, while a larger offset, when a step is
-// allowed in its direction, becomes a whole-cycle step of the time of day with
-// the sub-cycle remainder left for the PI path to slew. Clamped updates that
-// keep shrinking the offset are reported as slew progress.
+// the step limit goes through the shared PI engine, whose slew-limited output
+// is subtracted from the correction, and a larger offset becomes a whole-cycle
+// step of the time of day where its direction is allowed, leaving the
+// sub-cycle rest to the PI path. Clamped updates that keep shrinking the
+// offset are reported as slew progress.
+`include "sq_widths.vh"
+
 module sq_servo_time (
     input wire clk,
     input wire rst,
 
-    input wire        off_valid,
-    input wire        off_port,
-    input wire [63:0] off_value,
-    input wire        off_outlier,
-    input wire [ 3:0] off_epoch,
-    input wire        ref_port,
-    input wire [ 3:0] tod_epoch,
-    input wire        time_valid,
+    input wire                   off_valid,
+    input wire                   off_port,
+    input wire [   `SQ_TI_W-1:0] off_value,
+    input wire                   off_outlier,
+    input wire [`SQ_EPOCH_W-1:0] off_epoch,
+    input wire                   ref_port,
+    input wire [`SQ_EPOCH_W-1:0] tod_epoch,
+    input wire                   time_valid,
 
     input wire enable,
     input wire engage,
@@ -34,10 +36,10 @@ module sq_servo_time (
     input  wire        pi_rsp_clamped,
     output wire        acc_clear,
 
-    output wire        srv_step_valid,
-    output wire [63:0] srv_step_ns,
-    input  wire        srv_step_refused,
-    input  wire        srv_step_dropped,
+    output wire        servo_step_valid,
+    output wire [63:0] servo_step_ns,
+    input  wire        servo_step_refused,
+    input  wire        servo_step_dropped,
 
     output wire [31:0] correction,
     output wire        correction_update,
@@ -63,7 +65,7 @@ module sq_servo_time (
   localparam [31:0] MARK_TOP = 32'hffff_ffff;
 
   reg [STATE_W-1:0] state_reg;
-  reg [63:0] offset_reg;
+  reg [`SQ_TI_W-1:0] offset_reg;
   reg [63:0] magnitude_reg;
   // the low bits are the remainder of a step, which is left to the slew path
   /* verilator lint_off UNUSEDSIGNAL */
@@ -85,7 +87,7 @@ module sq_servo_time (
   reg update_reg;
   reg step_valid_reg;
   reg [63:0] step_ns_reg;
-  reg [3:0] step_epoch_reg;
+  reg [`SQ_EPOCH_W-1:0] step_epoch_reg;
 
   wire accept = off_valid && enable && !off_outlier && (off_port == ref_port) &&
       (off_epoch == tod_epoch);
@@ -103,7 +105,7 @@ module sq_servo_time (
   wire [59:0] cycles_negated = ~cycles_reg[59:0] + 1'b1;
   wire step_permitted = step_allow && (!backward_reg || !time_valid);
   wire backward_slew = big_reg && backward_reg && time_valid;
-  wire step_done = (tod_epoch != step_epoch_reg) || srv_step_refused || srv_step_dropped;
+  wire step_done = (tod_epoch != step_epoch_reg) || servo_step_refused || servo_step_dropped;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -239,8 +241,8 @@ module sq_servo_time (
   assign pi_req_valid      = state_reg == STATE_REQUEST;
   assign pi_req_error      = error_reg;
   assign acc_clear         = acc_clear_reg;
-  assign srv_step_valid    = step_valid_reg;
-  assign srv_step_ns       = step_ns_reg;
+  assign servo_step_valid  = step_valid_reg;
+  assign servo_step_ns     = step_ns_reg;
   assign correction        = correction_reg;
   assign correction_update = update_reg;
   assign evt_backward_slew = backward_event_reg;

@@ -1,9 +1,11 @@
-// Time of day: 48-bit seconds, 30-bit nanoseconds and a 16-bit fraction.
-// Every cycle adds 16 ns plus the rate trim, and in the cycle a step or set is
-// applied also the offset prepared by sq_tod_jump. The nanosecond wrap is found
-// by computing the sum with zero, one and two seconds removed side by side, so
-// each path is one multi-operand add. A second counter keeps the time modulo the
-// PPS period and fires pps_tick when the time crosses a period boundary.
+// Time of day counter. Every cycle adds 16 ns plus the rate trim, and in the
+// cycle a step or set is applied also the offset prepared by sq_tod_jump. The
+// nanosecond wrap is found by computing the sum with zero, one and two seconds
+// removed side by side, so each path is one multi-operand add. A second
+// counter keeps the time modulo the PPS period and fires pps_tick when the
+// time crosses a period boundary.
+`include "sq_widths.vh"
+
 module sq_tod #(
     parameter integer PPS_PERIOD_NS = 1000000000
 ) (
@@ -17,40 +19,40 @@ module sq_tod #(
     input wire main_engaged,
     input wire align_req,
 
-    input wire        srv_step_valid,
-    input wire [63:0] srv_step_ns,
-    input wire        srv_set_valid,
-    input wire [47:0] srv_set_sec,
-    input wire [29:0] srv_set_ns,
+    input wire                 servo_step_valid,
+    input wire [         63:0] servo_step_ns,
+    input wire                 servo_set_valid,
+    input wire [`SQ_SEC_W-1:0] servo_set_sec,
+    input wire [ `SQ_NS_W-1:0] servo_set_ns,
 
-    input wire        host_step_valid,
-    input wire [63:0] host_step_ns,
-    input wire        host_set_valid,
-    input wire [47:0] host_set_sec,
-    input wire [29:0] host_set_ns,
-    input wire        host_invalidate,
+    input wire                 host_step_valid,
+    input wire [         63:0] host_step_ns,
+    input wire                 host_set_valid,
+    input wire [`SQ_SEC_W-1:0] host_set_sec,
+    input wire [ `SQ_NS_W-1:0] host_set_ns,
+    input wire                 host_invalidate,
 
     input wire ext_event_in,
     input wire ext_pop,
     input wire ext_overflow_clear,
 
-    output wire [93:0] tod,
-    output wire [ 3:0] tod_epoch,
-    output wire        time_valid,
-    output wire        pps_tick,
-    output wire        pps_out,
-    output wire        on_grid,
-    output wire        sts_busy,
+    output wire [   `SQ_TS_W-1:0] tod,
+    output wire [`SQ_EPOCH_W-1:0] tod_epoch,
+    output wire                   time_valid,
+    output wire                   pps_tick,
+    output wire                   pps_out,
+    output wire                   on_grid,
+    output wire                   sts_busy,
 
-    output wire srv_step_refused,
-    output wire srv_step_dropped,
+    output wire servo_step_refused,
+    output wire servo_step_dropped,
     output wire host_refused,
 
-    output wire        ext_valid,
-    output wire [93:0] ext_ts,
-    output wire        ext_overflow,
-    output wire        evt_ext_event,
-    output wire        evt_ext_overflow
+    output wire                ext_valid,
+    output wire [`SQ_TS_W-1:0] ext_ts,
+    output wire                ext_overflow,
+    output wire                evt_ext_event,
+    output wire                evt_ext_overflow
 );
 
   `include "sq_defs.vh"
@@ -128,29 +130,29 @@ module sq_tod #(
   sq_tod_jump #(
       .PPS_PERIOD_NS(PPS_PERIOD_NS)
   ) jump (
-      .clk             (clk),
-      .rst             (rst),
-      .time_valid      (valid_reg),
-      .tod             (tod),
-      .srv_step_valid  (srv_step_valid),
-      .srv_step_ns     (srv_step_ns),
-      .srv_set_valid   (srv_set_valid),
-      .srv_set_sec     (srv_set_sec),
-      .srv_set_ns      (srv_set_ns),
-      .host_step_valid (host_step_valid),
-      .host_step_ns    (host_step_ns),
-      .host_set_valid  (host_set_valid),
-      .host_set_sec    (host_set_sec),
-      .host_set_ns     (host_set_ns),
-      .busy            (sts_busy),
-      .jump_apply      (jump_apply),
-      .jump_set        (jump_set),
-      .adj_sec         (adj_sec),
-      .adj_low         (adj_low),
-      .adj_res         (adj_res),
-      .srv_step_refused(srv_step_refused),
-      .srv_step_dropped(srv_step_dropped),
-      .host_refused    (host_refused)
+      .clk               (clk),
+      .rst               (rst),
+      .time_valid        (valid_reg),
+      .tod               (tod),
+      .servo_step_valid  (servo_step_valid),
+      .servo_step_ns     (servo_step_ns),
+      .servo_set_valid   (servo_set_valid),
+      .servo_set_sec     (servo_set_sec),
+      .servo_set_ns      (servo_set_ns),
+      .host_step_valid   (host_step_valid),
+      .host_step_ns      (host_step_ns),
+      .host_set_valid    (host_set_valid),
+      .host_set_sec      (host_set_sec),
+      .host_set_ns       (host_set_ns),
+      .busy              (sts_busy),
+      .jump_apply        (jump_apply),
+      .jump_set          (jump_set),
+      .adj_sec           (adj_sec),
+      .adj_low           (adj_low),
+      .adj_res           (adj_res),
+      .servo_step_refused(servo_step_refused),
+      .servo_step_dropped(servo_step_dropped),
+      .host_refused      (host_refused)
   );
 
   // increment of this cycle
