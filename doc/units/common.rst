@@ -139,6 +139,14 @@ falling-edge flops as a half-cycle path.
 ``sq_clk_sampler`` samples a clock as data through two flops. After rising
 edge ``k``, ``q`` is ``clk_in`` as sampled at edge ``k - 1``.
 
+Counter
+-------
+
+``sq_counter`` counts the cycles with ``increment`` high and stops at
+2^WIDTH - 1. ``clear`` sets it to 0, or to 1 when ``increment`` is high in
+the same cycle, and ``rst`` sets it to 0. The count moves at the edge that
+samples the inputs.
+
 Parameters and ports
 --------------------
 
@@ -177,6 +185,9 @@ Parameters and ports
    * - ``sq_clk_sampler``
      -
      - ``clk``, ``rst``, ``clk_in``, ``q``
+   * - ``sq_counter``
+     - ``WIDTH`` (32)
+     - ``clk``, ``rst``, ``clear``, ``increment``, ``count``
 
 Checkers
 --------
@@ -259,4 +270,27 @@ dictionary, latency and hold included.
      - pass
    * - ``clk_sampler_follows_clock``
      - two-flop latency on a 16.3 ns clock
+     - pass
+
+The counter wrapper has its own builds (``python3 dv/run_tests.py -k
+counter_``), ``counter_32`` at the block's width and ``counter_8``, which
+counts to the top without help. At 32 bits the test writes the state
+register to just below the top, because four billion increments would take
+hours.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it checks
+     - result
+   * - ``count_and_clear``
+     - zero after reset, 2,000 cycles of random increments and clears (seed
+       32) against a model after every edge, 1 after a clear with an
+       increment
+     - pass
+   * - ``saturation``
+     - the count stops at 2^WIDTH - 1 with the increment held high, a clear
+       from the top gives 0, or 1 with an increment, and a reset from the top
+       gives 0
      - pass
