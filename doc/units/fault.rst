@@ -512,7 +512,15 @@ The tests are in ``dv/tests/fault`` and run with
    * - ``event_codes_and_irq``
      - BC and OC
      - every source once, checking code, port, data and time, then W1C
-       against a new event in the same cycle, and the mask
+       against a record written just after it, and the mask
+   * - ``irq_w1c_meets_condition``
+     - BC and OC
+     - for each of the six bits of the fault manager, the clear swept from
+       before to after the cycle its condition sets the bit (a record
+       written with an informational or a fault code, a record dropped on
+       the full log, a change of stage, ``evt_ext_event``, ``pps_tick``).
+       Every clear up to and including that cycle must leave the bit set,
+       and every later one must clear it
    * - ``time_refused_irq``
      - BC and OC
      - a refusal sets bit 6 without a log record, its mask bit alone

@@ -457,7 +457,17 @@ against the true SFD time. Bound checkers in ``rtl/sva`` run in every test.
      - a numbering slip gives one unbound frame, one count and one event, and
        the next frames bind again, and a frame without a valid phase
      - pass
+   * - ``rx_timestamp_first_ns_of_second``
+     - six cases of phase, lane and slide, each swept in 16 ns steps across a
+       second, so that one frame of each has its timestamp in the first 16 ns
+       of the second and one just before it, all exact
+     - pass
+   * - ``rx_sfd_guard_after_flush``
+     - 70 ref resets with MAC RX running, each followed by a frame one octet
+       later than the one before, so the SFDs sweep the rise of the FIFO's
+       ``wr_active``. An SFD registered up to 7 ``clk_rx`` edges after the
+       rise must be dropped without a mismatch, and one from the 9th edge on
+       must be bound exactly. The description leaves the 8th open
+     - pass, dropped up to the 8th edge
 
-The 8-cycle SFD guard after ``wr_active`` is not exercised by any test. With
-the current FIFO, ``wr_active`` leads ``rd_active`` by less than the sampler
-latency, so removing it changes no result.
+

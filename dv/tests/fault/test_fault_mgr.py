@@ -421,7 +421,7 @@ async def event_codes_and_irq(dut):
         assert e["sec"] == 1000 and abs(e["ns"] - 16 * cycle) <= 16 * 4, (cycle, e)
     assert int(dut.sts_irq_status.value) & 0b011 == 0b011
 
-    # W1C against a new event in the same cycle, and the mask
+    # W1C and the mask
     dut.cfg_irq_mask.value = 0b000010
     await bench.wait(1)
     assert int(dut.irq.value) == 1
@@ -431,7 +431,7 @@ async def event_codes_and_irq(dut):
     dut.sts_w1c_strobe.value = 0
     await bench.wait(1)
     assert int(dut.sts_irq_status.value) & 0b000011 == 0 and int(dut.irq.value) == 0
-    # a fault is written in the same cycle as the clear of its bit
+    # a fault recorded right after the clear of its bit
     dut.evt_crc_error.value = 1
     await bench.wait(1)
     dut.evt_crc_error.value = 0
@@ -440,7 +440,7 @@ async def event_codes_and_irq(dut):
     await bench.wait(1)
     dut.sts_w1c_strobe.value = 0
     await bench.wait(1)
-    assert int(dut.sts_irq_status.value) & 0b11 == 0b11, "a clear in the cycle of a new event lost it"
+    assert int(dut.sts_irq_status.value) & 0b11 == 0b11, "a clear just before a new record lost it"
     assert int(dut.irq.value) == 1
     # PPS and external event bits, an informational record sets EVENT only
     dut.sts_w1c_value.value = 0b111111
@@ -610,3 +610,131 @@ async def time_refused_irq(dut):
     assert int(dut.irq.value) == 0
     await bench.wait(8)
     assert bench.log == [], f"a refusal must not write a record: {bench.log}"
+
+
+async def clear_irq_status(bench):
+    dut = bench.dut
+    await FallingEdge(dut.clk)
+    dut.sts_w1c_value.value = 0b1111111
+    dut.sts_w1c_strobe.value = 1
+    await FallingEdge(dut.clk)
+    dut.sts_w1c_strobe.value = 0
+    dut.sts_w1c_value.value = 0
+    await bench.wait(2)
+
+
+async def w1c_trial(bench, bit, trigger, condition, offset, span=12):
+    """Fire a condition in cycle 0 and clear its IRQ_STATUS bit in cycle offset.
+
+    Returns the cycle in which the condition set the bit, and the bit after
+    both. Inputs are driven and outputs read at the same falling edge, so
+    both carry the same cycle number.
+    """
+    dut = bench.dut
+    assert int(dut.sts_irq_status.value) >> bit & 1 == 0, f"bit {bit} set before the trial"
+    met = None
+    for cycle in range(span):
+        await FallingEdge(dut.clk)
+        trigger(cycle)
+        dut.sts_w1c_strobe.value = int(cycle == offset)
+        dut.sts_w1c_value.value = (1 << bit) if cycle == offset else 0
+        if met is None and condition():
+            met = cycle
+    dut.sts_w1c_strobe.value = 0
+    dut.sts_w1c_value.value = 0
+    await bench.wait(2)
+    assert met is not None, f"bit {bit}: the condition never came"
+    return met, int(dut.sts_irq_status.value) >> bit & 1
+
+
+def pulse(signal, start=0):
+    def drive(cycle):
+        signal.value = int(cycle == start)
+    return drive
+
+
+def check_w1c_sweep(name, trials):
+    """Every clear up to the condition's own cycle leaves the bit set, every later one clears it."""
+    met_cycles = {met for met, _, _ in trials}
+    offsets = {offset - met for met, offset, _ in trials}
+    assert {-1, 0, 1} <= offsets, f"{name}: the clears missed the condition, offsets {sorted(offsets)}"
+    for met, offset, bit in trials:
+        want = int(offset <= met)
+        assert bit == want, \
+            f"{name}: clear in cycle {offset}, condition in cycle {met}: bit {bit}, expected {want}"
+    return met_cycles
+
+
+@cocotb.test()
+async def irq_w1c_meets_condition(dut):
+    """A W1C of an IRQ_STATUS bit in the cycle its condition sets the bit keeps it set."""
+    bench = Bench(dut)
+    await bench.start()
+    log = dut.u_event_log
+    await bench.wait(8)
+
+    # EVENT by an informational record, FAULT by a fault record
+    for name, bit, source, wanted in (("EVENT", 0, dut.evt_link_up, lambda: int(log.written.value)),
+                                      ("FAULT", 1, dut.evt_crc_error,
+                                       lambda: int(log.written.value) and int(log.written_code.value) < 0x80)):
+        trials = []
+        for offset in range(8):
+            await clear_irq_status(bench)
+            met, value = await w1c_trial(bench, bit, pulse(source), wanted, offset)
+            trials.append((met, offset, value))
+            await bench.wait(4)
+        check_w1c_sweep(name, trials)
+
+    # EXT_EVENT and PPS, whose conditions are the inputs themselves
+    for name, bit, source in (("EXT_EVENT", 4, dut.evt_ext_event), ("PPS", 5, dut.pps_tick)):
+        trials = []
+        for offset in range(-2, 3):
+            await clear_irq_status(bench)
+            _, value = await w1c_trial(bench, bit, pulse(source, start=2), lambda: True, offset + 2)
+            trials.append((2, offset + 2, value))
+        check_w1c_sweep(name, trials)
+
+    # LOG_OVERFLOW by a record dropped on the full log
+    bench.auto_pop = False
+    dut.evt_pop.value = 0
+    for _ in range(40):
+        if int(dut.evt_level.value) == 32:
+            break
+        dut.evt_crc_error.value = 1
+        await bench.wait(1)
+        dut.evt_crc_error.value = 0
+        await bench.wait(3)
+    assert int(dut.evt_level.value) == 32, "the log did not fill"
+    trials = []
+    for offset in range(8):
+        await clear_irq_status(bench)
+        met, value = await w1c_trial(bench, 2, pulse(dut.evt_crc_error), lambda: int(log.dropped.value),
+                                     offset)
+        trials.append((met, offset, value))
+        await bench.wait(4)
+    check_w1c_sweep("LOG_OVERFLOW", trials)
+    bench.auto_pop = True
+    await bench.wait(80)
+    assert int(dut.evt_empty.value) == 1
+
+    # STAGE_CHANGE by the step from FREE_RUN to HELPER_ACQUIRE
+    trials = []
+    for offset in range(8):
+        dut.recovery_valid.value = 0
+        await bench.wait_stage(FREE_RUN, 16)
+        await bench.wait(4)
+        await clear_irq_status(bench)
+        stages = []
+
+        def raise_recovery(cycle):
+            if cycle == 0:
+                dut.recovery_valid.value = 1
+
+        def stage_changed():
+            stages.append(bench.stage())
+            return len(stages) > 1 and stages[-1] != stages[-2]
+
+        met, value = await w1c_trial(bench, 3, raise_recovery, stage_changed, offset)
+        assert stages[-1] == HELPER_ACQUIRE, STAGES[stages[-1]]
+        trials.append((met, offset, value))
+    check_w1c_sweep("STAGE_CHANGE", trials)

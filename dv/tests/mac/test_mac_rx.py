@@ -609,3 +609,109 @@ async def rx_phase_dither(dut):
         bench.error(f"{checked} frames checked, {len(bench.delivered)} of {len(bench.sent)} "
                     "delivered")
     finish(bench)
+
+
+@cocotb.test()
+async def rx_timestamp_first_ns_of_second(dut):
+    """Timestamps whose nanoseconds fall in the first 16 ns of a second, and just before it."""
+    bench = RxBench(dut, 29, phase_ps=300)
+    await bench.start()
+    second = 57 * model.SUBNS_PER_SEC
+    cases = [(300, 7, 0), (4060, 6, 19), (8000, 7, 7), (12070, 6, 0), (15960, 7, 19),
+             (11000, 2, 3)]
+    for phase_ps, preamble, slide in cases:
+        await bench.set_rx_phase(phase_ps * 1000)
+        await bench.ref_cycles(10)
+        # The frame's timestamp is about 200 ns after the time of day set
+        # here, so the sweep in 16 ns steps puts exactly one frame of each
+        # case in the first cycle of the second.
+        for step in range(-5, 6):
+            await bench.wait_idle(10)
+            fraction = bench.rng.randrange(model.SUBNS_PER_NS)
+            bench.tod_now = second - (200 + 16 * step) * model.SUBNS_PER_NS + fraction
+            await bench.ref_cycles(10)
+            bench.random_frame(size=60, preamble=preamble, lead_idle=0, slide=slide)
+    await bench.wait_idle()
+    bench.check_all()
+
+    first_cycle = set()
+    before = 0
+    for frame in bench.sent:
+        if "phase" not in frame:
+            continue
+        spec = bench.expected_ts(frame)[0]
+        offset = model.ts_unpack(spec) - second
+        if 0 <= offset < model.CYCLE_SUBNS:
+            first_cycle.add((frame["sfd_lane"], frame["slide"], frame["phase"]))
+        elif -model.CYCLE_SUBNS <= offset < 0:
+            before += 1
+    dut._log.info("%d cases in the first 16 ns of the second, %d frames in the 16 ns before",
+                  len(first_cycle), before)
+    if len(first_cycle) < len(cases) or before < len(cases) - 1:
+        bench.error(f"only {len(first_cycle)} cases in the first 16 ns and {before} frames "
+                    "in the 16 ns before the second")
+    if int(dut.cnt_ts_mismatch.value) or bench.mismatch_events:
+        bench.error("timestamp mismatch")
+    finish(bench)
+
+
+@cocotb.test()
+async def rx_sfd_guard_after_flush(dut):
+    """SFDs in the first 8 clk_rx cycles after the FIFO's write side comes back are ignored.
+
+    A ref reset flushes the FIFO while MAC RX runs on, and a frame follows
+    each reset at a lead that moves its SFD one octet later each time, so
+    the SFDs sweep the rise of wr_active. An SFD registered at edge w + k,
+    with wr_active high from edge w, must be dropped for k up to 7 and bound
+    exactly from k = 9 on. The description does not say whether the edge of
+    the rise counts as one of the 8 cycles, so k = 8 may go either way.
+    """
+    bench = RxBench(dut, 30, phase_ps=6100)
+    await bench.start()
+    rises = []
+
+    async def watch_write_side():
+        active = 1
+        while True:
+            await FallingEdge(dut.clk_rx)
+            now = int(dut.fifo_wr_active.value)
+            if now and not active:
+                rises.append(bench.rx_cycle)
+            active = now
+
+    cocotb.start_soon(watch_write_side())
+    trials = []
+    for lead in range(2, 72):
+        await bench.wait_idle(40)
+        bench.queue_reset("ref", lead)
+        frame = bench.random_frame(size=60, preamble=7, lead_idle=0, slide=lead % 20)
+        trials.append((len(rises), frame))
+    await bench.wait_idle(100)
+
+    by_id = {}
+    for got in bench.delivered:
+        by_id.setdefault(int.from_bytes(bytes(got["octets"][:2]), "little"), []).append(got)
+    seen = {"dropped": set(), "bound": set()}
+    for rises_before, frame in trials:
+        if len(rises) <= rises_before:
+            bench.error(f"frame {frame['id']}: no rise of wr_active after its reset")
+            continue
+        offset = frame["sfd_rx_cycle"] + 1 - rises[rises_before]
+        copies = by_id.get(frame["id"], [])
+        if len(copies) > 1:
+            bench.error(f"frame {frame['id']} delivered {len(copies)} times")
+        if offset <= 7 and copies:
+            bench.error(f"frame {frame['id']} with its SFD {offset} cycles after the rise was taken")
+        elif offset >= 9 and not copies:
+            bench.error(f"frame {frame['id']} with its SFD {offset} cycles after the rise was lost")
+        elif offset >= 9 or (offset == 8 and copies):
+            bench.check_frame(frame, copies[0])
+        seen["bound" if copies else "dropped"].add(offset)
+    dut._log.info("SFD offsets dropped %s, bound %s", sorted(seen["dropped"]),
+                  sorted(seen["bound"]))
+    swept = seen["dropped"] | seen["bound"]
+    if not {-1, 0, 1, 7, 8, 9} <= swept:
+        bench.error(f"the sweep missed the guard window: offsets {sorted(swept)}")
+    if int(dut.cnt_ts_mismatch.value) or bench.mismatch_events:
+        bench.error("timestamp mismatch after a flush")
+    finish(bench)
