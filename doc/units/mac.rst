@@ -469,5 +469,3 @@ against the true SFD time. Bound checkers in ``rtl/sva`` run in every test.
        rise must be dropped without a mismatch, and one from the 9th edge on
        must be bound exactly. The description leaves the 8th open
      - pass, dropped up to the 8th edge
-
-

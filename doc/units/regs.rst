@@ -151,6 +151,10 @@ The tests are in ``dv/tests/regs`` and run on both port counts with
      - shadow writes take effect together at the tick after the commit
    * - ``shadow_write_in_commit_cycle``
      - the copy takes the value from before a write in its cycle
+   * - ``commit_in_tick_cycle``
+     - a commit written with the tick one cycle before or in its access
+       phase waits for the next tick, and one with the tick in the cycle
+       after copies at that tick
    * - ``irq_status_and_mask``
      - IRQ_STATUS read, the W1C strobe and value, IRQ_MASK
    * - ``irq_time_refused_bit``

@@ -228,6 +228,53 @@ async def shadow_write_in_commit_cycle(dut):
 
 
 @cocotb.test()
+async def commit_in_tick_cycle(dut):
+    """CTRL.COMMIT written in the cycle of a PPS tick waits for the next tick.
+
+    The tick is placed one cycle before, in and one cycle after the access
+    phase of the commit write. Only the tick after the write copies.
+    """
+    setup_params(dut)
+    await start(dut)
+    apb = Apb(dut)
+    value = PARAMS["SYNC_INTERVAL_RESET"]
+    for tick_at, copied in ((-1, False), (0, False), (1, True)):
+        value += 1024
+        await apb.write(0x294, value)
+        await ClockCycles(dut.clk, 3)
+        before = int(dut.cfg_sync_interval.value)
+        await FallingEdge(dut.clk)
+        dut.s_apb_psel.value = 1
+        dut.s_apb_pwrite.value = 1
+        dut.s_apb_paddr.value = 0x008
+        dut.s_apb_pwdata.value = 1
+        dut.pps_tick.value = int(tick_at == -1)
+        await FallingEdge(dut.clk)
+        dut.s_apb_penable.value = 1
+        dut.pps_tick.value = int(tick_at == 0)
+        await FallingEdge(dut.clk)
+        dut.s_apb_psel.value = 0
+        dut.s_apb_penable.value = 0
+        dut.pps_tick.value = int(tick_at == 1)
+        await FallingEdge(dut.clk)
+        dut.pps_tick.value = 0
+        await ClockCycles(dut.clk, 3)
+        status, _ = await apb.read(0x00C)
+        got = int(dut.cfg_sync_interval.value)
+        if copied:
+            assert got == value and not status >> 11 & 1, \
+                f"tick after the write: SYNC_INTERVAL {got}, pending {status >> 11 & 1}"
+        else:
+            assert got == before, f"tick {tick_at} cycles from the write copied {got}"
+            assert status >> 11 & 1, f"tick {tick_at} cycles from the write: commit no longer pending"
+            await pulse_pps(dut)
+            await ClockCycles(dut.clk, 2)
+            status, _ = await apb.read(0x00C)
+            assert int(dut.cfg_sync_interval.value) == value and not status >> 11 & 1, \
+                f"the next tick did not copy after a commit {tick_at} cycles from a tick"
+
+
+@cocotb.test()
 async def irq_status_and_mask(dut):
     """IRQ_STATUS reads the fault manager's sticky bits and a write passes the W1C strobe."""
     setup_params(dut)
@@ -362,7 +409,8 @@ async def access_right_after_reset(dut):
     dut.s_apb_penable.value = 1
     await ReadOnly()
     assert int(dut.s_apb_pready.value) == 1
-    assert int(dut.s_apb_prdata.value) == 0x53510100
+    identity = expected_registers(dut, PARAMS["NUM_PORTS"])[0x000]["fields"]
+    assert int(dut.s_apb_prdata.value) == sum(value << lsb for _, _, lsb, value, _, _ in identity)
     await FallingEdge(dut.clk)
     dut.s_apb_psel.value = 0
     dut.s_apb_penable.value = 0
