@@ -119,8 +119,11 @@ for master loss. A corrupt Sync must not log 0x70, and a master switch must
 log the UTC offset change (0xB1).
 
 The master's epoch is chosen so that its seconds roll over during the run
-(6 ms in for the lock test, 20 ms in for the re-lock test), which puts the
-nanosecond rollover into the captured timestamps. The slave peer sends its
+(20 ms in for the re-lock test, 3 ms in for the re-link test), which puts the
+nanosecond rollover into the captured timestamps. The lock test places its
+rollover 6 ms in, but its last check comes about 5.6 ms in (348,809 cycles in
+``build/top_oc_slave/results.json`` after ``make test``), so its timestamps
+never cross a second. The slave peer sends its
 Delay_Req with a correctionField of -3,000 (2^-16 ns), so the block must carry a
 negative correction into its Delay_Resp.
 
@@ -380,7 +383,10 @@ broken.
        and on the second, equal the time of day of their sampling edge with
        the seconds carried. The master's seconds roll over 3 ms into the
        re-link test, during the first re-link, and 20 ms into the re-lock
-       test, and the lock, PPS and ``DELAY`` checks hold across it
+       test, and the lock, PPS and ``DELAY`` checks hold across it. No top-level RX timestamp falls in the first 16 ns of a second.
+       The MAC unit test ``rx_timestamp_first_ns_of_second`` (build ``mac``)
+       puts RX timestamps there and just before the second at six phases,
+       lanes and slides, all equal to the model bit for bit
    * - corner case: sequenceId wrap
      - ``test_oc_slave_lock`` (``top_oc_slave``),
        ``test_oc_master_negative_correction`` (``top_oc_events``)
@@ -728,7 +734,8 @@ the unit descriptions, and the fault manager's file also reads the
    * - 1588 port state transitions
      - ``sq_port_sel`` ``port_state``, every port
      - the 17 transitions of the state decision and of the events between runs
-     - 15 of 17 hit, not hit: slave_to_passive, slave_to_pre_master
+     - 16 of 17 hit in the full run, not hit: slave_to_passive. Hit by
+       ``portsel_oc`` and ``portsel_bc`` (``slave_to_passive``)
    * - 1588 port state faults
      - ``sq_port_sel`` ``port_state``, every port
      - entry to FAULTY and to DISABLED from any state
@@ -740,11 +747,13 @@ the unit descriptions, and the fault manager's file also reads the
    * - ``CTRL.COMMIT`` at a PPS tick
      - ``sq_regs``
      - one
-     - not hit
+     - not hit in the full run, hit by ``regs_oc`` and ``regs_bc``
+       (``commit_in_tick_cycle``)
    * - W1C clear with a new event on the same bit
      - ``sq_fault_mgr``
      - each of the six IRQ_STATUS bits of the fault manager
-     - 0 of 6 hit, not hit: event_bit, ext_event_bit, fault_bit, overflow_bit, pps_bit, stage_bit
+     - 2 of 6 hit in the full run (ext_event_bit and pps_bit), all 6 hit by
+       ``fault_mgr_oc`` and ``fault_mgr_bc`` (``irq_w1c_meets_condition``)
    * - counter clear with an increment
      - ``sq_event_log``
      - one
@@ -776,7 +785,8 @@ the unit descriptions, and the fault manager's file also reads the
    * - nanosecond rollover during a capture
      - ``sq_mac``
      - a TX and an RX timestamp in the first 16 ns of a second
-     - 1 of 2 hit, not hit: rx_capture
+     - 1 of 2 hit in the full run, not hit: rx_capture. Hit by ``mac``
+       (``rx_timestamp_first_ns_of_second``)
    * - master switch with a different UTC offset
      - ``sq_ptp_top``
      - a UTC offset change after a master change
@@ -874,9 +884,11 @@ noise of the shared machine.
      - 1273 of 1320
      - 96.4 %
 
-111 of the 121 cover point bins are hit. The ten that are not are named in
-the cover point table, and listed with their reasons in
-``dv/coverage_known_misses.txt`` and in the known issues.
+114 of the 121 cover point bins are hit. The seven that are not are named in
+the cover point table. Each of them is hit by a unit test added after this
+run (``fault_mgr_oc``, ``fault_mgr_bc``, ``regs_oc``, ``regs_bc``, ``mac``,
+``portsel_oc`` and ``portsel_bc``), so ``dv/coverage_known_misses.txt`` is
+empty and the next ``make test coverage`` must hit all 121.
 
 Diagnostic switch
 -----------------

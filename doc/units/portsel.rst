@@ -420,7 +420,12 @@ written from 9.3.3 and 9.3.4 of the standard. Intervals are shortened
      - every ``clear_port`` pulse follows a link change, a parent change or a
        change of the recovery port within 4 cycles, and every such change
        gives one
-
+   * - ``slave_to_passive``
+     - BC and OC
+     - a SLAVE port whose own clock changes to clockClass 6 with a worse
+       priority1 than its master decides P1 (by the model) and goes straight
+       to PASSIVE, leaving no recovery port. Back at clockClass 248 it returns
+       to UNCALIBRATED on the same parent
    * - ``changes_during_run``
      - BC and OC
      - 16 cases each. An updated dataset from a qualified master, the
@@ -430,7 +435,7 @@ written from 9.3.3 and 9.3.4 of the standard. Intervals are shortened
        ones, within 2 runs and 8 cycles of the landing, against the model.
        At least a third of the cases must change the outcome
 
-The first nine rows run as ``portsel_bc`` and ``portsel_oc``, the last as
+The first ten rows run as ``portsel_bc`` and ``portsel_oc``, the last as
 ``portsel_run_bc`` and ``portsel_run_oc``. All pass. Three bound checkers are
 compiled into every run. ``sq_port_sel_checker`` covers the single recovery
 port, the state codes and the Announce spacing. ``sq_port_sel_run_checker``

@@ -103,9 +103,6 @@ class DelayPort:
         self.delay_ms = 0
         self.forward_votes = []
 
-    def on_step(self):
-        self.offset_window.clear()
-
     def fixed_sum(self):
         c = self.config
         return c.tx_local + c.rx_local + c.tx_peer + c.rx_peer

@@ -111,10 +111,6 @@ class DelayModel:
         for p in self.ports:
             p.off_window.clear()
 
-    def clear_counters(self):
-        for key in self.cnt:
-            self.cnt[key] = 0
-
     @staticmethod
     def outlier(window, sample, threshold):
         held = sorted(window)

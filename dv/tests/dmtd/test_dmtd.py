@@ -281,12 +281,12 @@ async def tag_period(dut):
 @cocotb.test()
 async def phase_sweep(dut):
     """Phase against the model over the whole cycle, including both sides of the wrap."""
-    random.seed(11)
+    rng = random.Random(11)
     bench = Bench(dut)
     points = [0, 20_000, LSB_FS - 1_000, LSB_FS + 1_000, 4_000_000, 7_999_000,
               8_030_000, 12_345_678, REF_PERIOD_FS - LSB_FS, REF_PERIOD_FS - 30_000,
               REF_PERIOD_FS - 1_000]
-    points += [random.randrange(REF_PERIOD_FS) for _ in range(5)]
+    points += [rng.randrange(REF_PERIOD_FS) for _ in range(5)]
     pairs = list(zip(points, reversed(points)))
     await bench.start([pairs[0][0], pairs[0][1]])
     await bench.beats(2)

@@ -220,6 +220,7 @@ async def stage_timeouts(dut):
             entered = await bench.wait_stage(stuck, BOUND)
             left = None
             while left is None:
+                assert bench.cycle - entered <= timeout + 2, f"{STAGES[stuck]} never timed out"
                 await bench.wait(1)
                 if bench.stage() != stuck:
                     left = bench.cycle
@@ -332,7 +333,9 @@ async def recovery_port_change(dut):
     await bench.wait_stage(HELPER_ACQUIRE, 16)
     assert int(dut.ref_port.value) == 1 and int(dut.step_allow.value) == 0
     saw_allow = False
+    changed = bench.cycle
     while bench.stage() != LOCKED:
+        assert bench.cycle - changed <= BOUND + 64, f"not LOCKED on the new port, history {bench.history()}"
         await bench.wait(1)
         if bench.stage() != LOCKED and int(dut.step_allow.value):
             saw_allow = True
@@ -488,6 +491,7 @@ async def time_timeout_slew_progress(dut):
         dut.recovery_valid.value = 1
         entered = await bench.wait_stage(stuck, BOUND)
         while bench.stage() == stuck:
+            assert bench.cycle - entered <= timeout + 2, f"{STAGES[stuck]} never timed out with pulses"
             if (bench.cycle - entered) % 50 == 0:
                 await pulse()
             else:
@@ -512,6 +516,7 @@ async def time_timeout_slew_progress(dut):
         await pulse()
         last = bench.cycle - 1
     while bench.stage() == TIME_ACQUIRE:
+        assert bench.cycle - last <= TIME_TIMEOUT + 2, "TIME_ACQUIRE never timed out after the last pulse"
         await bench.wait(1)
     left = bench.cycle
     assert bench.stage() == HOLDOVER

@@ -382,11 +382,6 @@ async def tx_reset_mid_frame(dut):
     assert env.tx_aborted == 1
 
 
-def rx_wanted(frame, max_len):
-    payload, status, fwd, _ = frame
-    return fwd
-
-
 def rx_outcome(frame, max_len):
     payload, status, fwd, _ = frame
     if not fwd:

@@ -101,10 +101,6 @@ class RxBench:
             await RisingEdge(self.dut.clk_ref)
         await FallingEdge(self.dut.clk_ref)
 
-    async def rx_cycles(self, count):
-        for _ in range(count):
-            await RisingEdge(self.dut.clk_rx)
-
     # ref side
 
     def true_phase_fs(self, edge):

@@ -653,3 +653,41 @@ async def clear_port_pulses(dut):
             assert any(0 <= pulse - cause <= window for pulse in pulses[p]), \
                 f"port {p}: change at {cause} without clear, pulses {pulses[p]}"
     dut._log.info(f"clear pulses {pulses}, causes {causes}")
+
+
+@cocotb.test()
+async def slave_to_passive(dut):
+    """A SLAVE port whose own clock turns grandmaster-capable behind its master goes straight to PASSIVE."""
+    ports = int(dut.NUM_PORTS.value)
+    bench = Bench(dut, ports)
+    await bench.start()
+    master = simple_master(0, 0x5151, priority1=100)
+    bench.masters[0] = [master]
+    await bench.wait_for(lambda: bench.state(0) == UNCALIBRATED, 4 * ANNOUNCE_INTERVAL, "UNCALIBRATED")
+    await bench.wait(4)
+    bench.locked = 1
+    await bench.wait_for(lambda: bench.state(0) == SLAVE, 16, "SLAVE")
+    await bench.wait(2 * ANNOUNCE_INTERVAL)
+    assert bench.state(0) == SLAVE
+
+    # clockClass 6 with a worse priority1 than the master: P1 on port 0
+    capable = own_dataset(OWN_ID, 128, 6, 0x21, 0x4E5D, 128)
+    erbest = [master.ds] + [None] * (ports - 1)
+    decisions, _, _ = state_decision(capable, erbest)
+    assert decisions[0] == "P1", decisions
+    bench.set_own(capable)
+    path = [SLAVE]
+    for _ in range(2 * ANNOUNCE_INTERVAL):
+        await bench.wait(1)
+        if bench.state(0) != path[-1]:
+            path.append(bench.state(0))
+    assert path == [SLAVE, PASSIVE], f"port 0 went {[STATE_NAMES[s] for s in path]}"
+    assert int(dut.recovery_valid.value) == 0, "a PASSIVE port is still the recovery port"
+    assert int(dut.ds_gm_identity.value) == OWN_ID
+
+    # back to clockClass 248 the master is Ebest again: S1
+    bench.locked = 0
+    bench.set_own(own_dataset(OWN_ID, 128, 248, 0xFE, 0xFFFF, 128))
+    await bench.wait_for(lambda: bench.state(0) == UNCALIBRATED, 2 * ANNOUNCE_INTERVAL,
+                         "UNCALIBRATED after PASSIVE")
+    assert bench.parent(0) == master.ds.sender

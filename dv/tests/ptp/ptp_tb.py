@@ -215,7 +215,3 @@ async def reset(dut, cycles=5):
         await RisingEdge(dut.clk)
     dut.rst.value = 0
     await RisingEdge(dut.clk)
-
-
-def random_port_id(rng):
-    return rng.randrange(1 << 80)

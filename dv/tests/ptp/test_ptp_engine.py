@@ -606,8 +606,12 @@ async def reset_in_traffic(dut):
     await env.start(pm.UDP, PS_MASTER)
 
     # reset while a frame is on the TX bus, seen as a cut frame by the sink
-    while not (int(dut.m_tx_valid.value) and not int(dut.m_tx_first.value)):
+    for _ in range(2 * SYNC_INTERVAL):
+        if int(dut.m_tx_valid.value) and not int(dut.m_tx_first.value):
+            break
         await RisingEdge(dut.clk)
+    else:
+        raise AssertionError("no frame on the TX bus to cut")
     env.sink.frames.clear()
     await reset(dut, cycles=2)
     await env.wait(400)

@@ -17,10 +17,6 @@ def load_table(name):
         return list(csv.DictReader(handle))
 
 
-def param(dut, name):
-    return int(getattr(dut, name).value.to_signed()) if hasattr(dut, name) else None
-
-
 def expected_registers(dut, num_ports):
     """Map address -> (access per bit mask, reset value) built from the tables."""
     params = {k: int(v) for k, v in PARAMS.items()}
