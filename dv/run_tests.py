@@ -1,10 +1,5 @@
 #!/usr/bin/env python3
-"""Run every registered cocotb test, in parallel, and summarise.
-
-Each folder dv/tests/<group>/ has a runner.py with a list TESTS of keyword
-sets for sim.run(). Tests named in dv/known_failures.txt are run and
-reported, but their failure does not fail the run.
-"""
+"""Run the registered cocotb tests in parallel and summarise."""
 
 import argparse
 import importlib.util
@@ -37,6 +32,7 @@ def discover():
 
 
 def known_failures():
+    """Tests that run and report, but whose failure does not fail the run."""
     path = DV / "known_failures.txt"
     known = {}
     if path.exists():

@@ -1,16 +1,10 @@
 #!/bin/sh
-# Runs every task of every SymbiYosys file in dv/formal, FORMAL_JOBS at a time
-# (default: the number of cores). The tasks are read from each file's [tasks]
-# section, and a file without one runs as a single task, so a proof added
-# later joins without any change here. Prints one line per task as it ends
-# and a summary line, and exits non-zero unless every task passed: a failed,
-# undecided (UNKNOWN), errored or timed-out task fails the run. Each task
-# keeps its own timeout from its .sby file, and FORMAL_TIMEOUT (seconds,
-# default 3000) stops a task that overruns it anyway.
+# Runs every SymbiYosys task in dv/formal and fails unless each one passed
 set -u
 here=$(cd "$(dirname "$0")" && pwd)
 build=$(cd "$here/../.." && pwd)/build/formal
 jobs=${FORMAL_JOBS:-$(nproc 2>/dev/null || echo 4)}
+# a backstop only, each task keeps the timeout of its .sby file
 limit=${FORMAL_TIMEOUT:-3000}
 mkdir -p "$build"
 

@@ -1,11 +1,5 @@
 #!/usr/bin/env python3
-"""Draw mutant lines with shuf and append them to the mutant table.
-
-Lines are drawn once; a later draw only adds rows for lines not yet in the
-table. Half of the rows come from control lines (conditions, state updates),
-half from datapath lines. Each row's fault is the first operator of a fixed
-list that applies to its line.
-"""
+"""Draw mutant lines at random and append them to the mutant table."""
 
 import argparse
 import csv
@@ -79,6 +73,7 @@ def candidate_lines():
 
 
 def mutate(text):
+    """The line with the first operator of OPERATORS that applies to it, or None."""
     code, _, comment = text.partition("//")
     for pattern, replacement in OPERATORS:
         match = re.search(pattern, code)
@@ -107,6 +102,7 @@ def main():
     if TABLE.exists():
         with open(TABLE, newline="") as handle:
             rows = list(csv.DictReader(handle))
+    # a line already in the table is never drawn again
     taken = {(r["file"], r["old"]) for r in rows}
     control, data = candidate_lines()
     picks = [("control", p) for p in shuf(control, control_count)] + \

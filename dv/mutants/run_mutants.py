@@ -1,12 +1,5 @@
 #!/usr/bin/env python3
-"""Apply each mutant of the table to a copy of the tree and run its test.
-
-A mutant is killed when its tests run and one fails, including by the
-testbench's cycle watchdog. A copy that does not build, a test that could
-not run and a wall-clock time-out are reported as such and never counted as
-a kill. The run fails on every row that is not killed, except a row of
-known_survivors.txt that ran and survived.
-"""
+"""Apply each mutant of the table to a copy of the tree and run its tests."""
 
 import argparse
 import csv
@@ -107,6 +100,7 @@ def run(row):
             verdicts.append("timeout")
             continue
         verdicts.append(outcome(copy, names))
+    # a time-out or a test that could not run is never a kill
     for verdict in ("timeout", "no-build"):
         if verdict in verdicts:
             return row["id"], verdict

@@ -1,4 +1,4 @@
-"""Exchange-level reference model of the delay engine, from doc/units/delay.rst."""
+"""Exchange-level reference model of the delay engine, written from its unit description."""
 
 from collections import deque
 

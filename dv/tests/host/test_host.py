@@ -1,10 +1,4 @@
-"""Host stream tests against a frame-level model of the specification.
-
-A single cycle loop drives every input just after the rising edge and
-samples every handshake on the falling edge. The expected frames and counter
-values come from the rules of the host stream description, applied to the
-frames the testbench offered, not from the design.
-"""
+"""Host stream tests against a frame-level model of the specification."""
 
 import random
 

@@ -1,8 +1,7 @@
-"""Reference model of the 1000BASE-X PCS for the unit tests.
+"""Reference model of the 1000BASE-X PCS for the unit tests."""
 
-The 8b/10b table follows IEEE 802.3 Clause 36, Tables 36-1a to 36-2, typed in
-column by column. Codes are strings in transmission order, 'abcdeifghj'.
-"""
+# The code tables are IEEE 802.3 Clause 36, Tables 36-1a to 36-2, typed in
+# column by column. Codes are strings in transmission order, 'abcdeifghj'.
 
 # 5b/6b, columns RD- and RD+ (abcdei)
 SIX = {

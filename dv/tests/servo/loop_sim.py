@@ -1,7 +1,5 @@
 #!/usr/bin/env python3
-"""Closed-loop simulation of the servo on the oscillator plant, used to choose
-the loop gain reset values. Run with --help for the options.
-"""
+"""Closed-loop simulation of the servo on the oscillator plant, for the gain reset values."""
 
 import argparse
 import heapq

@@ -1,9 +1,6 @@
-"""Bit-exact model of the servo loops, one call per loop update.
+"""Bit-exact model of the servo loops, one call per loop update."""
 
-Units: phases and offsets in 2^-16 ns (one cycle of 16 ns is 2^20), gains
-signed Q8.24, DAC codes 16 bits with 32768 at the centre.
-"""
-
+# Phases and offsets are in 2^-16 ns, gains signed Q8.24, DAC codes 16 bits.
 CYCLE = 1 << 20
 DAC_CENTRE = 32768
 COUNT_MAX = 0xFFFF

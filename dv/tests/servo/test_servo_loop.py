@@ -1,12 +1,4 @@
-"""Closed-loop runs of the servo and the fault manager on a beat-level plant.
-
-The plant advances once per beat. The VCXO and the helper move with their own
-offsets and with the codes the servo last sent, the DDMTD tags and the phase
-are taken from the edge positions, and an offset with measurement noise is
-delivered once per Sync interval of 16 beats. Steps requested by the servo
-land on the time error and advance the epoch, and offsets resume two Sync
-intervals later, as after the delay engine's window clears.
-"""
+"""Closed-loop runs of the servo and the fault manager on a beat-level plant."""
 
 import math
 import random
@@ -52,6 +44,16 @@ def shipped_parameters():
 
 
 class Loop:
+    """The plant, advanced once per beat.
+
+    The VCXO and the helper move with their own offsets and the codes the
+    servo last sent, and the DDMTD tags and phase come from the edge
+    positions. An offset with measurement noise arrives once per Sync
+    interval of 16 beats. A step lands on the time error and advances the
+    epoch, and offsets resume two Sync intervals later, as after the delay
+    engine's window clears.
+    """
+
     def __init__(self, dut, seed, sigma_ps=35.0, vcxo_ppm=2.0, helper_ppm=-1.5):
         self.dut = dut
         self.rng = random.Random(seed)

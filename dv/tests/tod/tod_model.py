@@ -1,4 +1,4 @@
-"""Cycle model of the time of day, written from doc/units/tod.rst."""
+"""Cycle model of the time of day, written from its unit description."""
 
 NS_PER_SEC = 10**9
 FRAC = 1 << 16
