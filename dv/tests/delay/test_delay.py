@@ -116,11 +116,14 @@ class Bench:
             self.clear_next = 0
             self.commit_next = 0
 
-    async def idle(self):
+    async def idle(self, limit=5000):
         quiet = 0
-        while quiet < 4:
+        for _ in range(limit):
             await FallingEdge(self.dut.clk)
             quiet = quiet + 1 if not int(self.dut.sts_busy.value) and self.pending_set is None else 0
+            if quiet == 4:
+                return
+        raise AssertionError(f"the engine was still busy after {limit} cycles")
 
     async def cycles(self, n):
         for _ in range(n):

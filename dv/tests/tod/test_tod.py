@@ -277,7 +277,12 @@ async def test_host_refusals(dut):
     b.at(300, host_invalidate=1)
     b.at(305, host_step=-160)                         # backward after invalidate
     await b.run(400)
-    assert b.host_refusals == [61, 102, 141, 201], b.host_refusals
+    assert b.host_refusals == b.model.host_refusals, (b.host_refusals, b.model.host_refusals)
+    # one refusal for each of the four refused requests, none for the others
+    refused_requests = [60, 100, 140, 200]
+    assert len(b.host_refusals) == len(refused_requests) and \
+        all(0 < cycle - request <= 3 for cycle, request in zip(b.host_refusals, refused_requests)), \
+        b.host_refusals
     kinds = [k for _, k, _ in b.model.applied]
     assert kinds == ["step", "set", "step", "set", "step"], kinds
 

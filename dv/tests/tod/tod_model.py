@@ -64,6 +64,7 @@ class TodModel:
         self.host_refused = 0
         self.applied = []         # (cycle the new time appears, kind, adjustment)
         self.refusals = []
+        self.host_refusals = []
 
     # visible values
     def tod(self):
@@ -193,4 +194,6 @@ class TodModel:
         self.host_refused = host_refused
         if srv_refused or host_refused:
             self.refusals.append(now + 1)
+        if host_refused:
+            self.host_refusals.append(now + 1)
         self.cycle = now + 1

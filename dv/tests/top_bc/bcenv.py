@@ -273,6 +273,9 @@ def check_service(env, far, port, dataset, what, since_fs=0, until_fs=None, stea
                          f"{msg.flags:#06x}, log interval {msg.log_interval}, originTimestamp "
                          f"{msg.timestamp}")
     found["syncs"] = len(syncs)
+    if not syncs or not found["announces"]:
+        env.fail(f"{what}: {len(syncs)} Sync and {found['announces']} Announce in the window, "
+                 "so nothing was served")
     seqs = [m.sequence_id for _, m in syncs]
     for a, b in zip(seqs, seqs[1:]):
         if b != (a + 1) & 0xFFFF:

@@ -196,19 +196,22 @@ async def test_oc_ext_events(dut):
     assert not env.failures, "; ".join(env.failures[:10])
 
 
-async def check_line(env, mask, what):
+async def check_line(env, mask, what, tries=4):
     """irq against IRQ_STATUS and IRQ_MASK at a quiet moment."""
     await env.regs.write("IRQ_MASK", mask)
-    status = await env.regs.read("IRQ_STATUS")
-    await env.wait_cycles(8)
-    line = int(env.dut.irq.value)
-    again = await env.regs.read("IRQ_STATUS")
-    if status != again:
-        return None
-    want = int(bool(status & mask))
-    if line != want:
-        env.fail(f"{what}: irq {line} with IRQ_STATUS {status:#04x} and IRQ_MASK {mask:#04x}")
-    return line
+    for _ in range(tries):
+        status = await env.regs.read("IRQ_STATUS")
+        await env.wait_cycles(8)
+        line = int(env.dut.irq.value)
+        again = await env.regs.read("IRQ_STATUS")
+        if status != again:
+            continue
+        want = int(bool(status & mask))
+        if line != want:
+            env.fail(f"{what}: irq {line} with IRQ_STATUS {status:#04x} and IRQ_MASK {mask:#04x}")
+        return line
+    env.fail(f"{what}: IRQ_STATUS changed in each of {tries} reads, so irq was never checked")
+    return None
 
 
 async def away_from_pps(env, margin=400):
