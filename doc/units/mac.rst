@@ -469,3 +469,9 @@ against the true SFD time. Bound checkers in ``rtl/sva`` run in every test.
        rise must be dropped without a mismatch, and one from the 9th edge on
        must be bound exactly. The description leaves the 8th open
      - pass, dropped up to the 8th edge
+   * - ``rx_runt_burst``
+     - 24 empty frames with one-octet preambles, an SFD every two
+       ``clk_rx`` cycles, between normal frames. Every frame must be bound
+       exactly with no mismatch
+     - pass. No frame came late at this, the densest SFD rate, so the late
+       lookup of a pushed-out entry rests on the ``late`` proof

@@ -711,3 +711,32 @@ async def rx_sfd_guard_after_flush(dut):
     if int(dut.cnt_ts_mismatch.value) or bench.mismatch_events:
         bench.error("timestamp mismatch after a flush")
     finish(bench)
+
+
+@cocotb.test()
+async def rx_runt_burst(dut):
+    """Empty frames with one-octet preambles, an SFD every two cycles, all bound exactly.
+
+    This is the densest SFD rate MAC RX takes, so it is where a frame would
+    come closest to reaching the lookup after its capture left the queue.
+    """
+    bench = RxBench(dut, 31, phase_ps=9700)
+    await bench.start()
+    for _ in range(4):
+        bench.random_frame(size=60, gap=12)
+    await bench.wait_idle()
+    for _ in range(24):
+        bench.queue_frame(b"", preamble=1, gap=2)
+    for _ in range(6):
+        bench.random_frame(size=60, gap=12, preamble=7)
+    await bench.wait_idle(100)
+
+    sfd_cycles = [f["sfd_rx_cycle"] for f in bench.sent[4:28] if "sfd_rx_cycle" in f]
+    spacing = {b - a for a, b in zip(sfd_cycles, sfd_cycles[1:])}
+    if spacing != {2}:
+        bench.error(f"the burst's SFDs were {sorted(spacing)} cycles apart, not 2")
+    bench.check_all()
+    if int(dut.cnt_ts_mismatch.value) or bench.mismatch_events:
+        bench.error(f"cnt_ts_mismatch {int(dut.cnt_ts_mismatch.value)}, "
+                    f"{bench.mismatch_events} events in a clean burst")
+    finish(bench)
