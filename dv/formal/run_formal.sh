@@ -78,6 +78,10 @@ expected=$(list_tasks | wc -l)
 if [ "$count" -ne "$expected" ]; then
   failed=$((failed + expected - count))
 fi
+if [ "$expected" -eq 0 ]; then
+  echo "formal: no task found in $here"
+  exit 1
+fi
 printf 'formal: %d tasks, %d passed, %d failed, %d s with %d jobs\n' \
   "$expected" "$((expected - failed))" "$failed" "$total" "$jobs"
 [ "$failed" -eq 0 ]
