@@ -218,19 +218,19 @@ service checks catch each of these faults.
      - measured
    * - ``test_bc_failover`` (``top_bc_failover``)
      - the block recovers from master A on port 0 and port 1 must be MASTER, serving neighbour B, which also announces with priority2 129 (B loses to A and beats the block's own dataset). When A stops, port 1 must become the recovery port and the sequencer LOCKED on it within 36 Sync intervals (master loss and the re-lock budget). From 16 intervals before the loss to 16 intervals after the lock, every edge must meet the time error bound above, and the mean ``clk_ref`` phase and mean PPS error before and after must not differ by more than 62.5 ps. Port 0 must then serve A's link as MASTER with B's dataset and port 1 must send Delay_Req to B and no Sync. When A returns, port 0 must be LOCKED again within one announce interval plus 32 Sync intervals under the same time error bound, and port 1 must serve with A's dataset. Every message either port sent as master over the whole run, through both changes, must pass the service checks. Covers DR-1
-     - failover in 8 intervals, mean phase step -4.3 ps, PPS step -3.3 ps, largest change 0.021 ps between ``clk_ref`` edges (163,920 edges) and 26.9 ps between PPS edges (41 edges), no snapshot off the count. Return to port 0 in 10.0 intervals, largest changes 0.025 ps and 24.8 ps. Worst t4 68.7 ps, 117 and 246 frames decoded by tshark
+     - failover in 8 intervals, mean phase step -6.7 ps, PPS step -5.4 ps, largest change 0.029 ps between ``clk_ref`` edges (163,920 edges) and 57.3 ps between PPS edges (41 edges), no snapshot off the count. Return to port 0 in 10.0 intervals, largest changes 0.023 ps and 30.5 ps. Worst t4 70.1 ps, 112 and 230 frames decoded by tshark
    * - ``test_bc_failover_ahead`` (``top_bc_ahead``)
      - the block locks on A, then B starts on port 1 with its time 20 ns ahead of A and qualifies while port 1 stays MASTER. ``STEP_THRESHOLD`` is set to 16 ns, so only the ban on steps after a change of recovery port keeps the 20 ns from being stepped. When A stops, the block must be LOCKED on port 1 within the slew time down to ``TIME_LOCK_THR`` plus ``TIME_LOCK_COUNT`` plus 35 intervals (135 intervals with 13,107 per update). Up to that lock no snapshot may leave the anchored count, and the time error may change between two PPS edges by at most ``SLEW_LIMIT`` plus one LSB and the noise allowance (347.3 ps). The PPS mean error against B over the next 8 intervals must be within +/-150 ps. Covers R2-3
-     - LOCKED on port 1 after 116.3 intervals, no step over 476,496 edges, largest change 236.8 ps between PPS edges (119 edges), PPS mean 66.6 ps against B
+     - LOCKED on port 1 after 104.3 intervals, no step over 427,200 edges, largest change 248.4 ps between PPS edges (106 edges), PPS mean 86.9 ps against B
    * - ``test_bc_utc_switch`` (``top_bc_utc``)
      - port 1 serves a pure slave while port 0 recovers from A. A stops for four intervals and a master with another clockIdentity and currentUtcOffset 36 takes over the link. Port 0 must follow it and be LOCKED within 48 Sync intervals, the time of day must stay within 1 us of the master at every poll, and 0xB1 (data 37 to 36) and 0xB0 (the new identity) must be logged. Port 1 must then announce the new dataset with UTC offset 36, and every snapshot and PPS edge from the stop to the end must sit on the anchored count, so the time of day was never stepped
-     - LOCKED on the new master after 10.0 intervals, 0xB1 with data 0x00250024, no step over 74,144 edges, 182 frames decoded
+     - LOCKED on the new master after 10.0 intervals, 0xB1 with data 0x00250024, no step over 72,032 edges, 165 frames decoded
    * - ``test_bc_relink`` (``top_bc_relink``)
      - the link of the recovery port drops for 2,000 cycles and returns with the word divider 7 bits later. The block must be LOCKED and SLAVE again within 32 Sync intervals, within the sequencer bound, with ``BITSLIDE`` on the new divider phase and time never decreasing, and the PPS mean error over the next 16 intervals must stay within +/-150 ps. Port 1 must still be MASTER and serve with exact t1
-     - LOCKED after 10.1 intervals, ``BITSLIDE`` 8 then 15, PPS mean -8.5 ps (17 edges)
+     - LOCKED after 14.0 intervals, ``BITSLIDE`` 8 then 15, PPS mean -1.0 ps (17 edges)
    * - ``test_bc_domain_resets`` (``top_bc_resets``)
      - with port 0 locked and port 1 serving, each domain is reset alone in mid-traffic, followed by an APB access in the first ``clk_ref`` cycle after the reset. ``rst_rx[1]`` for 16 cycles cuts a Delay_Req from the peer: ``LINK_UP`` must read 0, ``CNT_LOSS_OF_SYNC`` must count, the ref-side statistics must be kept, the cut Delay_Req must not be answered, no timestamp may go unbound, the recovery on port 0 must stay LOCKED with the time of day on its count, and port 1 must serve again with ``BITSLIDE`` on the divider phase. ``rst_rx[0]`` cuts a Sync from A: master loss by link down (0x70, cause 3) must be logged and the block LOCKED again within 32 intervals with the same ``BITSLIDE``. ``rst_dmtd`` must log every DDMTD channel lost (0x51 for channels 0, 1 and 2) and a lost reference (cause bit 5 or 6), then lock again. ``rst_ref`` for 20 cycles with a host frame for port 1 in flight: ``s_axis_tready``, ``m_axis_tvalid`` and ``s_apb_pready`` must stay low, ``ID`` must read its reset value in the first cycle after, and time, stage, configuration, counters and port states must be back at reset. After programming, the block must lock again and port 1 serve cleanly. Covers DR-3
-     - port 1 MASTER again 86,491 cycles after its reset, ``BITSLIDE`` 3 and 3. Re-lock after ``rst_rx[0]`` 13.2 intervals (``BITSLIDE`` 4 and 4), after ``rst_dmtd`` 5.4 intervals. No answer to the cut Delay_Req, no timestamp mismatch. Worst t4 90.6 ps
+     - port 1 MASTER again 86,489 cycles after its reset, ``BITSLIDE`` 3 and 3. Re-lock after ``rst_rx[0]`` 12.1 intervals (``BITSLIDE`` 4 and 4), after ``rst_dmtd`` 5.1 intervals. No answer to the cut Delay_Req, no timestamp mismatch. Worst t4 89.6 ps
 
 A run writes the figures of each test to ``build/<build>/results.json``.
 
@@ -509,7 +509,7 @@ figures to ``build/<build>/results.json``.
      - test (build)
    * - PPS time error over 64 Sync intervals after lock
      - mean within +/-150 ps, RMS at most 100 ps
-     - 14.6 ps mean, 39.9 ps RMS (66 edges)
+     - 12.9 ps mean, 38.6 ps RMS (66 edges)
      - ``test_oc_slave_lock`` (``top_oc_slave``)
    * - LOCKED during the accuracy run, fault events
      - every poll, none
@@ -517,7 +517,7 @@ figures to ``build/<build>/results.json``.
      - ``test_oc_slave_lock``
    * - ``DELAY`` against the modelled master-to-slave delay
      - within 200 ps
-     - 533.268 ns against 533.249 ns (19 ps)
+     - 533.236 ns against 533.249 ns (13 ps)
      - ``test_oc_slave_lock``
    * - cold start to LOCKED and SLAVE
      - sum of stage timeouts (114,880 cycles) from acquisition
@@ -525,11 +525,11 @@ figures to ``build/<build>/results.json``.
      - ``test_oc_slave_lock``
    * - re-lock after a link drop, bit-slide 9 to 16
      - 32 Sync intervals, time never decreasing
-     - 13.9 intervals, ``BITSLIDE`` 16, PPS mean -2.0 ps over the next 16 intervals
+     - 13.9 intervals, ``BITSLIDE`` 16, PPS mean -3.3 ps over the next 16 intervals
      - ``test_oc_relock_faults`` (``top_oc_slave``)
    * - re-lock after holdover that ended 20 ns ahead
      - slew time plus 36 intervals (132 intervals)
-     - 116.3 intervals, PPS mean -70.1 ps over the next 8 intervals
+     - 104.3 intervals, PPS mean -65.2 ps over the next 8 intervals
      - ``test_oc_relock_faults``
    * - master switch with a UTC offset of 36
      - LOCKED within 48 intervals, 0xB1 logged, no step
@@ -537,7 +537,7 @@ figures to ``build/<build>/results.json``.
      - ``test_oc_relock_faults``
    * - fault detection, from the fault to its record
      - two Sync intervals (131 us), no event in the clean run
-     - corrupt CRC 1.3 us, lost Follow_Up 66.9 us, sequence gap 1.4 us, timestamp outlier 2.6 us, DDMTD glitch 1.3 us, master loss 99.7 us from the first missing Sync. No event in the clean run
+     - corrupt CRC 1.3 us, lost Follow_Up 66.9 us, sequence gap 1.4 us, timestamp outlier 2.8 us, DDMTD glitch 2.8 us, master loss 99.7 us from the first missing Sync. No event in the clean run
      - ``test_oc_relock_faults``
    * - t1 of every Follow_Up, t4 of every Delay_Resp
      - t1 exact, t4 within 1 ns
@@ -553,15 +553,15 @@ figures to ``build/<build>/results.json``.
      - ``test_oc_domain_resets`` (``top_oc_master``)
    * - boundary clock failover, ``clk_ref`` phase step and PPS step
      - at most one DDMTD LSB (62.5 ps)
-     - -4.3 ps and -3.3 ps, port 1 MASTER before the failover
+     - -6.7 ps and -5.4 ps, port 1 MASTER before the failover
      - ``test_bc_failover`` (``top_bc_failover``)
    * - boundary clock failover, change of time error between two edges
      - one DDMTD LSB plus the modelled link noise (147.4 ps)
-     - 0.021 ps between ``clk_ref`` edges, 26.9 ps between PPS edges, no step of the time of day
+     - 0.029 ps between ``clk_ref`` edges, 57.3 ps between PPS edges, no step of the time of day
      - ``test_bc_failover`` (``top_bc_failover``)
    * - boundary clock failover to a master 20 ns ahead
      - slewed, never stepped, LOCKED within the slew time plus 39 intervals (135 intervals)
-     - no step, LOCKED after 116.3 intervals, PPS mean 66.6 ps against the new master
+     - no step, LOCKED after 104.3 intervals, PPS mean 86.9 ps against the new master
      - ``test_bc_failover_ahead`` (``top_bc_ahead``)
    * - boundary clock master switch with a UTC offset of 36
      - LOCKED within 48 intervals, 0xB1 logged, no step
@@ -569,7 +569,7 @@ figures to ``build/<build>/results.json``.
      - ``test_bc_utc_switch`` (``top_bc_utc``)
    * - boundary clock re-link, bit-slide 8 to 15
      - 32 Sync intervals, time never decreasing
-     - 10.1 intervals, ``BITSLIDE`` 15, PPS mean -8.5 ps over the next 16 intervals
+     - 14.0 intervals, ``BITSLIDE`` 15, PPS mean -1.0 ps over the next 16 intervals
      - ``test_bc_relink`` (``top_bc_relink``)
    * - external event stamps against the sampling edge (15 events, one lost)
      - exact, nanoseconds below 10^9
@@ -608,7 +608,7 @@ figures to ``build/<build>/results.json``.
      - ``test_oc_relink_stale_delay`` (``top_oc_relink``)
    * - Delay_Req correctionField of -10.52 ns carried into the Delay_Resp
      - t4 within 1 ns, correctionField the request's minus the fraction of t4
-     - worst t4 84.0 ps, 8 of 8 Delay_Resp correctionFields right, requests
+     - worst t4 67.3 ps, 8 of 8 Delay_Resp correctionFields right, requests
        65532 to 3 answered
      - ``test_oc_master_negative_correction`` (``top_oc_events``)
    * - lock with a Follow_Up correctionField of -9.18 ns
