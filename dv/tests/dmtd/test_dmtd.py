@@ -150,26 +150,26 @@ class Bench:
         while True:
             await RisingEdge(dut.clk_ref)
             t = now_fs()
-            tv = int(dut.tag_valid.value)
-            if tv:
+            tag_valid = int(dut.tag_valid.value)
+            if tag_valid:
                 tags = int(dut.tag.value)
                 glitches = int(dut.glitch.value)
                 for ch in range(3):
-                    if tv >> ch & 1:
+                    if tag_valid >> ch & 1:
                         self.tags[ch].append((t, (tags >> (ch * LOG2N)) & (N - 1),
                                               bool(glitches >> ch & 1)))
-            pv = int(dut.phase_valid.value)
-            if pv:
+            phase_valid = int(dut.phase_valid.value)
+            if phase_valid:
                 phases = int(dut.phase.value)
                 for p in range(2):
-                    if pv >> p & 1:
+                    if phase_valid >> p & 1:
                         self.phases[p].append((t, (phases >> (p * LOG2N)) & (N - 1)))
-            ev = int(dut.evt_channel_lost.value)
-            eg = int(dut.evt_glitch.value)
+            lost = int(dut.evt_channel_lost.value)
+            glitch = int(dut.evt_glitch.value)
             for ch in range(3):
-                if ev >> ch & 1:
+                if lost >> ch & 1:
                     self.lost_events[ch].append(t)
-                if eg >> ch & 1:
+                if glitch >> ch & 1:
                     self.glitch_events[ch].append(t)
             self.lost_trace.append((t, int(dut.lost.value)))
 

@@ -140,22 +140,22 @@ class Bench:
 
     def record(self, t):
         dut = self.dut
-        tv = int(dut.tag_valid.value)
+        tag_valid = int(dut.tag_valid.value)
         tags = int(dut.tag.value)
         glitches = int(dut.glitch.value)
-        pv = int(dut.phase_valid.value)
+        phase_valid = int(dut.phase_valid.value)
         phases = int(dut.phase.value)
-        eg = int(dut.evt_glitch.value)
-        el = int(dut.evt_channel_lost.value)
+        glitch = int(dut.evt_glitch.value)
+        lost = int(dut.evt_channel_lost.value)
         for ch in range(3):
-            if tv >> ch & 1:
+            if tag_valid >> ch & 1:
                 self.tags[ch].append((t, (tags >> (ch * LOG2N)) & (N - 1), bool(glitches >> ch & 1)))
-            if eg >> ch & 1:
+            if glitch >> ch & 1:
                 self.glitch_events[ch].append(t)
-            if el >> ch & 1:
+            if lost >> ch & 1:
                 self.lost_events[ch].append(t)
         for p in range(2):
-            if pv >> p & 1:
+            if phase_valid >> p & 1:
                 self.phases[p].append((t, (phases >> (p * LOG2N)) & (N - 1)))
 
     async def flip(self, port, t_on, t_off):

@@ -144,70 +144,70 @@ def ts(sec, ns, frac=0):
 @cocotb.test()
 async def test_steps_across_second(dut):
     """Forward and backward steps across a second, with time valid and not."""
-    b = await setup(dut)
-    c = 10
+    bench = await setup(dut)
+    base = 10
     # not valid: forward, then backward below the start of the second
-    b.at(c, host_step=1_500_000_000)
-    b.at(c + 60, srv_step=-2_300_000_016)
-    b.at(c + 120, srv_step=-(5 * NS_PER_SEC))          # wraps below zero
+    bench.at(base, host_step=1_500_000_000)
+    bench.at(base + 60, srv_step=-2_300_000_016)
+    bench.at(base + 120, srv_step=-(5 * NS_PER_SEC))          # wraps below zero
     # lands so that the step below crosses the second
-    b.at(c + 180, host_set=(7, NS_PER_SEC - 16 * (52 + b.model.reduce) - 160))
-    b.at(c + 200, srv_step=320)                          # across the second
-    b.at(c + 260, srv_step=-16)                          # refused while valid
-    b.at(c + 262, host_step=-NS_PER_SEC)                 # refused while valid
-    b.at(c + 264, host_set=(7, 0))                       # backward set refused
-    b.at(c + 270, srv_set=(9, 999_999_984))              # forward set accepted
-    b.at(c + 300, host_step=3 * NS_PER_SEC + 1_000_000_000 - 16)
-    b.at(c + 360, host_invalidate=1)
-    b.at(c + 370, srv_step=-7_000_000_000)               # accepted again
-    await b.run(520)
-    kinds = [k for _, k, _ in b.model.applied]
+    bench.at(base + 180, host_set=(7, NS_PER_SEC - 16 * (52 + bench.model.reduce) - 160))
+    bench.at(base + 200, srv_step=320)                          # across the second
+    bench.at(base + 260, srv_step=-16)                          # refused while valid
+    bench.at(base + 262, host_step=-NS_PER_SEC)                 # refused while valid
+    bench.at(base + 264, host_set=(7, 0))                       # backward set refused
+    bench.at(base + 270, srv_set=(9, 999_999_984))              # forward set accepted
+    bench.at(base + 300, host_step=3 * NS_PER_SEC + 1_000_000_000 - 16)
+    bench.at(base + 360, host_invalidate=1)
+    bench.at(base + 370, srv_step=-7_000_000_000)               # accepted again
+    await bench.run(520)
+    kinds = [k for _, k, _ in bench.model.applied]
     assert kinds == ["step", "step", "step", "set", "step", "set", "step", "step"], kinds
-    assert len(b.model.refusals) == 3, b.model.refusals
+    assert len(bench.model.refusals) == 3, bench.model.refusals
     # one full check independent of the model: the forward step by 320 ns crossed a second
-    cyc, _, adj = b.model.applied[4]
-    before = split(b.tods[cyc - 1])
-    after = split(b.tods[cyc])
+    cyc, _, adj = bench.model.applied[4]
+    before = split(bench.tods[cyc - 1])
+    after = split(bench.tods[cyc])
     assert after[0] == before[0] + 1 and after[1] == before[1] + 16 + 320 - NS_PER_SEC, (before, after)
 
 
 @cocotb.test()
 async def test_pps_edges(dut):
     """PPS tick and pulse: first cycle at or after each multiple, width and gating."""
-    b = await setup(dut)
-    period = b.period_ns
+    bench = await setup(dut)
+    period = bench.period_ns
     cycles = min(2 * period // 16 + 200, 13000)
-    b.at(5, host_set=(41, NS_PER_SEC - period // 2 - 48))
-    b.at(cycles // 2, base=dict(cfg_pps_enable=0))
-    b.at(cycles // 2 + period // 32, base=dict(cfg_pps_enable=1, cfg_pps_width=3))
-    await b.run(cycles)
-    jumps = {c for c, _, _ in b.model.applied}
-    b.ticks = [t for t in b.ticks if t[0] not in jumps]
-    assert len(b.ticks) >= 2, b.ticks
-    for cycle, tod in b.ticks:
+    bench.at(5, host_set=(41, NS_PER_SEC - period // 2 - 48))
+    bench.at(cycles // 2, base=dict(cfg_pps_enable=0))
+    bench.at(cycles // 2 + period // 32, base=dict(cfg_pps_enable=1, cfg_pps_width=3))
+    await bench.run(cycles)
+    jumps = {c for c, _, _ in bench.model.applied}
+    bench.ticks = [t for t in bench.ticks if t[0] not in jumps]
+    assert len(bench.ticks) >= 2, bench.ticks
+    for cycle, tod in bench.ticks:
         sec, ns, frac = split(tod)
         here = ns * FRAC + frac
-        prev_sec, prev_ns, prev_frac = split(b.tods[cycle - 1])
+        prev_sec, prev_ns, prev_frac = split(bench.tods[cycle - 1])
         # independent check: the tick time is within one cycle after a multiple
         assert here % (period * FRAC) < CYCLE, (cycle, sec, ns)
-    gaps = {b.ticks[i + 1][0] - b.ticks[i][0] for i in range(len(b.ticks) - 1)}
+    gaps = {bench.ticks[i + 1][0] - bench.ticks[i][0] for i in range(len(bench.ticks) - 1)}
     assert gaps == {period // 16}, gaps
 
 
 @cocotb.test()
 async def test_set_near_second(dut):
     """Sets landing a few cycles before the second: the PPS fires on the boundary."""
-    b = await setup(dut)
-    lead = 3 + b.model.reduce
+    bench = await setup(dut)
+    lead = 3 + bench.model.reduce
     for k in range(1, 5):
-        b.at(b.cycle + 3, host_set=(100 + 10 * k, NS_PER_SEC - 16 * (lead + k)))
-        await b.run(30 + b.model.reduce)
-    on_second = [split(tod) for _, tod in b.ticks if split(tod)[1:] == (0, 0)]
+        bench.at(bench.cycle + 3, host_set=(100 + 10 * k, NS_PER_SEC - 16 * (lead + k)))
+        await bench.run(30 + bench.model.reduce)
+    on_second = [split(tod) for _, tod in bench.ticks if split(tod)[1:] == (0, 0)]
     assert [s for s, _, _ in on_second] == [111, 121, 131, 141], on_second
-    period = b.period_ns * FRAC
-    for cycle, tod in b.ticks:
+    period = bench.period_ns * FRAC
+    for cycle, tod in bench.ticks:
         now = split(tod)
-        before = split(b.tods[cycle - 1])
+        before = split(bench.tods[cycle - 1])
         now_t = now[0] * SEC_LOW + now[1] * FRAC + now[2]
         before_t = before[0] * SEC_LOW + before[1] * FRAC + before[2]
         assert now_t // period > before_t // period, (now, before)
@@ -216,179 +216,179 @@ async def test_set_near_second(dut):
 @cocotb.test()
 async def test_short_backward_step_pps(dut):
     """A -16 ns step at +8 ns trim still moves time forward, across a boundary here."""
-    b = await setup(dut)
+    bench = await setup(dut)
     inc = CYCLE + (1 << 19) - 1
-    period = b.period_ns * FRAC
-    latency = 1 + 30 + 1 + b.model.reduce
+    period = bench.period_ns * FRAC
+    latency = 1 + 30 + 1 + bench.model.reduce
     # the apply cycle must start within 8 ns before a boundary
     apply = next(n for n in range(latency + 10, 200000)
                  if period - (n * inc) % period <= inc - CYCLE)
-    b.at(0, base=dict(cfg_trim=(1 << 19) - 1))
-    b.at(apply - latency, srv_step=-16)
-    await b.run(apply + 5)
-    assert b.model.applied and b.model.applied[0][0] == apply + 1, b.model.applied
-    assert any(c == apply + 1 for c, _ in b.ticks), (apply, b.ticks[-3:])
+    bench.at(0, base=dict(cfg_trim=(1 << 19) - 1))
+    bench.at(apply - latency, srv_step=-16)
+    await bench.run(apply + 5)
+    assert bench.model.applied and bench.model.applied[0][0] == apply + 1, bench.model.applied
+    assert any(c == apply + 1 for c, _ in bench.ticks), (apply, bench.ticks[-3:])
 
 
 @cocotb.test()
 async def test_trim_and_engaged(dut):
     """Trim applies only while the main loop is not engaged and saturates at 8 ns."""
-    b = await setup(dut)
-    b.at(2, base=dict(cfg_trim=1000))
-    b.at(50, base=dict(main_engaged=1))
-    b.at(100, base=dict(main_engaged=0, cfg_trim=0x7FFFFFFF))
-    b.at(120, base=dict(cfg_trim=-(1 << 31)))
-    b.at(140, base=dict(cfg_trim=-3))
-    await b.run(200)
-    steps = {c: b.tods[c + 1] - b.tods[c] for c in range(60, 99)}
+    bench = await setup(dut)
+    bench.at(2, base=dict(cfg_trim=1000))
+    bench.at(50, base=dict(main_engaged=1))
+    bench.at(100, base=dict(main_engaged=0, cfg_trim=0x7FFFFFFF))
+    bench.at(120, base=dict(cfg_trim=-(1 << 31)))
+    bench.at(140, base=dict(cfg_trim=-3))
+    await bench.run(200)
+    steps = {c: bench.tods[c + 1] - bench.tods[c] for c in range(60, 99)}
     assert set(steps.values()) == {CYCLE}, "trim leaked while engaged"
-    assert b.tods[20] - b.tods[19] == CYCLE + 1000
-    assert b.tods[110] - b.tods[109] == CYCLE + (1 << 19) - 1
-    assert b.tods[130] - b.tods[129] == CYCLE - (1 << 19)
+    assert bench.tods[20] - bench.tods[19] == CYCLE + 1000
+    assert bench.tods[110] - bench.tods[109] == CYCLE + (1 << 19) - 1
+    assert bench.tods[130] - bench.tods[129] == CYCLE - (1 << 19)
 
 
 @cocotb.test()
 async def test_same_cycle_requests(dut):
     """Host and servo in one cycle: host wins, servo is dropped; busy drops both."""
-    b = await setup(dut)
-    b.at(5, host_set=(3, 0))
-    b.at(40, host_step=1600, srv_step=32)
-    b.at(45, srv_step=64, srv_set=(9, 0))       # busy: both dropped
-    b.at(46, host_step=16)                      # busy: refused
-    b.at(100, srv_set=(4, 0), srv_step=48)      # set wins, step dropped
-    b.at(130, host_set=(5, 0), host_step=16, srv_step=16)
-    await b.run(200)
-    kinds = [(k, a) for _, k, a in b.model.applied]
+    bench = await setup(dut)
+    bench.at(5, host_set=(3, 0))
+    bench.at(40, host_step=1600, srv_step=32)
+    bench.at(45, srv_step=64, srv_set=(9, 0))       # busy: both dropped
+    bench.at(46, host_step=16)                      # busy: refused
+    bench.at(100, srv_set=(4, 0), srv_step=48)      # set wins, step dropped
+    bench.at(130, host_set=(5, 0), host_step=16, srv_step=16)
+    await bench.run(200)
+    kinds = [(k, a) for _, k, a in bench.model.applied]
     assert len(kinds) == 4 and kinds[1] == ("step", 1600 * FRAC), kinds
 
 
 @cocotb.test()
 async def test_host_refusals(dut):
     """The host refusals of the interface: backward while valid, set with step, and while busy."""
-    b = await setup(dut)
-    r = b.model.reduce
-    b.at(10, host_step=-1600)                         # backward, time not valid
-    b.at(60, host_set=(5, 0), host_step=1600)         # one TOD_CMD write: set wins
-    b.at(100, host_set=(4, 0))                        # backward set while valid
-    b.at(140, host_step=-16)                          # backward step while valid
-    b.at(180, host_step=16_000)
-    b.at(200, host_step=32)                           # earlier step not landed
-    b.at(180 + 33 + r, host_set=(6, 0))               # landed, so accepted
-    b.at(300, host_invalidate=1)
-    b.at(305, host_step=-160)                         # backward after invalidate
-    await b.run(400)
-    assert b.host_refusals == b.model.host_refusals, (b.host_refusals, b.model.host_refusals)
+    bench = await setup(dut)
+    r = bench.model.reduce
+    bench.at(10, host_step=-1600)                         # backward, time not valid
+    bench.at(60, host_set=(5, 0), host_step=1600)         # one TOD_CMD write: set wins
+    bench.at(100, host_set=(4, 0))                        # backward set while valid
+    bench.at(140, host_step=-16)                          # backward step while valid
+    bench.at(180, host_step=16_000)
+    bench.at(200, host_step=32)                           # earlier step not landed
+    bench.at(180 + 33 + r, host_set=(6, 0))               # landed, so accepted
+    bench.at(300, host_invalidate=1)
+    bench.at(305, host_step=-160)                         # backward after invalidate
+    await bench.run(400)
+    assert bench.host_refusals == bench.model.host_refusals, (bench.host_refusals, bench.model.host_refusals)
     # one refusal for each of the four refused requests, none for the others
     refused_requests = [60, 100, 140, 200]
-    assert len(b.host_refusals) == len(refused_requests) and \
-        all(0 < cycle - request <= 3 for cycle, request in zip(b.host_refusals, refused_requests)), \
-        b.host_refusals
-    kinds = [k for _, k, _ in b.model.applied]
+    assert len(bench.host_refusals) == len(refused_requests) and \
+        all(0 < cycle - request <= 3 for cycle, request in zip(bench.host_refusals, refused_requests)), \
+        bench.host_refusals
+    kinds = [k for _, k, _ in bench.model.applied]
     assert kinds == ["step", "set", "step", "set", "step"], kinds
 
 
 @cocotb.test()
 async def test_grid_alignment(dut):
     """Alignment walks time forward to the 16 ns grid, then engagement keeps it there."""
-    b = await setup(dut)
-    b.at(3, base=dict(cfg_trim=12345))
-    b.at(40, base=dict(align_req=1))
-    b.at(600, base=dict(main_engaged=1, align_req=0, cfg_trim=777))
-    b.at(650, srv_step=1024)
-    b.at(700, srv_set=(20, 480))
-    await b.run(800)
-    aligned = [c for c in range(40, 600) if b.tods[c] % CYCLE == 0]
+    bench = await setup(dut)
+    bench.at(3, base=dict(cfg_trim=12345))
+    bench.at(40, base=dict(align_req=1))
+    bench.at(600, base=dict(main_engaged=1, align_req=0, cfg_trim=777))
+    bench.at(650, srv_step=1024)
+    bench.at(700, srv_set=(20, 480))
+    await bench.run(800)
+    aligned = [c for c in range(40, 600) if bench.tods[c] % CYCLE == 0]
     assert aligned, "never reached the grid"
     first = aligned[0]
     assert first < 40 + 260, first
-    assert all(b.tods[c] % CYCLE == 0 for c in range(first, 800)), "left the grid"
-    assert all(b.tods[c + 1] > b.tods[c] for c in range(40, first)), "went backwards"
+    assert all(bench.tods[c] % CYCLE == 0 for c in range(first, 800)), "left the grid"
+    assert all(bench.tods[c + 1] > bench.tods[c] for c in range(40, first)), "went backwards"
 
 
 @cocotb.test()
 async def test_ext_events(dut):
     """External events across a ns rollover, FIFO of four, sticky overflow."""
-    b = await setup(dut)
-    b.at(3, host_set=(12, NS_PER_SEC - 16 * 40))
+    bench = await setup(dut)
+    bench.at(3, host_set=(12, NS_PER_SEC - 16 * 40))
     for c in (30, 37, 43, 50):
-        b.at(c, ext=1)
-        b.at(c + 3, ext=0)
-    await b.run(70)
-    expected = list(b.ext_expected)
+        bench.at(c, ext=1)
+        bench.at(c + 3, ext=0)
+    await bench.run(70)
+    expected = list(bench.ext_expected)
     secs = [split(e)[0] for e in expected]
     assert secs == [12, 12, 13, 13] and split(expected[2])[1] == 0, [split(e) for e in expected]
     got = []
     for _ in range(4):
         assert int(dut.ext_valid.value) == 1
         got.append(int(dut.ext_ts.value))
-        b.at(b.cycle, ext_pop=1)
-        await b.run(3)
+        bench.at(bench.cycle, ext_pop=1)
+        await bench.run(3)
     assert got == expected, ([split(g) for g in got], [split(e) for e in expected])
     assert int(dut.ext_valid.value) == 0
     assert int(dut.ext_overflow.value) == 0
 
     # six events without popping: four kept, overflow sticky
-    start = b.cycle + 2
+    start = bench.cycle + 2
     for i in range(6):
-        b.at(start + 10 * i, ext=1)
-        b.at(start + 10 * i + 5, ext=0)
-    await b.run(80)
+        bench.at(start + 10 * i, ext=1)
+        bench.at(start + 10 * i + 5, ext=0)
+    await bench.run(80)
     assert int(dut.ext_overflow.value) == 1
-    kept = b.ext_expected[4:8]
+    kept = bench.ext_expected[4:8]
     got = []
     for _ in range(4):
         got.append(int(dut.ext_ts.value))
-        b.at(b.cycle, ext_pop=1)
-        await b.run(3)
+        bench.at(bench.cycle, ext_pop=1)
+        await bench.run(3)
     assert got == kept
     assert int(dut.ext_valid.value) == 0
     assert int(dut.ext_overflow.value) == 1
-    b.at(b.cycle, ext_overflow_clear=1)
-    await b.run(3)
+    bench.at(bench.cycle, ext_overflow_clear=1)
+    await bench.run(3)
     assert int(dut.ext_overflow.value) == 0
 
 
 @cocotb.test()
 async def test_random(dut):
     """Random trims, alignment, engagement, steps, sets and invalidations."""
-    b = await setup(dut)
+    bench = await setup(dut)
     rng = random.Random(SEED)
     cycle = 5
     for _ in range(120):
         cycle += rng.randrange(1, 90)
         choice = rng.randrange(9)
         if choice == 0:
-            b.at(cycle, host_step=rng.choice([16, -16, 1]) * rng.randrange(0, 1 << 40))
+            bench.at(cycle, host_step=rng.choice([16, -16, 1]) * rng.randrange(0, 1 << 40))
         elif choice == 1:
-            b.at(cycle, srv_step=rng.randrange(-(1 << 63), 1 << 63))
+            bench.at(cycle, srv_step=rng.randrange(-(1 << 63), 1 << 63))
         elif choice == 2:
-            b.at(cycle, host_set=(rng.randrange(1 << 46), rng.randrange(NS_PER_SEC + 100)))
+            bench.at(cycle, host_set=(rng.randrange(1 << 46), rng.randrange(NS_PER_SEC + 100)))
         elif choice == 3:
-            b.at(cycle, srv_set=(rng.randrange(1 << 31), rng.randrange(NS_PER_SEC)))
+            bench.at(cycle, srv_set=(rng.randrange(1 << 31), rng.randrange(NS_PER_SEC)))
         elif choice == 4:
-            b.at(cycle, host_invalidate=1)
+            bench.at(cycle, host_invalidate=1)
         elif choice == 5:
-            b.at(cycle, base=dict(cfg_trim=rng.randrange(-(1 << 21), 1 << 21)))
+            bench.at(cycle, base=dict(cfg_trim=rng.randrange(-(1 << 21), 1 << 21)))
         elif choice == 6:
-            b.at(cycle, base=dict(align_req=rng.randrange(2), main_engaged=rng.randrange(2)))
+            bench.at(cycle, base=dict(align_req=rng.randrange(2), main_engaged=rng.randrange(2)))
         elif choice == 7:
-            b.at(cycle, base=dict(cfg_pps_width=rng.randrange(0, 40), cfg_pps_enable=rng.randrange(2)))
+            bench.at(cycle, base=dict(cfg_pps_width=rng.randrange(0, 40), cfg_pps_enable=rng.randrange(2)))
         else:
-            b.at(cycle, srv_step=16 * rng.randrange(-100, 100), host_step=16 * rng.randrange(100))
-    await b.run(cycle + 100)
-    assert len(b.model.applied) > 30, len(b.model.applied)
+            bench.at(cycle, srv_step=16 * rng.randrange(-100, 100), host_step=16 * rng.randrange(100))
+    await bench.run(cycle + 100)
+    assert len(bench.model.applied) > 30, len(bench.model.applied)
 
 
 @cocotb.test()
 async def test_reset_midway(dut):
     """Reset during a step and during a pulse, then a request in the first cycle after it."""
-    b = await setup(dut)
-    b.at(3, host_set=(30, 0))
-    b.at(40, srv_step=NS_PER_SEC)
-    b.at(55, rst=1, ext=1)
-    b.at(56, rst=1)
-    b.at(57, host_step=160, ext=0)      # first cycle out of reset
-    b.at(120, srv_set=(2, 64))
-    await b.run(200)
-    assert [k for _, k, _ in b.model.applied] == ["step", "set"], b.model.applied
-    assert b.model.valid == 1
+    bench = await setup(dut)
+    bench.at(3, host_set=(30, 0))
+    bench.at(40, srv_step=NS_PER_SEC)
+    bench.at(55, rst=1, ext=1)
+    bench.at(56, rst=1)
+    bench.at(57, host_step=160, ext=0)      # first cycle out of reset
+    bench.at(120, srv_set=(2, 64))
+    await bench.run(200)
+    assert [k for _, k, _ in bench.model.applied] == ["step", "set"], bench.model.applied
+    assert bench.model.valid == 1
