@@ -445,7 +445,9 @@ It can also cut its last ``/C/`` short. Assertions in
      - negotiation with a partner, restart and remote fault, negotiation off,
        exact error counts and clear, loopback, receive and reference resets
        alone in mid-traffic with a clear and a frame in the first cycle after,
-       re-link with a slide change
+       re-link with a slide change, and 300 code errors during a long
+       reference reset, which must reach ``cnt_code_err`` as the saturated
+       delta of 255 (``top_error_delta_saturates``)
      - pass
    * - ``pcs_top``
      - negotiation with the word-counting partner leaving COMPLETE_ACKNOWLEDGE

@@ -528,6 +528,43 @@ async def top_counters(dut):
 
 
 @cocotb.test()
+async def top_error_delta_saturates(dut):
+    """300 code errors while the ref side is held in reset reach the counter as 255.
+
+    The summary word in flight waits for the end of the reset, so every
+    error of the burst goes into the receive side's 8-bit delta, which must
+    stop at 255 rather than wrap.
+    """
+    partner = Partner(0x01A0, negotiate=False)
+    bench = Bench(dut, 0x7004, 3, partner)
+    await bench.start(an_enable=False)
+    assert await bench.ref_cycles_wait(3000, bench.link_up)
+    await bench.ref_cycles_wait(50)
+    dut.rst_ref.value = 1
+    await bench.ref_cycles_wait(20)
+    burst = 300
+    partner.inject += (["code"] + [None] * 4) * burst
+    for _ in range(10 * burst):
+        if not partner.inject:
+            break
+        await FallingEdge(dut.clk_ref)
+    assert not partner.inject, "the burst was not sent"
+    await bench.ref_cycles_wait(40)
+    dut.rst_ref.value = 0
+    assert await bench.ref_cycles_wait(400, bench.link_up), "link not back after the ref reset"
+    await bench.ref_cycles_wait(100)
+    assert int(dut.cnt_code_err.value) == 255, f"cnt_code_err {int(dut.cnt_code_err.value)}"
+    assert int(dut.cnt_disp_err.value) == 0
+    assert int(dut.cnt_loss_of_sync.value) == 0
+    assert int(dut.sts_sync.value) == 1
+
+    # the deltas count from zero again
+    partner.inject += ["code", None, None, None, None] * 3
+    await bench.ref_cycles_wait(200)
+    assert int(dut.cnt_code_err.value) == 258, f"cnt_code_err {int(dut.cnt_code_err.value)}"
+
+
+@cocotb.test()
 async def top_loopback(dut):
     """TX to RX through the SerDes model, negotiating with ourselves."""
     bench = Bench(dut, 0x7004, 13)
