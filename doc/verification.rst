@@ -123,9 +123,9 @@ The master's epoch is chosen so that its seconds roll over during the run
 nanosecond rollover into the captured timestamps. The lock test places its
 rollover 6 ms in, but its last check comes about 5.6 ms in (348,809 cycles in
 ``build/top_oc_slave/results.json`` after ``make test``), so its timestamps
-never cross a second. The slave peer sends its
-Delay_Req with a correctionField of -3,000 (2^-16 ns), so the block must carry a
-negative correction into its Delay_Resp.
+never cross a second. The slave peer sends its Delay_Req with a
+correctionField of -3,000 (2^-16 ns), so the block must carry a negative
+correction into its Delay_Resp.
 
 Top-level tests
 ---------------
@@ -383,10 +383,11 @@ broken.
        and on the second, equal the time of day of their sampling edge with
        the seconds carried. The master's seconds roll over 3 ms into the
        re-link test, during the first re-link, and 20 ms into the re-lock
-       test, and the lock, PPS and ``DELAY`` checks hold across it. No top-level RX timestamp falls in the first 16 ns of a second.
-       The MAC unit test ``rx_timestamp_first_ns_of_second`` (build ``mac``)
-       puts RX timestamps there and just before the second at six phases,
-       lanes and slides, all equal to the model bit for bit
+       test, and the lock, PPS and ``DELAY`` checks hold across it. No
+       top-level RX timestamp falls in the first 16 ns of a second. The MAC
+       unit test ``rx_timestamp_first_ns_of_second`` (build ``mac``) puts RX
+       timestamps there and just before the second at six phases, lanes and
+       slides, all equal to the model bit for bit
    * - corner case: sequenceId wrap
      - ``test_oc_slave_lock`` (``top_oc_slave``),
        ``test_oc_master_negative_correction`` (``top_oc_events``)
