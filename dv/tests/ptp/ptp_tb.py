@@ -1,7 +1,5 @@
 """Bus drivers and monitors for the frame engine tests."""
 
-import random
-
 from cocotb.triggers import ReadOnly, RisingEdge
 
 TS_W = 94

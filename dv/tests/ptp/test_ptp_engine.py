@@ -9,7 +9,7 @@ from cocotb.clock import Clock as ClockGen
 from cocotb.triggers import ReadOnly, RisingEdge
 
 import ptp_model as pm
-from ptp_tb import Clock, HostMonitor, RxDriver, TxSink, random_ts, reset, ts_pack, ts_unpack
+from ptp_tb import Clock, HostMonitor, RxDriver, TxSink, random_ts, reset, ts_unpack
 
 MASK64 = (1 << 64) - 1
 PORT_NUMBER = 1
