@@ -1,7 +1,6 @@
 """Build and run one cocotb test on Verilator with the project's settings."""
 
 import os
-import sys
 import xml.etree.ElementTree as ET
 from pathlib import Path
 

@@ -1,11 +1,10 @@
 """Far end of one link: the model master or the model slave peer, driven per word."""
 
-import random
 from dataclasses import dataclass
 
 from . import eth, ptp
 from .pcs import PcsTx, PcsRx, AnPartner, SerdesRx
-from .timefmt import Timestamp, FRAC, NS_PER_SEC
+from .timefmt import Timestamp, FRAC
 
 FS_PER_NS = 1_000_000
 CYCLE_FS = 16 * FS_PER_NS

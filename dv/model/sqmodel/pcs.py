@@ -1,6 +1,5 @@
 """1000BASE-X PCS of the link partner: transmit, aligned receive, Clause 37 and the SerDes."""
 
-import random
 from collections import deque
 
 from . import code8b10b as cg

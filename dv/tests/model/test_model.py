@@ -1,7 +1,6 @@
 """Self-tests of the reference model, with no RTL. Runs under pytest or from the cocotb runner."""
 
 import json
-import os
 import random
 import shutil
 import subprocess

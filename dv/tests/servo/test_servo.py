@@ -8,7 +8,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 
-from servo_model import (CYCLE, DAC_CENTRE, MAIN, STAGE_LOCKED, TIME, ServoModel,
+from servo_model import (CYCLE, DAC_CENTRE, MAIN, STAGE_LOCKED, ServoModel,
                          signed)
 
 LOG2N = 8

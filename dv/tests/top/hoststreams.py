@@ -5,7 +5,6 @@ import struct
 import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge
 
-from sqmodel import eth
 
 ETHERTYPE_TEST = 0x88B5
 
