@@ -1,10 +1,4 @@
-"""Host stream tests against a frame-level model of the specification.
-
-A single cycle loop drives every input just after the rising edge and
-samples every handshake on the falling edge. The expected frames and counter
-values come from the rules of the host stream description, applied to the
-frames the testbench offered, not from the design.
-"""
+"""Host stream tests against a frame-level model of the specification."""
 
 import random
 
@@ -380,11 +374,6 @@ async def tx_reset_mid_frame(dut):
     await env.step(20)
     check_tx(env, expected, counts)
     assert env.tx_aborted == 1
-
-
-def rx_wanted(frame, max_len):
-    payload, status, fwd, _ = frame
-    return fwd
 
 
 def rx_outcome(frame, max_len):

@@ -1,7 +1,5 @@
 """Bus drivers and monitors for the frame engine tests."""
 
-import random
-
 from cocotb.triggers import ReadOnly, RisingEdge
 
 TS_W = 94
@@ -215,7 +213,3 @@ async def reset(dut, cycles=5):
         await RisingEdge(dut.clk)
     dut.rst.value = 0
     await RisingEdge(dut.clk)
-
-
-def random_port_id(rng):
-    return rng.randrange(1 << 80)

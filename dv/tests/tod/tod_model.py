@@ -1,4 +1,4 @@
-"""Cycle model of the time of day, written from doc/units/tod.rst."""
+"""Cycle model of the time of day, written from its unit description."""
 
 NS_PER_SEC = 10**9
 FRAC = 1 << 16
@@ -64,6 +64,7 @@ class TodModel:
         self.host_refused = 0
         self.applied = []         # (cycle the new time appears, kind, adjustment)
         self.refusals = []
+        self.host_refusals = []
 
     # visible values
     def tod(self):
@@ -193,4 +194,6 @@ class TodModel:
         self.host_refused = host_refused
         if servo_refused or host_refused:
             self.refusals.append(now + 1)
+        if host_refused:
+            self.host_refusals.append(now + 1)
         self.cycle = now + 1
