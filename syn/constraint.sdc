@@ -50,10 +50,10 @@ set_clock_transition 0.2 [all_clocks]
 # Ports of the rx and dmtd domains are listed with the bits per port of
 # each name. Every other port belongs to the reference clock.
 set rx_port_bits {
-  rst_rx 1 serdes_rx_data 20 serdes_rx_bitslip 1
+  rst_rx 1 por_rx 1 serdes_rx_data 20 serdes_rx_bitslip 1
   rx_dv 2 rx_er 2 rxd 16 rx_bitslide 5 rx_sync 1
 }
-set dmtd_port_names {rst_dmtd dmtd_rst}
+set dmtd_port_names {rst_dmtd dmtd_rst dmtd_por}
 
 proc port_clock {port} {
   global rx_port_bits dmtd_port_names
@@ -87,9 +87,9 @@ foreach port [all_outputs] {
 set_driving_cell -lib_cell sg13g2_buf_4 -pin X [all_inputs -no_clocks]
 set_load 0.006 [all_outputs]
 
-# ext_event_in is asynchronous and is only read through a two-flop
-# synchronizer, so its input delay is not timed.
-set event_ports [get_ports -quiet ext_event_in]
+# ext_event_in and rst_por are asynchronous and are only read through
+# two-flop synchronizers, so their input delay is not timed.
+set event_ports [get_ports -quiet {ext_event_in rst_por}]
 if {[llength $event_ports] > 0} {
   set_false_path -from $event_ports
 }

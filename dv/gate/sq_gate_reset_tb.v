@@ -4,6 +4,7 @@
 module sq_gate_reset_tb;
 
   localparam integer RESET_CYCLES = 8;
+  localparam integer RELEASE_CYCLES = 4;
   localparam integer RUN_CYCLES = 256;
 
   reg clk_ref = 1'b0;
@@ -12,6 +13,7 @@ module sq_gate_reset_tb;
   reg rst_ref = 1'b1;
   reg rst_rx = 1'b1;
   reg rst_dmtd = 1'b1;
+  reg rst_por = 1'b1;
 
   reg        apb_psel = 1'b0;
   reg        apb_penable = 1'b0;
@@ -56,6 +58,7 @@ module sq_gate_reset_tb;
       .rst_rx           (rst_rx),
       .clk_dmtd         (clk_dmtd),
       .rst_dmtd         (rst_dmtd),
+      .rst_por          (rst_por),
       .serdes_tx_data   (serdes_tx_data),
       .serdes_rx_data   (20'b01010101011010101010),
       .serdes_rx_bitslip(serdes_rx_bitslip),
@@ -157,7 +160,8 @@ module sq_gate_reset_tb;
   reg [31:0] unused;
 
   // All resets are held together for the specified minimum of 8 cycles of the
-  // slowest clock, then released at a falling edge of each clock.
+  // slowest clock. The power-on reset is released first, and the domain resets
+  // 4 cycles later, each at a falling edge of its own clock.
   initial begin
     #1;
     if (^control !== 1'bx) begin
@@ -165,6 +169,8 @@ module sq_gate_reset_tb;
       $display("control outputs known before any clock edge, so nothing starts from X");
     end
     repeat (RESET_CYCLES) @(posedge clk_dmtd);
+    @(negedge clk_dmtd) rst_por = 1'b0;
+    repeat (RELEASE_CYCLES) @(posedge clk_dmtd);
     @(negedge clk_dmtd) rst_dmtd = 1'b0;
     @(negedge clk_rx) rst_rx = 1'b0;
     @(negedge clk_ref);

@@ -24,6 +24,7 @@ module sq_tb_top #(
     input logic                 rst_ref,
     input logic [NUM_PORTS-1:0] rst_rx,
     input logic                 rst_dmtd,
+    input logic                 rst_por,
 
     input logic ext_event_in,
 
@@ -117,6 +118,7 @@ module sq_tb_top #(
       .rst_rx           (rst_rx),
       .clk_dmtd         (clk_dmtd),
       .rst_dmtd         (rst_dmtd),
+      .rst_por          (rst_por),
       .serdes_tx_data   (serdes_tx_data),
       .serdes_rx_data   (serdes_rx_data),
       .serdes_rx_bitslip(serdes_rx_bitslip),

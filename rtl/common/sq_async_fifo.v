@@ -7,19 +7,23 @@
 // request in force, and a hold level tells the other side of a reset at once
 // while the request waits. With this, a side is inactive from the third of its
 // edges after the other side takes a reset until both sides are out of reset
-// and flushed, for every order and overlap of the resets.
+// and flushed, for every order and overlap of the resets. The power-on reset
+// of each side puts its half of the channel in the idle state, and the domain
+// resets that follow it at power-up start the flush that clears the pointers.
 module sq_async_fifo #(
     parameter integer WIDTH  = 8,
     parameter integer ADDR_W = 4
 ) (
     input  wire             wr_clk,
     input  wire             wr_rst,
+    input  wire             wr_por,
     input  wire             wr_valid,
     output wire             wr_ready,
     input  wire [WIDTH-1:0] wr_data,
     output wire             wr_active,
     input  wire             rd_clk,
     input  wire             rd_rst,
+    input  wire             rd_por,
     output wire             rd_valid,
     input  wire             rd_ready,
     output wire [WIDTH-1:0] rd_data,
@@ -131,12 +135,20 @@ module sq_async_fifo #(
   assign wr_clear        = wr_accept || wr_acknowledge_reg;
 
   always @(posedge wr_clk) begin
-    wr_pending_reg <= wr_pending_next;
-    wr_request_reg <= wr_request_next;
-    wr_hold_reg <= wr_pending_next || wr_request_next;
-    wr_acknowledge_reg <= rd_request_sync;
-    wr_active_reg      <= !wr_rst && !wr_want && !wr_request_reg && !wr_acknowledge_reg
-        && !rd_request_sync && !rd_acknowledge_sync && !rd_hold_sync;
+    if (wr_por) begin
+      wr_pending_reg     <= 1'b0;
+      wr_request_reg     <= 1'b0;
+      wr_hold_reg        <= 1'b0;
+      wr_acknowledge_reg <= 1'b0;
+      wr_active_reg      <= 1'b0;
+    end else begin
+      wr_pending_reg     <= wr_pending_next;
+      wr_request_reg     <= wr_request_next;
+      wr_hold_reg        <= wr_pending_next || wr_request_next;
+      wr_acknowledge_reg <= rd_request_sync;
+      wr_active_reg      <= !wr_rst && !wr_want && !wr_request_reg && !wr_acknowledge_reg
+          && !rd_request_sync && !rd_acknowledge_sync && !rd_hold_sync;
+    end
   end
 
   // read side handshake
@@ -148,17 +160,25 @@ module sq_async_fifo #(
   assign rd_clear        = rd_accept || rd_acknowledge_reg;
 
   always @(posedge rd_clk) begin
-    rd_pending_reg <= rd_pending_next;
-    rd_request_reg <= rd_request_next;
-    rd_hold_reg <= rd_pending_next || rd_request_next;
-    rd_acknowledge_reg <= wr_request_sync;
-    rd_active_reg      <= !rd_rst && !rd_want && !rd_request_reg && !rd_acknowledge_reg
-        && !wr_request_sync && !wr_acknowledge_sync && !wr_hold_sync;
+    if (rd_por) begin
+      rd_pending_reg     <= 1'b0;
+      rd_request_reg     <= 1'b0;
+      rd_hold_reg        <= 1'b0;
+      rd_acknowledge_reg <= 1'b0;
+      rd_active_reg      <= 1'b0;
+    end else begin
+      rd_pending_reg     <= rd_pending_next;
+      rd_request_reg     <= rd_request_next;
+      rd_hold_reg        <= rd_pending_next || rd_request_next;
+      rd_acknowledge_reg <= wr_request_sync;
+      rd_active_reg      <= !rd_rst && !rd_want && !rd_request_reg && !rd_acknowledge_reg
+          && !wr_request_sync && !wr_acknowledge_sync && !wr_hold_sync;
+    end
   end
 
   // write pointer
-  // The pointers are cleared by the handshake, never by the reset itself,
-  // because the other side may still be sampling them.
+  // The pointers are cleared by the handshake, never by a reset, because the
+  // other side may still be sampling them.
   sq_sync_level #(
       .WIDTH(PTR_W),
       .RESET_VALUE({PTR_W{1'b0}})

@@ -1,22 +1,23 @@
 // Held-word crossing with a two-phase request and acknowledge.
 // The source holds the word and flips its request toggle, and the destination
 // copies the word when it sees the toggle change and answers by copying the
-// toggle into its acknowledge. No reset ever moves a toggle: the request moves
-// only for a taken word, and the acknowledge only ever takes the synchronized
-// request, so each request change is seen exactly once. Out of reset that
-// delivers the word. In reset the destination holds its acknowledge, so the
-// word waits, unless it also sees the source in reset, in which case it takes
-// the request without delivering (this aligns the toggles at power-up).
+// toggle into its acknowledge. Only the power-on reset of each side clears
+// its toggle. A domain reset never moves one, because a moved toggle would
+// look like a word. In a reset of its own the destination holds its
+// acknowledge, so the word waits, unless it also sees the source in reset,
+// in which case it takes the request without delivering the word.
 module sq_sync_handshake #(
     parameter integer WIDTH = 1
 ) (
     input  wire             src_clk,
     input  wire             src_rst,
+    input  wire             src_por,
     input  wire             src_valid,
     output wire             src_ready,
     input  wire [WIDTH-1:0] src_data,
     input  wire             dst_clk,
     input  wire             dst_rst,
+    input  wire             dst_por,
     output wire             dst_valid,
     output wire [WIDTH-1:0] dst_data
 );
@@ -43,9 +44,17 @@ module sq_sync_handshake #(
   assign take      = src_valid && src_ready;
 
   always @(posedge src_clk) begin
-    if (take) begin
+    if (src_por) begin
+      request_reg <= 1'b0;
+    end else if (take) begin
       request_reg <= ~request_reg;
-      hold_reg    <= src_data;
+    end
+  end
+
+  // The held word is read only after a take has loaded it.
+  always @(posedge src_clk) begin
+    if (take) begin
+      hold_reg <= src_data;
     end
   end
 
@@ -81,7 +90,9 @@ module sq_sync_handshake #(
   // in reset, the request is taken without delivery only while the source
   // is seen in reset too
   always @(posedge dst_clk) begin
-    if (!dst_rst || src_rst_seen) begin
+    if (dst_por) begin
+      acknowledge_reg <= 1'b0;
+    end else if (!dst_rst || src_rst_seen) begin
       acknowledge_reg <= request_sync;
     end
   end

@@ -1,17 +1,18 @@
 // Toggle synchronizer for single-cycle pulses.
-// Reset rule. The source toggle moves only for a pulse, never for a reset,
-// and the destination keeps following the synchronized toggle in its own
-// reset without pulsing. A pulse whose toggle change reaches the destination
-// while it is in reset is therefore discarded, every other pulse is delivered
-// exactly once, and no order or overlap of the two resets makes a phantom
-// pulse. The toggle has no reset value: a destination reset of three
-// destination cycles aligns the two sides at power-up.
+// The source toggle moves only for a pulse, and the destination keeps
+// following the synchronized toggle in its own reset without pulsing. A pulse
+// whose toggle change reaches the destination while it is in reset is
+// therefore discarded, and every other one is delivered exactly once. Only
+// the power-on reset clears the toggle and its last-seen copy, because a
+// domain reset that moved them would make a phantom pulse.
 module sq_sync_pulse (
     input  wire src_clk,
     input  wire src_rst,
+    input  wire src_por,
     input  wire src_pulse,
     input  wire dst_clk,
     input  wire dst_rst,
+    input  wire dst_por,
     output wire dst_pulse
 );
 
@@ -19,7 +20,9 @@ module sq_sync_pulse (
   reg toggle_reg;
 
   always @(posedge src_clk) begin
-    if (!src_rst && src_pulse) begin
+    if (src_por) begin
+      toggle_reg <= 1'b0;
+    end else if (!src_rst && src_pulse) begin
       toggle_reg <= ~toggle_reg;
     end
   end
@@ -40,7 +43,14 @@ module sq_sync_pulse (
   );
 
   always @(posedge dst_clk) begin
-    toggle_last_reg <= toggle_sync;
+    if (dst_por) begin
+      toggle_last_reg <= 1'b0;
+    end else begin
+      toggle_last_reg <= toggle_sync;
+    end
+  end
+
+  always @(posedge dst_clk) begin
     if (dst_rst) begin
       pulse_reg <= 1'b0;
     end else begin

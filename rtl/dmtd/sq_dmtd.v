@@ -10,8 +10,10 @@ module sq_dmtd #(
 ) (
     input wire ref_clk,
     input wire ref_rst,
+    input wire ref_por,
     input wire dmtd_clk,
     input wire dmtd_rst,
+    input wire dmtd_por,
 
     input wire [NUM_CH-2:0] rx_clk,
 
@@ -101,11 +103,13 @@ module sq_dmtd #(
   ) thr_crossing (
       .src_clk  (ref_clk),
       .src_rst  (ref_rst),
+      .src_por  (ref_por),
       .src_valid(thr_offer_reg),
       .src_ready(thr_taken),
       .src_data (cfg_deglitch_thr),
       .dst_clk  (dmtd_clk),
       .dst_rst  (dmtd_rst),
+      .dst_por  (dmtd_por),
       .dst_valid(thr_arrive),
       .dst_data (thr_word)
   );
@@ -198,11 +202,13 @@ module sq_dmtd #(
       ) tag_crossing (
           .src_clk  (dmtd_clk),
           .src_rst  (dmtd_rst),
+          .src_por  (dmtd_por),
           .src_valid(pending_reg[ch]),
           .src_ready(word_ready[ch]),
           .src_data (word_reg[ch*WORD_W+:WORD_W]),
           .dst_clk  (ref_clk),
           .dst_rst  (ref_rst),
+          .dst_por  (ref_por),
           .dst_valid(arrive[ch]),
           .dst_data (arrive_word[ch*WORD_W+:WORD_W])
       );

@@ -4,8 +4,10 @@ module sq_mac #(
 ) (
     input wire clk_ref,
     input wire rst_ref,
+    input wire por_ref,
     input wire clk_rx,
     input wire rst_rx,
+    input wire por_rx,
 
     input  wire        s_ptp_valid,
     output wire        s_ptp_ready,
@@ -137,12 +139,14 @@ module sq_mac #(
   ) rx_fifo (
       .wr_clk   (clk_rx),
       .wr_rst   (rst_rx),
+      .wr_por   (por_rx),
       .wr_valid (fifo_wr_valid),
       .wr_ready (fifo_wr_ready),
       .wr_data  (fifo_wr_data),
       .wr_active(fifo_wr_active),
       .rd_clk   (clk_ref),
       .rd_rst   (rst_ref),
+      .rd_por   (por_ref),
       .rd_valid (fifo_rd_valid),
       .rd_ready (fifo_rd_ready),
       .rd_data  (fifo_rd_data),

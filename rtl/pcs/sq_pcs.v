@@ -9,8 +9,10 @@ module sq_pcs #(
 ) (
     input  wire        clk_ref,
     input  wire        rst_ref,
+    input  wire        por_ref,
     input  wire        clk_rx,
     input  wire        rst_rx,
+    input  wire        por_rx,
     input  wire [ 1:0] tx_en,
     input  wire [ 1:0] tx_er,
     input  wire [15:0] txd,
@@ -238,11 +240,13 @@ module sq_pcs #(
   ) summary_sync (
       .src_clk  (clk_rx),
       .src_rst  (rst_rx),
+      .src_por  (por_rx),
       .src_valid(1'b1),
       .src_ready(summary_ready),
       .src_data (summary),
       .dst_clk  (clk_ref),
       .dst_rst  (rst_ref),
+      .dst_por  (por_ref),
       .dst_valid(summary_valid),
       .dst_data (summary_data)
   );

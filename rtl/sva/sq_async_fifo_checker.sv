@@ -9,12 +9,14 @@ module sq_async_fifo_checker #(
 ) (
     input logic             wr_clk,
     input logic             wr_rst,
+    input logic             wr_por,
     input logic             wr_valid,
     input logic             wr_ready,
     input logic [WIDTH-1:0] wr_data,
     input logic             wr_active,
     input logic             rd_clk,
     input logic             rd_rst,
+    input logic             rd_por,
     input logic             rd_valid,
     input logic             rd_ready,
     input logic [WIDTH-1:0] rd_data,
@@ -32,18 +34,31 @@ module sq_async_fifo_checker #(
   logic [ADDR_W:0] occupancy;
   assign occupancy = wr_ptr - rd_ptr;
 
-  // nothing is checked before both sides have been reset once
+  // Nothing is checked before both sides have been through the power-on
+  // reset and then a domain reset, as at power-up.
+  logic wr_por_seen;
+  logic rd_por_seen;
   logic wr_was_reset;
   logic rd_was_reset;
   logic ready;
 
   initial begin
+    wr_por_seen  = 1'b0;
+    rd_por_seen  = 1'b0;
     wr_was_reset = 1'b0;
     rd_was_reset = 1'b0;
   end
 
-  always @(posedge wr_clk) if (wr_rst) wr_was_reset <= 1'b1;
-  always @(posedge rd_clk) if (rd_rst) rd_was_reset <= 1'b1;
+  always @(posedge wr_clk) begin
+    if (wr_por) wr_por_seen <= 1'b1;
+    if (wr_rst && wr_por_seen && !wr_por) wr_was_reset <= 1'b1;
+  end
+
+  always @(posedge rd_clk) begin
+    if (rd_por) rd_por_seen <= 1'b1;
+    if (rd_rst && rd_por_seen && !rd_por) rd_was_reset <= 1'b1;
+  end
+
   assign ready = wr_was_reset && rd_was_reset;
 
   assert property (@(posedge wr_clk) ready && wr_active && rd_active |-> 32'(occupancy) <= DEPTH)
@@ -301,12 +316,14 @@ bind sq_async_fifo sq_async_fifo_checker #(
 ) checker_inst (
     .wr_clk   (wr_clk),
     .wr_rst   (wr_rst),
+    .wr_por   (wr_por),
     .wr_valid (wr_valid),
     .wr_ready (wr_ready),
     .wr_data  (wr_data),
     .wr_active(wr_active),
     .rd_clk   (rd_clk),
     .rd_rst   (rd_rst),
+    .rd_por   (rd_por),
     .rd_valid (rd_valid),
     .rd_ready (rd_ready),
     .rd_data  (rd_data),

@@ -12,17 +12,21 @@ module sq_sync_handshake_checker #(
 ) (
     input logic             src_clk,
     input logic             src_rst,
+    input logic             src_por,
     input logic             src_valid,
     input logic             src_ready,
     input logic [WIDTH-1:0] src_data,
     input logic             dst_clk,
     input logic             dst_rst,
+    input logic             dst_por,
     input logic             dst_valid,
     input logic [WIDTH-1:0] dst_data
 );
 
-  // Nothing is checked before both sides have been through a reset, because
-  // the toggles have no reset value.
+  // Checking starts once both sides have been through the power-on reset and
+  // then a domain reset, as at power-up.
+  logic             src_por_seen;
+  logic             dst_por_seen;
   logic             src_was_reset;
   logic             dst_was_reset;
   logic             src_checking;
@@ -47,6 +51,8 @@ module sq_sync_handshake_checker #(
   logic             take;
 
   initial begin
+    src_por_seen   = 1'b0;
+    dst_por_seen   = 1'b0;
     src_was_reset  = 1'b0;
     dst_was_reset  = 1'b0;
     src_checking   = 1'b0;
@@ -71,7 +77,8 @@ module sq_sync_handshake_checker #(
   assign settle      = dst_checking && outstanding != 3'd0 && stage_first == 2'd3;
 
   always @(posedge src_clk) begin
-    if (src_rst) src_was_reset <= 1'b1;
+    if (src_por) src_por_seen <= 1'b1;
+    if (src_rst && src_por_seen && !src_por) src_was_reset <= 1'b1;
     src_checking <= src_was_reset && dst_was_reset;
     if (take && src_checking) begin
       taken                  <= taken + 3'd1;
@@ -80,7 +87,8 @@ module sq_sync_handshake_checker #(
   end
 
   always @(posedge dst_clk) begin
-    if (dst_rst) dst_was_reset <= 1'b1;
+    if (dst_por) dst_por_seen <= 1'b1;
+    if (dst_rst && dst_por_seen && !dst_por) dst_was_reset <= 1'b1;
     dst_checking <= src_was_reset && dst_was_reset;
     src_rst_meta <= src_rst;
     src_rst_seen <= src_rst_meta;
@@ -172,11 +180,13 @@ bind sq_sync_handshake sq_sync_handshake_checker #(
 ) checker_inst (
     .src_clk  (src_clk),
     .src_rst  (src_rst),
+    .src_por  (src_por),
     .src_valid(src_valid),
     .src_ready(src_ready),
     .src_data (src_data),
     .dst_clk  (dst_clk),
     .dst_rst  (dst_rst),
+    .dst_por  (dst_por),
     .dst_valid(dst_valid),
     .dst_data (dst_data)
 );

@@ -8,9 +8,11 @@
 module sq_sync_pulse_checker (
     input logic src_clk,
     input logic src_rst,
+    input logic src_por,
     input logic src_pulse,
     input logic dst_clk,
     input logic dst_rst,
+    input logic dst_por,
     input logic dst_pulse
 );
 
@@ -37,9 +39,11 @@ module sq_sync_pulse_checker (
   assert property (@(posedge src_clk) sent_pulse |-> spacing_ok)
   else $error("sq_sync_pulse: source pulses closer than three destination cycles");
 
-  // Nothing is checked before both sides have been through a reset, because
-  // the toggle has no reset value. Pulses are numbered when sent and settle
-  // in order at their third destination edge.
+  // Checking starts once both sides have been through the power-on reset and
+  // then a domain reset, as at power-up. Pulses are numbered when sent and
+  // settle in order at their third destination edge.
+  logic       src_por_seen;
+  logic       dst_por_seen;
   logic       src_was_reset;
   logic       dst_was_reset;
   logic       src_checking;
@@ -56,6 +60,8 @@ module sq_sync_pulse_checker (
   initial begin
     dst_edges     = 16'd0;
     seen_pulse    = 1'b0;
+    src_por_seen  = 1'b0;
+    dst_por_seen  = 1'b0;
     src_was_reset = 1'b0;
     dst_was_reset = 1'b0;
     src_checking  = 1'b0;
@@ -72,13 +78,15 @@ module sq_sync_pulse_checker (
   assign settle      = dst_checking && outstanding != 3'd0 && age_first == 2'd3;
 
   always @(posedge src_clk) begin
-    if (src_rst) src_was_reset <= 1'b1;
+    if (src_por) src_por_seen <= 1'b1;
+    if (src_rst && src_por_seen && !src_por) src_was_reset <= 1'b1;
     src_checking <= src_was_reset && dst_was_reset;
     if (sent_pulse && src_checking) sent <= sent + 3'd1;
   end
 
   always @(posedge dst_clk) begin
-    if (dst_rst) dst_was_reset <= 1'b1;
+    if (dst_por) dst_por_seen <= 1'b1;
+    if (dst_rst && dst_por_seen && !dst_por) dst_was_reset <= 1'b1;
     dst_checking <= src_was_reset && dst_was_reset;
     if (settle) begin
       settled_count <= settled_count + 3'd1;
@@ -116,8 +124,10 @@ endmodule
 bind sq_sync_pulse sq_sync_pulse_checker checker_inst (
     .src_clk  (src_clk),
     .src_rst  (src_rst),
+    .src_por  (src_por),
     .src_pulse(src_pulse),
     .dst_clk  (dst_clk),
     .dst_rst  (dst_rst),
+    .dst_por  (dst_por),
     .dst_pulse(dst_pulse)
 );

@@ -10,8 +10,10 @@ module sq_ptp_port #(
 ) (
     input wire clk_ref,
     input wire rst_ref,
+    input wire por_ref,
     input wire clk_rx,
     input wire rst_rx,
+    input wire por_rx,
 
     // SerDes
     output wire [19:0] serdes_tx_data,
@@ -177,8 +179,10 @@ module sq_ptp_port #(
   ) u_pcs (
       .clk_ref              (clk_ref),
       .rst_ref              (rst_ref),
+      .por_ref              (por_ref),
       .clk_rx               (clk_rx),
       .rst_rx               (rst_rx),
+      .por_rx               (por_rx),
       .tx_en                (tx_en),
       .tx_er                (tx_er),
       .txd                  (txd),
@@ -216,8 +220,10 @@ module sq_ptp_port #(
   ) u_mac (
       .clk_ref              (clk_ref),
       .rst_ref              (rst_ref),
+      .por_ref              (por_ref),
       .clk_rx               (clk_rx),
       .rst_rx               (rst_rx),
+      .por_rx               (por_rx),
       .s_ptp_valid          (ptp_tx_valid),
       .s_ptp_ready          (ptp_tx_ready),
       .s_ptp_data           (ptp_tx_data),

@@ -29,6 +29,7 @@ module sq_ptp_top #(
     input wire [NUM_PORTS-1:0] rst_rx,
     input wire clk_dmtd,
     input wire rst_dmtd,
+    input wire rst_por,
 
     // SerDes
     output wire [NUM_PORTS*20-1:0] serdes_tx_data,
@@ -360,10 +361,49 @@ module sq_ptp_top #(
   wire [31:0] cnt_host_tx_drop_port;
 
   // ---------------------------------------------------------------------
+  // power-on reset
+  // Each domain takes rst_por through a synchronizer of its own, and the
+  // copies clear the toggles of the crossings. No synchronizer flop is
+  // reset, because nothing but rst_por could reset it.
+  wire                 por_ref;
+  wire                 por_dmtd;
+  wire [NUM_PORTS-1:0] por_rx;
+
+  sq_sync_level #(
+      .WIDTH      (1),
+      .RESET_VALUE(1'b1)
+  ) por_ref_sync (
+      .clk(clk_ref),
+      .rst(1'b0),
+      .d  (rst_por),
+      .q  (por_ref)
+  );
+
+  sq_sync_level #(
+      .WIDTH      (1),
+      .RESET_VALUE(1'b1)
+  ) por_dmtd_sync (
+      .clk(clk_dmtd),
+      .rst(1'b0),
+      .d  (rst_por),
+      .q  (por_dmtd)
+  );
+
+  // ---------------------------------------------------------------------
   // ports
   genvar port;
   generate
     for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_port
+      sq_sync_level #(
+          .WIDTH      (1),
+          .RESET_VALUE(1'b1)
+      ) por_rx_sync (
+          .clk(clk_rx[port]),
+          .rst(1'b0),
+          .d  (rst_por),
+          .q  (por_rx[port])
+      );
+
       sq_ptp_port #(
           .PORT             (port),
           .DMTD_LOG2N       (DMTD_LOG2N),
@@ -372,8 +412,10 @@ module sq_ptp_top #(
       ) u_port (
           .clk_ref                  (clk_ref),
           .rst_ref                  (rst_ref),
+          .por_ref                  (por_ref),
           .clk_rx                   (clk_rx[port]),
           .rst_rx                   (rst_rx[port]),
+          .por_rx                   (por_rx[port]),
           .serdes_tx_data           (serdes_tx_data[port*20+:20]),
           .serdes_rx_data           (serdes_rx_data[port*20+:20]),
           .serdes_rx_bitslip        (serdes_rx_bitslip[port]),
@@ -659,8 +701,10 @@ module sq_ptp_top #(
   ) u_dmtd (
       .ref_clk         (clk_ref),
       .ref_rst         (rst_ref),
+      .ref_por         (por_ref),
       .dmtd_clk        (clk_dmtd),
       .dmtd_rst        (rst_dmtd),
+      .dmtd_por        (por_dmtd),
       .rx_clk          (clk_rx),
       .cfg_deglitch_thr(cfg_deglitch_thr),
       .tag_valid       (dmtd_tag_valid),

@@ -3,6 +3,8 @@ module sq_common_harness (
     input  wire        clk_a,
     input  wire        clk_b,
     input  wire        clk_c,
+    // power-on reset of the crossings, synchronized into clk_a and clk_b
+    input  wire        rst_por,
     // sq_sync_level, clk_b
     input  wire        level_rst,
     input  wire [ 3:0] level_d,
@@ -57,6 +59,29 @@ module sq_common_harness (
     output wire        cs_q
 );
 
+  wire por_a;
+  wire por_b;
+
+  sq_sync_level #(
+      .WIDTH(1),
+      .RESET_VALUE(1'b1)
+  ) por_a_sync (
+      .clk(clk_a),
+      .rst(1'b0),
+      .d  (rst_por),
+      .q  (por_a)
+  );
+
+  sq_sync_level #(
+      .WIDTH(1),
+      .RESET_VALUE(1'b1)
+  ) por_b_sync (
+      .clk(clk_b),
+      .rst(1'b0),
+      .d  (rst_por),
+      .q  (por_b)
+  );
+
   sq_sync_level #(
       .WIDTH(4),
       .RESET_VALUE(4'b1010)
@@ -70,9 +95,11 @@ module sq_common_harness (
   sq_sync_pulse pulse_inst (
       .src_clk  (clk_a),
       .src_rst  (pulse_src_rst),
+      .src_por  (por_a),
       .src_pulse(pulse_src),
       .dst_clk  (clk_b),
       .dst_rst  (pulse_dst_rst),
+      .dst_por  (por_b),
       .dst_pulse(pulse_dst)
   );
 
@@ -81,11 +108,13 @@ module sq_common_harness (
   ) handshake_inst (
       .src_clk  (clk_a),
       .src_rst  (hs_src_rst),
+      .src_por  (por_a),
       .src_valid(hs_src_valid),
       .src_ready(hs_src_ready),
       .src_data (hs_src_data),
       .dst_clk  (clk_b),
       .dst_rst  (hs_dst_rst),
+      .dst_por  (por_b),
       .dst_valid(hs_dst_valid),
       .dst_data (hs_dst_data)
   );
@@ -96,12 +125,14 @@ module sq_common_harness (
   ) async_fifo_inst (
       .wr_clk   (clk_a),
       .wr_rst   (af_wr_rst),
+      .wr_por   (por_a),
       .wr_valid (af_wr_valid),
       .wr_ready (af_wr_ready),
       .wr_data  (af_wr_data),
       .wr_active(af_wr_active),
       .rd_clk   (clk_b),
       .rd_rst   (af_rd_rst),
+      .rd_por   (por_b),
       .rd_valid (af_rd_valid),
       .rd_ready (af_rd_ready),
       .rd_data  (af_rd_data),

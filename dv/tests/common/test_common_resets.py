@@ -35,6 +35,7 @@ async def start(dut):
     """Start the clocks and reset every block together, as at power-up."""
     for name in INPUTS:
         getattr(dut, name).value = 0
+    dut.rst_por.value = 1
     for name in RESETS:
         getattr(dut, name).value = 1
     await Timer(1, unit="ns")
@@ -44,6 +45,8 @@ async def start(dut):
     await Timer(457, unit="ps")
     Clock(dut.clk_c, PERIOD_C, unit="ns").start()
     await ClockCycles(dut.clk_b, 12)
+    dut.rst_por.value = 0
+    await ClockCycles(dut.clk_b, 5)
     await RisingEdge(dut.clk_a)
     for name in RESETS:
         getattr(dut, name).value = 0

@@ -5,7 +5,9 @@ module sq_dmtd_noise_tb #(
     parameter longint HELPER_START_FS = 100_012_346
 ) (
     input wire rst_ref,
+    input wire por_ref,
     input wire rst_dmtd,
+    input wire por_dmtd,
 
     input wire [15:0] cfg_deglitch_thr,
 
@@ -125,8 +127,10 @@ module sq_dmtd_noise_tb #(
   ) bench (
       .clk_ref         (clk_ref),
       .rst_ref         (rst_ref),
+      .por_ref         (por_ref),
       .clk_dmtd        (clk_dmtd),
       .rst_dmtd        (rst_dmtd),
+      .por_dmtd        (por_dmtd),
       .clk_rx0         (clk_rx0),
       .clk_rx1         (clk_rx1),
       .cfg_deglitch_thr(cfg_deglitch_thr),

@@ -4,8 +4,10 @@ module sq_dmtd_tb #(
 ) (
     input wire clk_ref,
     input wire rst_ref,
+    input wire por_ref,
     input wire clk_dmtd,
     input wire rst_dmtd,
+    input wire por_dmtd,
     input wire clk_rx0,
     input wire clk_rx1,
 
@@ -28,8 +30,10 @@ module sq_dmtd_tb #(
   ) dut (
       .ref_clk         (clk_ref),
       .ref_rst         (rst_ref),
+      .ref_por         (por_ref),
       .dmtd_clk        (clk_dmtd),
       .dmtd_rst        (rst_dmtd),
+      .dmtd_por        (por_dmtd),
       .rx_clk          ({clk_rx1, clk_rx0}),
       .cfg_deglitch_thr(cfg_deglitch_thr),
       .tag_valid       (tag_valid),

@@ -91,6 +91,8 @@ class Bench:
             sig.value = 0
         dut.rst_ref.value = 1
         dut.rst_dmtd.value = 1
+        dut.por_ref.value = 1
+        dut.por_dmtd.value = 1
         dut.cfg_deglitch_thr.value = self.thr
         for p in range(2):
             self.rx_models[p].add(0, Constant(0))
@@ -100,7 +102,10 @@ class Bench:
             if delay is not None:
                 cocotb.start_soon(self.start_rx(p, self.ref_start + safe_delay(delay)))
         await Timer(self.ref_start + 1_000 - now_fs(), "fs")
-        await ClockCycles(dut.clk_ref, 4)
+        await ClockCycles(dut.clk_ref, 3)
+        dut.por_ref.value = 0
+        dut.por_dmtd.value = 0
+        await ClockCycles(dut.clk_ref, 1)
         dut.rst_ref.value = 0
         await ClockCycles(dut.clk_dmtd, 4)
         dut.rst_dmtd.value = 0

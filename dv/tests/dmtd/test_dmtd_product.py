@@ -113,6 +113,8 @@ class Bench:
         dut = self.dut
         dut.rst_ref.value = 1
         dut.rst_dmtd.value = 1
+        dut.por_ref.value = 1
+        dut.por_dmtd.value = 1
         dut.cfg_deglitch_thr.value = THR
         dut.rx_flip.value = 0
         dut.seed0.value = PORTS[0]["seed"]
@@ -122,7 +124,10 @@ class Bench:
         dut.delay0_fs.value = PORTS[0]["delay"]
         dut.delay1_fs.value = PORTS[1]["delay"]
         await Timer(REF_START_FS + 1_000 - now_fs(), "fs")
-        await ClockCycles(dut.clk_ref, 4)
+        await ClockCycles(dut.clk_ref, 3)
+        dut.por_ref.value = 0
+        dut.por_dmtd.value = 0
+        await ClockCycles(dut.clk_ref, 1)
         dut.rst_ref.value = 0
         await ClockCycles(dut.clk_dmtd, 4)
         dut.rst_dmtd.value = 0

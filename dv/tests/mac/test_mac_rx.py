@@ -11,6 +11,8 @@ from cocotb.utils import get_sim_time
 import mac_model as model
 
 REF_FS = 16_000_000
+# power-on reset of the crossing, released two cycles ahead of the domain resets
+POR_CYCLES = 4
 FS_PER_SUBNS = 1_000_000 / model.SUBNS_PER_NS
 
 
@@ -76,6 +78,8 @@ class RxBench:
         dut.cfg_max_frame_len.value = self.max_len
         dut.rst_ref.value = 1
         dut.rst_rx.value = 1
+        dut.por_ref.value = 1
+        dut.por_rx.value = 1
         Clock(dut.clk_ref, 16, unit="ns").start()
         await self.set_rx_phase(self.phase_fs)
         self.rst_ref_cycles = set(range(6))
@@ -136,6 +140,7 @@ class RxBench:
             dut.dmtd_phase_valid.value = self.phase_valid
             self.in_ref_reset = self.ref_cycle in self.rst_ref_cycles
             dut.rst_ref.value = int(self.in_ref_reset)
+            dut.por_ref.value = int(self.ref_cycle < POR_CYCLES)
             await FallingEdge(dut.clk_ref)
             self.sample_output()
 
@@ -212,6 +217,7 @@ class RxBench:
             dut.rx_er.value = er
             dut.rxd.value = data
             dut.rst_rx.value = int(self.rx_cycle in self.rst_rx_cycles)
+            dut.por_rx.value = int(self.rx_cycle < POR_CYCLES)
 
     def start_reset(self, domain):
         """Three cycles of reset from this cycle of the chosen domain."""

@@ -78,6 +78,8 @@ class TxBench:
         if hasattr(dut, "clk_ref"):
             self.clk, self.rst = dut.clk_ref, dut.rst_ref
             dut.rst_rx.value = 1
+            dut.por_ref.value = 1
+            dut.por_rx.value = 1
             dut.rx_dv.value = 0
             Clock(dut.clk_rx, 16, unit="ns").start()
         else:
@@ -86,6 +88,11 @@ class TxBench:
         Clock(self.clk, 16, unit="ns").start()
         for _ in range(4):
             await RisingEdge(self.clk)
+        if hasattr(dut, "clk_ref"):
+            dut.por_ref.value = 0
+            dut.por_rx.value = 0
+            for _ in range(2):
+                await RisingEdge(self.clk)
         self.rst.value = 0
 
     # drive

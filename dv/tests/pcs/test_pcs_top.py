@@ -322,6 +322,8 @@ class Bench:
         dut = self.dut
         dut.rst_ref.value = 1
         dut.rst_rx.value = 1
+        dut.por_ref.value = 1
+        dut.por_rx.value = 1
         dut.tx_en.value = 0
         dut.tx_er.value = 0
         dut.txd.value = 0
@@ -333,8 +335,12 @@ class Bench:
         cocotb.start_soon(Clock(dut.clk_ref, 16, unit="ns").start())
         await Timer(self.rx_phase_ps, "ps")
         cocotb.start_soon(Clock(dut.clk_rx, 16, unit="ns").start())
-        # both resets together for ten cycles, as the crossings need at power-up
-        for _ in range(10):
+        # power-on reset for six cycles, the domain resets for four more
+        for _ in range(6):
+            await FallingEdge(dut.clk_ref)
+        dut.por_ref.value = 0
+        dut.por_rx.value = 0
+        for _ in range(4):
             await FallingEdge(dut.clk_ref)
         dut.rst_ref.value = 0
         dut.rst_rx.value = 0

@@ -214,6 +214,7 @@ class Env:
         plant.rx_locked.value = 0
         # kept here because a write is only seen by a read after the next write phase
         self.rx_locked_mask = 0
+        dut.rst_por.value = 1
         dut.rst_ref.value = 1
         dut.rst_rx.value = (1 << self.num_ports) - 1
         dut.rst_dmtd.value = 1
@@ -232,7 +233,12 @@ class Env:
         for port in range(self.num_ports):
             cocotb.start_soon(self.pump.rx_loop(port))
         cocotb.start_soon(self._pps_loop())
-        for _ in range(20):
+        # power-on reset first, the domain resets eight cycles after it
+        for _ in range(12):
+            await RisingEdge(dut.clk_ref)
+        await FallingEdge(dut.clk_ref)
+        dut.rst_por.value = 0
+        for _ in range(8):
             await RisingEdge(dut.clk_ref)
         await FallingEdge(dut.clk_ref)
         dut.rst_ref.value = 0
