@@ -33,34 +33,13 @@ module sq_async_fifo #(
   localparam integer PTR_W = ADDR_W + 1;
 
   // flush handshake
-  reg              wr_pending_reg;
-  reg              wr_request_reg;
-  reg              wr_acknowledge_reg;
-  reg              wr_hold_reg;
-  reg              rd_pending_reg;
-  reg              rd_request_reg;
-  reg              rd_acknowledge_reg;
-  reg              rd_hold_reg;
-  wire             rd_request_sync;
-  wire             rd_acknowledge_sync;
-  wire             rd_hold_sync;
-  wire             wr_request_sync;
-  wire             wr_acknowledge_sync;
-  wire             wr_hold_sync;
-  wire             wr_want;
-  wire             wr_raise;
-  wire             wr_accept;
-  wire             wr_pending_next;
-  wire             wr_request_next;
-  wire             rd_want;
-  wire             rd_raise;
-  wire             rd_accept;
-  wire             rd_pending_next;
-  wire             rd_request_next;
-
-  reg              wr_active_reg;
-  reg              rd_active_reg;
+  wire             wr_request;
+  wire             wr_acknowledge;
+  wire             wr_hold;
   wire             wr_clear;
+  wire             rd_request;
+  wire             rd_acknowledge;
+  wire             rd_hold;
   wire             rd_clear;
 
   reg  [PTR_W-1:0] wr_ptr_reg;
@@ -98,83 +77,34 @@ module sq_async_fifo #(
     end
   endfunction
 
-  // handshake crossings
-  // These synchronizers are never reset: a side must always see the true
-  // state of the other side's channel, also during and right after its own
-  // reset.
-  sq_sync_level #(
-      .WIDTH(3),
-      .RESET_VALUE(3'b000)
-  ) rd_handshake_sync (
-      .clk(wr_clk),
-      .rst(1'b0),
-      .d  ({rd_request_reg, rd_acknowledge_reg, rd_hold_reg}),
-      .q  ({rd_request_sync, rd_acknowledge_sync, rd_hold_sync})
+  // flush handshake, one channel per side
+  sq_async_fifo_flush wr_flush (
+      .clk            (wr_clk),
+      .rst            (wr_rst),
+      .por            (wr_por),
+      .request        (wr_request),
+      .acknowledge    (wr_acknowledge),
+      .hold           (wr_hold),
+      .far_request    (rd_request),
+      .far_acknowledge(rd_acknowledge),
+      .far_hold       (rd_hold),
+      .clear          (wr_clear),
+      .active         (wr_active)
   );
 
-  sq_sync_level #(
-      .WIDTH(3),
-      .RESET_VALUE(3'b000)
-  ) wr_handshake_sync (
-      .clk(rd_clk),
-      .rst(1'b0),
-      .d  ({wr_request_reg, wr_acknowledge_reg, wr_hold_reg}),
-      .q  ({wr_request_sync, wr_acknowledge_sync, wr_hold_sync})
+  sq_async_fifo_flush rd_flush (
+      .clk            (rd_clk),
+      .rst            (rd_rst),
+      .por            (rd_por),
+      .request        (rd_request),
+      .acknowledge    (rd_acknowledge),
+      .hold           (rd_hold),
+      .far_request    (wr_request),
+      .far_acknowledge(wr_acknowledge),
+      .far_hold       (wr_hold),
+      .clear          (rd_clear),
+      .active         (rd_active)
   );
-
-  // write side handshake
-  // A reset is remembered as pending until the request can rise, which is
-  // once the read side's acknowledge of the previous flush is low again.
-  // The request falls, and the write pointers are cleared, at the first edge
-  // out of reset that sees the acknowledge.
-  assign wr_want         = wr_pending_reg || wr_rst;
-  assign wr_raise        = wr_want && !wr_request_reg && !rd_acknowledge_sync;
-  assign wr_accept       = wr_request_reg && rd_acknowledge_sync && !wr_rst;
-  assign wr_request_next = wr_raise || (wr_request_reg && !wr_accept);
-  assign wr_pending_next = wr_want && !wr_request_next;
-  assign wr_clear        = wr_accept || wr_acknowledge_reg;
-
-  always @(posedge wr_clk) begin
-    if (wr_por) begin
-      wr_pending_reg     <= 1'b0;
-      wr_request_reg     <= 1'b0;
-      wr_hold_reg        <= 1'b0;
-      wr_acknowledge_reg <= 1'b0;
-      wr_active_reg      <= 1'b0;
-    end else begin
-      wr_pending_reg     <= wr_pending_next;
-      wr_request_reg     <= wr_request_next;
-      wr_hold_reg        <= wr_pending_next || wr_request_next;
-      wr_acknowledge_reg <= rd_request_sync;
-      wr_active_reg      <= !wr_rst && !wr_want && !wr_request_reg && !wr_acknowledge_reg
-          && !rd_request_sync && !rd_acknowledge_sync && !rd_hold_sync;
-    end
-  end
-
-  // read side handshake
-  assign rd_want         = rd_pending_reg || rd_rst;
-  assign rd_raise        = rd_want && !rd_request_reg && !wr_acknowledge_sync;
-  assign rd_accept       = rd_request_reg && wr_acknowledge_sync && !rd_rst;
-  assign rd_request_next = rd_raise || (rd_request_reg && !rd_accept);
-  assign rd_pending_next = rd_want && !rd_request_next;
-  assign rd_clear        = rd_accept || rd_acknowledge_reg;
-
-  always @(posedge rd_clk) begin
-    if (rd_por) begin
-      rd_pending_reg     <= 1'b0;
-      rd_request_reg     <= 1'b0;
-      rd_hold_reg        <= 1'b0;
-      rd_acknowledge_reg <= 1'b0;
-      rd_active_reg      <= 1'b0;
-    end else begin
-      rd_pending_reg     <= rd_pending_next;
-      rd_request_reg     <= rd_request_next;
-      rd_hold_reg        <= rd_pending_next || rd_request_next;
-      rd_acknowledge_reg <= wr_request_sync;
-      rd_active_reg      <= !rd_rst && !rd_want && !rd_request_reg && !rd_acknowledge_reg
-          && !wr_request_sync && !wr_acknowledge_sync && !wr_hold_sync;
-    end
-  end
 
   // write pointer
   // The pointers are cleared by the handshake, never by a reset, because the
@@ -184,7 +114,7 @@ module sq_async_fifo #(
       .RESET_VALUE({PTR_W{1'b0}})
   ) rd_gray_sync_inst (
       .clk(wr_clk),
-      .rst(!wr_active_reg),
+      .rst(!wr_active),
       .d  (rd_gray_reg),
       .q  (rd_gray_sync)
   );
@@ -192,7 +122,7 @@ module sq_async_fifo #(
   assign rd_ptr_seen = to_binary(rd_gray_sync);
   assign full = (wr_ptr_reg[PTR_W-1] != rd_ptr_seen[PTR_W-1])
       && (wr_ptr_reg[ADDR_W-1:0] == rd_ptr_seen[ADDR_W-1:0]);
-  assign wr_ready = wr_active_reg && !wr_rst && !full;
+  assign wr_ready = wr_active && !wr_rst && !full;
   assign push = wr_valid && wr_ready;
 
   always @(posedge wr_clk) begin
@@ -211,13 +141,13 @@ module sq_async_fifo #(
       .RESET_VALUE({PTR_W{1'b0}})
   ) wr_gray_sync_inst (
       .clk(rd_clk),
-      .rst(!rd_active_reg),
+      .rst(!rd_active),
       .d  (wr_gray_reg),
       .q  (wr_gray_sync)
   );
 
   assign wr_ptr_seen = to_binary(wr_gray_sync);
-  assign fetch = rd_active_reg && !rd_rst && (rd_ptr_reg != wr_ptr_seen)
+  assign fetch = rd_active && !rd_rst && (rd_ptr_reg != wr_ptr_seen)
       && (!head_valid_reg || rd_ready);
 
   // The write side sees the pop pointer, not the fetch pointer, so the head
@@ -241,7 +171,7 @@ module sq_async_fifo #(
   end
 
   always @(posedge rd_clk) begin
-    if (rd_rst || !rd_active_reg) begin
+    if (rd_rst || !rd_active) begin
       head_valid_reg <= 1'b0;
     end else if (fetch) begin
       head_valid_reg <= 1'b1;
@@ -264,8 +194,6 @@ module sq_async_fifo #(
       .rd_data(rd_data)
   );
 
-  assign rd_valid  = head_valid_reg && rd_active_reg && !rd_rst;
-  assign wr_active = wr_active_reg;
-  assign rd_active = rd_active_reg;
+  assign rd_valid = head_valid_reg && rd_active && !rd_rst;
 
 endmodule
