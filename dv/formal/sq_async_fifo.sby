@@ -9,7 +9,7 @@ strict: mode prove
 strict: depth 4
 live: mode prove
 cover: mode cover
-cover: depth 60
+cover: depth 72
 multiclock on
 
 [engines]
@@ -19,15 +19,16 @@ cover: smtbmc yices
 
 [script]
 read_verilog -formal sq_formal_domains.v
-strict: read_slang sq_sync_level.v sq_ram_2p.v sq_async_fifo.v sq_async_fifo_props.sv --top sq_async_fifo_props -G LIVENESS=0
-live: read_slang sq_sync_level.v sq_ram_2p.v sq_async_fifo.v sq_async_fifo_props.sv --top sq_async_fifo_props -G SAFETY=0 -G HELPERS=0
-cover: read_slang sq_sync_level.v sq_ram_2p.v sq_async_fifo.v sq_async_fifo_props.sv --top sq_async_fifo_props -G HELPERS=0
+strict: read_slang sq_sync_level.v sq_ram_2p.v sq_async_fifo_flush.v sq_async_fifo.v sq_async_fifo_props.sv --top sq_async_fifo_props -G LIVENESS=0
+live: read_slang sq_sync_level.v sq_ram_2p.v sq_async_fifo_flush.v sq_async_fifo.v sq_async_fifo_props.sv --top sq_async_fifo_props -G SAFETY=0 -G HELPERS=0
+cover: read_slang sq_sync_level.v sq_ram_2p.v sq_async_fifo_flush.v sq_async_fifo.v sq_async_fifo_props.sv --top sq_async_fifo_props -G HELPERS=0
 prep -top sq_async_fifo_props
 setundef -zero -init
 
 [files]
 ../../rtl/common/sq_sync_level.v
 ../../rtl/common/sq_ram_2p.v
+../../rtl/common/sq_async_fifo_flush.v
 ../../rtl/common/sq_async_fifo.v
 sq_formal_domains.v
 sq_async_fifo_props.sv

@@ -23,6 +23,8 @@ module sq_async_fifo_props #(
 
   logic       wr_rst;
   logic       rd_rst;
+  logic       wr_por;
+  logic       rd_por;
   logic       settled;
   logic [4:0] quiet_rounds;
   logic [1:0] rd_edges_since_wr_active;
@@ -40,6 +42,8 @@ module sq_async_fifo_props #(
       .b_clk         (rd_clk),
       .b_rst_in      (rd_rst_in),
       .b_rst         (rd_rst),
+      .a_por         (wr_por),
+      .b_por         (rd_por),
       .settled       (settled),
       .quiet_rounds  (quiet_rounds),
       .a_stall       (1'b0),
@@ -59,12 +63,14 @@ module sq_async_fifo_props #(
   ) dut (
       .wr_clk   (wr_clk),
       .wr_rst   (wr_rst),
+      .wr_por   (wr_por),
       .wr_valid (wr_valid),
       .wr_ready (wr_ready),
       .wr_data  (wr_data),
       .wr_active(wr_active),
       .rd_clk   (rd_clk),
       .rd_rst   (rd_rst),
+      .rd_por   (rd_por),
       .rd_valid (rd_valid),
       .rd_ready (rd_ready),
       .rd_data  (rd_data),
@@ -166,8 +172,10 @@ module sq_async_fifo_props #(
   logic [2:0] rd_in_wr_reset = '0;
   logic [2:0] wr_in_rd_reset = '0;
 
-  always @(posedge wr_clk) wr_rst_taken <= wr_rst;
-  always @(posedge rd_clk) rd_rst_taken <= rd_rst;
+  // A domain reset is not taken during the power-on reset, which holds the
+  // channel idle.
+  always @(posedge wr_clk) wr_rst_taken <= wr_rst && !wr_por;
+  always @(posedge rd_clk) rd_rst_taken <= rd_rst && !rd_por;
 
   always @(posedge rd_clk) begin
     if (!wr_rst_taken) rd_in_wr_reset <= '0;
@@ -252,7 +260,7 @@ module sq_async_fifo_props #(
         return (change & (change - 5'd1)) == '0;
       endfunction
 
-      localparam integer HELPER_COUNT = 66;
+      localparam integer HELPER_COUNT = 69;
       logic [HELPER_COUNT-1:0] helper_bits;
       logic             helper_check;
       logic [      5:0] w2r_chain;
@@ -304,17 +312,17 @@ module sq_async_fifo_props #(
         else if (rd_active) rd_fresh <= 1'b0;
       end
 
-      always @(posedge wr_clk) wr_ack_last <= dut.wr_acknowledge_reg;
-      always @(posedge rd_clk) rd_ack_last <= dut.rd_acknowledge_reg;
+      always @(posedge wr_clk) wr_ack_last <= dut.wr_flush.acknowledge_reg;
+      always @(posedge rd_clk) rd_ack_last <= dut.rd_flush.acknowledge_reg;
 
       always @(*) begin
         // request, its two copies, acknowledge and its two copies, in order
-        w2r_chain = {dut.wr_request_reg, dut.wr_handshake_sync.meta_reg[2],
-                     dut.wr_handshake_sync.sync_reg[2], dut.rd_acknowledge_reg,
-                     dut.rd_handshake_sync.meta_reg[1], dut.rd_handshake_sync.sync_reg[1]};
-        r2w_chain = {dut.rd_request_reg, dut.rd_handshake_sync.meta_reg[2],
-                     dut.rd_handshake_sync.sync_reg[2], dut.wr_acknowledge_reg,
-                     dut.wr_handshake_sync.meta_reg[1], dut.wr_handshake_sync.sync_reg[1]};
+        w2r_chain = {dut.wr_flush.request_reg, dut.rd_flush.far_sync.meta_reg[2],
+                     dut.rd_flush.far_sync.sync_reg[2], dut.rd_flush.acknowledge_reg,
+                     dut.wr_flush.far_sync.meta_reg[1], dut.wr_flush.far_sync.sync_reg[1]};
+        r2w_chain = {dut.rd_flush.request_reg, dut.wr_flush.far_sync.meta_reg[2],
+                     dut.wr_flush.far_sync.sync_reg[2], dut.wr_flush.acknowledge_reg,
+                     dut.rd_flush.far_sync.meta_reg[1], dut.rd_flush.far_sync.sync_reg[1]};
         wb  = dut.wr_ptr_reg;
         wm  = gray2bin(dut.wr_gray_sync_inst.meta_reg);
         ws  = gray2bin(dut.wr_gray_sync_inst.sync_reg);
@@ -325,76 +333,76 @@ module sq_async_fifo_props #(
         live = wb - rpp;
         wr_clean = wb == '0 && dut.wr_gray_reg == '0;
         rd_clean = rp == '0 && rpp == '0 && dut.rd_gray_reg == '0 && !dut.head_valid_reg;
-        rd_hold_m = dut.rd_handshake_sync.meta_reg[0];
-        rd_hold_s = dut.rd_handshake_sync.sync_reg[0];
-        wr_hold_m = dut.wr_handshake_sync.meta_reg[0];
-        wr_hold_s = dut.wr_handshake_sync.sync_reg[0];
+        rd_hold_m = dut.wr_flush.far_sync.meta_reg[0];
+        rd_hold_s = dut.wr_flush.far_sync.sync_reg[0];
+        wr_hold_m = dut.rd_flush.far_sync.meta_reg[0];
+        wr_hold_s = dut.rd_flush.far_sync.sync_reg[0];
         ahead = PTR_W'(marked_index - popped);
         marked_ptr = rpp + ahead;
 
         // handshake registers
-        helper_bits[0] = dut.wr_hold_reg == (dut.wr_pending_reg || dut.wr_request_reg);
-        helper_bits[1] = dut.rd_hold_reg == (dut.rd_pending_reg || dut.rd_request_reg);
-        helper_bits[2] = !(dut.wr_pending_reg && dut.wr_request_reg);
-        helper_bits[3] = !(dut.rd_pending_reg && dut.rd_request_reg);
+        helper_bits[0] = dut.wr_flush.hold_reg == (dut.wr_flush.pending_reg || dut.wr_flush.request_reg);
+        helper_bits[1] = dut.rd_flush.hold_reg == (dut.rd_flush.pending_reg || dut.rd_flush.request_reg);
+        helper_bits[2] = !(dut.wr_flush.pending_reg && dut.wr_flush.request_reg);
+        helper_bits[3] = !(dut.rd_flush.pending_reg && dut.rd_flush.request_reg);
         helper_bits[4] = monotone(w2r_chain) && monotone(r2w_chain);
-        helper_bits[5] = !dut.wr_handshake_sync.meta_reg[2] || dut.wr_handshake_sync.meta_reg[0];
-        helper_bits[6] = !dut.wr_handshake_sync.sync_reg[2] || dut.wr_handshake_sync.sync_reg[0];
-        helper_bits[7] = !dut.rd_handshake_sync.meta_reg[2] || dut.rd_handshake_sync.meta_reg[0];
-        helper_bits[8] = !dut.rd_handshake_sync.sync_reg[2] || dut.rd_handshake_sync.sync_reg[0];
-        helper_bits[9] = !wr_active || (!dut.wr_hold_reg && w2r_chain == '0);
-        helper_bits[10] = !rd_active || (!dut.rd_hold_reg && r2w_chain == '0);
-        helper_bits[11] = !wr_active || !dut.wr_acknowledge_reg;
-        helper_bits[12] = !rd_active || !dut.rd_acknowledge_reg;
+        helper_bits[5] = !dut.rd_flush.far_sync.meta_reg[2] || dut.rd_flush.far_sync.meta_reg[0];
+        helper_bits[6] = !dut.rd_flush.far_sync.sync_reg[2] || dut.rd_flush.far_sync.sync_reg[0];
+        helper_bits[7] = !dut.wr_flush.far_sync.meta_reg[2] || dut.wr_flush.far_sync.meta_reg[0];
+        helper_bits[8] = !dut.wr_flush.far_sync.sync_reg[2] || dut.wr_flush.far_sync.sync_reg[0];
+        helper_bits[9] = !wr_active || (!dut.wr_flush.hold_reg && w2r_chain == '0);
+        helper_bits[10] = !rd_active || (!dut.rd_flush.hold_reg && r2w_chain == '0);
+        helper_bits[11] = !wr_active || !dut.wr_flush.acknowledge_reg;
+        helper_bits[12] = !rd_active || !dut.rd_flush.acknowledge_reg;
         // the strict rule, stage by stage
-        helper_bits[13] = !wr_rst_taken || dut.wr_hold_reg;
-        helper_bits[14] = !rd_rst_taken || dut.rd_hold_reg;
-        helper_bits[15] = rd_in_wr_reset == '0 || dut.wr_handshake_sync.meta_reg[0];
-        helper_bits[16] = rd_in_wr_reset < 2 || dut.wr_handshake_sync.sync_reg[0];
-        helper_bits[17] = wr_in_rd_reset == '0 || dut.rd_handshake_sync.meta_reg[0];
-        helper_bits[18] = wr_in_rd_reset < 2 || dut.rd_handshake_sync.sync_reg[0];
+        helper_bits[13] = !wr_rst_taken || dut.wr_flush.hold_reg;
+        helper_bits[14] = !rd_rst_taken || dut.rd_flush.hold_reg;
+        helper_bits[15] = rd_in_wr_reset == '0 || dut.rd_flush.far_sync.meta_reg[0];
+        helper_bits[16] = rd_in_wr_reset < 2 || dut.rd_flush.far_sync.sync_reg[0];
+        helper_bits[17] = wr_in_rd_reset == '0 || dut.wr_flush.far_sync.meta_reg[0];
+        helper_bits[18] = wr_in_rd_reset < 2 || dut.wr_flush.far_sync.sync_reg[0];
         helper_bits[19] = (rd_in_wr_reset < 3 || !rd_active) && (wr_in_rd_reset < 3 || !wr_active);
         // clean pointers: a side that acknowledged at its last edge has cleared
         helper_bits[20] = !wr_ack_last || wr_clean;
         helper_bits[21] = !rd_ack_last || rd_clean;
         // a side cannot finish its flush while the other side is active
-        helper_bits[22] = !wr_active || ((!rd_hold_s || rd_hold_m) && (!rd_hold_m || dut.rd_hold_reg));
-        helper_bits[23] = !rd_active || ((!wr_hold_s || wr_hold_m) && (!wr_hold_m || dut.wr_hold_reg));
+        helper_bits[22] = !wr_active || ((!rd_hold_s || rd_hold_m) && (!rd_hold_m || dut.rd_flush.hold_reg));
+        helper_bits[23] = !rd_active || ((!wr_hold_s || wr_hold_m) && (!wr_hold_m || dut.wr_flush.hold_reg));
         // an inactive side with pointers not yet cleared is in a flush that
         // will clear them before it becomes active
-        helper_bits[24] = wr_active || wr_fresh || dut.wr_hold_reg || rd_hold_s;
-        helper_bits[25] = rd_active || rd_fresh || dut.rd_hold_reg || wr_hold_s;
+        helper_bits[24] = wr_active || wr_fresh || dut.wr_flush.hold_reg || rd_hold_s;
+        helper_bits[25] = rd_active || rd_fresh || dut.rd_flush.hold_reg || wr_hold_s;
         // a copy of a hold still high after the hold fell means the flush just
         // ended, so the other side still acknowledges
-        helper_bits[26] = dut.rd_hold_reg || !rd_hold_m || dut.wr_acknowledge_reg;
-        helper_bits[27] = dut.wr_hold_reg || !wr_hold_m || dut.rd_acknowledge_reg;
-        helper_bits[28] = rd_hold_m || !rd_hold_s || dut.wr_acknowledge_reg;
-        helper_bits[29] = wr_hold_m || !wr_hold_s || dut.rd_acknowledge_reg;
+        helper_bits[26] = dut.rd_flush.hold_reg || !rd_hold_m || dut.wr_flush.acknowledge_reg;
+        helper_bits[27] = dut.wr_flush.hold_reg || !wr_hold_m || dut.rd_flush.acknowledge_reg;
+        helper_bits[28] = rd_hold_m || !rd_hold_s || dut.wr_flush.acknowledge_reg;
+        helper_bits[29] = wr_hold_m || !wr_hold_s || dut.rd_flush.acknowledge_reg;
         // a side that became active at its last edge starts clean, and the
         // read side is still clean when the write side becomes active
         helper_bits[30] = !wr_active || wr_active_last || (wr_clean && rd_clean);
         helper_bits[31] = !rd_active || rd_active_last || rd_clean;
         // a side that has not dropped out since the other's reset keeps that
         // reset's flush from finishing
-        helper_bits[32] = rd_dropped || wr_rst || dut.wr_hold_reg || !rd_active;
-        helper_bits[33] = wr_dropped || rd_rst || dut.rd_hold_reg || !wr_active;
+        helper_bits[32] = rd_dropped || wr_rst || dut.wr_flush.hold_reg || !rd_active;
+        helper_bits[33] = wr_dropped || rd_rst || dut.rd_flush.hold_reg || !wr_active;
         // The two pointer sets are from the same flush, with the write pointer
         // at most a depth ahead of the pop pointer, except while a flush has
         // cleared one side and not yet the other: a side that acknowledges
         // clears at its next edge, and a requester once it sees the acknowledge.
         helper_bits[34] = (live <= DEPTH && PTR_W'(rp - rpp) <= live)
-            || (wr_clean && (dut.rd_acknowledge_reg || (dut.rd_request_reg && dut.wr_acknowledge_reg)))
-            || (rd_clean && (dut.wr_acknowledge_reg || (dut.wr_request_reg && dut.rd_acknowledge_reg)));
+            || (wr_clean && (dut.rd_flush.acknowledge_reg || (dut.rd_flush.request_reg && dut.wr_flush.acknowledge_reg)))
+            || (rd_clean && (dut.wr_flush.acknowledge_reg || (dut.wr_flush.request_reg && dut.rd_flush.acknowledge_reg)));
         // a side that dropped out at its last edge still shows why
-        helper_bits[35] = !wr_active_last || wr_active || dut.wr_hold_reg || rd_hold_s;
-        helper_bits[36] = !rd_active_last || rd_active || dut.rd_hold_reg || wr_hold_s;
+        helper_bits[35] = !wr_active_last || wr_active || dut.wr_flush.hold_reg || rd_hold_s;
+        helper_bits[36] = !rd_active_last || rd_active || dut.rd_flush.hold_reg || wr_hold_s;
         // a side active at its last edge had seen the other side's acknowledge
         // of its own flush back at zero
-        helper_bits[37] = !wr_active_last || (dut.rd_handshake_sync.meta_reg[1] == 1'b0
-            && dut.rd_handshake_sync.sync_reg[1] == 1'b0);
+        helper_bits[37] = !wr_active_last || (dut.wr_flush.far_sync.meta_reg[1] == 1'b0
+            && dut.wr_flush.far_sync.sync_reg[1] == 1'b0);
         // the return to zero of a flush follows the requester's clear
-        helper_bits[38] = dut.wr_request_reg || w2r_chain == '0 || wr_clean;
-        helper_bits[39] = dut.rd_request_reg || r2w_chain == '0 || rd_clean;
+        helper_bits[38] = dut.wr_flush.request_reg || w2r_chain == '0 || wr_clean;
+        helper_bits[39] = dut.rd_flush.request_reg || r2w_chain == '0 || rd_clean;
         // the stored words: only the marked one has bit 0 set, and the head
         // register holds the word at the pop pointer
         helper_bits[40] = PTR_W'(stored) != live || &slot_ok;
@@ -403,35 +411,35 @@ module sq_async_fifo_props #(
         // a side that has cleared since it was last active is clean, and while
         // the write side waits like that the read side is clean or about to be
         helper_bits[42] = (!wr_fresh || wr_clean) && (!rd_fresh || rd_clean);
-        helper_bits[43] = wr_active || !wr_fresh || rd_clean || rd_hold_s || dut.rd_acknowledge_reg;
+        helper_bits[43] = wr_active || !wr_fresh || rd_clean || rd_hold_s || dut.rd_flush.acknowledge_reg;
         helper_bits[44] = !tracking || marked_sent;
         // a copy of a hold that fell was taken while the request was up: a
         // pending flush cannot end before the other side has seen its request
-        helper_bits[45] = dut.wr_hold_reg || !wr_hold_m || dut.wr_handshake_sync.meta_reg[2];
-        helper_bits[46] = dut.rd_hold_reg || !rd_hold_m || dut.rd_handshake_sync.meta_reg[2];
-        helper_bits[47] = wr_hold_m || !wr_hold_s || dut.wr_handshake_sync.sync_reg[2];
-        helper_bits[48] = rd_hold_m || !rd_hold_s || dut.rd_handshake_sync.sync_reg[2];
+        helper_bits[45] = dut.wr_flush.hold_reg || !wr_hold_m || dut.rd_flush.far_sync.meta_reg[2];
+        helper_bits[46] = dut.rd_flush.hold_reg || !rd_hold_m || dut.wr_flush.far_sync.meta_reg[2];
+        helper_bits[47] = wr_hold_m || !wr_hold_s || dut.rd_flush.far_sync.sync_reg[2];
+        helper_bits[48] = rd_hold_m || !rd_hold_s || dut.wr_flush.far_sync.sync_reg[2];
         // the read side acknowledges, or sees the write side acknowledge, only
         // after two of its edges have seen the write side inactive
-        helper_bits[49] = !dut.rd_acknowledge_reg || rd_edges_since_wr_active_now >= 2'd2;
-        helper_bits[50] = (!(dut.rd_request_reg && dut.wr_handshake_sync.sync_reg[1])
+        helper_bits[49] = !dut.rd_flush.acknowledge_reg || rd_edges_since_wr_active_now >= 2'd2;
+        helper_bits[50] = (!(dut.rd_flush.request_reg && dut.rd_flush.far_sync.sync_reg[1])
             || rd_edges_since_wr_active_now >= 2'd2)
-            && (!(dut.rd_request_reg && dut.wr_handshake_sync.meta_reg[1])
+            && (!(dut.rd_flush.request_reg && dut.rd_flush.far_sync.meta_reg[1])
             || rd_edges_since_wr_active_now >= 2'd1);
         helper_bits[51] = (!wr_hold_m || rd_edges_since_wr_active_now >= 2'd1)
             && (!wr_hold_s || rd_edges_since_wr_active_now >= 2'd2);
         // once the read side has seen the write side inactive with words left,
         // it has seen why: the write side's hold, or its own flush
-        helper_bits[52] = wr_active || wr_fresh || dut.wr_acknowledge_reg
-            || rd_edges_since_wr_active_now == 2'd0 || wr_hold_m || dut.rd_hold_reg || rd_hold_s;
+        helper_bits[52] = wr_active || wr_fresh || dut.wr_flush.acknowledge_reg
+            || rd_edges_since_wr_active_now == 2'd0 || wr_hold_m || dut.rd_flush.hold_reg || rd_hold_s;
         // the read side counted its flush at its accept, before the write
         // side's acknowledge returns to zero
-        helper_bits[53] = !(dut.wr_acknowledge_reg && !dut.rd_request_reg) || stored == '0;
-        helper_bits[54] = wr_active || wr_fresh || dut.wr_acknowledge_reg
-            || rd_edges_since_wr_active_now < 2'd2 || wr_hold_s || dut.rd_hold_reg;
+        helper_bits[53] = !(dut.wr_flush.acknowledge_reg && !dut.rd_flush.request_reg) || stored == '0;
+        helper_bits[54] = wr_active || wr_fresh || dut.wr_flush.acknowledge_reg
+            || rd_edges_since_wr_active_now < 2'd2 || wr_hold_s || dut.rd_flush.hold_reg;
         helper_bits[55] = !tracking || COUNT_W'(marked_index - popped) < stored;
-        helper_bits[56] = !rd_active_last || (dut.wr_handshake_sync.meta_reg[1] == 1'b0
-            && dut.wr_handshake_sync.sync_reg[1] == 1'b0);
+        helper_bits[56] = !rd_active_last || (dut.rd_flush.far_sync.meta_reg[1] == 1'b0
+            && dut.rd_flush.far_sync.sync_reg[1] == 1'b0);
         // pointers
         helper_bits[57] = dut.wr_gray_reg == (wb ^ (wb >> 1));
         helper_bits[58] = dut.rd_gray_reg == (rpp ^ (rpp >> 1));
@@ -455,11 +463,26 @@ module sq_async_fifo_props #(
         // except while a flush has cleared one side and not the other, or has
         // been counted (level) before the design cleared
         helper_bits[64] = stored <= DEPTH && (PTR_W'(stored) == live || (!wr_active && !rd_active
-            && ((wr_clean && (dut.rd_acknowledge_reg || (dut.rd_request_reg && dut.wr_acknowledge_reg)))
+            && ((wr_clean && (dut.rd_flush.acknowledge_reg || (dut.rd_flush.request_reg && dut.wr_flush.acknowledge_reg)))
                 || (stored == '0 && rd_edges_since_wr_active_now >= 2'd2
-                    && (dut.wr_hold_reg || dut.rd_hold_reg || dut.wr_acknowledge_reg
-                        || dut.rd_acknowledge_reg)))));
+                    && (dut.wr_flush.hold_reg || dut.rd_flush.hold_reg || dut.wr_flush.acknowledge_reg
+                        || dut.rd_flush.acknowledge_reg)))));
         helper_bits[65] = !(tracking && PTR_W'(stored) == live) || ahead < live;
+        // power-on reset: a side in it keeps its channel idle and has taken no
+        // reset, and nothing is written before both sides have left it
+        helper_bits[66] = !wr_por || (!dut.wr_flush.pending_reg
+            && !dut.wr_flush.request_reg && !dut.wr_flush.hold_reg
+            && !dut.wr_flush.acknowledge_reg && !wr_active && !wr_rst_taken
+            && rd_in_wr_reset == '0 && wr_clean && pushed == '0 && popped == '0
+            && !marked_sent);
+        helper_bits[67] = !rd_por || (!dut.rd_flush.pending_reg
+            && !dut.rd_flush.request_reg && !dut.rd_flush.hold_reg
+            && !dut.rd_flush.acknowledge_reg && !rd_active && !rd_rst_taken
+            && wr_in_rd_reset == '0 && rd_clean && pushed == '0 && popped == '0
+            && !marked_sent);
+        helper_bits[68] = !(wr_por && rd_por) || (w2r_chain == '0 && r2w_chain == '0
+            && !rd_hold_m && !rd_hold_s && !wr_hold_m && !wr_hold_s && wm == '0 && ws == '0
+            && rm == '0 && rs == '0);
       end
 
 

@@ -6,6 +6,8 @@ module sq_formal_domains (
     input  wire       b_clk,
     input  wire       b_rst_in,
     output wire       b_rst,
+    output wire       a_por,
+    output wire       b_por,
     output wire       settled,
     output wire [4:0] quiet_rounds,
     input  wire       a_stall,
@@ -33,11 +35,15 @@ module sq_formal_domains (
 `ifndef SQ_FORMAL_RESETS
   `define SQ_FORMAL_RESETS 1
 `endif
+`ifndef SQ_FORMAL_POR_ROUNDS
+  `define SQ_FORMAL_POR_ROUNDS 3
+`endif
 
   localparam integer STARTUP_EDGES = `SQ_FORMAL_STARTUP_EDGES;
   localparam integer RESET_EDGES = `SQ_FORMAL_RESET_EDGES;
   localparam integer RESETS = `SQ_FORMAL_RESETS;
   localparam integer CLOCK_RATIO = `SQ_FORMAL_CLOCK_RATIO;
+  localparam integer POR_ROUNDS = `SQ_FORMAL_POR_ROUNDS;
 
   // clock edges
   reg a_clk_last = 1'b0;
@@ -80,24 +86,34 @@ module sq_formal_domains (
   endgenerate
 
   // Each reset is a register of its own domain, as a reset synchronizer
-  // gives it. Both start asserted for STARTUP_EDGES edges of each clock.
-  // After that each reset rises and falls freely at edges of its own clock:
-  // either side alone, both overlapping in either order, or both together.
-  // A reset lasts at least RESET_EDGES edges of its own clock (one edge is
-  // no rule at all, because a register is always seen for one edge).
+  // gives it, and so is each copy of the power-on reset. All four start
+  // asserted. The power-on copies stay high for POR_ROUNDS rounds (see below)
+  // and STARTUP_EDGES edges of each clock, then each falls at an edge of its
+  // own clock chosen freely (the input a_rst_in or b_rst_in low). The domain
+  // resets stay high until both copies are low. After that each rises and
+  // falls freely at edges of its own clock: either side alone, both
+  // overlapping in either order, or both together. A reset lasts at least
+  // RESET_EDGES edges of its own clock (one edge is no rule at all, because a
+  // register is always seen for one edge).
   reg       a_rst_reg = 1'b1;
   reg       b_rst_reg = 1'b1;
+  reg       a_por_reg = 1'b1;
+  reg       b_por_reg = 1'b1;
   reg [2:0] a_startup = 3'd0;
   reg [2:0] b_startup = 3'd0;
   reg [2:0] a_hold = 3'd0;
   reg [2:0] b_hold = 3'd0;
+  reg [2:0] por_rounds = 3'd0;
   reg       settled_reg = 1'b0;
-  wire      started = (a_startup == STARTUP_EDGES) && (b_startup == STARTUP_EDGES);
+  wire      por_done = por_rounds >= POR_ROUNDS;
+  wire      started = (a_startup == STARTUP_EDGES) && (b_startup == STARTUP_EDGES) && por_done
+      && !a_por_reg && !b_por_reg;
   wire      a_held = a_hold >= RESET_EDGES - 1;
   wire      b_held = b_hold >= RESET_EDGES - 1;
 
   always @(posedge a_clk) begin
     if (a_startup != STARTUP_EDGES) a_startup <= a_startup + 3'd1;
+    if (a_por_reg && por_done && a_startup == STARTUP_EDGES && !a_rst_in) a_por_reg <= 1'b0;
     if (!a_rst_reg) a_hold <= 3'd0;
     else if (!a_held) a_hold <= a_hold + 3'd1;
     if (!started) a_rst_reg <= 1'b1;
@@ -107,6 +123,7 @@ module sq_formal_domains (
 
   always @(posedge b_clk) begin
     if (b_startup != STARTUP_EDGES) b_startup <= b_startup + 3'd1;
+    if (b_por_reg && por_done && b_startup == STARTUP_EDGES && !b_rst_in) b_por_reg <= 1'b0;
     if (!b_rst_reg) b_hold <= 3'd0;
     else if (!b_held) b_hold <= b_hold + 3'd1;
     if (!started) b_rst_reg <= 1'b1;
@@ -137,6 +154,7 @@ module sq_formal_domains (
       a_seen <= a_seen || a_rise;
       b_seen <= b_seen || b_rise;
     end
+    if (round && !por_done) por_rounds <= por_rounds + 3'd1;
     if (a_rst_reg || b_rst_reg) rounds <= 5'd0;
     else if (round && rounds != 5'd31) rounds <= rounds + 5'd1;
     if (!a_stall) stall_rounds <= 4'd0;
@@ -168,6 +186,9 @@ module sq_formal_domains (
   always @(*) begin
     assert (a_startup <= STARTUP_EDGES && b_startup <= STARTUP_EDGES);
     assert (started || (a_rst_reg && b_rst_reg));
+    assert (por_rounds <= POR_ROUNDS || POR_ROUNDS == 0);
+    assert (por_done || (a_por_reg && b_por_reg));
+    assert (!started || (!a_por_reg && !b_por_reg));
     assert (!settled_reg || started);
     assert (a_hold <= RESET_EDGES && b_hold <= RESET_EDGES);
   end
@@ -175,6 +196,8 @@ module sq_formal_domains (
   assign a_stall_rounds = stall_rounds;
   assign a_rst          = a_rst_reg;
   assign b_rst          = b_rst_reg;
+  assign a_por          = a_por_reg;
+  assign b_por          = b_por_reg;
   assign settled        = settled_reg;
 
 endmodule

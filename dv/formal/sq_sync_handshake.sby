@@ -9,7 +9,6 @@ timeout 600
 overlap: mode prove
 overlap: depth 6
 powerup: mode prove
-powerup: depth 6
 stall: mode prove
 cover: mode cover
 cover: depth 40
@@ -17,7 +16,7 @@ multiclock on
 
 [engines]
 overlap: smtbmc yices
-powerup: smtbmc yices
+powerup: abc pdr
 stall: abc pdr
 cover: smtbmc yices
 
@@ -25,9 +24,9 @@ cover: smtbmc yices
 overlap: read_verilog -formal sq_formal_domains.v
 stall: read_verilog -formal sq_formal_domains.v
 cover: read_verilog -formal sq_formal_domains.v
-powerup: read_verilog -formal -DSQ_FORMAL_RESETS=0 -DSQ_FORMAL_STARTUP_EDGES=3 sq_formal_domains.v
+powerup: read_verilog -formal -DSQ_FORMAL_RESETS=0 sq_formal_domains.v
 overlap: read_slang sq_sync_level.v sq_sync_handshake.v sq_sync_handshake_props.sv --top sq_sync_handshake_props -G STALL=0
-powerup: read_slang sq_sync_level.v sq_sync_handshake.v sq_sync_handshake_props.sv --top sq_sync_handshake_props -G STALL=0 -G HELPERS=2
+powerup: read_slang sq_sync_level.v sq_sync_handshake.v sq_sync_handshake_props.sv --top sq_sync_handshake_props -G STALL=0 -G HELPERS=0
 stall: read_slang sq_sync_level.v sq_sync_handshake.v sq_sync_handshake_props.sv --top sq_sync_handshake_props
 cover: read_slang sq_sync_level.v sq_sync_handshake.v sq_sync_handshake_props.sv --top sq_sync_handshake_props -G HELPERS=0
 prep -top sq_sync_handshake_props

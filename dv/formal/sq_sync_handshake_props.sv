@@ -18,12 +18,12 @@ module sq_sync_handshake_props #(
 
   logic       src_rst;
   logic       dst_rst;
+  logic       src_por;
+  logic       dst_por;
   logic       settled;
   logic [4:0] quiet_rounds;
   logic       src_stall;
   logic [3:0] src_stall_rounds;
-  logic       start_done;
-  logic [2:0] dst_start_edges;
 
   sq_formal_domains domains (
       .a_clk         (src_clk),
@@ -32,6 +32,8 @@ module sq_sync_handshake_props #(
       .b_clk         (dst_clk),
       .b_rst_in      (dst_rst_in),
       .b_rst         (dst_rst),
+      .a_por         (src_por),
+      .b_por         (dst_por),
       .settled       (settled),
       .quiet_rounds  (quiet_rounds),
       .a_stall       (src_stall),
@@ -41,8 +43,8 @@ module sq_sync_handshake_props #(
       .a_mark        (1'b0),
       .b_edges_since_mark(),
       .b_edges_since_mark_now(),
-      .start_done    (start_done),
-      .b_start_edges (dst_start_edges)
+      .start_done    (),
+      .b_start_edges ()
   );
 
   logic             src_ready;
@@ -54,11 +56,13 @@ module sq_sync_handshake_props #(
   ) dut (
       .src_clk  (src_clk),
       .src_rst  (src_rst),
+      .src_por  (src_por),
       .src_valid(src_valid),
       .src_ready(src_ready),
       .src_data (src_data),
       .dst_clk  (dst_clk),
       .dst_rst  (dst_rst),
+      .dst_por  (dst_por),
       .dst_valid(dst_valid),
       .dst_data (dst_data)
   );
@@ -180,18 +184,16 @@ module sq_sync_handshake_props #(
   // Helper invariants. They tie the toggle copies of the design to the
   // words outstanding and their ages, and make the properties above
   // inductive, so the proofs close by k-induction in seconds. They read the
-  // design's registers and mean nothing beyond the properties. With HELPERS
-  // = 1 (all-zero start) they hold in every step. With HELPERS = 2 (random
-  // flop contents) those on the design hold from the first take on, and the
-  // start-up ones below carry the proof up to it.
+  // design's registers and mean nothing beyond the properties. They hold in
+  // every step from the all-zero start. The power-up task starts from random
+  // contents and runs without them, on PDR.
   generate
     if (HELPERS != 0) begin : g_helpers
       logic [3:0] dst_chain;
       logic [2:0] src_chain;
       logic [2:0] dst_step;
       logic [8:0] chain_bits;
-      logic [5:0] count_bits;
-      logic [8:0] start_bits;
+      logic [6:0] count_bits;
 
       always @(*) begin
         dst_chain = {dut.request_reg, dut.request_sync_inst.meta_reg, dut.request_sync_inst.sync_reg,
@@ -224,27 +226,15 @@ module sq_sync_handshake_props #(
         count_bits[3] = outstanding >= 3'd2 || (stage_second == 2'd0 && !discard_second);
         count_bits[4] = took || (taken == '0 && outstanding == '0 && !tracking);
         // the model's view of the source reset is the design's
-        count_bits[5] = HELPERS == 2 || (src_rst_meta == dut.src_rst_sync.meta_reg
-            && src_rst_seen == dut.src_rst_sync.sync_reg);
-        // Start-up from random contents: until the first take the request does
-        // not move, each destination edge of the start-up reset copies it one
-        // stage further, and the source leaves reset only after the last of
-        // them, at an edge that copies the settled acknowledge.
-        start_bits[0] = took || dst_start_edges < 3'd1 || dst_chain[2] == dst_chain[3];
-        start_bits[1] = took || dst_start_edges < 3'd2 || dst_chain[1] == dst_chain[3];
-        start_bits[2] = took || dst_start_edges < 3'd3 || dst_chain[0] == dst_chain[3];
-        start_bits[3] = took || dst_start_edges < 3'd1 || !dut.valid_reg;
-        start_bits[4] = took || src_rst || !start_done || src_chain[1] == src_chain[2];
-        start_bits[5] = dst_start_edges < 3'd1 || src_rst_meta == dut.src_rst_sync.meta_reg;
-        start_bits[6] = dst_start_edges < 3'd2 || src_rst_seen == dut.src_rst_sync.sync_reg;
-        start_bits[7] = !took || start_done;
-        start_bits[8] = start_done
-            || ((dst_start_edges < 3'd1 || src_rst_meta) && (dst_start_edges < 3'd2 || src_rst_seen));
+        count_bits[5] = src_rst_meta == dut.src_rst_sync.meta_reg
+            && src_rst_seen == dut.src_rst_sync.sync_reg;
+        // from an all-zero start the power-on reset keeps every toggle copy low
+        count_bits[6] = (!src_por && !dst_por)
+            || (!took && dst_chain == 4'b0000 && src_chain == 3'b000);
       end
 
       always @(*) begin
-        if (HELPERS == 1) assert (&chain_bits && &count_bits);
-        if (HELPERS == 2) assert ((&chain_bits || !took) && &count_bits && &start_bits);
+        assert (&chain_bits && &count_bits);
       end
     end
   endgenerate

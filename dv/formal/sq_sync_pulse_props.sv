@@ -12,6 +12,8 @@ module sq_sync_pulse_props (
 
   logic       src_rst;
   logic       dst_rst;
+  logic       src_por;
+  logic       dst_por;
   logic       settled;
 
   sq_formal_domains domains (
@@ -21,6 +23,8 @@ module sq_sync_pulse_props (
       .b_clk         (dst_clk),
       .b_rst_in      (dst_rst_in),
       .b_rst         (dst_rst),
+      .a_por         (src_por),
+      .b_por         (dst_por),
       .settled       (settled),
       .quiet_rounds  (),
       .a_stall       (1'b0),
@@ -39,9 +43,11 @@ module sq_sync_pulse_props (
   sq_sync_pulse dut (
       .src_clk  (src_clk),
       .src_rst  (src_rst),
+      .src_por  (src_por),
       .src_pulse(src_pulse),
       .dst_clk  (dst_clk),
       .dst_rst  (dst_rst),
+      .dst_por  (dst_por),
       .dst_pulse(dst_pulse)
   );
 
