@@ -393,7 +393,10 @@ Storage
 Resets
 ------
 
-Each domain has its own synchronous reset.
+Each domain has its own synchronous reset. The power-on reset ``rst_por``
+is synchronized into every domain and only clears the toggles and flush
+channels of the crossings, which no domain reset may move. The power-up
+sequence of both is given in Interface, Resets.
 
 .. list-table::
    :header-rows: 1

@@ -27,10 +27,10 @@ the run. Each task keeps its timeout from its ``.sby`` file (600 s to
 it anyway.
 Logs and work directories go to ``build/formal``.
 
-Runtime: ``make formal`` took 651 s wall clock for all 20 tasks with 8 jobs,
-in a CI run on a clean clone of an 8-core machine. The MAC RX task ``late``
-alone takes 651 s and sets the total. The 13 tasks of the common library and
-the event log finish in about 85 s with 8 jobs, a time set by the async FIFO
+Runtime: ``make formal`` took 778 s wall clock for all 22 tasks with 4 jobs
+(``FORMAL_JOBS=4``) on the shared 8-core machine. The MAC RX task ``late``
+alone took 773 s and sets the total. The 15 tasks of the common library and
+the event log finish in about 3 minutes, a time set by the async FIFO
 cover.
 
 Method
@@ -50,17 +50,22 @@ The two-clock proofs run with ``multiclock on``. The wrapper
 domains.
 
 * Both clocks are free and have no ratio, and every solver step moves at
-  least one of them.
+  least one of them. A clock that is high in the first step is not counted
+  as rising there.
 * Each reset is a register of its own domain, as a reset synchronizer gives
-  it. Both start asserted until each clock has had ``STARTUP_EDGES`` edges
-  (1, and 3 for the power-up task). After that each reset rises and falls
+  it, and so is each side's copy of the power-on reset. All four start
+  asserted. The power-on copies stay high for ``POR_ROUNDS`` rounds (3) and
+  ``STARTUP_EDGES`` edges of each clock (1), then each falls at an edge of
+  its own clock that the solver chooses, in either order. The domain resets
+  stay high until both copies are low. After that each reset rises and falls
   freely at edges of its own clock, for one edge or more: either side alone,
   both overlapping in either order, both at once, one nested in the other,
   and a reset in any phase of a flush. (Earlier versions of this model let a
   reset start only when the other had been low for three edges of both
   clocks, so resets never overlapped after start-up; that rule is gone.)
-* Every flop starts at zero, except in the ``powerup`` task, which starts
-  the handshake from random flop contents.
+* Every flop starts at zero, except in the ``powerup`` tasks, which start
+  the design from random flop contents (RAM included) and prove the same
+  properties after the power-on reset.
 * Progress is bounded in rounds, stretches in which both clocks have risen,
   so the bounds do not depend on the clock ratio.
 
@@ -81,6 +86,18 @@ properties, so they add nothing the proof assumes; they only make the set
 inductive. The few bounds that need it (the handshake's ``src_ready`` delay
 and the async FIFO's activation delay, both counted in rounds) are proved by
 ``abc pdr`` in tasks of their own.
+
+The power-up proofs of the handshake and the pulse run on ``abc pdr``
+without helpers. The async FIFO's power-up proof is too large for that and
+keeps the k-induction helpers, with three changes for the random start. Each
+side's pointers count only from their first clear in the power-on reset or
+after it. Further helpers state that a side in the power-on reset keeps its
+channel idle, that no side becomes active before it has finished its first
+flush, and that this flush needs the other side's acknowledge, which clears
+the other side. The power-on phase itself is followed edge by edge: its
+copies may fall only once each side has had two edges in it and has seen
+the other side's cleared channel through both synchronizer flops, which is
+what three rounds give.
 
 Results
 -------
@@ -105,13 +122,13 @@ for every length of trace.
        ``wr_ready`` low exactly when full, tracked word read once in order
        with its data, head valid within one cycle of a stored word, head held
        while stalled, no handshake in reset
-     - pass, 8
+     - pass, 2
    * - ``sq_sync_fifo``
      - ``cover``
      - cover depth 16, smtbmc yices
      - full with the tracked word read, push and pop at depth minus one,
        tracked word read in the cycle of a push into an almost empty FIFO
-     - pass, 2
+     - pass, 0
    * - ``sq_sync_handshake``, ``WIDTH`` 1
      - ``overlap``
      - prove (k-induction, 6), smtbmc yices
@@ -122,39 +139,46 @@ for every length of trace.
        edge and sees the source reset through two flops; nothing delivered
        twice or without a take; at most two words outstanding; ``src_ready``
        low in reset
-     - pass, 3
+     - pass, 1
    * - ``sq_sync_handshake``
      - ``powerup``
-     - prove (k-induction, 6), smtbmc yices
-     - as ``overlap``, starting from random flop contents with both resets
-       held for 3 edges of each clock (no later resets)
-     - pass, 2
+     - prove, abc pdr
+     - as ``overlap``, starting from random flop contents, with the power-on
+       reset of both sides and the domain resets released in either order
+       (no later resets)
+     - pass, 129
    * - ``sq_sync_handshake``
      - ``stall``
      - prove, abc pdr
      - as ``overlap``, and ``src_ready`` is low for at most 6 rounds while
        neither side is in reset
-     - pass, 16
+     - pass, 9
    * - ``sq_sync_handshake``
      - ``cover``
      - cover depth 40, smtbmc yices
      - third word delivered; delivery during a source reset after a
        destination reset; a word discarded during a source reset; a delivery
        showing as the resets of both sides overlap
-     - pass, 5
+     - pass, 2
    * - ``sq_sync_pulse``
      - ``overlap``
      - prove, abc pdr
      - resets in any order and overlap: each pulse shows exactly at the third
        destination edge or is discarded, only by a destination reset at one
        of those edges; no phantom or doubled pulse; at most two in flight
-     - pass, 13
+     - pass, 22
+   * - ``sq_sync_pulse``
+     - ``powerup``
+     - prove, abc pdr
+     - as ``overlap``, starting from random flop contents, with the power-on
+       reset of both sides first
+     - pass, 38
    * - ``sq_sync_pulse``
      - ``cover``
      - cover depth 40, smtbmc yices
      - third pulse delivered, delivery during a source reset, delivery after
        resets of both sides, a pulse discarded during a source reset
-     - pass, 3
+     - pass, 4
    * - ``sq_async_fifo``, ``ADDR_W`` 2 (depth 4), ``WIDTH`` 2
      - ``strict``
      - prove (k-induction, 4), smtbmc yices
@@ -165,21 +189,27 @@ for every length of trace.
        after the other side takes a reset and never becomes active while that
        reset lasts; after a reset a side becomes active again only once the
        other side has been inactive
-     - pass, 5
+     - pass, 2
    * - ``sq_async_fifo``
      - ``live``
      - prove, abc pdr
      - both sides active within 24 rounds of both resets ending
-     - pass, 10
+     - pass, 3
+   * - ``sq_async_fifo``
+     - ``powerup``
+     - prove (k-induction, 8), smtbmc yices
+     - as ``strict``, starting from random flop and RAM contents, with the
+       power-on reset of both sides first
+     - pass, 7
    * - ``sq_async_fifo``
      - ``cover``
-     - cover depth 60, smtbmc yices
+     - cover depth 72, smtbmc yices
      - tracked word read from a full FIFO; read pointer wrapped (a fifth pop
        since the flush); a pop, a flush and a refill to full, then
        the tracked word read; tracked word read after a reset of either side
        in the middle of a flush; tracked word read after overlapping resets
        in both orders
-     - pass, 84
+     - pass, 172
    * - ``sq_event_log``, ``NUM_SRC`` 3
      - ``prove``
      - prove (k-induction, 12), smtbmc yices
@@ -189,13 +219,13 @@ for every length of trace.
        when full, a push with a pop when full is kept and the level stays
        32, level follows push and pop, every pending source granted within
        ``NUM_SRC`` cycles
-     - pass, 4
+     - pass, 1
    * - ``sq_event_log``
      - ``cover``
      - cover depth 40, smtbmc yices
      - a push with a pop when full, a drop in a cycle with a coalesced event,
        three events raised in one cycle and one written
-     - pass, 6
+     - pass, 2
 
 The tasks of the earlier tree map onto these as follows: the handshake's
 ``run``, ``resets`` and ``overlap`` and the pulse's ``run`` and ``resets``
@@ -235,6 +265,15 @@ same wrapper without the helpers then gives the trace named below.
    * - ``sq_sync_pulse``
      - toggle cleared while both resets are seen (the old RTL)
      - ``overlap``, phantom pulse (14 steps)
+   * - ``sq_sync_handshake``
+     - power-on copies high together for two rounds instead of three
+     - ``powerup``, phantom word right after the power-up (10 steps)
+   * - ``sq_sync_handshake``
+     - request toggle not cleared by the power-on reset
+     - not caught by ``powerup``, which passes: a destination in reset that
+       sees the source in reset copies the request, and this aligns random
+       toggles as well. Only ``make gate-reset`` sees the fault, because
+       copying an unknown toggle never makes it known (finding 6)
    * - ``sq_async_fifo``
      - read side ignores the write side's hold
      - ``strict``, read side active three edges into a write reset (23
@@ -273,9 +312,9 @@ Findings
    reset alone the acknowledge holds, so the word waits and is delivered
    after the reset, as before. Only a destination in reset that also sees
    the source in reset takes the request without delivering, which discards
-   the word and aligns the toggles at power-up (task ``powerup``; the
-   toggles have no reset value). Covered by ``overlap``, ``powerup`` and
-   ``stall`` and by the random reset tests.
+   the word. Covered by ``overlap``, ``powerup`` and ``stall`` and by the
+   random reset tests. The toggles are now cleared by the power-on reset
+   only (see finding 6).
 2. ``sq_async_fifo`` could report active while the other side was in reset
    (the old ``strict`` task). Two things were found under this heading.
    First, the property as written (a side never becomes active at an edge
@@ -316,6 +355,18 @@ Findings
    that reset, which the design allows. The reference model now counts the
    flush at a read edge where both sides are inactive and two read edges
    have passed since the write side was last active.
+6. The gate netlist of the top, started from X in Icarus, never left X
+   (``make gate-reset``, 243 checks with unknown outputs). The toggles of
+   the crossings had no reset value, and the power-up alignment, a
+   destination in reset copying the request while it sees the source in
+   reset, copies an unknown toggle without ever making it known. The
+   ``powerup`` proofs could not see this, because a solver's random start
+   value is always 0 or 1. Fixed in the RTL with the power-on reset
+   ``rst_por``, whose copies clear the toggles and the FIFO flush channels.
+   The copy of the request while both sides are in reset stays, because it
+   is what discards a word in flight when both domains are reset after
+   power-up. ``powerup`` now starts with the power-on reset, and a copy of
+   the power-on reset that is too short fails it.
 
 Concurrent assertions
 ---------------------
@@ -325,7 +376,9 @@ the bound checker of its unit (``rtl/sva``, bound through the unit's
 ``sva.f``), under ``make test``. None uses ``or``, ``within`` or ``[->N]``,
 which Verilator does not check; state that a sequence would hold is kept in
 small registers of the checker instead. A failing assertion stops the
-simulation with an error, which fails the test.
+simulation with an error, which fails the test. The three crossing checkers
+start once both sides have been through the power-on reset and then a
+domain reset, as at power-up.
 
 .. list-table::
    :header-rows: 1
@@ -363,7 +416,12 @@ Not proven
 * The product sizes (16-entry async FIFO, the full set of event sources).
   The logic does not change with size, but the proofs do not show it; the
   async FIFO ``strict`` proof also passes at ``ADDR_W`` 1 and 3.
-* A power-up from random flop contents for every module but the handshake.
+* A power-up from random flop contents for every module but the three
+  crossings. ``make gate-reset`` checks the power-up of the whole block from
+  unknown flop contents instead, in Icarus on the synthesized netlist.
+* That the power-on reset makes the toggles known. A solver's random start
+  value is always 0 or 1, and the handshake and pulse align random toggles
+  even without it (see finding 6).
 * Metastability. A synchronizer is two ideal flops here, so a value that
   changes in the sampling window is taken either before or after, never as
   a third value.

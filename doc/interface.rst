@@ -114,6 +114,12 @@ All per-port vectors pack port 0 in the low bits. ``[P]`` stands for
      - 1
      - ``clk_dmtd``
      - synchronous reset of the dmtd domain
+   * - ``rst_por``
+     - in
+     - 1
+     -
+     - power-on reset of the clock-domain crossings, active high,
+       asynchronous to every clock
    * - ``serdes_tx_data``
      - out
      - 20 x P
@@ -253,13 +259,18 @@ While ``rst_ref`` is high, ``s_axis_tready``, ``m_axis_tvalid`` and
 Resets
 ------
 
-Every reset is synchronous to its own clock and active high. At power-up all
-resets must be asserted together, with every clock running, for at least 8
-cycles of the slowest clock. The toggles of the pulse and word crossings have
-no reset value and are aligned while both of their domains are in reset,
-which takes three destination cycles, and the pointers of the CDC FIFOs are
-cleared by the flush their resets start.
-The resets may then be released in any order.
+Every domain reset is synchronous to its own clock and active high.
+``rst_por`` is the power-on reset. It is asynchronous, and the block
+synchronizes it into every domain, where it clears the toggles and flush
+channels of the crossings. A domain reset never moves them, because a moved
+toggle would look like a transfer.
+
+At power-up ``rst_por`` and every domain reset must be asserted together,
+with every clock running, for at least 8 cycles of the slowest clock.
+``rst_por`` is released first. The domain resets are released at least 4
+cycles of the slowest clock after it, and then in any order. The pointers of
+the CDC FIFOs are cleared by the flush that the domain resets start.
+``rst_por`` stays low from then on.
 
 After power-up each domain can be reset at any time, for one cycle of its
 clock or more, alone or overlapping the reset of any other domain in any

@@ -13,9 +13,13 @@ Every clock domain has its own synchronous, active-high reset (``rst_ref``,
 ``rst_rx[p]``, ``rst_dmtd``). Inside a module the ports are called ``clk`` and
 ``rst`` when there is one domain, and ``<domain>_clk`` and ``<domain>_rst``
 when there are several. A pulse is high for exactly one cycle of its domain.
-All control state is reset, except the toggles of ``sq_sync_pulse`` and
-``sq_sync_handshake``, which a reset must never move and which the
-destination's reset aligns (see the common library below). Multi-bit fields are little-endian vectors and
+All control state is reset. The toggles and flush channels of the crossings
+are cleared only by the power-on reset, because a domain reset must never
+move them. The top synchronizes ``rst_por`` into every domain with
+``sq_sync_level``, and the copies reach the units as ``por_ref`` and
+``por_rx`` (``ref_por`` and ``dmtd_por`` in the DDMTD, which names its ports
+by domain, and ``src_por`` and ``dst_por``, or ``wr_por`` and ``rd_por``, at
+the wrappers). Multi-bit fields are little-endian vectors and
 per-port values are packed with port 0 in the low bits (for example
 ``phase[p*W +: W]``).
 
@@ -323,21 +327,23 @@ has a bound checker in ``rtl/sva``.
      - two flops per bit, for levels and Gray codes only
    * - ``sq_sync_pulse``
      -
-     - ``src_clk``, ``src_rst``, ``src_pulse``, ``dst_clk``, ``dst_rst``,
-       ``dst_pulse``
+     - ``src_clk``, ``src_rst``, ``src_por``, ``src_pulse``, ``dst_clk``,
+       ``dst_rst``, ``dst_por``, ``dst_pulse``
      - toggle synchronizer. Source pulses must be at least three destination
        cycles apart. A pulse shows in the destination cycle that starts at the
        third destination edge after it. A pulse that reaches the destination
-       in reset is discarded, no reset moves the toggle, and no pulse is
-       delivered twice or invented
+       in reset is discarded, no domain reset moves the toggle, and no pulse
+       is delivered twice or invented. The power-on reset clears the toggle
    * - ``sq_sync_handshake``
      - ``WIDTH``
-     - ``src_clk``, ``src_rst``, ``src_valid``, ``src_ready``, ``src_data``,
-       ``dst_clk``, ``dst_rst``, ``dst_valid``, ``dst_data``
+     - ``src_clk``, ``src_rst``, ``src_por``, ``src_valid``, ``src_ready``,
+       ``src_data``, ``dst_clk``, ``dst_rst``, ``dst_por``, ``dst_valid``,
+       ``dst_data``
      - held-word request and acknowledge. A word is taken when ``src_valid``
        and ``src_ready`` are high, ``dst_valid`` pulses once per word in the
        cycle that starts at the third destination edge after the take, and
-       ``dst_data`` holds until the next. Reset rule: no reset moves a toggle.
+       ``dst_data`` holds until the next. Reset rule: only the power-on reset
+       clears the toggles, and no domain reset moves them.
        A destination reset alone holds a word until it ends, and a source
        reset discards nothing, so a reset of one side alone loses nothing.
        A word is discarded only when its request reaches a destination in
@@ -345,11 +351,11 @@ has a bound checker in ``rtl/sva``.
        delivered exactly once, for every order and overlap of the resets
    * - ``sq_async_fifo``
      - ``WIDTH``, ``ADDR_W``
-     - ``wr_clk``, ``wr_rst``, ``wr_valid``, ``wr_ready``, ``wr_data``,
-       ``wr_active``, ``rd_clk``, ``rd_rst``, ``rd_valid``, ``rd_ready``,
-       ``rd_data``, ``rd_active``
-     - Gray pointers, first word falls through. A reset of either side empties
-       both. ``wr_active`` and ``rd_active`` stay low, with ``wr_ready`` and
+     - ``wr_clk``, ``wr_rst``, ``wr_por``, ``wr_valid``, ``wr_ready``,
+       ``wr_data``, ``wr_active``, ``rd_clk``, ``rd_rst``, ``rd_por``,
+       ``rd_valid``, ``rd_ready``, ``rd_data``, ``rd_active``
+     - Gray pointers, first word falls through. The power-on reset clears the
+       flush channels, and a domain reset of either side empties both. ``wr_active`` and ``rd_active`` stay low, with ``wr_ready`` and
        ``rd_valid``, until both sides are out of reset and the flush is done.
        Reset rule: a side is inactive from the third of its own edges after
        the other side takes a reset, never becomes active while that reset

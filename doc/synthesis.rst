@@ -712,9 +712,10 @@ OC top with the product parameters, as ``make synth`` leaves it, and runs it
 in Icarus Verilog with ``-gno-specify``, the PDK's cell models and the SRAM
 macro's functional model. Every flop starts at X. The testbench
 ``sq_gate_reset_tb.v`` runs the three clocks (``clk_ref`` and ``clk_rx`` at
-16 ns, a quarter cycle apart, and ``clk_dmtd`` at 16.001 ns), holds all
-resets together for the specified minimum of 8 ``clk_dmtd`` cycles and then
-releases them. It checks that:
+16 ns, a quarter cycle apart, and ``clk_dmtd`` at 16.001 ns) and follows
+the power-up rule at its minimum: ``rst_por`` and every domain reset are
+held together for 8 ``clk_dmtd`` cycles, ``rst_por`` is released, and the
+domain resets follow 4 cycles later. It checks that:
 
 * the control outputs are unknown before the first clock edge, so the test
   really starts from X,
@@ -747,7 +748,7 @@ to the netlist, which has none, so that warning is switched off.
      - result
    * - ``make gate-reset``
      - OC, product parameters
-     - passes, about 4 minutes
+     - passes, 8 minutes with the synthesis
    * - ``make gate-sim``
      - OC, test parameters
      - not finished (see what was not run)

@@ -5,7 +5,9 @@ Every clock crossing, RAM and FIFO in the block goes through one of the
 wrappers in ``rtl/common``. Each has a bound checker in ``rtl/sva``. Resets
 are synchronous and active high, one per clock domain, and a reset of one
 domain alone is a normal event that every crossing handles without losing
-or inventing a transfer.
+or inventing a transfer. The crossings also take a synchronized copy of the
+power-on reset on each side (``src_por`` and ``dst_por``, ``wr_por`` and
+``rd_por``), which clears the state that no domain reset may move.
 
 Synchronizers
 -------------
@@ -29,11 +31,11 @@ the take (or the first edge after a destination reset), and answers by
 copying the toggle into its acknowledge, which raises ``src_ready`` again two
 to three source cycles later. At most one word is in flight.
 
-Reset rule. A toggle is never moved by a reset: the source toggle moves
-only for a pulse or a taken word, and the destination's copy only ever takes
-the synchronized toggle, so every toggle change is seen exactly once and no
-order or overlap of the two resets can deliver a pulse or word twice or
-invent one. The pulse destination keeps following the toggle in its own
+Reset rule. A toggle is never moved by a domain reset: the source toggle
+moves only for a pulse or a taken word, and the destination's copy only ever
+takes the synchronized toggle, so every toggle change is seen exactly once
+and no order or overlap of the two resets can deliver a pulse or word twice
+or invent one. The pulse destination keeps following the toggle in its own
 reset without pulsing, so a pulse whose change reaches it at one of the three
 destination edges of its flight while the destination reset is high is
 discarded. The handshake destination holds its acknowledge in its own reset,
@@ -42,9 +44,16 @@ reset. Only when the destination is in reset and also sees the source in
 reset, through a two-flop synchronizer, does it take the request without
 delivering, which discards the word. A source reset only holds ``src_ready``
 low (and drops a pulse sent in it), so a reset of either side alone never
-loses a word that was taken. The toggles have no reset value. At power-up the
-resets of both sides, held together for three destination cycles, align
-them (see Interface, Resets).
+loses a word that was taken.
+
+Power-on reset. Each side's copy of ``rst_por`` clears the toggles of its
+own side to 0: the source toggle, and the pulse's last-seen copy or the
+handshake's acknowledge. The synchronizer flops are not reset. They take
+the cleared toggles within two edges, so the copies of both sides must be
+high together for at least three rounds (stretches in which both clocks have
+risen), and both must be low before either domain reset is released. The
+power-up rule in Interface, Resets gives this with margin. The held word is
+not reset, because it is only read after a take has loaded it.
 
 Earlier versions cleared both toggles while both sides were in reset, seen
 through a synchronized copy of the other side's reset. When the resets
@@ -64,7 +73,9 @@ write side sees the pop pointer, not the fetch pointer, so the capacity is
 exactly ``2**ADDR_W`` words.
 
 A reset of either side empties both. It starts a flush on one of two
-four-phase channels, one for each side's reset. The side that was reset
+four-phase channels, one for each side's reset. Both sides are the same
+module, ``sq_async_fifo_flush``, placed once per side, which raises its own
+side's request and acknowledges the other side's. The side that was reset
 raises its request, the other side drops out, clears its pointers and
 acknowledges, the requester clears its own pointers and lowers the request,
 and the acknowledge follows it down. A side clears its pointers only while
@@ -74,7 +85,10 @@ flush, and ``wr_ready`` and ``rd_valid`` are low with them.
 
 Reset rule. The acknowledge of each channel simply follows the synchronized
 request, in reset or not, and the synchronizers of the handshake are never
-reset, so each side always sees the other's true state. A requester raises
+reset, so each side always sees the other's true state. The power-on reset
+clears each side's half of the channels (pending, request, hold, acknowledge
+and active) and nothing else. The domain resets, still asserted after it at
+power-up, then start the first flush, which clears the pointers as usual. A requester raises
 its request only once it sees the acknowledge of its previous flush low
 again, so a high acknowledge always answers the request in force, and it
 lowers the request only out of reset. While the request waits for that

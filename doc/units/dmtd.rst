@@ -181,6 +181,11 @@ product, 8 in the test build). ``L`` below is ``DMTD_LOG2N``.
      - 1
      -
      - helper clock and its reset
+   * - ``ref_por``, ``dmtd_por``
+     - in
+     - 1
+     - own domain
+     - power-on reset of each domain, for the threshold and tag crossings
    * - ``rx_clk``
      - in
      - NUM_CH - 1

@@ -282,6 +282,11 @@ build).
      - 1
      -
      - recovered clock of the port and its synchronous reset
+   * - ``por_ref``, ``por_rx``
+     - in
+     - 1
+     - own domain
+     - power-on reset of each domain, for the CDC FIFO's flush channel
    * - ``s_ptp_valid``, ``s_ptp_ready``, ``s_ptp_data``, ``s_ptp_first``,
        ``s_ptp_last``, ``s_ptp_keep``
      - in (ready out)

@@ -267,6 +267,11 @@ Ports
      - 1
      -
      - recovered clock and its synchronous reset
+   * - ``por_ref``, ``por_rx``
+     - in
+     - 1
+     - own domain
+     - power-on reset of each domain, for the summary crossing
    * - ``tx_en``, ``tx_er``
      - in
      - 2

@@ -7,7 +7,8 @@ module sq_async_fifo_props #(
     parameter integer START_ROUNDS = 24,
     parameter integer HELPERS      = 1,
     parameter integer SAFETY       = 1,
-    parameter integer LIVENESS     = 1
+    parameter integer LIVENESS     = 1,
+    parameter integer POWERUP      = 0
 ) (
     input logic       wr_clk,
     input logic       wr_rst_in,
@@ -260,7 +261,7 @@ module sq_async_fifo_props #(
         return (change & (change - 5'd1)) == '0;
       endfunction
 
-      localparam integer HELPER_COUNT = 69;
+      localparam integer HELPER_COUNT = 81;
       logic [HELPER_COUNT-1:0] helper_bits;
       logic             helper_check;
       logic [      5:0] w2r_chain;
@@ -282,8 +283,11 @@ module sq_async_fifo_props #(
       logic             wr_hold_m;
       logic             wr_hold_s;
       logic [DEPTH-1:0] slot_ok;
-      logic             wr_fresh = 1'b1;
-      logic             rd_fresh = 1'b1;
+      logic             wr_fresh = POWERUP == 0;
+      logic             rd_fresh = POWERUP == 0;
+      logic             wr_cleared = POWERUP == 0;
+      logic             rd_cleared = POWERUP == 0;
+      logic             cleared;
       logic             wr_ack_last = 1'b0;
       logic             rd_ack_last = 1'b0;
 
@@ -312,6 +316,23 @@ module sq_async_fifo_props #(
         else if (rd_active) rd_fresh <= 1'b0;
       end
 
+      // From random contents the pointers mean nothing until their first
+      // clear in or after the power-on reset.
+      logic wr_por_edge = 1'b0;
+      logic rd_por_edge = 1'b0;
+
+      always @(posedge wr_clk) if (wr_por) wr_por_edge <= 1'b1;
+      always @(posedge rd_clk) if (rd_por) rd_por_edge <= 1'b1;
+      always @(posedge wr_clk) if (dut.wr_clear && wr_por_edge) wr_cleared <= 1'b1;
+      always @(posedge rd_clk) if (dut.rd_clear && rd_por_edge) rd_cleared <= 1'b1;
+
+      // a flush finished by this side since the power-on reset
+      logic wr_accepted = POWERUP == 0;
+      logic rd_accepted = POWERUP == 0;
+
+      always @(posedge wr_clk) if (dut.wr_flush.accept && !wr_por) wr_accepted <= 1'b1;
+      always @(posedge rd_clk) if (dut.rd_flush.accept && !rd_por) rd_accepted <= 1'b1;
+
       always @(posedge wr_clk) wr_ack_last <= dut.wr_flush.acknowledge_reg;
       always @(posedge rd_clk) rd_ack_last <= dut.rd_flush.acknowledge_reg;
 
@@ -337,6 +358,7 @@ module sq_async_fifo_props #(
         rd_hold_s = dut.wr_flush.far_sync.sync_reg[0];
         wr_hold_m = dut.rd_flush.far_sync.meta_reg[0];
         wr_hold_s = dut.rd_flush.far_sync.sync_reg[0];
+        cleared = wr_cleared && rd_cleared;
         ahead = PTR_W'(marked_index - popped);
         marked_ptr = rpp + ahead;
 
@@ -370,8 +392,8 @@ module sq_async_fifo_props #(
         helper_bits[23] = !rd_active || ((!wr_hold_s || wr_hold_m) && (!wr_hold_m || dut.wr_flush.hold_reg));
         // an inactive side with pointers not yet cleared is in a flush that
         // will clear them before it becomes active
-        helper_bits[24] = wr_active || wr_fresh || dut.wr_flush.hold_reg || rd_hold_s;
-        helper_bits[25] = rd_active || rd_fresh || dut.rd_flush.hold_reg || wr_hold_s;
+        helper_bits[24] = !wr_cleared || wr_active || wr_fresh || dut.wr_flush.hold_reg || rd_hold_s;
+        helper_bits[25] = !rd_cleared || rd_active || rd_fresh || dut.rd_flush.hold_reg || wr_hold_s;
         // a copy of a hold still high after the hold fell means the flush just
         // ended, so the other side still acknowledges
         helper_bits[26] = dut.rd_flush.hold_reg || !rd_hold_m || dut.wr_flush.acknowledge_reg;
@@ -390,9 +412,9 @@ module sq_async_fifo_props #(
         // at most a depth ahead of the pop pointer, except while a flush has
         // cleared one side and not yet the other: a side that acknowledges
         // clears at its next edge, and a requester once it sees the acknowledge.
-        helper_bits[34] = (live <= DEPTH && PTR_W'(rp - rpp) <= live)
+        helper_bits[34] = !cleared || ((live <= DEPTH && PTR_W'(rp - rpp) <= live)
             || (wr_clean && (dut.rd_flush.acknowledge_reg || (dut.rd_flush.request_reg && dut.wr_flush.acknowledge_reg)))
-            || (rd_clean && (dut.wr_flush.acknowledge_reg || (dut.wr_flush.request_reg && dut.rd_flush.acknowledge_reg)));
+            || (rd_clean && (dut.wr_flush.acknowledge_reg || (dut.wr_flush.request_reg && dut.rd_flush.acknowledge_reg))));
         // a side that dropped out at its last edge still shows why
         helper_bits[35] = !wr_active_last || wr_active || dut.wr_flush.hold_reg || rd_hold_s;
         helper_bits[36] = !rd_active_last || rd_active || dut.rd_flush.hold_reg || wr_hold_s;
@@ -405,13 +427,13 @@ module sq_async_fifo_props #(
         helper_bits[39] = dut.rd_flush.request_reg || r2w_chain == '0 || rd_clean;
         // the stored words: only the marked one has bit 0 set, and the head
         // register holds the word at the pop pointer
-        helper_bits[40] = PTR_W'(stored) != live || &slot_ok;
+        helper_bits[40] = !cleared || PTR_W'(stored) != live || &slot_ok;
         helper_bits[41] = !(rd_active && dut.head_valid_reg)
             || rd_data == dut.ram.g_flops.mem_reg[rpp[ADDR_W-1:0]];
         // a side that has cleared since it was last active is clean, and while
         // the write side waits like that the read side is clean or about to be
         helper_bits[42] = (!wr_fresh || wr_clean) && (!rd_fresh || rd_clean);
-        helper_bits[43] = wr_active || !wr_fresh || rd_clean || rd_hold_s || dut.rd_flush.acknowledge_reg;
+        helper_bits[43] = !rd_cleared || wr_active || !wr_fresh || rd_clean || rd_hold_s || dut.rd_flush.acknowledge_reg;
         helper_bits[44] = !tracking || marked_sent;
         // a copy of a hold that fell was taken while the request was up: a
         // pending flush cannot end before the other side has seen its request
@@ -430,22 +452,22 @@ module sq_async_fifo_props #(
             && (!wr_hold_s || rd_edges_since_wr_active_now >= 2'd2);
         // once the read side has seen the write side inactive with words left,
         // it has seen why: the write side's hold, or its own flush
-        helper_bits[52] = wr_active || wr_fresh || dut.wr_flush.acknowledge_reg
+        helper_bits[52] = !wr_cleared || wr_active || wr_fresh || dut.wr_flush.acknowledge_reg
             || rd_edges_since_wr_active_now == 2'd0 || wr_hold_m || dut.rd_flush.hold_reg || rd_hold_s;
         // the read side counted its flush at its accept, before the write
         // side's acknowledge returns to zero
         helper_bits[53] = !(dut.wr_flush.acknowledge_reg && !dut.rd_flush.request_reg) || stored == '0;
-        helper_bits[54] = wr_active || wr_fresh || dut.wr_flush.acknowledge_reg
+        helper_bits[54] = !wr_cleared || wr_active || wr_fresh || dut.wr_flush.acknowledge_reg
             || rd_edges_since_wr_active_now < 2'd2 || wr_hold_s || dut.rd_flush.hold_reg;
         helper_bits[55] = !tracking || COUNT_W'(marked_index - popped) < stored;
         helper_bits[56] = !rd_active_last || (dut.rd_flush.far_sync.meta_reg[1] == 1'b0
             && dut.rd_flush.far_sync.sync_reg[1] == 1'b0);
         // pointers
-        helper_bits[57] = dut.wr_gray_reg == (wb ^ (wb >> 1));
-        helper_bits[58] = dut.rd_gray_reg == (rpp ^ (rpp >> 1));
+        helper_bits[57] = !wr_cleared || dut.wr_gray_reg == (wb ^ (wb >> 1));
+        helper_bits[58] = !rd_cleared || dut.rd_gray_reg == (rpp ^ (rpp >> 1));
         // (a fetched head dropped by a reset leaves the fetch pointer one ahead
         // until the flush clears both)
-        helper_bits[59] = PTR_W'(rp - rpp) == PTR_W'(dut.head_valid_reg)
+        helper_bits[59] = !rd_cleared || PTR_W'(rp - rpp) == PTR_W'(dut.head_valid_reg)
             || (!rd_active && !dut.head_valid_reg && PTR_W'(rp - rpp) == PTR_W'(1));
         helper_bits[60] = rd_active_last || (!dut.head_valid_reg
             && dut.wr_gray_sync_inst.meta_reg == '0 && dut.wr_gray_sync_inst.sync_reg == '0);
@@ -462,7 +484,7 @@ module sq_async_fifo_props #(
         // stored words: the count of the reference model matches the pointers,
         // except while a flush has cleared one side and not the other, or has
         // been counted (level) before the design cleared
-        helper_bits[64] = stored <= DEPTH && (PTR_W'(stored) == live || (!wr_active && !rd_active
+        helper_bits[64] = stored <= DEPTH && (!cleared || PTR_W'(stored) == live || (!wr_active && !rd_active
             && ((wr_clean && (dut.rd_flush.acknowledge_reg || (dut.rd_flush.request_reg && dut.wr_flush.acknowledge_reg)))
                 || (stored == '0 && rd_edges_since_wr_active_now >= 2'd2
                     && (dut.wr_flush.hold_reg || dut.rd_flush.hold_reg || dut.wr_flush.acknowledge_reg
@@ -473,24 +495,112 @@ module sq_async_fifo_props #(
         helper_bits[66] = !wr_por || (!dut.wr_flush.pending_reg
             && !dut.wr_flush.request_reg && !dut.wr_flush.hold_reg
             && !dut.wr_flush.acknowledge_reg && !wr_active && !wr_rst_taken
-            && rd_in_wr_reset == '0 && wr_clean && pushed == '0 && popped == '0
+            && rd_in_wr_reset == '0 && (!wr_cleared || wr_clean) && pushed == '0 && popped == '0
             && !marked_sent);
         helper_bits[67] = !rd_por || (!dut.rd_flush.pending_reg
             && !dut.rd_flush.request_reg && !dut.rd_flush.hold_reg
             && !dut.rd_flush.acknowledge_reg && !rd_active && !rd_rst_taken
-            && wr_in_rd_reset == '0 && rd_clean && pushed == '0 && popped == '0
+            && wr_in_rd_reset == '0 && (!rd_cleared || rd_clean) && pushed == '0 && popped == '0
             && !marked_sent);
         helper_bits[68] = !(wr_por && rd_por) || (w2r_chain == '0 && r2w_chain == '0
             && !rd_hold_m && !rd_hold_s && !wr_hold_m && !wr_hold_s && wm == '0 && ws == '0
             && rm == '0 && rs == '0);
+        // from random contents: no side is active, and nothing is written,
+        // before both sides have cleared, and a side that has not cleared
+        // yet is in its power-on reset or its first flush
+        helper_bits[69] = cleared || (!wr_active && !rd_active && pushed == popped && !marked_sent);
+        helper_bits[70] = wr_cleared || wr_por || wr_rst || dut.wr_flush.hold_reg;
+        helper_bits[71] = rd_cleared || rd_por || rd_rst || dut.rd_flush.hold_reg;
+        helper_bits[72] = POWERUP != 0 || (cleared && wr_accepted && rd_accepted);
+        // a side becomes active only after finishing its first flush, which
+        // needs the other side's acknowledge, and that acknowledge clears the
+        // other side
+        helper_bits[73] = wr_cleared || dut.wr_flush.acknowledge_reg
+            || (!dut.rd_flush.far_sync.meta_reg[1] && !dut.rd_flush.far_sync.sync_reg[1]);
+        helper_bits[74] = rd_cleared || dut.rd_flush.acknowledge_reg
+            || (!dut.wr_flush.far_sync.meta_reg[1] && !dut.wr_flush.far_sync.sync_reg[1]);
+        helper_bits[75] = !rd_accepted || wr_cleared || dut.wr_flush.acknowledge_reg;
+        helper_bits[76] = !wr_accepted || rd_cleared || dut.rd_flush.acknowledge_reg;
+        helper_bits[77] = (!rd_active || rd_accepted) && (!wr_active || wr_accepted);
+        helper_bits[78] = (!rd_accepted || rd_cleared) && (!wr_accepted || wr_cleared);
+        helper_bits[79] = wr_accepted || wr_por || wr_rst || dut.wr_flush.pending_reg
+            || dut.wr_flush.request_reg;
+        helper_bits[80] = rd_accepted || rd_por || rd_rst || dut.rd_flush.pending_reg
+            || dut.rd_flush.request_reg;
       end
 
 
       assign helper_check = &helper_bits;
 
+      // From random contents, the power-on reset phase. Each side clears its
+      // channel at its first edge in the power-on reset and its pointer
+      // copies at its second, and sees the other side's cleared channel
+      // through both synchronizer flops at its next two edges after that.
+      // The power-on copies are held until all of this has happened, which
+      // three rounds give, and the helpers above hold from then on.
+      logic wr_por_edges = 1'b0;
+      logic rd_por_edges = 1'b0;
+      logic wr_far_meta = 1'b0;
+      logic rd_far_meta = 1'b0;
+      logic wr_far_sync = 1'b0;
+      logic rd_far_sync = 1'b0;
+      logic start_clean;
+
+      always @(posedge wr_clk) begin
+        if (wr_por && wr_por_edge) wr_por_edges <= 1'b1;
+        if (rd_por && rd_por_edge) wr_far_meta <= 1'b1;
+        if (wr_far_meta) wr_far_sync <= 1'b1;
+      end
+
+      always @(posedge rd_clk) begin
+        if (rd_por && rd_por_edge) rd_por_edges <= 1'b1;
+        if (wr_por && wr_por_edge) rd_far_meta <= 1'b1;
+        if (rd_far_meta) rd_far_sync <= 1'b1;
+      end
+
+      assign start_clean = POWERUP == 0 || (wr_por_edges && rd_por_edges && wr_far_sync && rd_far_sync);
+
+      if (POWERUP != 0) begin : g_start
+        always @(*) begin
+          if (!start_clean) assume (wr_por && rd_por);
+          if (wr_por && wr_por_edge) begin
+            assert (!dut.wr_flush.pending_reg && !dut.wr_flush.request_reg
+                && !dut.wr_flush.hold_reg && !dut.wr_flush.acknowledge_reg && !wr_active);
+          end
+          if (rd_por && rd_por_edge) begin
+            assert (!dut.rd_flush.pending_reg && !dut.rd_flush.request_reg
+                && !dut.rd_flush.hold_reg && !dut.rd_flush.acknowledge_reg && !rd_active);
+          end
+          if (rd_por && rd_por_edges) begin
+            assert (wm == '0 && ws == '0 && !dut.head_valid_reg);
+          end
+          if (wr_por && wr_por_edges) begin
+            assert (rm == '0 && rs == '0);
+          end
+          if (rd_por && wr_far_meta) assert (dut.wr_flush.far_sync.meta_reg == '0);
+          if (rd_por && wr_far_sync) assert (dut.wr_flush.far_sync.sync_reg == '0);
+          if (wr_por && rd_far_meta) assert (dut.rd_flush.far_sync.meta_reg == '0);
+          if (wr_por && rd_far_sync) assert (dut.rd_flush.far_sync.sync_reg == '0);
+          assert (wr_por_edge || !wr_por_edges);
+          assert (rd_por_edge || !rd_por_edges);
+          assert (!wr_far_meta || rd_por_edge || !rd_por);
+          assert (!rd_far_meta || wr_por_edge || !wr_por);
+          assert (wr_far_meta || !wr_far_sync);
+          assert (rd_far_meta || !rd_far_sync);
+          if (!start_clean) begin
+            assert (pushed == '0 && popped == '0 && !marked_sent && !tracking && !wr_accepted
+                && !rd_accepted);
+            assert (!wr_rst_taken && !rd_rst_taken && rd_in_wr_reset == '0 && wr_in_rd_reset == '0);
+            assert ((!wr_cleared || wr_fresh) && (!rd_cleared || rd_fresh)
+                && (!wr_fresh || wr_clean) && (!rd_fresh || rd_clean));
+            assert ((wr_por_edge || !wr_cleared) && (rd_por_edge || !rd_cleared));
+          end
+        end
+      end
+
       for (genvar h = 0; h < HELPER_COUNT; h++) begin : g_helper
         always @(*) begin
-          assert (helper_bits[h]);
+          if (start_clean) assert (helper_bits[h]);
         end
       end
     end

@@ -49,11 +49,16 @@ module sq_formal_domains (
   reg a_clk_last = 1'b0;
   reg b_clk_last = 1'b0;
 
-  // rising edges, for properties checked in every step
-  assign a_rise = a_clk && !a_clk_last;
-  assign b_rise = b_clk && !b_clk_last;
+  // Rising edges, for properties checked in every step. A clock that is
+  // high in the first step is not counted as rising there, because the
+  // design's flops may not see that edge.
+  reg first_step = 1'b1;
+
+  assign a_rise = a_clk && !a_clk_last && !first_step;
+  assign b_rise = b_clk && !b_clk_last && !first_step;
 
   always @($global_clock) begin
+    first_step <= 1'b0;
     a_clk_last <= a_clk;
     b_clk_last <= b_clk;
   end
