@@ -269,8 +269,9 @@ At power-up ``rst_por`` and every domain reset must be asserted together,
 with every clock running, for at least 8 cycles of the slowest clock.
 ``rst_por`` is released first. The domain resets are released at least 4
 cycles of the slowest clock after it, and then in any order. The pointers of
-the CDC FIFOs are cleared by the flush that the domain resets start.
-``rst_por`` stays low from then on.
+the CDC FIFOs are cleared by the flush that the domain resets start. An
+assertion of ``rst_por`` after that is a new power-up and must follow the
+same sequence.
 
 After power-up each domain can be reset at any time, for one cycle of its
 clock or more, alone or overlapping the reset of any other domain in any

@@ -53,7 +53,10 @@ the cleared toggles within two edges, so the copies of both sides must be
 high together for at least three rounds (stretches in which both clocks have
 risen), and both must be low before either domain reset is released. The
 power-up rule in Interface, Resets gives this with margin. The held word is
-not reset, because it is only read after a take has loaded it.
+not reset, because it is only read after a take has loaded it. The copy of
+the request in a reset of both sides stays. It is no longer what lines up
+the toggles at power-up, but it decides that a word in flight is discarded
+when both domains are reset later, and removing it would change that.
 
 Earlier versions cleared both toggles while both sides were in reset, seen
 through a synchronized copy of the other side's reset. When the resets
