@@ -53,9 +53,7 @@ module sq_async_fifo_props #(
       .b_rise        (),
       .a_mark        (wr_active),
       .b_edges_since_mark(rd_edges_since_wr_active),
-      .b_edges_since_mark_now(rd_edges_since_wr_active_now),
-      .start_done    (),
-      .b_start_edges ()
+      .b_edges_since_mark_now(rd_edges_since_wr_active_now)
   );
 
   sq_async_fifo #(

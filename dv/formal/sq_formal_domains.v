@@ -16,9 +16,7 @@ module sq_formal_domains (
     output wire       b_rise,
     input  wire       a_mark,
     output wire [1:0] b_edges_since_mark,
-    output wire [1:0] b_edges_since_mark_now,
-    output wire       start_done,
-    output wire [2:0] b_start_edges
+    output wire [1:0] b_edges_since_mark_now
 );
 
   // This file is read with read_verilog -formal, which knows $global_clock.
@@ -183,8 +181,6 @@ module sq_formal_domains (
   // the same, counting a b edge in this very step, as the b registers do
   assign b_edges_since_mark_now = (b_rise && !a_mark_last && since_mark != 2'd3) ?
       since_mark + 2'd1 : since_mark;
-  assign start_done         = started;
-  assign b_start_edges      = b_startup;
 
   // Invariants of this model. They hold by construction and help the
   // k-induction proofs, which start from arbitrary states.

@@ -33,9 +33,7 @@ module sq_sync_pulse_props (
       .b_rise        (),
       .a_mark        (1'b0),
       .b_edges_since_mark(),
-      .b_edges_since_mark_now(),
-      .start_done    (),
-      .b_start_edges ()
+      .b_edges_since_mark_now()
   );
 
   logic dst_pulse;
