@@ -1,6 +1,7 @@
 """Build and run one cocotb test on Verilator with the project's settings."""
 
 import os
+import subprocess
 import sys
 import xml.etree.ElementTree as ET
 from pathlib import Path
@@ -59,8 +60,13 @@ def read_filelist(path):
 
 def run(name, toplevel, sources, test_module, test_dir, parameters=None,
         filelists=(), seed=12345, extra_args=(), timescale=("1ns", "1fs"),
-        testcase=None, extra_env=None):
-    """Build `toplevel` into build/<name> and run `test_module`; raise on any failure."""
+        testcase=None, extra_env=None, runs=None):
+    """Build `toplevel` into build/<name> and run `test_module`; raise on any failure.
+
+    `runs` lists several simulations of the one build, each a dict with a label and
+    its own testcase, seed and plusargs. They run one after the other, and their
+    coverage files are merged into coverage.dat.
+    """
     srcs, params, incdirs = [], {}, [str(ROOT / "rtl" / "common")]
     for f in filelists:
         s, p, i = read_filelist(ROOT / f)
@@ -94,19 +100,49 @@ def run(name, toplevel, sources, test_module, test_dir, parameters=None,
     )
     env = dict(extra_env or {})
     env.setdefault("SQ_ROOT", str(ROOT))
-    results = runner.test(
-        hdl_toplevel=toplevel,
-        test_module=test_module,
-        build_dir=str(build_dir),
-        test_dir=str(test_dir),
-        seed=seed,
-        testcase=testcase,
-        extra_env=env,
-        results_xml=str(build_dir / f"results_{test_module}.xml"),
-        plusargs=[f"+verilator+coverage+file+{coverage_file}"] if coverage else [],
-    )
-    check_results(results)
-    return results
+    if runs is None:
+        results = runner.test(
+            hdl_toplevel=toplevel,
+            test_module=test_module,
+            build_dir=str(build_dir),
+            test_dir=str(test_dir),
+            seed=seed,
+            testcase=testcase,
+            extra_env=env,
+            results_xml=str(build_dir / f"results_{test_module}.xml"),
+            plusargs=[f"+verilator+coverage+file+{coverage_file}"] if coverage else [],
+        )
+        check_results(results)
+        return results
+
+    failures, parts = [], []
+    for spec in runs:
+        label = spec["label"]
+        part = build_dir / f"coverage_{label}.dat"
+        part.unlink(missing_ok=True)
+        try:
+            results = runner.test(
+                hdl_toplevel=toplevel,
+                test_module=test_module,
+                build_dir=str(build_dir),
+                test_dir=str(test_dir),
+                seed=spec.get("seed", seed),
+                testcase=spec["testcase"],
+                extra_env=env,
+                results_xml=str(build_dir / f"results_{test_module}_{label}.xml"),
+                plusargs=list(spec.get("plusargs", ()))
+                + ([f"+verilator+coverage+file+{part}"] if coverage else []),
+            )
+            check_results(results)
+        except Exception as exc:  # one failed run must not hide the others
+            failures.append(f"{label}: {exc}")
+        if part.exists():
+            parts.append(str(part))
+    if coverage and parts:
+        subprocess.run(["verilator_coverage", "--write", str(coverage_file)] + parts, check=True)
+    if failures:
+        raise RuntimeError("; ".join(failures))
+    return None
 
 
 def check_results(path):

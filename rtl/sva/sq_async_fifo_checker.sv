@@ -61,6 +61,12 @@ module sq_async_fifo_checker #(
   logic            wr_jump;
   logic            rd_jump;
 
+  // cleared for the first edge, when the last values are still random contents
+  initial begin
+    wr_checked = 1'b0;
+    rd_checked = 1'b0;
+  end
+
   always @(posedge wr_clk) begin
     wr_gray_last <= wr_gray;
     wr_checked   <= ready;

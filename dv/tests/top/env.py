@@ -206,6 +206,23 @@ class Env:
     # bring-up
     async def start(self):
         dut = self.dut
+        self.attach()
+        for _ in range(20):
+            await RisingEdge(dut.clk_ref)
+        await FallingEdge(dut.clk_ref)
+        dut.rst_ref.value = 0
+        await FallingEdge(dut.clk_dmtd)
+        dut.rst_dmtd.value = 0
+        for port in range(self.num_ports):
+            await FallingEdge(dut.g_port[port].clk)
+        dut.rst_rx.value = 0
+        for _ in range(4):
+            await RisingEdge(dut.clk_ref)
+        await self.settle()
+
+    def attach(self):
+        """Plant settings, drivers and monitors, with every domain reset asserted."""
+        dut = self.dut
         plant = dut.u_loop.u_plant
         plant.main_offset_ppt.value = int(self.vcxo_ppm * 1e6)
         plant.helper_offset_ppt.value = int(self.helper_ppm * 1e6)
@@ -232,19 +249,11 @@ class Env:
         for port in range(self.num_ports):
             cocotb.start_soon(self.pump.rx_loop(port))
         cocotb.start_soon(self._pps_loop())
-        for _ in range(20):
-            await RisingEdge(dut.clk_ref)
-        await FallingEdge(dut.clk_ref)
-        dut.rst_ref.value = 0
-        await FallingEdge(dut.clk_dmtd)
-        dut.rst_dmtd.value = 0
-        for port in range(self.num_ports):
-            await FallingEdge(dut.g_port[port].clk)
-        dut.rst_rx.value = 0
-        for _ in range(4):
-            await RisingEdge(dut.clk_ref)
+
+    async def settle(self):
+        """Bookkeeping once the resets are released."""
         # a reset can cut a DAC frame short, so count violations from here on
-        self.spi_base = int(plant.spi_violations.value)
+        self.spi_base = int(self.dut.u_loop.u_plant.spi_violations.value)
         if not self.an:
             for port in range(self.num_ports):
                 await self.regs.update("PORT_CTRL", port, AN_ENABLE=0)
@@ -269,6 +278,9 @@ class Env:
         while True:
             await RisingEdge(self.dut.pps_out)
             t = now_fs()
+            # with random initial contents the output settles at time 0, which is no pulse
+            if t == 0:
+                continue
             if self.pps_times and t - self.pps_times[-1] < self.parameters["PPS_PERIOD_NS"] * FS_PER_NS // 2:
                 self.fail(f"PPS edges {t - self.pps_times[-1]} fs apart")
             self.pps_times.append(t)

@@ -39,6 +39,9 @@ class WordPump:
         count_sig = self.serdes.tx_count
         while True:
             await ValueChange(strobe)
+            # with random initial contents the strobe settles at time 0, which is no batch
+            if get_sim_time("step") == 0:
+                continue
             if self.first_edge is None:
                 self.first_edge = int(count_sig.value) - BATCH
             words = to_int(words_sig.value)
@@ -61,6 +64,8 @@ class WordPump:
         while True:
             await ValueChange(strobe)
             t0 = int(get_sim_time("step"))
+            if t0 == 0:
+                continue
             first = int(count_sig.value) - 1
             slips = to_int(slip_sig.value)
             resets = to_int(reset_sig.value)
