@@ -207,7 +207,12 @@ class Env:
     async def start(self):
         dut = self.dut
         self.attach()
-        for _ in range(20):
+        # power-on reset first, the domain resets eight cycles after it
+        for _ in range(12):
+            await RisingEdge(dut.clk_ref)
+        await FallingEdge(dut.clk_ref)
+        dut.rst_por.value = 0
+        for _ in range(8):
             await RisingEdge(dut.clk_ref)
         await FallingEdge(dut.clk_ref)
         dut.rst_ref.value = 0
@@ -221,7 +226,7 @@ class Env:
         await self.settle()
 
     def attach(self):
-        """Plant settings, drivers and monitors, with every domain reset asserted."""
+        """Plant settings, drivers and monitors, with every reset asserted."""
         dut = self.dut
         plant = dut.u_loop.u_plant
         plant.main_offset_ppt.value = int(self.vcxo_ppm * 1e6)
@@ -231,6 +236,7 @@ class Env:
         plant.rx_locked.value = 0
         # kept here because a write is only seen by a read after the next write phase
         self.rx_locked_mask = 0
+        dut.rst_por.value = 1
         dut.rst_ref.value = 1
         dut.rst_rx.value = (1 << self.num_ports) - 1
         dut.rst_dmtd.value = 1

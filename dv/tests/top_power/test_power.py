@@ -477,7 +477,6 @@ async def test_power_up_random(dut):
     results = dict(seed=seed)
     if not random_contents_seen(dut):
         env.fail("every sampled output reads zero before the first edge")
-    dut.rst_por.value = 1
     env.attach()
     watch = Watch(env)
     idle = TxIdle(env)
@@ -548,7 +547,6 @@ async def test_por_while_locked(dut):
     rng = random.Random(seed)
     env = Env(dut, role="slave", seed=seed, link=lock_link(), epoch_fs=near_second(9))
     results = dict(seed=seed)
-    dut.rst_por.value = 1
     env.attach()
     watch = Watch(env)
     master = env.far[0]
@@ -650,7 +648,6 @@ async def test_por_release_orders(dut):
     rng = random.Random(seed)
     env = Env(dut, role="master", seed=seed, link=lock_link())
     results = dict(seed=seed, orders=[])
-    dut.rst_por.value = 1
     env.attach()
     watch = Watch(env)
     peer = env.far[0]
