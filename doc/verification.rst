@@ -337,6 +337,126 @@ simulation time at which the testbench drove it.
        within 200 ps of the new link
      - R2-1
 
+Power-up tests
+--------------
+
+The tests in ``dv/tests/top_power`` apply the power-up rule of the interface
+specification (Resets) themselves, in place of the bring-up of the
+environment, and start the block from random contents. Verilator gives every
+variable a random initial value from the seed of the run
+(``+verilator+rand+reset+2`` with ``+verilator+seed``), so a flop that no
+reset reaches keeps garbage, and a test fails at once if every sampled
+output reads zero before the first edge. Random contents are fixed at time
+zero, so the one build runs four simulations: a power-up on each of the seeds
+301, 302 and 303, and one simulation with the two power-on reset tests on
+seed 304 (``python3 dv/run_tests.py -k top_power``).
+
+The tests measure the period of every clock just before each reset and take
+the longest (the helper clock, about 16.06 ns). Every reset is asserted in
+the same time step, held for 8 of those periods plus a random part of one,
+and ``rst_por`` then leaves at an arbitrary point of a cycle. Each domain
+reset leaves at a falling edge of its own clock, the first at least 4 periods
+after ``rst_por`` and the others after it, in the order of the test. Where
+the test says "at the minimum", the first domain leaves at the first falling
+edge of its clock that is 4 periods after ``rst_por``.
+
+What a reset must give is taken from the specification, never from a run.
+The time of day restarts at zero in the last cycle of ``rst_ref`` and counts
+16 ns per cycle, so the first PPS edge comes 4,000 cycles later and falls
+2,000 cycles after that (``PPS_WIDTH``). Each DAC is sent code 32,768 before
+any loop update. Every register reads its reset value from the register
+tables, except the live fields and the record registers that hold nothing
+while their valid bit is low. Two stage timeouts have no value of their own
+in the specification, so the sweep checks ``TIME_TIMEOUT`` (253,952) and the
+sum of the three (303,296). The log stays empty until link-up, and a cold
+start may then log only link-up, the bit-slide change to the divider phase,
+the master change, LOCKED reached and one DDMTD glitch from the recovered
+clock jumping onto the line. While ``rst_ref`` is high the block's TX words
+are not specified, so the far end's complaints about them are kept apart and
+reported, not failed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test (build ``top_power``)
+     - what it checks
+     - measured
+   * - ``test_power_up_random`` (seeds 301, 302, 303)
+     - the domain resets leave in a random order after the power-up rule.
+       During ``rst_ref`` the signals ``s_axis_tready``, ``m_axis_tvalid``
+       and ``s_apb_pready`` are low, and at the end of the hold both DAC
+       links are idle (``cs_n`` high, ``sclk`` low) with ``pps_out`` and
+       ``irq`` low. Every register reads its reset value, the time of day
+       and the first PPS pulse are as above, both DACs get 32,768 first and
+       no SPI violation follows. Until link-up every TX word from the fifth
+       cycle after ``rst_ref`` decodes as an idle or a ``/C/`` with no
+       frame and no code or disparity error, the log is empty, no host RX
+       transfer appears and ``irq`` never rises. The block then locks as in
+       ``test_oc_slave_lock``, within the sequencer bound and with
+       ``BITSLIDE`` on the divider, logs only the cold start events, and
+       stays LOCKED for 8 Sync intervals with every PPS edge within
+       ``TIME_LOCK_THR`` of the master and no event
+     - all three pass, release orders rx-ref-dmtd, ref-rx-dmtd and
+       dmtd-ref-rx. LOCKED 84,183, 83,798 and 84,162 cycles after the reset
+   * - ``test_por_while_locked`` (seed 304)
+     - a power-up and a cold lock, then ``rst_por`` with every domain reset
+       by the rule, in a random order, between two Delay_Reqs of the block
+       while the master keeps sending. The same reset checks as above
+       follow, with the link live (the receiver may align and negotiate
+       during the register sweep), then the block must lock again like a
+       cold start and stay inside the lock threshold for 8 intervals. The
+       block's frames must be Delay_Reqs only, consecutive before the reset
+       and numbered again from 0 after it, and no host RX transfer or
+       ``irq`` rise may appear
+     - first lock 86,461 cycles after the power-up, again 60,908 cycles
+       after ``rst_por``, no event but the cold start ones
+   * - ``test_por_release_orders`` (seed 304)
+     - the six orders of the ref, rx and dmtd resets, the first one out at
+       the minimum, with the peer's link connected at the assertion and a
+       new divider phase each time. A host frame is offered on ``s_axis``
+       from the first cycle after ``rst_ref`` and must be taken in that
+       cycle. Because the link is down then, it must be counted once in
+       ``CNT_HOST_TX_FRAMES`` and ``CNT_TX_DROP_LINK`` and never reach the
+       line. As soon as ``LINK_UP`` reads 1 the peer sends a Sync of domain
+       1, which must reach ``m_axis`` exactly once, and a Delay_Req, which
+       comes in LISTENING and must not be answered, and a second host frame
+       goes in, which must reach the line exactly once. When the port is
+       MASTER the checks of ``test_oc_master_l2`` apply from the first Sync,
+       which must carry sequenceId 0, with t1 exact against a time of day
+       counted from zero at the reset. On a quiet line ``CNT_RX_FRAMES``
+       must equal the frames the peer sent, ``CNT_HOST_RX_FRAMES`` must be
+       1 and ``CNT_TS_MISMATCH`` 0, and the log may hold only link-up, the
+       bit-slide change and one DDMTD glitch
+     - all six pass, link-up 3,137 to 3,784 cycles after the reset, worst t4
+       49 to 69 ps
+
+Broken power-ups were run on the same build, with the test file changed
+outside the suite, to see what each test shows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - power-up
+     - ``test_power_up_random`` (301 to 303)
+     - ``test_por_release_orders`` (304)
+   * - ``rst_por`` never asserted
+     - pass
+     - pass
+   * - ``rst_por`` released 6 periods after the last domain reset
+     - pass
+     - fails in the first power-up, MAC RX hands on a word with no valid
+       octet (``sq_mac_rx_ts_checker``, ``a_keep_known``)
+   * - domain resets released together with ``rst_por``
+     - fails on seed 303, the async FIFO's read side is active three edges
+       into a write reset (``sq_async_fifo_checker``)
+     - fails in the first power-up (``a_keep_known``)
+
+A power-up without ``rst_por`` passes because the domain resets, held
+together for 8 periods, let every crossing finish the transfer that its
+random toggles announce, and the word is discarded in the reset. A two-state
+simulation cannot show more than that. The missing power-on reset shows in
+the gate-level reset check, which carries X through the toggles.
+
 Monitors
 --------
 
@@ -455,6 +575,25 @@ broken.
      - every acquisition ends in LOCKED, HOLDOVER or FREE_RUN within the sum
        of the stage timeouts. A cold start must reach LOCKED in one pass,
        with no stage timeout and no lock-lost record
+   * - power-up from random contents by the power-up rule
+     - ``test_power_up_random`` (``top_power``, seeds 301 to 303)
+     - every register at its reset value, the time of day from zero and the
+       first PPS pulse one period after ``rst_ref``, code 32,768 as the
+       first frame of each DAC, only idles and ``/C/`` on the TX port, an
+       empty log, no host RX transfer and ``irq`` low until link-up, then
+       LOCKED within the sequencer bound with only the cold start events
+   * - power-on reset in operation
+     - ``test_por_while_locked`` (``top_power``)
+     - the same reset values as a power-up, the block's Delay_Req numbering
+       again from 0 with no other frame, no host RX transfer, and LOCKED
+       again within the sequencer bound with only the cold start events
+   * - every release order of the domain resets after ``rst_por``, the
+       first at the minimum gap
+     - ``test_por_release_orders`` (``top_power``)
+     - a host frame offered in the first cycle after ``rst_ref`` taken then
+       and counted once, the first frames after link-up delivered exactly
+       once to the host and to the line, ``CNT_RX_FRAMES`` equal to the
+       frames sent, no timestamp mismatch, t1 exact and every t4 within 1 ns
 
 Model self-tests
 ----------------

@@ -16,7 +16,7 @@ RANDOM_START = ["+verilator+rand+reset+2"]
 
 def run(label, testcase, seed):
     return dict(label=label, testcase=testcase, seed=seed,
-                plusargs=RANDOM_START + [f"+verilator+seed+{seed}"])
+                plusargs=RANDOM_START + [f"+verilator+seed+{seed}", f"+sq_seed={seed}"])
 
 
 TESTS = [

@@ -454,6 +454,13 @@ def reset_window(timing):
 
 # Power-up from random contents
 
+def run_seed():
+    """The seed of the run, which also seeds Verilator's random contents."""
+    if "sq_seed" not in cocotb.plusargs:
+        raise AssertionError("the run lacks +sq_seed")
+    return int(cocotb.plusargs["sq_seed"])
+
+
 def random_contents_seen(dut):
     """Some output of the block differs from zero before the first clock edge."""
     total = 0
@@ -469,7 +476,7 @@ def random_contents_seen(dut):
 @cocotb.test(timeout_time=30, timeout_unit="ms")
 async def test_power_up_random(dut):
     """Random contents, the power-up rule in a random order, then a cold lock."""
-    seed = cocotb.RANDOM_SEED
+    seed = run_seed()
     rng = random.Random(seed)
     if "verilator+rand+reset+2" not in cocotb.plusargs:
         raise AssertionError("the run lacks +verilator+rand+reset+2, so the flops start at zero")
@@ -493,6 +500,8 @@ async def test_power_up_random(dut):
     if records:
         env.fail(f"event log not empty before link-up: {results['events_before_link']}")
     idle.until_fs = now_fs()
+    # a frame that starts but does not end in the window counts too
+    idle.counts["frame"] += idle.rx.frame is not None
     results["tx_before_link"] = dict(idle.counts)
     if idle.counts["frame"] or idle.counts["error"] or \
             not idle.counts["idle"] + idle.counts["config"]:
@@ -543,7 +552,7 @@ def consecutive(seqs):
 @cocotb.test(timeout_time=60, timeout_unit="ms")
 async def test_por_while_locked(dut):
     """A locked slave through rst_por, recovering like a cold start."""
-    seed = cocotb.RANDOM_SEED + 1
+    seed = run_seed() + 1
     rng = random.Random(seed)
     env = Env(dut, role="slave", seed=seed, link=lock_link(), epoch_fs=near_second(9))
     results = dict(seed=seed)
@@ -644,7 +653,7 @@ async def test_por_release_orders(dut):
     A host frame waits on s_axis for the first cycle after rst_ref, and the peer sends
     a PTP frame for the host and a Delay_Req as soon as the link is up.
     """
-    seed = cocotb.RANDOM_SEED + 2
+    seed = run_seed() + 2
     rng = random.Random(seed)
     env = Env(dut, role="master", seed=seed, link=lock_link())
     results = dict(seed=seed, orders=[])
