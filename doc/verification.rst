@@ -396,8 +396,11 @@ reported, not failed.
        ``BITSLIDE`` on the divider, logs only the cold start events, and
        stays LOCKED for 8 Sync intervals with every PPS edge within
        ``TIME_LOCK_THR`` of the master and no event
-     - all three pass, release orders rx-ref-dmtd, ref-rx-dmtd and
-       dmtd-ref-rx. LOCKED 84,183, 83,798 and 84,162 cycles after the reset
+     - all three pass, with the release orders rx-dmtd-ref, dmtd-rx-ref and
+       ref-dmtd-rx. No register off its reset value, 3,002 to 3,005 ``/C/``
+       sets and nothing else on the TX port before link-up, LOCKED 84,162,
+       92,610 and 84,160 cycles after the reset, worst PPS edge 234, 117 and
+       181 ps from the master
    * - ``test_por_while_locked`` (seed 304)
      - a power-up and a cold lock, then ``rst_por`` with every domain reset
        by the rule, in a random order, between two Delay_Reqs of the block
@@ -408,8 +411,11 @@ reported, not failed.
        block's frames must be Delay_Reqs only, consecutive before the reset
        and numbered again from 0 after it, and no host RX transfer or
        ``irq`` rise may appear
-     - first lock 86,461 cycles after the power-up, again 60,908 cycles
-       after ``rst_por``, no event but the cold start ones
+     - first lock 86,467 cycles after the power-up, again 60,908 cycles
+       after ``rst_por`` (release order rx-dmtd-ref), no event but the cold
+       start ones, worst PPS edge 68.8 ps. 15 Delay_Reqs before the reset and
+       17 after it, from 0. The master saw invalid code groups only while
+       ``rst_ref`` was high
    * - ``test_por_release_orders`` (seed 304)
      - the six orders of the ref, rx and dmtd resets, the first one out at
        the minimum, with the peer's link connected at the assertion and a
@@ -427,8 +433,9 @@ reported, not failed.
        must equal the frames the peer sent, ``CNT_HOST_RX_FRAMES`` must be
        1 and ``CNT_TS_MISMATCH`` 0, and the log may hold only link-up, the
        bit-slide change and one DDMTD glitch
-     - all six pass, link-up 3,137 to 3,784 cycles after the reset, worst t4
-       49 to 69 ps
+     - all six pass, the first domain out 4.04 to 4.56 periods after
+       ``rst_por``, the first host beat taken in the first cycle, link-up
+       3,433 to 3,873 cycles after the reset, worst t4 35.7 to 95.5 ps
 
 Broken power-ups were run on the same build, with the test file changed
 outside the suite, to see what each test shows:
