@@ -433,7 +433,7 @@ reported, not failed.
        must equal the frames the peer sent, ``CNT_HOST_RX_FRAMES`` must be
        1 and ``CNT_TS_MISMATCH`` 0, and the log may hold only link-up, the
        bit-slide change and one DDMTD glitch
-     - all six pass, the first domain out 4.04 to 4.56 periods after
+     - all six pass, the first domain out 4.04 to 4.79 periods after
        ``rst_por``, the first host beat taken in the first cycle, link-up
        3,433 to 3,873 cycles after the reset, worst t4 35.7 to 95.5 ps
 
