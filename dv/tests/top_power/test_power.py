@@ -461,16 +461,16 @@ def run_seed():
     return int(cocotb.plusargs["sq_seed"])
 
 
-def random_contents_seen(dut):
-    """Some output of the block differs from zero before the first clock edge."""
-    total = 0
+def outputs_at_start(dut):
+    """Outputs of the block before the first clock edge, X and Z read as 1."""
+    values = []
     for sig in (dut.u_loop.serdes_tx_data, dut.s_apb_prdata, dut.m_axis_tdata,
                 dut.u_loop.main_dac_mosi, dut.u_loop.helper_dac_mosi):
         try:
-            total |= int(sig.value)
+            values.append(int(sig.value))
         except ValueError:
-            total |= 1
-    return total != 0
+            values.append(1)
+    return values
 
 
 @cocotb.test(timeout_time=30, timeout_unit="ms")
@@ -481,8 +481,9 @@ async def test_power_up_random(dut):
     if "verilator+rand+reset+2" not in cocotb.plusargs:
         raise AssertionError("the run lacks +verilator+rand+reset+2, so the flops start at zero")
     env = Env(dut, role="slave", seed=seed, link=lock_link(), epoch_fs=near_second(9))
-    results = dict(seed=seed)
-    if not random_contents_seen(dut):
+    start = outputs_at_start(dut)
+    results = dict(seed=seed, outputs_at_start=[hex(v) for v in start])
+    if not any(start):
         env.fail("every sampled output reads zero before the first edge")
     env.attach()
     watch = Watch(env)
