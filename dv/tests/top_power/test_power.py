@@ -353,7 +353,8 @@ async def register_sweep(env, results, name, live=()):
                 if field.access == "WO" or (register, field_name) in live:
                     continue
                 got = regs.map.extract(register, field_name, value, port)
-                timeouts[register] = got
+                if register in ("HELPER_TIMEOUT", "MAIN_TIMEOUT"):
+                    timeouts[register] = got
                 try:
                     want = regs.map.reset_value(register, field_name, port)
                 except ValueError:
