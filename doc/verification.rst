@@ -437,8 +437,9 @@ reported, not failed.
        ``rst_por``, the first host beat taken in the first cycle, link-up
        3,433 to 3,873 cycles after the reset, worst t4 35.7 to 95.5 ps
 
-Broken power-ups were run on the same build, with the test file changed
-outside the suite, to see what each test shows:
+Broken power-ups were run with the test file changed outside the suite, on
+the same build and on a build without the bound checkers, to see what each
+test shows by itself:
 
 .. list-table::
    :header-rows: 1
@@ -446,23 +447,34 @@ outside the suite, to see what each test shows:
    * - power-up
      - ``test_power_up_random`` (301 to 303)
      - ``test_por_release_orders`` (304)
+     - ``test_por_release_orders`` without the checkers
    * - ``rst_por`` never asserted
+     - pass
      - pass
      - pass
    * - ``rst_por`` released 6 periods after the last domain reset
      - pass
      - fails in the first power-up, MAC RX hands on a word with no valid
        octet (``sq_mac_rx_ts_checker``, ``a_keep_known``)
+     - fails in all six orders, ``CNT_RX_FRAMES`` reads 26 or 8 where the
+       peer sent 6 frames
    * - domain resets released together with ``rst_por``
      - fails on seed 303, the async FIFO's read side is active three edges
-       into a write reset (``sq_async_fifo_checker``)
+       into a write reset (``sq_async_fifo_checker``). Passes without the
+       checkers
      - fails in the first power-up (``a_keep_known``)
+     - fails in three orders, ``CNT_RX_FRAMES`` reads 26 or 7 where the peer
+       sent 6 frames
 
 A power-up without ``rst_por`` passes because the domain resets, held
 together for 8 periods, let every crossing finish the transfer that its
 random toggles announce, and the word is discarded in the reset. A two-state
 simulation cannot show more than that. The missing power-on reset shows in
-the gate-level reset check, which carries X through the toggles.
+the gate-level reset check, which carries X through the toggles. The line is
+dead during the power-ups of ``test_power_up_random``, so a FIFO that comes
+out of a broken power-up in a bad state has nothing to deliver there, and
+only the release-order test, with the peer on the line, sees the phantom
+frames.
 
 Monitors
 --------

@@ -443,6 +443,17 @@ def outside(errors, windows):
             if not any(first <= t <= last for first, last in windows)]
 
 
+def errors_in_reset(errors, window, timing):
+    """Count and span of the far end's errors in the window, in cycles from the end of rst_ref."""
+    times = [t for t, _ in errors if window[0] <= t <= window[1]]
+    if not times:
+        return dict(count=0)
+    end = timing["released"]["ref"]
+    return dict(count=len(times), first=round((min(times) - end) / CYCLE_FS, 1),
+                last=round((max(times) - end) / CYCLE_FS, 1),
+                texts=sorted({text for t, text in errors if window[0] <= t <= window[1]}))
+
+
 def reset_window(timing):
     """From the assertion until the last word the PCS TX pipeline carried out of reset.
 
@@ -611,8 +622,7 @@ async def test_por_while_locked(dut):
     if not consecutive(before) or not consecutive(after) or after[:1] != [0]:
         env.fail(f"Delay_Req sequenceIds {before[-3:]} before rst_por and {after[:3]} after, "
                  f"expected consecutive and from 0 after the reset")
-    in_reset = [e for e in master.errors if e not in outside(master.errors, [window])]
-    results["link_errors_in_reset"] = [text for _, text in in_reset][:4]
+    results["link_errors_in_reset"] = errors_in_reset(master.errors, window, timing)
     for error in outside(master.errors, [window])[:5]:
         env.fail(f"link from the block: {error}")
     results["cycles_per_second"] = env.cycles_per_second()
@@ -709,8 +719,7 @@ async def test_por_release_orders(dut):
         entry["first_sync_seq"] = syncs[:1]
         if syncs[:1] != [0]:
             env.fail(f"{name}: first Sync after the reset has sequenceId {syncs[:1]}, expected 0")
-        entry["link_errors_in_reset"] = [text for t, text in peer.errors
-                                         if (t, text) not in outside(peer.errors, [window])][:4]
+        entry["link_errors_in_reset"] = errors_in_reset(peer.errors, window, timing)
         peer.errors[:] = outside(peer.errors, [window])
         entry["t4_worst_ps"] = check_master_messages(env, peer, "l2")
         answered = [r["msg"].sequence_id for r in peer.responses]
