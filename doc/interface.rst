@@ -204,6 +204,16 @@ first. Each lane is one 10-bit code group ``abcdeifghj`` with ``a`` in the low
 bit. Its RX side drives ``serdes_rx_data[p]`` after each rising edge of
 ``clk_rx[p]``, and the block samples it on the next rising edge.
 
+While ``rst_ref`` is high, every port sends idle, so the link partner keeps
+code-group synchronization and counts no errors. Each word is ``/I2/``
+(K28.5 in lane 0, D16.2 in lane 1) sent from negative running disparity,
+which it leaves negative (IEEE 802.3, Clause 36, idle ordered sets). The only
+exception is the first word of a reset that follows a word ending with
+positive running disparity, which is ``/I1/`` (K28.5, D5.6) instead. After
+the reset the transmitter carries on from negative running disparity. A
+reset in the middle of a frame cuts it with no end delimiter, so the partner
+sees idle where the frame would go on and its CRC check drops the frame.
+
 A pulse on ``serdes_rx_bitslip[p]`` moves the word boundary one bit later in
 the received stream. The SerDes counts the pulses modulo 20 and keeps the
 count across a loss of signal and a new link-up. It restarts the count, and
@@ -248,7 +258,7 @@ port that meet a full FIFO are dropped at once until the port's MAC finishes
 a frame.
 
 While ``rst_ref`` is high, ``s_axis_tready``, ``m_axis_tvalid`` and
-``s_apb_pready`` are low.
+``s_apb_pready`` are low, and the SerDes ports send idle as described above.
 
 Resets
 ------

@@ -50,6 +50,11 @@ The idle is chosen in the third stage from the disparity in force, ``/I1/``
 when it is positive and ``/I2/`` otherwise, so every idle leaves the
 disparity negative.
 
+In reset the third stage makes the same choice from the disparity in force,
+so the first word of a reset can be ``/I1/`` and every later one is ``/I2/``.
+Stage 2 resets to ``/I2/`` and stage 1 to CONFIGURATION, so the first words
+after a reset are ``/I2/`` and then ``/C/``.
+
 A frame must start in lane 0. Its first octet (a preamble octet) is replaced by
 ``/S/``, and the following octets go out as data groups, or ``/V/`` where
 ``tx_er`` is set. The end is ``/T/ /R/``, with one more ``/R/`` when the
@@ -433,6 +438,11 @@ It can also cut its last ``/C/`` short. Assertions in
        seen, TX latency of exactly 4, ``/C/`` switching, errors and extension,
        a frame in the first cycle after reset
      - pass
+   * - ``pcs_tx``
+     - idle in reset checked against the model's encoder, from power-up and
+       from eight resets that cut a frame (after both disparities), with a
+       legal disparity across every reset and the next frame sent whole
+     - pass
    * - ``pcs_rx``
      - alignment from all 20 phases with the bit-slide checked, re-link at new
        phases across random words, loss of sync and re-sync, framing against
@@ -456,6 +466,11 @@ It can also cut its last ``/C/`` short. Assertions in
      - partner cutting its last ``/C/`` while we still send ``/C/`` (we must
        restart within 60 cycles and count no error) and after we send idles
        (ignored, one clean pass)
+     - pass
+   * - ``pcs_top``
+     - reference reset while a frame goes to the partner: no code or
+       disparity error at the partner, the cut frame dropped, negotiation and
+       frames again
      - pass
    * - ``pcs_top_slide_reset``
      - bit-slide after a receive reset alone

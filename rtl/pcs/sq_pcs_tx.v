@@ -35,6 +35,12 @@ module sq_pcs_tx (
   localparam [7:0] D16_2 = 8'h50;
   localparam [7:0] TXD_EXTEND = 8'h0F;
 
+  // idle code groups as sent in reset, bit a in bit 0
+  localparam [9:0] CODE_K28_5_NEG = 10'b0101111100;
+  localparam [9:0] CODE_K28_5_POS = 10'b1010000011;
+  localparam [9:0] CODE_D16_2_POS = 10'b1010001001;
+  localparam [9:0] CODE_D5_6 = 10'b0110100101;
+
   reg [19:0] serdes_tx_data_reg;
 
   // one group inside a packet or its end: {state, is_k, octet}
@@ -207,10 +213,14 @@ module sq_pcs_tx (
       .k_invalid(k_invalid1)
   );
 
+  // A reset can follow a group that left the disparity positive, so its first
+  // word is then /I1/. Every other word in reset is /I2/ from negative disparity.
+  wire [19:0] reset_idle = rd_reg ? {CODE_D5_6, CODE_K28_5_POS} : {CODE_D16_2_POS, CODE_K28_5_NEG};
+
   always @(posedge clk) begin
     if (rst) begin
       rd_reg             <= 1'b0;
-      serdes_tx_data_reg <= 20'd0;
+      serdes_tx_data_reg <= reset_idle;
     end else begin
       rd_reg             <= rd_next;
       serdes_tx_data_reg <= {code1, code0};

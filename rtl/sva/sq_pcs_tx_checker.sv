@@ -7,11 +7,14 @@ module sq_pcs_tx_checker (
     input logic       rd_reg,
     input logic       k_invalid0,
     input logic       k_invalid1,
+    input logic [9:0] lane0,
     input logic [9:0] lane1
 );
 
   localparam logic [9:0] S_NEG = 10'b0001011011;
   localparam logic [9:0] S_POS = 10'b1110100100;
+  localparam logic [9:0] K28_5_NEG = 10'b0101111100;
+  localparam logic [9:0] K28_5_POS = 10'b1010000011;
 
   assert property (@(posedge clk) disable iff (rst) tx_state_reg <= 3'd6)
   else $error("sq_pcs_tx: illegal state %0d", tx_state_reg);
@@ -23,6 +26,10 @@ module sq_pcs_tx_checker (
   // every /I/ leaves the running disparity negative
   assert property (@(posedge clk) disable iff (rst) s2_idle_reg |=> !rd_reg)
   else $error("sq_pcs_tx: running disparity positive after /I/");
+
+  // a word registered in reset is an idle and leaves the disparity negative
+  assert property (@(posedge clk) rst |=> !rd_reg && (lane0 == K28_5_NEG || lane0 == K28_5_POS))
+  else $error("sq_pcs_tx: word registered in reset is not an idle");
 
   // /S/ only ever goes out in lane 0
   assert property (@(posedge clk) disable iff (rst) lane1 != S_NEG && lane1 != S_POS)
@@ -38,5 +45,6 @@ bind sq_pcs_tx sq_pcs_tx_checker checker_inst (
     .rd_reg      (rd_reg),
     .k_invalid0  (k_invalid0),
     .k_invalid1  (k_invalid1),
+    .lane0       (serdes_tx_data[9:0]),
     .lane1       (serdes_tx_data[19:10])
 );

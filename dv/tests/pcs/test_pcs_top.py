@@ -607,6 +607,38 @@ async def top_resets(dut):
 
 
 @cocotb.test()
+async def top_ref_reset_idle(dut):
+    """A reference reset in the middle of a frame to the partner: the partner
+    decodes every word, those in reset included, with no code or disparity
+    error, drops the cut frame and negotiates again."""
+    partner = Partner(0x01A0)
+    bench = Bench(dut, 0x7008, 11, partner)
+    await bench.start()
+    assert await bench.ref_cycles_wait(12000, bench.link_up), "link not up"
+    rng = random.Random(4)
+    sent = random_payloads(rng, 30)
+    bench.tx_queue += [list(p) for p in sent]
+    await bench.ref_cycles_wait(200)
+    assert await bench.ref_cycles_wait(200, lambda: partner.frame and len(partner.frame) > 20)
+    frames_before = len(partner.frames)
+
+    dut.rst_ref.value = 1
+    for _ in range(20):
+        await FallingEdge(dut.clk_ref)
+    dut.rst_ref.value = 0
+    bench.tx_queue.clear()
+    assert not partner.errors, partner.errors[:4]
+
+    assert await bench.ref_cycles_wait(12000, bench.link_up), "link not back after ref reset"
+    payloads = random_payloads(rng, 4)
+    bench.tx_queue += [list(p) for p in payloads]
+    await bench.ref_cycles_wait(1200)
+    assert not partner.errors, partner.errors[:4]
+    assert [f[8:] for f in partner.frames[:frames_before]] == sent[:frames_before]
+    assert [f[8:] for f in partner.frames[frames_before:]] == payloads
+
+
+@cocotb.test()
 async def top_relink_slide_change(dut):
     """Link drop and re-link at a new word phase: loss of sync, new slide and its event."""
     bench = Bench(dut, 0x7006, 13)

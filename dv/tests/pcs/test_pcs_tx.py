@@ -1,10 +1,10 @@
-"""Transmit path: ordered sets, encoding, fixed latency and the first cycle after reset."""
+"""Transmit path: ordered sets, encoding, fixed latency, and idle in and after reset."""
 
 import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge
+from cocotb.triggers import FallingEdge, RisingEdge
 
 import pcs_model as m
 
@@ -119,11 +119,11 @@ def apply(dut, s):
     dut.xmit_config.value = int(s["xmit"] == "CONFIG")
 
 
-async def run(dut, stim):
+async def run(dut, stim, tail=4):
     """Release reset with stim[0] driven in cycle 0 and return the words read
     mid-cycle. outputs[i] is registered at edge i + 1 and sampled by the
     SerDes at edge i + 2."""
-    stim = stim + [idle_stim(stim[-1]["xmit"])] * 4
+    stim = stim + [idle_stim(stim[-1]["xmit"])] * tail
     outputs = []
     dut.rst.value = 0
     for i, s in enumerate(stim):
@@ -257,3 +257,116 @@ async def tx_errors_and_extension(dut):
     check_stream(outputs, expected(stim))
     groups = decode_stream(outputs[1:])
     assert (m.K_V, True) in groups
+
+
+def idle_words(rd, count):
+    """What Clause 36 sends as idle from running disparity rd: /I1/ first when
+    rd is positive, /I2/ after that."""
+    enc = m.Encoder(rd)
+    words = []
+    for _ in range(count):
+        second = m.D5_6 if enc.rd == 1 else m.D16_2
+        words.append(enc.group(m.K28_5, True) | (enc.group(second) << 10))
+    return words
+
+
+def decode_from(words, rd):
+    """Decode like a partner already in step, returning the groups and the
+    running disparity after the last one."""
+    groups = []
+    for w in words:
+        for lane in (w & 0x3FF, w >> 10):
+            status, octet, is_k = m.classify(lane, rd)
+            assert status == "ok", f"group {len(groups)} ({lane:03x}) is {status} at rd {rd}"
+            rd = m.rd_of_code(lane, rd)
+            groups.append((octet, is_k))
+    return groups, rd
+
+
+async def hold_reset(dut, cycles):
+    """Raise rst for `cycles` edges and return the words registered in it."""
+    dut.rst.value = 1
+    apply(dut, idle_stim("CONFIG"))
+    words = []
+    for _ in range(cycles):
+        await FallingEdge(dut.clk)
+        words.append(int(dut.serdes_tx_data.value))
+    return words
+
+
+@cocotb.test()
+async def tx_idle_in_reset(dut):
+    """Every word registered while rst is high is /I2/, and the words after
+    the release carry on from its negative disparity."""
+    cocotb.start_soon(Clock(dut.clk, 16, unit="ns").start())
+    dut.rst.value = 1
+    dut.tx_config_reg.value = 0
+    apply(dut, idle_stim("CONFIG"))
+    await RisingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    # the first reset word follows the power-up disparity, which is arbitrary
+    first = int(dut.serdes_tx_data.value)
+    start_rd = 0 if m.classify(first & 0x3FF, 0)[0] == "ok" else 1
+    assert first == idle_words(start_rd, 1)[0], f"first word in reset {first:05x}"
+    in_reset = [first] + await hold_reset(dut, 23)
+
+    i2 = idle_words(0, 1)[0]
+    assert in_reset[1:] == [i2] * 23, [f"{w:05x}" for w in in_reset]
+    groups, rd = decode_from(in_reset, start_rd)
+    assert groups[2:] == [(m.K28_5, True), (m.D16_2, False)] * 23
+    assert rd == 0
+
+    # after the release, /C/ and then DATA with frames, from the same disparity
+    stim = [idle_stim("CONFIG", 0x0020)] * 4 + [idle_stim()] * 4
+    stim += frame_stim([0x3C] * 50) + [idle_stim()] * 6
+    outputs, stim = await run(dut, stim)
+    check_stream(outputs, expected(stim))
+    after, _ = decode_from(outputs, rd)
+    assert (m.K_S, True) in after
+
+
+@cocotb.test()
+async def tx_reset_mid_frame(dut):
+    """Reset in the middle of a frame: the frame is cut by idle with no /T/,
+    the disparity stays legal across the reset, and the next frame goes out
+    whole."""
+    rng = random.Random(0x7102)
+    await start(dut)
+    stream = []
+    rd = 0
+    first_reset_words = set()
+    for cut in (11, 16, 23, 24, 31, 38, 45, 52):
+        payload = [rng.randrange(256) for _ in range(120)]
+        stim = [idle_stim()] * 4 + frame_stim(payload)[:cut]
+        outputs, stim = await run(dut, stim, tail=0)
+        check_stream(outputs, expected(stim)[:len(outputs)])
+        before, rd = decode_from(outputs, rd)
+        assert (m.K_S, True) in before and (m.K_T, True) not in before
+
+        in_reset = await hold_reset(dut, rng.randrange(2, 9))
+        assert in_reset == idle_words(rd, len(in_reset)), f"cut {cut}: {in_reset}"
+        first_reset_words.add(in_reset[0])
+        _, rd = decode_from(in_reset, rd)
+        assert rd == 0
+        stream += outputs + in_reset
+
+    # resets came both after a positive and after a negative disparity
+    assert len(first_reset_words) == 2
+
+    payload = [rng.randrange(256) for _ in range(80)]
+    stim = [idle_stim("CONFIG")] * 4 + [idle_stim()] * 4 + frame_stim(payload) + [idle_stim()] * 6
+    outputs, stim = await run(dut, stim)
+    check_stream(outputs, expected(stim))
+    stream += outputs
+
+    # as the partner sees it: every cut frame ends in /K28.5/, the last one in /T/ /R/
+    groups, _ = decode_from(stream, 0)
+    starts = [i for i, g in enumerate(groups) if g == (m.K_S, True)]
+    assert len(starts) == 9
+    for n, s in enumerate(starts):
+        end = next(i for i in range(s + 1, len(groups)) if groups[i][1])
+        if n < 8:
+            assert groups[end] == (m.K28_5, True), f"frame {n} ends in {groups[end]}"
+        else:
+            assert groups[end] == (m.K_T, True) and groups[end + 1] == (m.K_R, True)
+            assert [g[0] for g in groups[s + 1:end]] == [0x55] * 6 + [0xD5] + payload
