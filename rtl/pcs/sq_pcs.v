@@ -117,7 +117,7 @@ module sq_pcs #(
       .rx_invalid      (ref_invalid),
       .xmit_data       (xmit_data),
       .xmit_config     (xmit_config),
-      .tx_config_reg   (tx_config_reg),
+      .tx_config       (tx_config_reg),
       .an_complete     (an_complete),
       .link_ok         (an_link_ok),
       .partner_ability (an_partner),

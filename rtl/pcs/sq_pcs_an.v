@@ -18,7 +18,7 @@ module sq_pcs_an #(
     input  wire        rx_invalid,
     output wire        xmit_data,
     output wire        xmit_config,
-    output reg  [15:0] tx_config_reg,
+    output wire [15:0] tx_config,
     output wire        an_complete,
     output wire        link_ok,
     output wire [15:0] partner_ability,
@@ -42,6 +42,7 @@ module sq_pcs_an #(
   localparam [15:0] MASK_BASE_PAGE = 16'h3FFF;
 
   reg evt_remote_fault_reg;
+  reg [15:0] tx_config_reg;
   reg [15:0] partner_ability_reg;
   reg xmit_config_reg;
   reg xmit_data_reg;
@@ -178,5 +179,6 @@ module sq_pcs_an #(
   assign partner_ability  = partner_ability_reg;
   assign xmit_config      = xmit_config_reg;
   assign xmit_data        = xmit_data_reg;
+  assign tx_config        = tx_config_reg;
 
 endmodule
