@@ -1,4 +1,4 @@
-"""Exchange-level reference model of the delay engine, from doc/units/delay.rst."""
+"""Exchange-level reference model of the delay engine, written from its unit description."""
 
 from collections import deque
 
@@ -110,10 +110,6 @@ class DelayModel:
     def step(self):
         for p in self.ports:
             p.off_window.clear()
-
-    def clear_counters(self):
-        for key in self.cnt:
-            self.cnt[key] = 0
 
     @staticmethod
     def outlier(window, sample, threshold):
