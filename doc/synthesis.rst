@@ -718,15 +718,6 @@ DAC lines, ``pps_out``, ``s_apb_pready``, ``s_apb_pslverr``, ``irq``,
 ``s_axis_tready`` and ``m_axis_tvalid``. The APB read data and the RX stream
 word count only while ``s_apb_pready`` or ``m_axis_tvalid`` is high.
 
-``make gate-sim`` (``dv/gate/gate_sim.py``) runs the top-level test
-``test_oc_master_l2`` on a netlist in Verilator. The test needs the
-parameters of the test build (Sync every 4,096 cycles, DDMTD divisor 2^8),
-so the netlist comes from a third design, ``oc_test``, which is the OC top
-synthesized from ``rtl/sq_ptp_test.f`` with ``NUM_PORTS`` 1. Verilator takes no UDPs, so the
-cells come from their Liberty functions, written out by yosys
-(``read_liberty`` and ``write_verilog``). The testbench passes its parameters
-to the netlist, which has none, so that warning is switched off.
-
 .. list-table::
    :header-rows: 1
 
@@ -738,7 +729,81 @@ to the netlist, which has none, so that warning is switched off.
      - passes, about 4 minutes
    * - ``make gate-sim``
      - OC, test parameters
-     - not finished (see what was not run)
+     - both tests pass, 19 minutes with synthesis
+
+Gate-level test
+~~~~~~~~~~~~~~~
+
+``make gate-sim`` (``dv/gate/gate_sim.py``) runs two top-level tests of the
+ordinary clock on a netlist in Verilator. They run in the top-level
+testbench ``sq_tb_top`` with the cocotb code and seed of ``make test``:
+
+* ``test_oc_slave_lock`` locks the block to the model master from a cold
+  start and checks the PPS error over 64 Sync intervals, the measured delay,
+  the Delay_Req stream and the event log,
+* ``test_oc_master_l2`` runs the block as master over Ethernet and checks
+  every Sync, Follow_Up, Delay_Resp and Announce against the model and with
+  tshark.
+
+The tests need the parameters of the test build (Sync every 4,096 cycles,
+DDMTD divisor 2^8), so the netlist comes from a third design, ``oc_test``.
+It is the OC top synthesized from ``rtl/sq_ptp_test.f`` with ``NUM_PORTS`` 1
+by the stock flow, hierarchically like the other tops, and the script runs
+that synthesis first when the netlist is out of date. Verilator takes no
+UDPs, so the cells come from their Liberty functions, written out by Yosys
+(``read_liberty`` and ``write_verilog``). The SRAM macros use the PDK's
+functional model. The testbench passes its parameters to the netlist, which
+has none, so that warning is switched off. The bound checkers and the
+coverage of ``make test`` attach to RTL modules and are left out. The checks
+of the tests themselves are the same.
+
+cocotb's Verilator runner adds ``--public-flat-rw``, which keeps every net
+of the netlist as a VPI variable. With it Verilator wrote 1,181 C++ files,
+and the build had not finished after 40 minutes with two compile jobs. The
+script therefore passes ``--no-public-flat-rw`` after it, and
+``dv/gate/sq_gate_public.vlt`` makes only the signals of ``sq_tb_top``
+public. The plant, SerDes and DAC models below it mark the signals the tests
+use in their own source. Verilator can then optimize the netlist like any
+other design and writes 98 files, which are compiled with four jobs.
+
+The script fails if the netlist is missing, on any synthesis or build
+error, on a failed or skipped test, and when the build and the tests take
+longer than an hour (``SQ_GATE_TIME_LIMIT``, in seconds). It writes its
+times to ``build/gate_oc_test/gate_figures.json``.
+
+One run of ``make gate-sim`` on the OC test build with the power-on reset,
+on a machine shared with other jobs (load 16 to 25 on 8 cores):
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - result
+   * - synthesis of ``oc_test``
+     - 5.5 minutes, 160,075 cells and 2 macros
+   * - Verilator, netlist to C++
+     - 4.5 minutes, 98 files
+   * - C++ compile, four jobs
+     - 5.1 minutes
+   * - ``test_oc_master_l2``
+     - passes, 98,925 cycles in 49 s (2,028 cycles/s), 20 packets, worst
+       t4 error 28.8 ps
+   * - ``test_oc_slave_lock``
+     - passes, LOCKED at cycle 86,483, PPS error 14.4 ps mean and 39.8 ps
+       RMS over 66 edges, 348,838 cycles in 173 s (2,022 cycles/s)
+   * - whole target
+     - 18 minutes 45 seconds
+
+The netlist simulates about five times slower than the RTL, which runs the
+same tests at 9,800 to 10,700 cycles/s. On the RTL of the same tree the
+worst t4 error is 28.7 ps and the PPS error 12.9 ps mean and 38.6 ps RMS,
+with the lock at the same cycle, and the frames of the master test are the
+same byte for byte. The small differences come from the testbench, not
+from the netlist. The plant computes the first half period of ``clk_ref``
+and ``clk_dmtd`` at time zero from the DAC codes, and whether the DAC
+model has already set its initial code of 32,768 by then depends on the
+order in which Verilator runs the initial blocks. In the RTL build it has
+not, so every clock edge there falls 80 fs later than in the netlist build.
 
 What was not run
 ----------------
@@ -750,11 +815,10 @@ of it in pin access and detailed routing, so the remaining units (about
 177,000 cells) did not fit in the time available. ``make pnr`` was therefore
 never run over its whole list in one go.
 
-``make gate-sim`` was started but not finished. Verilator turned the netlist
-into 1,181 C++ files, because cocotb builds with ``--public-flat-rw``, which
-keeps every net of the netlist visible, and the precompiled header alone
-compiled for more than nine minutes. The build was stopped after 40 minutes,
-so the top-level test has not run on a netlist.
+Only two top-level tests run on a netlist, and only on the OC test build.
+The netlist is simulated without delays and in two states, with every flop
+starting at zero, so ``make gate-sim`` says nothing about timing or about
+reset from X, which ``make gate-reset`` checks.
 
 The whole tops are timed from their netlist only, with wire-load estimates
 and ideal clocks, and only for setup at the slow corner. Hold and the fast
