@@ -795,15 +795,19 @@ on a machine shared with other jobs (load 16 to 25 on 8 cores):
      - 18 minutes 45 seconds
 
 The netlist simulates about five times slower than the RTL, which runs the
-same tests at 9,800 to 10,700 cycles/s. On the RTL of the same tree the
-worst t4 error is 28.7 ps and the PPS error 12.9 ps mean and 38.6 ps RMS,
+same tests at about 10,000 cycles/s in ``make test``. There the RTL gives a
+worst t4 error of 28.7 ps and a PPS error of 12.9 ps mean and 38.6 ps RMS,
 with the lock at the same cycle, and the frames of the master test are the
 same byte for byte. The small differences come from the testbench, not
 from the netlist. The plant computes the first half period of ``clk_ref``
 and ``clk_dmtd`` at time zero from the DAC codes, and whether the DAC
-model has already set its initial code of 32,768 by then depends on the
-order in which Verilator runs the initial blocks. In the RTL build it has
-not, so every clock edge there falls 80 fs later than in the netlist build.
+model's initial code of 32,768 has reached the plant by then depends on how
+Verilator schedules time zero, which differs between the two builds. In the
+RTL build the plant still sees 0, so every clock edge there falls 80 fs
+later than in the netlist build. In a trial run of the two tests on the
+RTL, with the plant taking the mid-scale code for its first half period,
+the RTL gave exactly the figures of the netlist (28.82 ps, and 14.35 ps mean
+and 39.84 ps RMS).
 
 What was not run
 ----------------
