@@ -804,10 +804,10 @@ and ``clk_dmtd`` at time zero from the DAC codes, and whether the DAC
 model's initial code of 32,768 has reached the plant by then depends on how
 Verilator schedules time zero, which differs between the two builds. In the
 RTL build the plant still sees 0, so every clock edge there falls 80 fs
-later than in the netlist build. In a trial run of the two tests on the
-RTL, with the plant taking the mid-scale code for its first half period,
-the RTL gave exactly the figures of the netlist (28.82 ps, and 14.35 ps mean
-and 39.84 ps RMS).
+later than in the netlist build. In a trial run of the two tests with the
+plant taking the mid-scale code for its first half period, the RTL and the
+netlist wrote identical results files and captures, and the netlist's
+figures did not change (28.82 ps, and 14.35 ps mean and 39.84 ps RMS).
 
 What was not run
 ----------------
