@@ -39,8 +39,9 @@ JOBS = int(os.environ.get("SQ_GATE_JOBS", "4"))
 TIME_LIMIT = int(os.environ.get("SQ_GATE_TIME_LIMIT", "3600"))
 
 # cocotb builds with --public-flat-rw, which keeps every net of the netlist
-# as a VPI variable and made the build run for hours. It is switched off
-# again here, and the .vlt file opens the testbench signals the tests use.
+# as a VPI variable, and that build had not finished after 40 minutes. It is
+# switched off again here, and the .vlt file opens the testbench signals the
+# tests use.
 BUILD_ARGS = ARGS + [
     "+define+FUNCTIONAL",
     "-Wno-PINNOTFOUND",
