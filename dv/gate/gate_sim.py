@@ -93,7 +93,11 @@ def build_and_test():
         timescale=("1ns", "1fs"),
     )
     built = time.time()
-    update_figures(verilate_s=round((BUILD_DIR / "Vtop.mk").stat().st_mtime - start),
+
+    # Verilator leaves its output alone when no input changed, so then there
+    # is no Verilator time to give.
+    verilated = (BUILD_DIR / "Vtop.mk").stat().st_mtime
+    update_figures(verilate_s=round(verilated - start) if verilated >= start else None,
                    build_s=round(built - start),
                    cpp_files=len(list(BUILD_DIR.glob("Vtop*.cpp"))))
 
