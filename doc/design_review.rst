@@ -1,14 +1,13 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it.
-They worked concrete cases through it and reported only faults they could
-show. A second review of the plan followed with six more cases (R2 rows).
-Faults that tests and proofs found later in the design are kept in the same
-table (F rows).
-Each row gives the failing case, its severity, the fix, and the tests that
-cover it. Unit tests are named ``group::test`` (the group is the name given
-to ``dv/run_tests.py -k``). Every test named here passes.
+The DR rows are faults found in the plan before design work, each shown by a
+concrete case worked through it. The R2 rows come from a second pass over the
+plan with six more cases, and the F rows are faults that tests, proofs and
+the gate-level checks found later in the design. Each row gives the failing
+case, its severity, the fix, and the tests that cover it. Unit tests are
+named ``group::test`` (the group is the name given to ``dv/run_tests.py
+-k``). Every test named here passed in its last run.
 
 .. list-table::
    :header-rows: 1
@@ -48,7 +47,8 @@ to ``dv/run_tests.py -k``). Every test named here passes.
      - the toggle, both numberings and the pending timestamps are cleared by
        the CDC FIFO reset handshake, and the ref side ignores the toggle
        until it completes
-     - ``common_wrappers`` (reset of each side alone),
+     - ``common_wrappers::sync_pulse_resets``, ``::sync_handshake_resets``,
+       ``::async_fifo_traffic_and_resets``, ``mac::rx_sfd_guard_after_flush``,
        ``mac::rx_reset_rx_domain``, ``mac::rx_reset_ref_domain``,
        ``pcs_top::top_resets``. Top level: ``top_oc_master::test_oc_domain_resets``,
        ``top_bc_resets::test_bc_domain_resets``
@@ -79,7 +79,8 @@ to ``dv/run_tests.py -k``). Every test named here passes.
      - high
      - one reference plane at the SerDes parallel ports. The programmed
        delays cover only what lies beyond them
-     - ``pcs_tx`` (TX latency exactly 4), ``mac::rx_timestamp_phases``,
+     - ``pcs_tx::tx_latency_exact`` (TX latency exactly 4),
+       ``mac::rx_timestamp_phases``, ``mac::rx_timestamp_first_ns_of_second``,
        ``mac::tx_epoch_and_rollover``. Top level:
        ``top_oc_slave::test_oc_slave_lock`` with fixed delays and asymmetry
    * - DR-7
@@ -126,8 +127,10 @@ to ``dv/run_tests.py -k``). Every test named here passes.
    * - DR-12
      - The beat period is N + 1 reference cycles, not N
      - low
-     - corrected in the plan
-     - ``dmtd_unit::tag_period``
+     - the detector takes the beat period as N helper cycles, N + 1
+       reference cycles (DDMTD phase detector, Latency and rates)
+     - ``dmtd_unit::tag_period`` (tags every 256 to 258 cycles, 257 on
+       average). No top-level test
    * - DR-13
      - The lock, re-lock, fault and failover runs total about four million
        cycles, which fits ten minutes only at several thousand cycles per
@@ -136,6 +139,7 @@ to ``dv/run_tests.py -k``). Every test named here passes.
      - clock edges come from a Verilog harness and Python works per word and
        per frame
      - the cycles per second reported by ``top_oc_slave::test_oc_slave_lock``
+       (``make test``)
    * - R2-1
      - Re-patched to a shorter fiber, the stored delay is kept. The first
        Sync before any new round trip gives a wrong offset, the empty window
@@ -155,7 +159,7 @@ to ``dv/run_tests.py -k``). Every test named here passes.
      - after a sync receipt timeout that master is left out of the comparison
        on that port until three consecutive Sync and Follow_Up pairs arrive
        from it
-     - ``portsel_bc::failover_on_stopped_sync``
+     - ``portsel_bc::failover_on_stopped_sync``. No top-level test
    * - R2-3
      - Failover to a master 100 ns ahead. The main loop engages without a
        bump, but the time loop then steps the time of day by 96 ns, far more
@@ -176,7 +180,7 @@ to ``dv/run_tests.py -k``). Every test named here passes.
      - three consecutive Syncs from the same master that agree on a forward
        out-of-range difference are logged and applied as a forward set. A
        backward one stays a fault
-     - ``delay_oc::test_master_jump``
+     - ``delay_oc::test_master_jump``. No top-level test
    * - R2-5
      - A rate trim in holdover leaves the edges at 16k + 5 ns. After re-lock
        the PPS is 5 ns late while the block reports lock
@@ -186,7 +190,7 @@ to ``dv/run_tests.py -k``). Every test named here passes.
        grid is asserted while engaged
      - ``tod_test_build::test_grid_alignment``, ``fault_mgr_oc::acquire_stages``
        (the sequencer waits for the grid), the grid assertion in
-       ``sq_tod_checker``
+       ``sq_tod_checker``. No top-level test
    * - R2-6
      - Port 0 loses its link while the host keeps sending to both ports. If
        host frames wait for the link, the shared TX stream stalls and port 1
@@ -195,8 +199,8 @@ to ``dv/run_tests.py -k``). Every test named here passes.
      - host frames for a port whose link is down are accepted, discarded and
        counted by the MAC, including those already queued, and a full FIFO
        waits a bounded time
-     - ``mac::tx_link_drop``, ``host_streams_bc`` (a stuck port does not block
-       the other)
+     - ``mac::tx_link_drop``, ``host_streams_bc::tx_stuck_port_does_not_block``.
+       No top-level test
    * - F-1
      - Cold start with 8 ns of sub-cycle offset. Slewing it at the reset slew
        limit takes about 40 Sync intervals against a 16-interval time
@@ -261,4 +265,22 @@ to ``dv/run_tests.py -k``). Every test named here passes.
        its numbering, and only other misses renumber
      - formal ``sq_mac_rx_ts:late``, ``:bmc``, ``:edges``; the checker's
        ``a_late_keeps_numbering``; ``mac::rx_mismatch_and_recovery`` for the
-       renumbering path. No simulation test makes a frame late
+       renumbering path, ``mac::rx_runt_burst`` (no frame comes late at one
+       SFD every two cycles, the densest rate MAC RX takes). No simulation
+       test makes a frame late
+   * - F-6
+     - The synthesized OC top, started from X in Icarus and reset by the
+       specified power-up sequence, never left X. 243 checks saw unknown
+       control outputs, the SerDes TX words among them, because the crossing
+       toggles had no reset value and the power-up alignment copied an
+       unknown toggle without making it known
+     - medium
+     - a power-on reset ``rst_por``, synchronized into every domain, clears
+       the request toggles, acknowledges, last-seen toggles and the async
+       FIFO flush channels. Domain resets keep their rules
+     - ``make gate-reset``; formal ``sq_sync_handshake:powerup``,
+       ``sq_sync_pulse:powerup``, ``sq_async_fifo:powerup``, ``:strict``;
+       ``common_wrappers``, ``common_reset_orders``. Top level:
+       ``top_power`` (three power-ups from random contents, every release
+       order), ``top_oc_master::test_oc_domain_resets``,
+       ``top_bc_resets::test_bc_domain_resets``

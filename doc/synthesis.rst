@@ -425,10 +425,12 @@ Whole tops
 ~~~~~~~~~~
 
 Both tops were synthesized and timed with ``make synth`` (``syn/synth.sh
-oc`` and ``syn/synth.sh bc``) with the product parameters. Cells are counted per kept unit, as listed in ``units.txt``. The
-port wrapper ``sq_ptp_port`` and the top level itself are flattened and hold
-only the 5 (OC) and 13 (BC) cells outside any unit. The column of the units
-alone repeats the table above, from an earlier RTL.
+oc`` and ``syn/synth.sh bc``) with the product parameters, on the RTL of
+release 1.0. Cells are counted per kept unit, as listed in ``units.txt``.
+The port wrapper ``sq_ptp_port`` and the top level itself are flattened and
+hold only the few cells outside any unit (the power-on reset synchronizers
+among them). The column of the units alone repeats the table above, from an
+earlier RTL.
 
 .. list-table::
    :header-rows: 1
@@ -439,68 +441,70 @@ alone repeats the table above, from an earlier RTL.
      - in the BC top
    * - ``pcs``, per port
      - 5,065
-     - 4,835
-     - 4,796 and 4,855
+     - 4,817
+     - 4,870 and 4,811
    * - ``mac``, per port
      - 12,927
-     - 13,148
-     - 12,941 and 13,222
+     - 13,181
+     - 12,941 and 13,071
    * - ``ptp``, per port
      - 16,375
-     - 16,052
-     - 16,527 and 16,520
+     - 16,238
+     - 16,256 and 16,602
    * - ``tod``
      - 9,950
-     - 10,220
-     - 10,238
+     - 10,061
+     - 9,771
    * - ``dmtd``
      - 4,573
-     - 3,078
-     - 4,407
+     - 3,052
+     - 4,452
    * - ``delay``
      - 38,805
-     - 32,726
-     - 39,291
+     - 32,424
+     - 38,489
    * - ``servo``
      - 15,464
-     - 17,782
-     - 17,707
+     - 17,968
+     - 17,662
    * - ``regs``
      - 17,505
-     - 14,614
+     - 14,615
      - 17,471
    * - ``host_tx``
      - 6,801
      - 4,032
-     - 6,451
+     - 6,080
    * - ``host_rx``
      - 8,562
      - 4,299
-     - 8,479
+     - 8,569
    * - ``fault_mgr``
      - 20,630
-     - 18,653
-     - 19,712
+     - 18,523
+     - 20,515
    * - ``port_sel``
      - 31,483
-     - 18,156
-     - 32,829
+     - 17,556
+     - 35,237
    * - ``sq_xr_arbiter`` (top level)
      - not synthesized alone
      - 3,652
      - 6,493
    * - whole top
      - 188,140 (sum of the units alone)
-     - 161,252 and 2 macros
-     - 231,952 and 4 macros
+     - 160,430 and 2 macros
+     - 233,312 and 4 macros
 
 The units alone are built with two ports and three DDMTD channels, so the
 OC top, with one port and two channels, comes out smaller than their sum.
 The per-port tables of port selection, the host queues, the registers, the
 delay engine and the DDMTD all shrink. The BC top is within about 5 % of the
-two-port units in every unit but the servo, which is larger in both tops
-than alone by about 2,300 cells. It gets product parameters there that
-differ from its defaults, and which of them costs the cells was not traced.
+two-port units in every unit but two. The servo is larger in both tops than
+alone by about 2,300 cells, because it gets product parameters there that
+differ from its defaults (which of them costs the cells was not traced).
+Port selection is 12 % larger in the BC top than alone, and the cause was
+not traced either.
 
 A flat synthesis of the OC top (``SYNTH_HIERARCHICAL=0``) on an earlier RTL
 gave 301,121 cells, against 168,334 for the hierarchical run of the same
@@ -523,57 +527,58 @@ Worst setup slack at the slow corner in ns, from ``make synth``:
      - worst path (logic depth)
    * - OC
      - ``clk_ref``
-     - 1.45
-     - 4.24
+     - 1.26
+     - 4.27
      - ``rst_ref`` to the falling-edge flop of the MAC's SFD toggle sampler
-       (8)
+       (9)
    * -
      - ``clk_rx0``
-     - 7.81
-     - 10.21
-     - ``rst_rx`` to ``u_mac/rx.sfd_num_reg[1]`` (19)
+     - 7.46
+     - 10.48
+     - ``rst_rx`` to ``u_mac/rx.sfd_num_reg[0]`` (23)
    * -
      - ``clk_dmtd``
-     - 8.86
-     - 10.81
+     - 8.66
+     - 10.63
      - ``rst_dmtd`` to a deglitcher run counter (12)
    * -
      - crossing
-     - 2.20
+     - 2.40
      -
-     - ``rst_dmtd`` to the DDMTD reset synchronizer in ``clk_ref`` (6)
+     - ``rst_dmtd`` to the DDMTD reset synchronizer in ``clk_ref`` (4)
    * - BC
      - ``clk_ref``
-     - 1.45
-     - 4.22
-     - ``rst_ref`` to the falling-edge flop of the port 0 SFD toggle sampler
-       (8)
+     - 1.08
+     - 3.80
+     - ``rst_ref`` to the falling-edge flop of the port 1 SFD toggle sampler
+       (10)
    * -
      - ``clk_rx0``
-     - 7.92
-     - 10.30
-     - ``rst_rx[0]`` to ``u_mac/rx.a_info_reg[3]`` (20)
+     - 7.33
+     - 9.96
+     - ``rst_rx[0]`` to the SFD toggle of port 0 MAC RX (24)
    * -
      - ``clk_rx1``
-     - 7.17
-     - 10.32
-     - ``rst_rx[1]`` to a MAC RX register of port 1 (23)
+     - 8.07
+     - 10.19
+     - ``rst_rx[1]`` to the RX FIFO storage of port 1 (18)
    * -
      - ``clk_dmtd``
-     - 9.26
-     - 10.17
-     - ``rst_dmtd`` to the hold register of a DDMTD tag crossing (10)
+     - 8.88
+     - 10.65
+     - ``rst_dmtd`` to a deglitcher run counter (12)
    * -
      - crossing
-     - 2.34
+     - 2.36
      -
      - ``rst_dmtd`` to the DDMTD reset synchronizer in ``clk_ref`` (5)
 
 Both tops meet 62.5 MHz in every domain with this estimate, and no path
 needed an RTL change. The tightest path in both is the half-cycle path from
-``rst_ref`` to the falling-edge sampler of the MAC, as in the MAC alone, and
-the worst internal path runs from the host TX SRAM read data into the MAC
-FCS register. The internal paths of the rx domains run from the PCS receive
+``rst_ref`` to the falling-edge sampler of the MAC, as in the MAC alone. The
+worst internal path of the OC top runs from the host TX SRAM read data into
+the MAC FCS register, and that of the BC top from the sequencer stage
+through the time of day to ``pps_out`` (56 levels, 3.80 ns slack). The internal paths of the rx domains run from the PCS receive
 pipeline into the auto-negotiation word. ``timing_domains.txt`` of both tops
 lists only reset synchronizers, and ``check_setup`` finds nothing.
 
