@@ -216,9 +216,10 @@ async def slave_setup(dut, seed, epoch_fs=EPOCH_FS):
 
 @cocotb.test(timeout_time=40, timeout_unit="ms")
 async def test_oc_slave_lock(dut):
-    env, link, bound, divider = await slave_setup(dut, 11, near_second(6))
+    env, link, bound, divider = await slave_setup(dut, 11, near_second(4))
     master = env.far[0]
-    # the Sync sequenceId wraps about 64 intervals after link-up
+    # The master's first Sync carries 0xFFC0, so its sequenceId wraps 64 intervals after
+    # link-up, inside the accuracy run. Its seconds roll over 4 ms in, also inside it.
     master.sync_seq = 0xFFC0
     results = await cold_lock(env, bound, divider)
     results["divider"] = divider
@@ -259,7 +260,7 @@ async def test_oc_slave_lock(dut):
                    true_delay_ps=true_delay * 1000 / FRAC, fault_flag=fault,
                    cycles_per_second=env.cycles_per_second(),
                    simulated_cycles=env.cycles() - env.sim_start)
-    write_results("oc_slave_lock", results)
+    end_fs = now_fs()
     dut._log.info(f"PPS error mean {mean:.1f} ps, RMS {rms:.1f} ps over {len(errors)} edges; "
                   f"{results['cycles_per_second']:.0f} cycles/s")
     if abs(mean) > 150:
@@ -272,12 +273,39 @@ async def test_oc_slave_lock(dut):
     results["run_events"] = [hex(r["code"]) for r in window]
     gaps = await env.regs.read("CNT_SEQ_GAP", 0)
     results.update(seq_gaps=gaps, last_sync_seq=master.sync_seq)
+    results.update(check_sync_wrap(env, master, start_fs, end_fs))
+    results.update(check_second_crossed(env, master, start_fs, end_fs))
     if gaps:
         env.fail(f"CNT_SEQ_GAP reads {gaps} after a clean sequenceId wrap")
     if fault or fault_records(window):
         env.fail(f"fault events logged while locked: {[hex(r['code']) for r in fault_records(window)]}")
     check_slave_traffic(env, master)
+    write_results("oc_slave_lock", results)
     assert not env.failures, "; ".join(env.failures[:8])
+
+
+def check_sync_wrap(env, master, start_fs, end_fs):
+    """The master's Syncs 65535 and 0 both left inside the accuracy run, in that order."""
+    last, first = master.sent_syncs.get(0xFFFF), master.sent_syncs.get(0)
+    if last is None or first is None:
+        env.fail(f"the master's Sync sequenceId never wrapped, last sent "
+                 f"{(master.sync_seq - 1) & 0xFFFF}")
+        return dict(sync_wrap_ms=None)
+    if not start_fs <= last[0] < first[0] <= end_fs:
+        env.fail(f"Syncs 65535 and 0 left at {last[0] / 1e12:.4f} ms and {first[0] / 1e12:.4f} ms, "
+                 f"outside the accuracy run ({start_fs / 1e12:.4f} to {end_fs / 1e12:.4f} ms)")
+    return dict(sync_wrap_ms=first[0] / 1e12)
+
+
+def check_second_crossed(env, master, start_fs, end_fs):
+    """The t1 of the Syncs sent in the accuracy run span two seconds of the master."""
+    seconds = sorted({t1.sec for plane_fs, t1 in master.sent_syncs.values()
+                      if start_fs <= plane_fs <= end_fs})
+    if len(seconds) < 2:
+        env.fail(f"the accuracy run never crossed a second of the master, t1 seconds {seconds}")
+    rollover_fs = -(-master.epoch_fs // (NS_PER_SEC * FS_PER_NS)) * NS_PER_SEC * FS_PER_NS \
+        - master.epoch_fs
+    return dict(second_rollover_ms=rollover_fs / 1e12, sync_t1_seconds=seconds)
 
 
 def check_slave_traffic(env, master):
@@ -306,6 +334,7 @@ async def master_run(dut, transport, seed, an=True):
     await env.commit()
     residual = await anchor_clock(env)
     env.connect(0)
+    env.linked_at = env.cycles()
     limit = 200_000
     while env.cycles() - env.sim_start < limit:
         await env.wait_cycles(2048)
@@ -314,6 +343,39 @@ async def master_run(dut, transport, seed, an=True):
             break
     peer.pcap.close()
     return env, peer, pcap_path, residual
+
+
+def startup_cycles(env):
+    """Link-up to the first message of a port that becomes MASTER, with margin.
+
+    We allow eight link timers for the link to come up, then LISTENING waits the announce
+    receipt timeout and PRE_MASTER one announce interval. One Sync interval on top covers
+    the comparison runs and the frame time.
+    """
+    params = env.parameters
+    return (8 * params["LINK_TIMER_CYCLES"]
+            + (params["ANNOUNCE_TIMEOUT_RESET"] + 1) * params["ANNOUNCE_INTERVAL_RESET"]
+            + SYNC_CYCLES)
+
+
+def check_message_counts(env, peer, since):
+    """Every interval since the port could first be MASTER must have brought its messages.
+
+    The first Sync and Announce leave on entry to MASTER. The last Sync of the window may
+    still wait for its Follow_Up, and its Delay_Req for the answer.
+    """
+    serving = env.cycles() - since - startup_cycles(env)
+    syncs = max(0, serving // SYNC_CYCLES)
+    wanted = dict(follow_ups=max(4, syncs), responses=max(0, syncs - 1),
+                  announces=serving // env.parameters["ANNOUNCE_INTERVAL_RESET"] + 1
+                  if serving >= 0 else 0)
+    got = dict(follow_ups=len(peer.follow_ups), responses=len(peer.responses),
+               announces=len(peer.announces))
+    for name, least in wanted.items():
+        if got[name] < least:
+            env.fail(f"{got[name]} {name} from the block in {env.cycles() - since} cycles "
+                     f"after link-up, at least {least} expected")
+    return dict(window_cycles=env.cycles() - since, minimum=wanted)
 
 
 def check_master_messages(env, peer, transport):
@@ -387,19 +449,45 @@ def check_master_messages(env, peer, transport):
     return worst
 
 
-def check_pcap(env, peer, path, transport):
+def sent_as_ptp(frame):
+    """PTP by EtherType 0x88F7, or IPv4 UDP to port 319 or 320, whatever the payload holds."""
+    if len(frame) < 14:
+        return False
+    ethertype = int.from_bytes(frame[12:14], "big")
+    if ethertype == eth.ETH_PTP:
+        return True
+    if ethertype != eth.ETH_IPV4 or len(frame) < 34 or frame[23] != 17:
+        return False
+    udp = 14 + (frame[14] & 0x0F) * 4
+    return len(frame) >= udp + 4 and \
+        int.from_bytes(frame[udp + 2:udp + 4], "big") in (eth.UDP_EVENT, eth.UDP_GENERAL)
+
+
+def check_pcap(env, peer, path, transport, others_expected=False):
     packets = tshark_decode(path)
     frames = [frame for _, frame in peer.frames_in]
     if len(packets) != len(frames):
         env.fail(f"tshark read {len(packets)} packets, {len(frames)} were written")
+    sent_ptp = sum(sent_as_ptp(frame) for frame in frames)
+    decoded_ptp = 0
     for n, (layers, frame) in enumerate(zip(packets, frames)):
         warnings = expert_warnings(layers)
         if warnings:
             env.fail(f"tshark flags packet {n}: {warnings}")
         fields = ptp_fields(layers)
+        if not sent_as_ptp(frame):
+            if fields or not others_expected:
+                env.fail(f"packet {n}: a frame of EtherType {frame[12:14].hex()} that is not "
+                         f"PTP, tshark fields {sorted(fields)[:4]}")
+            continue
         if not fields:
+            env.fail(f"packet {n}: sent as PTP, but tshark decodes no PTP field")
             continue
         kind, message = eth.ptp_payload(frame)
+        if message is None:
+            env.fail(f"packet {n}: sent as PTP, but the model finds no PTP payload")
+            continue
+        decoded_ptp += 1
         msg = ptp.parse(message)
         if ("udp" in layers) != (transport == "udp"):
             env.fail(f"packet {n}: tshark sees transport {'udp' if 'udp' in layers else 'l2'}")
@@ -420,6 +508,8 @@ def check_pcap(env, peer, path, transport):
                 env.fail(f"packet {n}: UDP port {layers.get('udp', {}).get('udp.dstport')}")
         elif layers.get("eth", {}).get("eth.dst") != "01:1b:19:00:00:00":
             env.fail(f"packet {n}: L2 destination {layers.get('eth', {}).get('eth.dst')}")
+    if decoded_ptp != sent_ptp:
+        env.fail(f"tshark decoded {decoded_ptp} PTP frames, the block sent {sent_ptp}")
     return len(packets)
 
 
@@ -429,12 +519,13 @@ async def master_test(dut, transport, seed, an=True):
     if state != PS_MASTER:
         env.fail(f"port state {state}, expected MASTER")
     worst = check_master_messages(env, peer, transport)
+    counts = check_message_counts(env, peer, env.linked_at)
     check_free_running_tod(env)
     packets = check_pcap(env, peer, path, transport)
     write_results(f"oc_master_{transport}{'' if an else '_an_off'}", dict(
         packets=packets, follow_ups=len(peer.follow_ups), responses=len(peer.responses),
         announces=len(peer.announces), t4_worst_ps=worst, tod_snapshot_residual_ns=residual,
-        cycles_per_second=env.cycles_per_second()))
+        cycles_per_second=env.cycles_per_second(), **counts))
     dut._log.info(f"{packets} packets decoded by tshark, worst t4 error {worst:.0f} ps")
     assert not env.failures, "; ".join(env.failures[:8])
 
@@ -519,12 +610,17 @@ async def test_oc_host_time_refused(dut):
 
 # Faults and re-lock
 
+EVENT_LOG_DEPTH = 32
+
+
 async def drain_events(env):
     """Pop every event log record: (code, port, time in ns, data)."""
     records = []
     regs = env.regs
-    for _ in range(64):
-        if await regs.field("EVT_STATUS", "EMPTY"):
+    while not await regs.field("EVT_STATUS", "EMPTY"):
+        if len(records) == EVENT_LOG_DEPTH:
+            env.fail(f"event log not empty after {EVENT_LOG_DEPTH} pops, level "
+                     f"{await regs.field('EVT_STATUS', 'LEVEL')}")
             break
         data = await regs.read("EVT_DATA")
         ns = await regs.field("EVT_NS", "NS")
@@ -789,10 +885,12 @@ async def test_oc_domain_resets(dut):
     peer = env.far[0]
     await anchor_clock(env)
     divider = env.connect(0, 17)
+    since = env.cycles()
     phases = {}
     if not await run_until(env, peer, 3, 4, 150_000):
         raise AssertionError("no exchange with the peer before the resets")
     check_master_messages(env, peer, "l2")
+    check_message_counts(env, peer, since)
     clear_peer(peer)
     slides = dict(before=await env.regs.field("PORT_STATUS", "BITSLIDE", 0))
 
@@ -809,11 +907,13 @@ async def test_oc_domain_resets(dut):
     if len(peer.serdes.resets) == resets_before:
         env.fail("the SerDes model never saw rst_rx")
     clear_peer(peer)
+    since = env.cycles()
     # the port goes through LISTENING again, which takes three announce intervals
     phases["rx"] = await run_until(env, peer, 3, 4, 40 * SYNC_CYCLES)
     if not phases["rx"]:
         env.fail("exchanges did not resume within 40 Sync intervals after an rx reset")
     check_master_messages(env, peer, "l2")
+    check_message_counts(env, peer, since)
     clear_peer(peer)
     slides["after_rx_reset"] = await env.regs.field("PORT_STATUS", "BITSLIDE", 0)
     slides["serdes"] = peer.serdes.slips
@@ -825,10 +925,12 @@ async def test_oc_domain_resets(dut):
     await pulse_reset(env, dut.rst_dmtd, dut.clk_dmtd, 16)
     await env.wait_cycles(2 * SYNC_CYCLES)
     clear_peer(peer)
+    since = env.cycles()
     phases["dmtd"] = await run_until(env, peer, 3, 4, 40 * SYNC_CYCLES)
     if not phases["dmtd"]:
         env.fail("exchanges did not resume within 40 Sync intervals after a dmtd reset")
     check_master_messages(env, peer, "l2")
+    check_message_counts(env, peer, since)
     clear_peer(peer)
 
     # ref alone, with a host frame in flight, then an access in the first cycle after it
@@ -859,10 +961,12 @@ async def test_oc_domain_resets(dut):
         await env.commit()
     await anchor_clock(env)
     clear_peer(peer)
+    since = env.cycles()
     phases["ref"] = await run_until(env, peer, 3, 4, 120_000)
     if not phases["ref"]:
         env.fail("the block did not serve the peer again after a ref reset")
     check_master_messages(env, peer, "l2")
+    check_message_counts(env, peer, since)
     write_results("oc_domain_resets", dict(phases=phases, slides=slides,
                                            ts_mismatch=await env.regs.read("CNT_TS_MISMATCH", 0),
                                            cycles_per_second=env.cycles_per_second()))
