@@ -1,26 +1,4 @@
-"""Reset schedules and scoreboards for the crossings of the common library.
-
-The rules checked here are those of doc/units/common.rst:
-
-* pulse: a pulse sent at source edge s shows at the destination in the
-  cycle that starts at the third destination edge after s, exactly once, or
-  it is discarded when the destination reset was high at one of those three
-  edges. A source reset discards nothing.
-* handshake: a word taken at source edge s is answered at the first
-  destination edge from the third one after s at which the destination is
-  out of reset or sees the source in reset (the source reset as sampled two
-  destination edges earlier). Out of reset it shows in the cycle that edge
-  starts, exactly once; in reset it is discarded.
-* async FIFO: words are read in order and at most once. A reset of either
-  side empties both: a word written before the reset (or up to four cycles
-  after it, before the writer can know) is never read after the flush, and
-  one that is not read was lost to such a reset. Every other word is read.
-  Both sides are inactive from four cycles after either reset starts until
-  both are out of reset, and both are active again within 40 cycles.
-
-Times are in ns. Edges are recorded at the falling edge before them, where
-the inputs the design samples at that edge are stable.
-"""
+"""Reset schedules and scoreboards (Common library, Synchronizers and Dual-clock FIFO)."""
 
 import bisect
 
@@ -29,6 +7,7 @@ from cocotb.utils import get_sim_time
 
 
 def now():
+    """Simulation time in ns, the unit of every time here."""
     return get_sim_time(unit="ps") / 1000.0
 
 
@@ -80,6 +59,8 @@ async def log_samples(clock, signal, log, stop):
 
 async def log_edges(clock, reset, period, log, stop, active=None):
     """Record each rising edge of clock with the reset value it samples."""
+    # We sample at the falling edge before the rising one, where the inputs the design
+    # takes at that edge are already stable.
     while not stop["done"]:
         await FallingEdge(clock)
         log.add(now() + period / 2, int(reset.value),
@@ -190,6 +171,14 @@ def check_toggle_crossing(name, sent, delivered, dst_edges, src_seen=None):
     """Scoreboard of the pulse rule, or with src_seen (the source reset at
     every destination edge) of the handshake rule.
 
+    A pulse sent at source edge s shows in the cycle that starts at the third
+    destination edge after s, exactly once, unless the destination reset was
+    high at one of those three edges. A handshake word taken at s is answered
+    at the first destination edge from the third one after s at which the
+    destination is out of reset or sees the source in reset (as sampled two
+    destination edges earlier). Out of reset it shows once in the cycle that
+    edge starts, in reset it is discarded.
+
     sent: [(take edge time, item)], delivered: [(valid edge time, item)],
     where the valid edge is the destination edge that starts the cycle in
     which the item shows. Returns counts of delivered and discarded items.
@@ -245,7 +234,13 @@ def check_toggle_crossing(name, sent, delivered, dst_edges, src_seen=None):
 
 
 def check_async_fifo(writes, reads, wr_edges, rd_edges, period_wr, period_rd, drained):
-    """Scoreboard of the async FIFO rule, see the module docstring.
+    """Scoreboard of the async FIFO rule.
+
+    Words are read in order and at most once. A reset of either side empties both: a
+    word written before the reset, or up to four cycles after it before the writer can
+    know, is never read after the flush. A word that is not read was lost to such a
+    reset, and every other word is read. Both sides are inactive from four cycles after
+    either reset starts until both are out of reset, and active again within 40 cycles.
 
     writes and reads are [(edge time, word)] with unique increasing words.
     drained is the time after which no reset came and the reader emptied

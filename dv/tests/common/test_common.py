@@ -1,10 +1,4 @@
-"""Unit tests of the common library: crossings, FIFOs, RAM and samplers.
-
-clk_a runs at 16 ns and clk_b at 16.3 ns, started 777 ps apart, so their
-edges never coincide and drift through every phase. Inputs are driven just
-after a rising edge and everything is sampled on the falling edge of its own
-clock, where it is stable.
-"""
+"""Unit tests of the common library: crossings, FIFOs, RAM and samplers."""
 
 import random
 
@@ -53,7 +47,13 @@ def bit(signal):
     return int(signal.value)
 
 
-@cocotb.test()
+# Every test runs a few thousand cycles, so a lost transfer that leaves a loop
+# waiting ends at this bound as a failure.
+TIMEOUT_US = 200
+FIFO_CYCLES = 4000
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def sync_level_latency(dut):
     """q is d as sampled one edge earlier, after two flops."""
     await start(dut)
@@ -90,7 +90,7 @@ async def sync_level_latency(dut):
     assert errors == 0
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def sync_pulse_resets(dut):
     """Every pulse arrives once, also around a reset of either side alone."""
     await start(dut)
@@ -125,6 +125,7 @@ async def sync_pulse_resets(dut):
         cycle = 0
         tail = 10
         while tail:
+            assert cycle < 1000, "source still sending after 1,000 destination cycles"
             tail -= done
             await RisingEdge(dut.clk_b)
             if cycle == 500:
@@ -159,7 +160,7 @@ async def sync_pulse_resets(dut):
     dut._log.info(f"{len(sent)} sent, {len(delivered)} delivered")
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def sync_handshake_resets(dut):
     """Every taken word arrives once, in order, with its data, across resets
     of each side alone: at its third destination edge, or at the first edge
@@ -201,6 +202,7 @@ async def sync_handshake_resets(dut):
     async def destination():
         cycle = 0
         while not done:
+            assert cycle < 1600, "source still sending after 1,600 destination cycles"
             await RisingEdge(dut.clk_b)
             if cycle == 800:
                 dut.hs_dst_rst.value = 1
@@ -227,7 +229,7 @@ async def sync_handshake_resets(dut):
     dut._log.info(f"{len(taken)} taken, {got} delivered")
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def async_fifo_traffic_and_resets(dut):
     """Order, capacity, and the flush handshake for resets of either side alone."""
     await start(dut)
@@ -238,7 +240,9 @@ async def async_fifo_traffic_and_resets(dut):
     state = {"wr_prob": 0.7, "rd_prob": 0.6, "stop": False, "sequence": 0}
 
     async def writer():
-        while not state["stop"]:
+        for _ in range(FIFO_CYCLES):
+            if state["stop"]:
+                break
             await RisingEdge(dut.clk_a)
             if rng.random() < state["wr_prob"] or state.get("force_write"):
                 state["force_write"] = False
@@ -252,9 +256,13 @@ async def async_fifo_traffic_and_resets(dut):
             if bit(dut.af_wr_valid) and bit(dut.af_wr_ready):
                 writes.append((now(), state["sequence"]))
                 state["sequence"] += 1
+        else:
+            raise AssertionError(f"writer still running after {FIFO_CYCLES} cycles")
 
     async def reader():
-        while not state["stop"]:
+        for _ in range(FIFO_CYCLES):
+            if state["stop"]:
+                break
             await RisingEdge(dut.clk_b)
             force = state.get("force_read", False)
             state["force_read"] = False
@@ -262,6 +270,8 @@ async def async_fifo_traffic_and_resets(dut):
             await FallingEdge(dut.clk_b)
             if bit(dut.af_rd_valid) and bit(dut.af_rd_ready):
                 reads.append((now(), int(dut.af_rd_data.value)))
+        else:
+            raise AssertionError(f"reader still running after {FIFO_CYCLES} cycles")
 
     async def reset_side(name, clock, cycles, first_access):
         await RisingEdge(clock)
@@ -348,7 +358,7 @@ async def async_fifo_traffic_and_resets(dut):
                   f"{len(writes) - len(reads)} flushed by {len(resets)} resets")
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def sync_fifo_model(dut):
     """Level, capacity and order against a queue model, reset mid-traffic."""
     await start(dut)
@@ -387,7 +397,7 @@ async def sync_fifo_model(dut):
     assert popped > 500
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def ram_across_clocks(dut):
     """Words written on clk_a read back on clk_b one cycle after rd_en."""
     await start(dut)
@@ -439,7 +449,7 @@ async def ram_across_clocks(dut):
     assert checked > 400
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def dual_edge_sampler_timing(dut):
     """Samples of rising edge m and falling edge m + 1/2 appear from edge m + 3."""
     await start(dut)
@@ -482,7 +492,7 @@ async def dual_edge_sampler_timing(dut):
     assert errors == 0 and checked > 500
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def clk_sampler_follows_clock(dut):
     """q is clk_c as sampled at the previous rising edge of clk_a."""
     await start(dut)

@@ -1,14 +1,4 @@
-"""Random resets of the crossings in every order and overlap.
-
-Each test runs fixed seeds. A seed draws a schedule of resets: each side
-alone, both overlapping in either order, both at once, one nested in the
-other and, for the FIFO, a second reset in the flush that a first one
-started, with quiet gaps from none to several hundred cycles. Traffic runs
-throughout, and a scoreboard (crossing_board.py) checks every item against
-the reset rule of the wrapper.
-
-clk_a runs at 16 ns and clk_b at 16.3 ns, as in test_common.py.
-"""
+"""Random resets of the crossings in every order and overlap."""
 
 import random
 
@@ -57,7 +47,11 @@ def shifted(plan, offset):
     return [(side, start + offset, cycles) for side, start, cycles in plan]
 
 
-@cocotb.test()
+# the three seeds of a test take about 130 us of traffic
+TIMEOUT_US = 1000
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def pulse_random_resets(dut):
     """Every pulse once, at its third destination edge, unless a destination
     reset falls in its flight; no phantom pulse for any order of resets."""
@@ -127,7 +121,7 @@ async def pulse_random_resets(dut):
     assert total_delivered > 500 and total_discarded > 0
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def handshake_random_resets(dut):
     """Every taken word once, in order, with its data, at its third
     destination edge or at the first edge out of a destination reset, and
@@ -182,7 +176,7 @@ async def handshake_random_resets(dut):
     assert total_delivered > 500 and total_discarded > 0
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def async_fifo_random_resets(dut):
     """Order, at most once, flush on every reset, no word from before a flush
     after it, every other word read, and the active rule, for every order and

@@ -1,10 +1,4 @@
-"""sq_ram_2p mapped onto SG13G2 two-port macros, against a dictionary model.
-
-The build defines SQ_SRAM_MACROS and uses the PDK's functional macro model.
-Writes run on clk_a (16 ns) and reads on clk_b (16.3 ns). Within a round the
-reader only touches words written in earlier rounds and the writer only
-others, so no read meets a write of the same word.
-"""
+"""sq_ram_2p on the SG13G2 two-port macros against a dictionary model."""
 
 import random
 
@@ -74,6 +68,8 @@ class Ram:
         self.port("rd_en").value = 0
 
     async def rounds(self):
+        # The reader takes only words of earlier rounds and the writer only others, so no
+        # read meets a write of the same word, whose result the macro leaves undefined.
         top = (1 << self.addr_w) - 1
         corners = [0, 1, top - 1, top, top >> 1, (top >> 1) + 1]
         for round_index in range(ROUNDS):
