@@ -116,16 +116,26 @@ run must log no code below 0x80, and each injected fault must log its own
 code: 0x10 for a corrupt CRC, 0x20 for a lost Follow_Up, 0x21 for a sequence
 gap, 0x30 to 0x33 for a timestamp outlier, 0x50 for a DDMTD glitch and 0x70
 for master loss. A corrupt Sync must not log 0x70, and a master switch must
-log the UTC offset change (0xB1).
+log the UTC offset change (0xB1). The log holds 32 records, so a test pops at
+most 32 when it drains the log and fails if the log is still not empty.
 
 The master's epoch is chosen so that its seconds roll over during the run
-(20 ms in for the re-lock test, 3 ms in for the re-link test), which puts the
-nanosecond rollover into the captured timestamps. The lock test places its
-rollover 6 ms in, but its last check comes about 5.6 ms in (348,809 cycles in
-``build/top_oc_slave/results.json`` after ``make test``), so its timestamps
-never cross a second. The slave peer sends its Delay_Req with a
-correctionField of -3,000 (2^-16 ns), so the block must carry a negative
-correction into its Delay_Resp.
+(4 ms in for the lock test, 20 ms in for the re-lock test, 3 ms in for the
+re-link test), which puts the nanosecond rollover into the captured
+timestamps. In the lock test the rollover falls inside the accuracy run,
+which lasts from about 1.4 ms to 5.6 ms, and the test fails unless the t1 of
+the master's Syncs in that run span two seconds. The slave peer sends its
+Delay_Req with a correctionField of -3,000 (2^-16 ns), so the block must carry
+a negative correction into its Delay_Resp.
+
+As master, a port may take up to 77,824 cycles from link-up before it serves.
+That is eight link timers for the link to come up, the announce receipt
+timeout in LISTENING (three announce intervals), one announce interval in
+PRE_MASTER and one Sync interval of margin. Every Sync interval after that
+must bring a Follow_Up and, but for the last, a Delay_Resp, and every
+announce interval an Announce, the first on entry to MASTER. A master check
+fails when the messages of its window fall short of these counts, and it
+always needs at least four Follow_Ups.
 
 Top-level tests
 ---------------
@@ -151,10 +161,10 @@ of white phase noise.
      - what it checks
      - review findings
    * - ``test_oc_slave_lock`` (build ``top_oc_slave``)
-     - cold start against a master near 1.8 x 10^9 s. The port must pass through UNCALIBRATED to SLAVE and the sequencer reach LOCKED with time valid within 400,000 cycles and within the sum of the stage timeouts from the start of acquisition. The first valid time must be on the 16 ns grid and within 2 us of the master. Then over 64 Sync intervals the PPS error must be within +/-150 ps mean and 100 ps RMS, the PPS period constant to 10^-4, ``DELAY`` within 200 ps of the modelled master-to-slave delay, and no fault event logged while locked, LOCKED at each of 64 polls, and no sequence gap counted although the master's Sync sequenceId wraps from 65535 to 0 during the run. Mean, RMS, lock time and cycles per second go to ``build/top_oc_slave/results.json``
+     - cold start against a master near 1.8 x 10^9 s. The port must pass through UNCALIBRATED to SLAVE and the sequencer reach LOCKED with time valid within 400,000 cycles and within the sum of the stage timeouts from the start of acquisition. The first valid time must be on the 16 ns grid and within 2 us of the master. Then over 64 Sync intervals the PPS error must be within +/-150 ps mean and 100 ps RMS, the PPS period constant to 10^-4, ``DELAY`` within 200 ps of the modelled master-to-slave delay, and no fault event logged while locked, LOCKED at each of 64 polls, and no sequence gap counted. The master's Syncs 65535 and 0 must both leave inside the accuracy run, and so must Syncs on both sides of a second of the master. Mean, RMS, lock time, the time of the wrap and of the rollover, and cycles per second go to ``build/top_oc_slave/results.json``
      - DR-4, DR-5, DR-6, DR-7, DR-8, DR-13
    * - ``test_oc_master_l2``, ``test_oc_master_udp``, ``test_oc_master_l2_an_off`` (build ``top_oc_master``)
-     - the block becomes MASTER with no announcing master (the last one with auto-negotiation off on both ends). Every t1 equals the SFD edge time exactly, Syncs are exactly 4,096 cycles apart with consecutive sequenceIds, every t4 is within 1 ns of its Delay_Req's arrival and names the requesting port, Announce carries the default dataset. Every frame goes to a pcap file that tshark must decode with the same message type, sequenceId, domain, version and correctionField as the model, on the right Ethertype or UDP port. Every ``TOD_NS`` snapshot equals the time of day of its setup cycle, and every PPS edge sits on a multiple of the period
+     - the block becomes MASTER with no announcing master (the last one with auto-negotiation off on both ends). Every t1 equals the SFD edge time exactly, Syncs are exactly 4,096 cycles apart with consecutive sequenceIds, every t4 is within 1 ns of its Delay_Req's arrival and names the requesting port, Announce carries the default dataset. Follow_Up, Delay_Resp and Announce must reach the counts of the run length above. Every frame goes to a pcap file. A frame sent as PTP (EtherType 0x88F7, or UDP port 319 or 320) must be decoded by tshark as PTP with the same message type, sequenceId, domain, version and correctionField as the model, on the right Ethertype or UDP port, the number decoded must equal the number sent, and any other frame fails. Every ``TOD_NS`` snapshot equals the time of day of its setup cycle, and every PPS edge sits on a multiple of the period
      - none
    * - ``test_oc_host_streams`` (build ``top_oc_master``)
      - non-PTP frames in both directions with random ``tvalid`` gaps and ``tready`` backpressure, short frames padded to 60 bytes, a corrupt FCS and a 1,600-byte frame dropped before the host, ``tkeep`` contiguous and ``tdest`` the port
@@ -166,7 +176,7 @@ of white phase noise.
      - after a cold lock, eight clean Sync intervals with no fault event. Then one fault at a time, four Sync intervals apart (six before the master-loss check): a Sync with a corrupt FCS (``CNT_RX_CRC_ERR`` counts and no master loss is logged), a missing Follow_Up (``CNT_FOLLOWUP_LOST``), a skipped sequenceId (``CNT_SEQ_GAP``), a t1 1 us late (``CNT_OUTLIER``), a burst of 1.5 ns RMS jitter on ``clk_rx`` for 400 cycles (a DDMTD glitch) and a master that stops (HOLDOVER). Each fault must put a record in the event log whose time is within two Sync intervals of the fault, counted for master loss from the first Sync that did not come. Finally the link drops and comes back with the word divider moved by 7 bits. The block must be LOCKED and SLAVE again within 32 Sync intervals, ``BITSLIDE`` must equal the new divider phase, time must not decrease, and the PPS mean error over the next 16 intervals must stay within +/-150 ps. Then the master stops again and comes back with its time 20 ns behind, so the block leaves holdover 20 ns ahead. That offset is below ``STEP_THRESHOLD`` and is never stepped back, so it is slewed at ``SLEW_LIMIT`` per Sync interval. Time must still never decrease, and the block must be LOCKED again within the slew time down to ``TIME_LOCK_THR`` plus ``TIME_LOCK_COUNT`` plus 32 intervals (132 intervals with 13,107 per update) with the PPS mean error within +/-150 ps. Last, another master with a UTC offset of 36 takes over the link. The block must follow it (``PARENT_ID``) and be LOCKED within 48 Sync intervals, log 0xB1, and its time of day must stay within 1 us of the master, so the UTC offset never steps it
      - DR-1, DR-2, DR-9, DR-10, DR-11
    * - ``test_oc_domain_resets`` (build ``top_oc_master``)
-     - as master with the word divider 17 bits late and exchanges running, a reset of the rx domain alone for 16 cycles while a Delay_Req is on the line, then of the dmtd domain alone, then of the ref domain alone with a host frame in flight. After each one the exchanges must resume with exact t1 and bound t4. The SerDes model must have seen the rx reset, and ``BITSLIDE`` must read 17 before it and again after the block has aligned from no slip. During ``rst_ref`` the signals ``s_axis_tready``, ``m_axis_tvalid`` and ``s_apb_pready`` must stay low, and a read of ``ID`` in the first cycle after it must return the reset value
+     - as master with the word divider 17 bits late and exchanges running, a reset of the rx domain alone for 16 cycles while a Delay_Req is on the line, then of the dmtd domain alone, then of the ref domain alone with a host frame in flight. After each one the exchanges must resume with exact t1 and bound t4, and the message counts must reach those of the window since the restart. The SerDes model must have seen the rx reset, and ``BITSLIDE`` must read 17 before it and again after the block has aligned from no slip. During ``rst_ref`` the signals ``s_axis_tready``, ``m_axis_tvalid`` and ``s_apb_pready`` must stay low, and a read of ``ID`` in the first cycle after it must return the reset value
      - DR-3
 
 Boundary clock tests
@@ -378,12 +388,14 @@ broken.
      - assertion
    * - corner case: nanosecond rollover during a capture
      - ``test_oc_ext_events`` (``top_oc_events``), ``test_oc_relink_stale_delay``
-       (``top_oc_relink``), ``test_oc_relock_faults`` (``top_oc_slave``)
+       (``top_oc_relink``), ``test_oc_relock_faults`` and
+       ``test_oc_slave_lock`` (``top_oc_slave``)
      - external event stamps taken 3 and 1 cycles before and after a second,
        and on the second, equal the time of day of their sampling edge with
        the seconds carried. The master's seconds roll over 3 ms into the
-       re-link test, during the first re-link, and 20 ms into the re-lock
-       test, and the lock, PPS and ``DELAY`` checks hold across it. No
+       re-link test, during the first re-link, 20 ms into the re-lock test
+       and 4 ms into the lock test, inside its accuracy run, and the lock,
+       PPS and ``DELAY`` checks hold across it. No
        top-level RX timestamp falls in the first 16 ns of a second. The MAC
        unit test ``rx_timestamp_first_ns_of_second`` (build ``mac``) puts RX
        timestamps there and just before the second at six phases, lanes and
@@ -391,8 +403,8 @@ broken.
    * - corner case: sequenceId wrap
      - ``test_oc_slave_lock`` (``top_oc_slave``),
        ``test_oc_master_negative_correction`` (``top_oc_events``)
-     - the master's Sync sequenceId wraps from 65535 to 0 during the accuracy
-       run, ``CNT_SEQ_GAP`` stays 0 and the block is LOCKED at all 64 polls.
+     - the master's Syncs 65535 and 0 leave during the accuracy run,
+       ``CNT_SEQ_GAP`` stays 0 and the block is LOCKED at all 64 polls.
        As master, the peer's Delay_Req sequenceId wraps and every Delay_Resp
        names its own request (65532 to 3). The block's own sequenceId
        counters do not wrap in any run (65,536 Syncs are 268 million cycles)
@@ -510,8 +522,13 @@ case. A run of a build writes its figures to ``build/<build>/results.json``.
      - test (build)
    * - PPS time error over 64 Sync intervals after lock
      - mean within +/-150 ps, RMS at most 100 ps
-     - 12.9 ps mean, 38.6 ps RMS (66 edges)
+     - 10.5 ps mean, 29.6 ps RMS (65 edges), across a second of the master
      - ``test_oc_slave_lock`` (``top_oc_slave``)
+   * - Sync sequenceId wrap and seconds rollover of the master
+     - both inside the accuracy run
+     - rollover at 4.000 ms and Sync 0 at 4.316 ms, in a run from about
+       1.4 ms to 5.581 ms
+     - ``test_oc_slave_lock``
    * - LOCKED during the accuracy run, fault events
      - every poll, none
      - 64 of 64 polls, none
@@ -541,8 +558,8 @@ case. A run of a build writes its figures to ``build/<build>/results.json``.
      - corrupt CRC 1.3 us, lost Follow_Up 66.9 us, sequence gap 1.4 us, timestamp outlier 2.8 us, DDMTD glitch 2.8 us, master loss 99.7 us from the first missing Sync. No event in the clean run
      - ``test_oc_relock_faults``
    * - t1 of every Follow_Up, t4 of every Delay_Resp
-     - t1 exact, t4 within 1 ns
-     - t1 exact, worst t4 28.7 ps (L2), 64.7 ps (UDP), 44.9 ps (L2, auto-negotiation off), 20 frames each decoded by tshark
+     - t1 exact, t4 within 1 ns, message counts of the run length
+     - t1 exact, worst t4 28.7 ps (L2), 64.7 ps (UDP), 44.9 ps (L2, auto-negotiation off), 20 frames each decoded by tshark, all of them PTP. 6 Follow_Up, 6 Delay_Resp and 2 Announce messages within 90,731 cycles of link-up (88,669 with auto-negotiation off), where at least 4, 2 (1) and 1 are required
      - ``test_oc_master_l2``, ``test_oc_master_udp``, ``test_oc_master_l2_an_off`` (``top_oc_master``)
    * - ``TOD_NS`` snapshot against the next PPS edge
      - no residual
