@@ -371,10 +371,11 @@ def check_message_counts(env, peer, since):
                   if serving >= 0 else 0)
     got = dict(follow_ups=len(peer.follow_ups), responses=len(peer.responses),
                announces=len(peer.announces))
-    for name, least in wanted.items():
-        if got[name] < least:
-            env.fail(f"{got[name]} {name} from the block in {env.cycles() - since} cycles "
-                     f"after link-up, at least {least} expected")
+    names = dict(follow_ups="Follow_Up", responses="Delay_Resp", announces="Announce")
+    for key, least in wanted.items():
+        if got[key] < least:
+            env.fail(f"{got[key]} {names[key]} messages from the block in a window of "
+                     f"{env.cycles() - since} cycles, at least {least} expected")
     return dict(window_cycles=env.cycles() - since, minimum=wanted)
 
 
@@ -890,7 +891,7 @@ async def test_oc_domain_resets(dut):
     if not await run_until(env, peer, 3, 4, 150_000):
         raise AssertionError("no exchange with the peer before the resets")
     check_master_messages(env, peer, "l2")
-    check_message_counts(env, peer, since)
+    windows = dict(start=check_message_counts(env, peer, since))
     clear_peer(peer)
     slides = dict(before=await env.regs.field("PORT_STATUS", "BITSLIDE", 0))
 
@@ -913,7 +914,7 @@ async def test_oc_domain_resets(dut):
     if not phases["rx"]:
         env.fail("exchanges did not resume within 40 Sync intervals after an rx reset")
     check_master_messages(env, peer, "l2")
-    check_message_counts(env, peer, since)
+    windows["rx"] = check_message_counts(env, peer, since)
     clear_peer(peer)
     slides["after_rx_reset"] = await env.regs.field("PORT_STATUS", "BITSLIDE", 0)
     slides["serdes"] = peer.serdes.slips
@@ -930,7 +931,7 @@ async def test_oc_domain_resets(dut):
     if not phases["dmtd"]:
         env.fail("exchanges did not resume within 40 Sync intervals after a dmtd reset")
     check_master_messages(env, peer, "l2")
-    check_message_counts(env, peer, since)
+    windows["dmtd"] = check_message_counts(env, peer, since)
     clear_peer(peer)
 
     # ref alone, with a host frame in flight, then an access in the first cycle after it
@@ -966,8 +967,8 @@ async def test_oc_domain_resets(dut):
     if not phases["ref"]:
         env.fail("the block did not serve the peer again after a ref reset")
     check_master_messages(env, peer, "l2")
-    check_message_counts(env, peer, since)
-    write_results("oc_domain_resets", dict(phases=phases, slides=slides,
+    windows["ref"] = check_message_counts(env, peer, since)
+    write_results("oc_domain_resets", dict(phases=phases, slides=slides, windows=windows,
                                            ts_mismatch=await env.regs.read("CNT_TS_MISMATCH", 0),
                                            cycles_per_second=env.cycles_per_second()))
     assert not env.failures, "; ".join(env.failures[:10])
