@@ -114,6 +114,12 @@ All per-port vectors pack port 0 in the low bits. ``[P]`` stands for
      - 1
      - ``clk_dmtd``
      - synchronous reset of the dmtd domain
+   * - ``rst_por``
+     - in
+     - 1
+     -
+     - power-on reset of the clock-domain crossings, active high,
+       asynchronous to every clock
    * - ``serdes_tx_data``
      - out
      - 20 x P
@@ -204,6 +210,16 @@ first. Each lane is one 10-bit code group ``abcdeifghj`` with ``a`` in the low
 bit. Its RX side drives ``serdes_rx_data[p]`` after each rising edge of
 ``clk_rx[p]``, and the block samples it on the next rising edge.
 
+While ``rst_ref`` is high, every port sends idle, so the link partner keeps
+code-group synchronization and counts no errors. Each word is ``/I2/``
+(K28.5 in lane 0, D16.2 in lane 1) sent from negative running disparity,
+which it leaves negative (IEEE 802.3, Clause 36, idle ordered sets). The only
+exception is the first word of a reset that follows a word ending with
+positive running disparity, which is ``/I1/`` (K28.5, D5.6) instead. After
+the reset the transmitter carries on from negative running disparity. A
+reset in the middle of a frame cuts it with no end delimiter, so the partner
+sees idle where the frame would go on and its CRC check drops the frame.
+
 A pulse on ``serdes_rx_bitslip[p]`` moves the word boundary one bit later in
 the received stream. The SerDes counts the pulses modulo 20 and keeps the
 count across a loss of signal and a new link-up. It restarts the count, and
@@ -248,18 +264,24 @@ port that meet a full FIFO are dropped at once until the port's MAC finishes
 a frame.
 
 While ``rst_ref`` is high, ``s_axis_tready``, ``m_axis_tvalid`` and
-``s_apb_pready`` are low.
+``s_apb_pready`` are low, and the SerDes ports send idle as described above.
 
 Resets
 ------
 
-Every reset is synchronous to its own clock and active high. At power-up all
-resets must be asserted together, with every clock running, for at least 8
-cycles of the slowest clock. The toggles of the pulse and word crossings have
-no reset value and are aligned while both of their domains are in reset,
-which takes three destination cycles, and the pointers of the CDC FIFOs are
-cleared by the flush their resets start.
-The resets may then be released in any order.
+Every domain reset is synchronous to its own clock and active high.
+``rst_por`` is the power-on reset. It is asynchronous, and the block
+synchronizes it into every domain, where it clears the toggles and flush
+channels of the crossings. A domain reset never moves them, because a moved
+toggle would look like a transfer.
+
+At power-up ``rst_por`` and every domain reset must be asserted together,
+with every clock running, for at least 8 cycles of the slowest clock.
+``rst_por`` is released first. The domain resets are released at least 4
+cycles of the slowest clock after it, and then in any order. The pointers of
+the CDC FIFOs are cleared by the flush that the domain resets start. An
+assertion of ``rst_por`` after that is a new power-up and must follow the
+same sequence.
 
 After power-up each domain can be reset at any time, for one cycle of its
 clock or more, alone or overlapping the reset of any other domain in any
