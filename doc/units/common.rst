@@ -235,6 +235,11 @@ compiles the PDK's own model of the 1024 x 32 two-port macro, and checks a
 one-macro RAM (1024 x 32) and a tiled one (2048 x 40) against a Python
 dictionary, latency and hold included.
 
+A lost transfer fails rather than hangs. Each test of ``common_wrappers``
+has a time limit of 200 us and each of ``common_reset_orders`` one of 1 ms,
+several times their longest run (30 us and 133 us), and the loops that wait
+for the traffic to end stop with a failure after a fixed number of cycles.
+
 .. list-table::
    :header-rows: 1
 
