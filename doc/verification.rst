@@ -128,7 +128,7 @@ the master's Syncs in that run span two seconds. The slave peer sends its
 Delay_Req with a correctionField of -3,000 (2^-16 ns), so the block must carry
 a negative correction into its Delay_Resp.
 
-As master, a port may take up to 77,824 cycles from link-up before it serves.
+The master checks allow a port 77,824 cycles from link-up before it serves.
 That is eight link timers for the link to come up, the announce receipt
 timeout in LISTENING (three announce intervals), one announce interval in
 PRE_MASTER and one Sync interval of margin. Every Sync interval after that
