@@ -284,3 +284,19 @@ named ``group::test`` (the group is the name given to ``dv/run_tests.py
        ``top_power`` (three power-ups from random contents, every release
        order), ``top_oc_master::test_oc_domain_resets``,
        ``top_bc_resets::test_bc_domain_resets``
+   * - F-7
+     - A reset of the ref domain drove all-zero 20-bit words on
+       ``serdes_tx_data[p]``. They are not valid code groups, so the link
+       partner counted code errors (26 to 58 per reset in the power-up
+       tests) and could lose synchronization, and a reset in the middle of a
+       frame left invalid groups in place of the frame's end
+     - medium
+     - in reset the output register takes the idle that the running
+       disparity needs, /I1/ for the first word after a positive disparity
+       and /I2/ for every other word. The transmitter leaves reset with
+       negative disparity, and a cut frame ends in idle and is dropped by the
+       partner's CRC check
+     - ``pcs_tx::tx_idle_in_reset``, ``pcs_tx::tx_reset_mid_frame``,
+       ``pcs_top::top_ref_reset_idle`` and the bound assertion in
+       ``sq_pcs_tx_checker``. Top level: ``top_power::test_por_while_locked``
+       and ``top_power::test_por_release_orders`` (no far-end error in reset)
