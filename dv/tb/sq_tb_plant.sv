@@ -21,7 +21,6 @@ module sq_tb_plant #(
   localparam real NOMINAL_HALF_FS = 8.0e6;
   localparam real PPM_PER_CODE = 20.0 / 65536.0;
   localparam longint CYCLE_FS = 64'd16000000;
-  localparam logic [15:0] DAC_MIDSCALE = 16'd32768;
 
   // knobs set from Python
   logic signed [63:0] main_offset_ppt  /* verilator public_flat_rw */;
@@ -60,12 +59,8 @@ module sq_tb_plant #(
   end
 
   function automatic real code_ppm(input logic [15:0] code);
-    return (real'(code) - real'(DAC_MIDSCALE)) * PPM_PER_CODE;
+    return (real'(code) - 32768.0) * PPM_PER_CODE;
   endfunction
-
-  // The first half period of each oscillator uses the DAC power-up code
-  // directly. At time zero the DAC model's output may not have reached this
-  // module yet, and code 0 would shift the whole clock grid by 80 fs.
 
   // main VCXO
   // Each half period is accumulated in real femtoseconds and only the wait is
@@ -81,8 +76,7 @@ module sq_tb_plant #(
     ref_edge_fs = 0.0;
     ref_now_fs = 0;
     forever begin
-      scale = 1.0 + real'(main_offset_ppt) * 1.0e-12 +
-          code_ppm(ref_now_fs == 0 ? DAC_MIDSCALE : main_dac_code) * 1.0e-6;
+      scale = 1.0 + real'(main_offset_ppt) * 1.0e-12 + code_ppm(main_dac_code) * 1.0e-6;
       ref_edge_fs = ref_edge_fs + NOMINAL_HALF_FS / scale;
       next_fs = longint'(ref_edge_fs);
       #(real'(next_fs - ref_now_fs) * 1.0e-6);
@@ -108,8 +102,7 @@ module sq_tb_plant #(
     dmtd_edge_fs = 0.0;
     dmtd_now_fs = 0;
     forever begin
-      scale = 1.0 + real'(helper_offset_ppt) * 1.0e-12 +
-          code_ppm(dmtd_now_fs == 0 ? DAC_MIDSCALE : helper_dac_code) * 1.0e-6;
+      scale = 1.0 + real'(helper_offset_ppt) * 1.0e-12 + code_ppm(helper_dac_code) * 1.0e-6;
       dmtd_edge_fs = dmtd_edge_fs + nominal_half / scale;
       next_fs = longint'(dmtd_edge_fs);
       #(real'(next_fs - dmtd_now_fs) * 1.0e-6);
