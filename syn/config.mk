@@ -119,6 +119,11 @@ export PLACE_DENSITY = 0.60
 # The power ring needs 20 um between core and die.
 export CORE_MARGIN = 20
 
+# Routing tracks follow the pitches of the tech LEF, so that every cell pin
+# sits on the same track phase. The floorplan puts the core origin on the
+# site and row grid (20.16, 22.68), which is also on these tracks.
+export MAKE_TRACKS = $(SQ_ROOT)/syn/make_tracks.tcl
+
 # Designs with SRAM macros get a fixed floorplan and the macro straps of
 # syn/pdn.tcl. Two macros of 685 x 385 um sit above each other.
 SQ_MACRO_DESIGNS := oc bc host_tx host_rx
