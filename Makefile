@@ -9,7 +9,7 @@ LINT_WAIVERS := -Wno-DECLFILENAME
 
 SYNTH_UNITS := pcs mac ptp tod dmtd delay servo regs host_tx host_rx fault_mgr port_sel
 # layout order, smallest first
-PNR_UNITS ?= dmtd pcs host_tx host_rx tod mac servo ptp regs fault_mgr delay port_sel
+PNR_UNITS ?= dmtd pcs host_tx host_rx tod mac servo ptp regs fault_mgr port_sel delay
 
 all: lint test elab
 

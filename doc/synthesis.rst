@@ -10,9 +10,8 @@ One configuration (``syn/config.mk``) and one constraint file
 (``syn/constraint.sdc``) serve the whole top in either build and every unit
 on its own. ``syn/synth.sh`` runs the stock flow up to synthesis and then
 times the result in OpenROAD with ``syn/timing.tcl``. ``syn/pnr.sh`` runs the
-same flow through routing and checks the routed layout. The block is far
-larger than one layout run can take here (a unit of 5,000 to 10,000 cells
-took about 85 minutes), so it is laid out unit by unit.
+same flow through routing and checks the routed layout. The block, at over
+170,000 cells, is laid out unit by unit rather than in one run.
 
 Running it
 ----------
@@ -593,9 +592,10 @@ Layout
 ------
 
 ``syn/pnr.sh <unit>`` runs the stock flow through ``finish`` with the same
-configuration and constraints. We run it on a copy of the tree outside the
-repository, so that a long run never blocks other work. The configuration sets what a
-layout needs:
+configuration and constraints, and ``make pnr PNR_UNITS="<units>"`` runs it
+for a list of units in turn. We run it on a copy of the tree outside the
+repository, so that a long run never blocks other work. The configuration
+sets what a layout needs:
 
 .. list-table::
    :header-rows: 1
@@ -609,6 +609,9 @@ layout needs:
        685 x 385 um macros
    * - placement density
      - ``PLACE_DENSITY`` 0.60
+   * - routing tracks
+     - ``syn/make_tracks.tcl`` through ``MAKE_TRACKS``, on the pitches of
+       the tech LEF (see below)
    * - corners
      - ``CORNERS = slow fast``
    * - hold
@@ -643,63 +646,183 @@ both checks. ``build/syn_<unit>/signoff/summary.txt`` holds the figures and
 the clock periods, and ``setup_<corner>.txt`` and ``hold_<corner>.txt`` the
 worst paths.
 
+Routing tracks
+~~~~~~~~~~~~~~
+
+The cells of SG13G2 sit on a site of 0.48 x 3.78 um. The tech LEF gives the
+vertical layers (Metal2, Metal4) a pitch of 0.48 um, the site width, and the
+horizontal layers (Metal1, Metal3, Metal5) a pitch of 0.42 um, nine tracks to
+a row. The track file of the flow's platform was written before the PDK
+swapped the preferred directions of its metal layers, and it still lays
+0.42 um vertical and 0.48 um horizontal tracks. On that grid a cell's pins
+meet the tracks in one of seven phases along the row and one of eight from
+row to row. The detailed router works out pin access once for every
+combination of master, orientation and phase it finds, both in the global
+routing step and again in detailed routing, and the router then starts from
+many more violations.
+
+``syn/make_tracks.tcl`` lays Metal1 to Metal5 on the LEF pitches from the
+origin. The floorplan already snaps the core corner to the site grid, at
+(20.16, 22.68) um, which lies on the new tracks as well, so all instances of
+a master in one orientation see the same tracks. The top metals carry only
+the power grid and keep the platform's tracks. The effect on the DDMTD, both
+runs with ``NUM_CORES=2 syn/pnr.sh dmtd`` on the shared machine:
+
+.. list-table::
+   :header-rows: 1
+
+   * -
+     - platform tracks
+     - LEF pitches
+   * - unique instances for pin access
+     - 1,302
+     - 77
+   * - pin access in global routing, elapsed (CPU)
+     - 20 min (9.4 min)
+     - 52 s (55 s)
+   * - violations after the first detailed routing pass
+     - 3,014
+     - 1,655
+   * - detailed routing passes
+     - 8
+     - 5
+   * - detailed routing step, elapsed (CPU)
+     - 63 min (44 min)
+     - 11 min (12 min)
+   * - whole run
+     - 87 min
+     - 14 min
+
+The platform's own example shows the same. Its ``gcd`` design (279 cells,
+``make -f $FLOW_HOME/Makefile
+DESIGN_CONFIG=$FLOW_HOME/designs/ihp-sg13g2/gcd/config.mk route``) has 297
+unique instances with the platform tracks and 41 with ours, and the run
+through routing drops from 2 min 44 s to 1 min 27 s. The tracks of
+``syn/make_tracks.tcl`` on Metal1 to Metal5 are also what later releases of
+the flow use for this PDK.
+
 Results per unit
 ~~~~~~~~~~~~~~~~
 
-Slack in ns, from ``syn/pnr.sh <unit>`` with ``NUM_CORES=2`` on a machine
-shared with other jobs, so the run times are long.
+Every row comes from ``NUM_CORES=2 syn/pnr.sh <unit>``, which is what
+``make pnr PNR_UNITS=<unit>`` runs, with the routing tracks above. The runs
+went two or three at a time on a machine shared with other jobs, so the
+minutes vary with the load. Cells are the instances of the netlist that the
+run synthesized, and slack is in ns. ``pcs``, ``mac`` and ``dmtd`` were laid
+out from their RTL before the power-on reset of the crossing toggles.
 
 .. list-table::
    :header-rows: 1
 
    * - unit
+     - cells
      - die, um
-     - signal nets
-     - unrouted
+     - routed nets
      - router violations
      - setup slow / fast
      - hold slow / fast
-     - run time
+     - minutes
    * - ``dmtd``
-     - 477 x 477
-     - 5,135
+     - 4,594
+     - 478 x 478
+     - 5,200 of 5,200
      - 0
+     - 2.455 / 2.912
+     - 0.426 / 0.138
+     - 14
+   * - ``pcs``
+     - 4,927
+     - 493 x 493
+     - 5,993 of 5,993
      - 0
-     - 1.30 / 2.45
-     - 0.30 / 0.14
-     - 87 min
+     - 2.744 / 3.025
+     - 0.334 / 0.130
+     - 28
    * - ``host_tx``
+     - 6,801
      - 1,100 x 1,000
-     - 9,800
+     - 9,800 of 9,800
      - 0
+     - 1.224 / 5.598
+     - 0.082 / 0.033
+     - 84
+   * - ``host_rx``
+     - 8,562
+     - 1,100 x 1,000
+     - 11,663 of 11,663
      - 0
-     - 1.22 / 5.60
-     - 0.08 / 0.03
-     - 84 min
+     - 1.202 / 5.398
+     - -0.260 / -0.035
+     - 46
+   * - ``tod``
+     - 9,787
+     - 674 x 674
+     - 11,242 of 11,242
+     - 0
+     - 2.123 / 5.577
+     - 0.283 / 0.035
+     - 46
+   * - ``mac``
+     - 13,008
+     - 874 x 874
+     - 17,266 of 17,266
+     - 0
+     - 2.517 / 2.862
+     - 0.279 / 0.000
+     - 40
 
-The ``dmtd`` layout was run with the flow before the crossing bound replaced
-the clock groups, and its sign-off then read the current constraints. The
-worst setup path is a crossing, from ``dmtd_rst`` to the reset synchronizer
-in ``clk_ref``, 1.30 ns inside the 8 ns bound. Inside each domain the worst
-setup slack is far larger. The flow's own report lists fanout above the
-platform limit of 8 on 36 pins, all of them clock tree leaf buffers, and no
-slew or capacitance violation. Detailed routing took 63 minutes and went
-from 3,014 violations to none in seven passes, and global and detailed
-routing each spent about 21 minutes on pin access.
+The ``host_tx`` row is the earlier run with the platform's tracks, which was
+not repeated. The flow's macro placer put its two SRAM macros in the fixed
+die (it could align only 7 of the 376 pins of each macro with the routing
+tracks, which the router handled), and the router needed two rounds of
+antenna repair (eight diodes). Its final database has ``VDD!`` and
+``VDDARRAY!`` on ``VDD`` and ``VSS!`` on ``VSS``, with the Metal5 straps in
+place.
 
-The ``host_tx`` layout ran with the current constraints and ``syn/pdn.tcl``.
-The flow's macro placer put the two SRAM macros in the fixed die (it could
-align only 7 of the 376 pins of each macro with the routing tracks, which
-the router handled). Both macros have ``VDD!`` and ``VDDARRAY!`` on ``VDD``
-and ``VSS!`` on ``VSS`` in the final database, with the Metal5 straps in
-place. The worst setup path runs from the SRAM read data to the output port
-``m_tx_data``, and the worst hold path from a drop counter to its output
-port, where the -0.5 ns output delay leaves 0.03 ns at the fast corner. That
-is positive but short of the 0.2 ns margin the flow aims its hold repair at.
-The router needed two rounds of antenna repair (eight diodes) and ended with
-no violation. The check was run with the current ``pnr.sh`` after the flow,
-because the copy of the tree held an earlier version whose pattern for the
-router's violation count did not match.
+``host_rx`` fails on hold at both corners, at the data inputs of an SRAM
+macro, as described below. Every other unit passes every check, but the
+margins at the fast corner are thin. The worst hold path of ``mac`` runs from
+``tx.tx_cpl_epoch[2]`` to its output port and meets the 0.5 ns output hold
+with less than a picosecond to spare. The worst setup path of each unit is
+a crossing inside the 8 ns bound, or starts at an input port or at the read
+data of an SRAM macro.
+
+Hold after routing
+~~~~~~~~~~~~~~~~~~
+
+The flow repairs hold after clock tree synthesis and again after global
+routing, each time against parasitics that it estimates from the placement or
+the global routes with the platform's wire RC. It does not repair after
+detailed routing. For long clock nets the estimate runs well above what
+OpenRCX extracts from the routed wires. On one net of the ``host_rx`` register
+tree, 733 um on Metal2 and Metal3, OpenRCX finds 802 ohm, while the
+platform's 2.49 ohm/um for clock wires gives 1.8 kohm. Between two registers
+of the same tree the error largely cancels, but it shows in full wherever
+launch and capture clocks take different routes.
+
+Output ports are the first case. The minimum output delay of -0.5 ns is
+checked against the ideal clock at the port, so only the launch clock has
+latency. In ``host_tx`` the clock of the drop counter arrives at 0.58 ns at
+the fast corner in the estimate after clock tree synthesis, and at 0.35 ns in
+the routed design, most of the difference on the root net from the ``clk``
+port and on the first level of the register tree. The repair saw 0.28 ns of
+hold slack on ``cnt_tx_drop_full[10]`` and left it alone, and the sign-off
+finds 0.03 ns. The worst fast-corner hold paths of ``dmtd``
+(``phase_valid[1]``), ``pcs`` (``cnt_loss_of_sync[3]``) and ``tod``
+(``tod[42]``) are of the same kind. Their slack is positive, as the
+requirement asks, but short of the 0.2 ns the repair aims at.
+
+The SRAM inputs are the second case. Clock tree synthesis gives the clock
+pins of the macros their own branch, a chain of delay buffers balanced
+against the register tree on the estimated parasitics. The macro needs its
+``A_DIN`` inputs held for about 0.96 ns after the clock at the slow corner
+when the data edge is sharp. On the routed ``host_rx`` netlist, the
+placement estimate has the register tree at 1.42 ns and the macro branch at
+1.06 ns at the slow corner, while the extracted parasitics put both at
+0.93 ns. The 0.36 ns of skew that the repair counted on is gone, and the path from ``g_port[1].queue.low_reg[8]`` through
+a multiplexer and a repeater to ``A_DIN[8]`` of the port 1 macro ends at
+-0.260 ns (slow) and -0.035 ns (fast), where the repair after global routing
+had left 0.20 ns.
 
 Gate-level checks
 -----------------
@@ -755,12 +878,11 @@ to the netlist, which has none, so that warning is switched off.
 What was not run
 ----------------
 
-Layout was run for the units in the table of layout results only. The other
-units and both whole tops were not laid out. On this machine, shared with
-other jobs, a unit of 5,000 cells took about 90 minutes through routing, most
-of it in pin access and detailed routing, so the remaining units (about
-177,000 cells) did not fit in the time available. ``make pnr`` was therefore
-never run over its whole list in one go.
+Layout was run for the units in the table of layout results only, and both
+whole tops were not laid out. ``servo``, ``ptp``, ``regs``, ``fault_mgr``,
+``port_sel`` and ``delay`` have no finished layout yet. ``make pnr`` has not
+been run over its whole list in one go, and with the ``host_rx`` hold failure
+it would stop there.
 
 ``make gate-sim`` was started but not finished. Verilator turned the netlist
 into 1,181 C++ files, because cocotb builds with ``--public-flat-rw``, which
