@@ -124,6 +124,10 @@ export CORE_MARGIN = 20
 # site and row grid (20.16, 22.68), which is also on these tracks.
 export MAKE_TRACKS = $(SQ_ROOT)/syn/make_tracks.tcl
 
+# The register file has 4,545 ports. At two tracks per pin they need a die
+# perimeter of 4,363 um, more than 35 % utilization gives it.
+SQ_UTILIZATION.regs := 27
+
 # Designs with SRAM macros get a fixed floorplan and the macro straps of
 # syn/pdn.tcl. Two macros of 685 x 385 um sit above each other.
 SQ_MACRO_DESIGNS := oc bc host_tx host_rx
@@ -134,5 +138,5 @@ ifneq ($(filter $(DESIGN),host_tx host_rx),)
   export DIE_AREA = 0 0 1100 1000
   export CORE_AREA = 20 20 1080 980
 else
-  export CORE_UTILIZATION = 35
+  export CORE_UTILIZATION = $(or $(SQ_UTILIZATION.$(DESIGN)),35)
 endif
