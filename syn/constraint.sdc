@@ -78,10 +78,19 @@ foreach port [all_inputs -no_clocks] {
   set_input_delay -max $io_max -clock $clock $port
   set_input_delay -min $io_min -clock $clock $port
 }
+# The layout flow repairs hold on estimated parasitics, which put the launch
+# clock up to 0.25 ns later than the routed design has it, while the capture
+# clock at a port is ideal. syn/pnr.sh sets SQ_OUTPUT_HOLD_GUARD so that the
+# flow aims that much more hold at the output ports. Sign-off reads this file
+# without it.
+set output_hold_guard 0.0
+if {[info exists ::env(SQ_OUTPUT_HOLD_GUARD)]} {
+  set output_hold_guard $::env(SQ_OUTPUT_HOLD_GUARD)
+}
 foreach port [all_outputs] {
   set clock [port_clock $port]
   set_output_delay -max $io_max -clock $clock $port
-  set_output_delay -min -$io_min -clock $clock $port
+  set_output_delay -min [expr {-$io_min - $output_hold_guard}] -clock $clock $port
 }
 
 set_driving_cell -lib_cell sg13g2_buf_4 -pin X [all_inputs -no_clocks]

@@ -7,8 +7,10 @@ design=${1:?usage: syn/pnr.sh UNIT}
 : "${FLOW_HOME:?FLOW_HOME must point at the OpenROAD flow}"
 export TMPDIR=/tmp
 
-flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG=syn/config.mk DESIGN="$design"
-  NUM_CORES="${NUM_CORES:-4}")
+# The flow gets 0.3 ns of extra hold at the output ports (see the SDC), the
+# sign-off does not.
+flow=(env SQ_OUTPUT_HOLD_GUARD=0.3 make -f "$FLOW_HOME/Makefile"
+  DESIGN_CONFIG=syn/config.mk DESIGN="$design" NUM_CORES="${NUM_CORES:-4}")
 fail() { echo "pnr.sh: $design: $*" >&2; exit 1; }
 
 start=$(date +%s)
@@ -41,7 +43,8 @@ drc=$(sed -n 's/.*Number of violations = \([0-9][0-9]*\).*/\1/p' "$logs/5_2_rout
 # routed nets and slack at both corners
 mkdir -p "$SQ_SIGNOFF_DIR"
 rm -f "$SQ_SIGNOFF"
-openroad -no_splash -exit syn/signoff.tcl >"$SQ_SIGNOFF_DIR/signoff.log" 2>&1 ||
+env -u SQ_OUTPUT_HOLD_GUARD openroad -no_splash -exit syn/signoff.tcl \
+    >"$SQ_SIGNOFF_DIR/signoff.log" 2>&1 ||
   { cat "$SQ_SIGNOFF_DIR/signoff.log" >&2; fail "sign-off step failed"; }
 [[ -s $SQ_SIGNOFF ]] || fail "$SQ_SIGNOFF missing"
 
