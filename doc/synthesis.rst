@@ -616,6 +616,9 @@ sets what a layout needs:
      - ``CORNERS = slow fast``
    * - hold
      - ``HOLD_SLACK_MARGIN`` 0.2 ns, the target of the flow's hold repair
+   * - output hold during the flow
+     - 0.3 ns above the 0.5 ns of the SDC (``SQ_OUTPUT_HOLD_GUARD``, set by
+       ``pnr.sh``, see hold after routing)
    * - power grid
      - ``syn/pdn.tcl`` for the host units and the tops, otherwise the
        platform's grid
@@ -708,7 +711,8 @@ Every row comes from ``NUM_CORES=2 syn/pnr.sh <unit>``, which is what
 ``make pnr PNR_UNITS=<unit>`` runs, with the routing tracks above. The runs
 went two or three at a time on a machine shared with other jobs, so the
 minutes vary with the load. Cells are the instances of the netlist that the
-run synthesized, and slack is in ns. ``pcs``, ``mac`` and ``dmtd`` were laid
+run synthesized, and slack is in ns. Every row was run before ``pnr.sh`` gave
+the flow its output hold guard (see below). ``pcs``, ``mac`` and ``dmtd`` were laid
 out from their RTL before the power-on reset of the crossing toggles.
 
 .. list-table::
@@ -770,6 +774,22 @@ out from their RTL before the power-on reset of the crossing toggles.
      - 2.517 / 2.862
      - 0.279 / 0.000
      - 40
+   * - ``ptp``
+     - 16,375
+     - 1,019 x 1,019
+     - 23,275 of 23,275
+     - 0
+     - 5.057 / 8.721
+     - 0.462 / 0.027
+     - 53
+   * - ``servo``
+     - 17,667
+     - 861 x 861
+     - 19,871 of 19,871
+     - 0
+     - 3.839 / 8.200
+     - 0.354 / -0.014
+     - 50
 
 The ``host_tx`` row is the earlier run with the platform's tracks, which was
 not repeated. The flow's macro placer put its two SRAM macros in the fixed
@@ -779,9 +799,11 @@ antenna repair (eight diodes). Its final database has ``VDD!`` and
 ``VDDARRAY!`` on ``VDD`` and ``VSS!`` on ``VSS``, with the Metal5 straps in
 place.
 
-``host_rx`` fails on hold at both corners, at the data inputs of an SRAM
-macro, as described below. Every other unit passes every check, but the
-margins at the fast corner are thin. The worst hold path of ``mac`` runs from
+Two units fail on hold, as described below. ``host_rx`` fails at both
+corners at the data inputs of an SRAM macro, and ``servo`` fails at the fast
+corner by 14 ps on the output port ``sts_setpoint[29]``. Every other unit
+passes every check, but the hold margins at the fast corner are thin, all of
+them on output ports. The worst hold path of ``mac`` runs from
 ``tx.tx_cpl_epoch[2]`` to its output port and meets the 0.5 ns output hold
 with less than a picosecond to spare. The worst setup path of each unit is
 a crossing inside the 8 ns bound, or starts at an input port or at the read
@@ -807,10 +829,10 @@ the fast corner in the estimate after clock tree synthesis, and at 0.35 ns in
 the routed design, most of the difference on the root net from the ``clk``
 port and on the first level of the register tree. The repair saw 0.28 ns of
 hold slack on ``cnt_tx_drop_full[10]`` and left it alone, and the sign-off
-finds 0.03 ns. The worst fast-corner hold paths of ``dmtd``
-(``phase_valid[1]``), ``pcs`` (``cnt_loss_of_sync[3]``) and ``tod``
-(``tod[42]``) are of the same kind. Their slack is positive, as the
-requirement asks, but short of the 0.2 ns the repair aims at.
+finds 0.03 ns. The worst fast-corner hold path of every other unit in the
+table but ``host_rx`` is of the same kind, for example ``phase_valid[1]`` in
+``dmtd``, ``cnt_loss_of_sync[3]`` in ``pcs`` and ``tod[42]`` in ``tod``. In
+``servo`` it ends 14 ps short.
 
 The SRAM inputs are the second case. Clock tree synthesis gives the clock
 pins of the macros their own branch, a chain of delay buffers balanced
@@ -819,10 +841,26 @@ against the register tree on the estimated parasitics. The macro needs its
 when the data edge is sharp. On the routed ``host_rx`` netlist, the
 placement estimate has the register tree at 1.42 ns and the macro branch at
 1.06 ns at the slow corner, while the extracted parasitics put both at
-0.93 ns. The 0.36 ns of skew that the repair counted on is gone, and the path from ``g_port[1].queue.low_reg[8]`` through
-a multiplexer and a repeater to ``A_DIN[8]`` of the port 1 macro ends at
--0.260 ns (slow) and -0.035 ns (fast), where the repair after global routing
-had left 0.20 ns.
+0.93 ns. The 0.36 ns of skew that the repair counted on is gone, and the
+path from ``g_port[1].queue.low_reg[8]`` through a multiplexer and a repeater
+to ``A_DIN[8]`` of the port 1 macro ends at -0.260 ns (slow) and -0.035 ns
+(fast), where the repair after global routing had left 0.20 ns.
+
+To cover the ports, ``pnr.sh`` runs the flow with
+``SQ_OUTPUT_HOLD_GUARD=0.3``, and ``syn/constraint.sdc`` then asks for 0.8 ns
+of hold at every output port instead of 0.5 ns. The sign-off step runs
+without the variable and checks the 0.5 ns of the requirement. The guard
+covers the 0.25 ns by which the estimate was off in ``host_tx``, with some
+room. No row of the table was run with it.
+
+The guard does nothing for the SRAM inputs of ``host_rx``. A
+``HOLD_SLACK_MARGIN`` of 0.7 ns for the host units was tried instead, and the
+run stopped in clock tree synthesis when the resizer reached its maximum
+buffer count (2,316 hold buffers, 5 % more area), because the repair stalled
+at 0.21 ns on the flops of the descriptor memories. Both cases would be
+cured by wire RC figures that agree with OpenRCX, or by a hold repair after
+detailed routing. The flow has neither, and correlating the RC needs runs
+over several designs that we have not made.
 
 Gate-level checks
 -----------------
@@ -879,10 +917,10 @@ What was not run
 ----------------
 
 Layout was run for the units in the table of layout results only, and both
-whole tops were not laid out. ``servo``, ``ptp``, ``regs``, ``fault_mgr``,
-``port_sel`` and ``delay`` have no finished layout yet. ``make pnr`` has not
-been run over its whole list in one go, and with the ``host_rx`` hold failure
-it would stop there.
+whole tops were not laid out. ``regs``, ``fault_mgr``, ``port_sel`` and
+``delay`` have no finished layout, and ``servo`` has none with the output
+hold guard. ``make pnr`` has not been run over its whole list in one go, and
+with the hold failures above it would stop at ``host_rx``.
 
 ``make gate-sim`` was started but not finished. Verilator turned the netlist
 into 1,181 C++ files, because cocotb builds with ``--public-flat-rw``, which
