@@ -604,9 +604,10 @@ sets what a layout needs:
      - value
    * - floorplan
      - ``CORE_UTILIZATION`` 35 % with ``CORE_MARGIN`` 20 um for the power
-       ring, so even the smallest unit gets a core well over 100 um. The host
-       units get a fixed die of 1,100 x 1,000 um instead, for their two
-       685 x 385 um macros
+       ring, so even the smallest unit gets a core well over 100 um. The
+       register file gets 27 %, because its 4,545 ports need a die perimeter of
+       at least 4,363 um at two tracks per pin. The host units get a fixed
+       die of 1,100 x 1,000 um instead, for their two 685 x 385 um macros
    * - placement density
      - ``PLACE_DENSITY`` 0.60
    * - routing tracks
