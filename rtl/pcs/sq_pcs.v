@@ -33,16 +33,16 @@ module sq_pcs #(
     output wire [ 4:0] sts_bitslide,
     output wire        sts_an_complete,
     output wire [15:0] sts_an_partner,
-    output reg  [31:0] cnt_code_err,
-    output reg  [31:0] cnt_disp_err,
-    output reg  [31:0] cnt_loss_of_sync,
-    output reg         evt_link_down,
-    output reg         evt_link_up,
-    output reg         evt_loss_of_sync,
+    output wire [31:0] cnt_code_err,
+    output wire [31:0] cnt_disp_err,
+    output wire [31:0] cnt_loss_of_sync,
+    output wire        evt_link_down,
+    output wire        evt_link_up,
+    output wire        evt_loss_of_sync,
     output wire        evt_remote_fault,
     output wire [31:0] evt_remote_fault_data,
-    output reg         evt_slide_change,
-    output reg  [31:0] evt_slide_change_data
+    output wire        evt_slide_change,
+    output wire [31:0] evt_slide_change_data
 );
 
   `include "sq_defs.vh"
@@ -79,7 +79,7 @@ module sq_pcs #(
 
   wire        xmit_data;
   wire        xmit_config;
-  wire [15:0] tx_config_reg;
+  wire [15:0] tx_config;
   wire        an_link_ok;
   wire        an_complete;
   wire [15:0] an_partner;
@@ -99,7 +99,7 @@ module sq_pcs #(
       .txd           (txd),
       .xmit_data     (xmit_data),
       .xmit_config   (xmit_config),
-      .tx_config_reg (tx_config_reg),
+      .tx_config     (tx_config),
       .serdes_tx_data(serdes_tx_data)
   );
 
@@ -119,7 +119,7 @@ module sq_pcs #(
       .rx_invalid      (ref_invalid),
       .xmit_data       (xmit_data),
       .xmit_config     (xmit_config),
-      .tx_config       (tx_config_reg),
+      .tx_config       (tx_config),
       .an_complete     (an_complete),
       .link_ok         (an_link_ok),
       .partner_ability (an_partner),
@@ -281,6 +281,11 @@ module sq_pcs #(
   reg [SQ_SLIDE_W-1:0] last_slide_reg;
   reg link_up_reg;
   reg invalid_reg;
+  reg evt_link_down_reg;
+  reg evt_link_up_reg;
+  reg evt_loss_of_sync_reg;
+  reg evt_slide_change_reg;
+  reg [31:0] evt_slide_change_data_reg;
 
   wire update = summary_valid && alive_ref;
   wire alive_fall = alive_ref_reg && !alive_ref;
@@ -289,21 +294,21 @@ module sq_pcs #(
 
   always @(posedge clk_ref) begin
     if (rst_ref) begin
-      alive_ref_reg         <= 1'b0;
-      sync_reg              <= 1'b0;
-      slide_reg             <= {SQ_SLIDE_W{1'b0}};
-      last_slide_reg        <= {SQ_SLIDE_W{1'b0}};
-      snap_word_reg         <= 16'd0;
-      snap_ability_reg      <= 1'b0;
-      snap_ack_reg          <= 1'b0;
-      snap_idle_reg         <= 1'b0;
-      invalid_reg           <= 1'b0;
-      link_up_reg           <= 1'b0;
-      evt_link_down         <= 1'b0;
-      evt_link_up           <= 1'b0;
-      evt_loss_of_sync      <= 1'b0;
-      evt_slide_change      <= 1'b0;
-      evt_slide_change_data <= 32'd0;
+      alive_ref_reg             <= 1'b0;
+      sync_reg                  <= 1'b0;
+      slide_reg                 <= {SQ_SLIDE_W{1'b0}};
+      last_slide_reg            <= {SQ_SLIDE_W{1'b0}};
+      snap_word_reg             <= 16'd0;
+      snap_ability_reg          <= 1'b0;
+      snap_ack_reg              <= 1'b0;
+      snap_idle_reg             <= 1'b0;
+      invalid_reg               <= 1'b0;
+      link_up_reg               <= 1'b0;
+      evt_link_down_reg         <= 1'b0;
+      evt_link_up_reg           <= 1'b0;
+      evt_loss_of_sync_reg      <= 1'b0;
+      evt_slide_change_reg      <= 1'b0;
+      evt_slide_change_data_reg <= 32'd0;
     end else begin
       alive_ref_reg <= alive_ref;
       sync_reg      <= sync_next;
@@ -321,50 +326,66 @@ module sq_pcs #(
         snap_idle_reg    <= dst_idle;
       end
 
-      evt_slide_change <= 1'b0;
+      evt_slide_change_reg <= 1'b0;
       if (sync_next && !sync_reg) begin
         last_slide_reg <= update ? dst_slide : slide_reg;
         if ((update ? dst_slide : slide_reg) != last_slide_reg) begin
-          evt_slide_change      <= 1'b1;
-          evt_slide_change_data <= {19'd0, last_slide_reg, 3'd0, update ? dst_slide : slide_reg};
+          evt_slide_change_reg <= 1'b1;
+          evt_slide_change_data_reg <= {
+            19'd0, last_slide_reg, 3'd0, update ? dst_slide : slide_reg
+          };
         end
       end
 
       link_up_reg <= link_up_next;
-      evt_link_up <= link_up_next && !link_up_reg;
-      evt_link_down <= !link_up_next && link_up_reg;
-      evt_loss_of_sync <= (summary_valid && dst_loss != {DELTA_W{1'b0}}) || (alive_fall && sync_reg);
+      evt_link_up_reg <= link_up_next && !link_up_reg;
+      evt_link_down_reg <= !link_up_next && link_up_reg;
+      evt_loss_of_sync_reg <= (summary_valid && dst_loss != {DELTA_W{1'b0}}) || (alive_fall && sync_reg);
     end
   end
 
-  assign ref_sync        = sync_reg;
-  assign ref_invalid     = invalid_reg;
-  assign sts_sync        = sync_reg;
-  assign sts_bitslide    = slide_reg;
-  assign sts_link_up     = link_up_reg;
-  assign sts_an_complete = an_complete && sync_reg;
-  assign sts_an_partner  = an_partner;
+  assign ref_sync              = sync_reg;
+  assign ref_invalid           = invalid_reg;
+  assign sts_sync              = sync_reg;
+  assign sts_bitslide          = slide_reg;
+  assign sts_link_up           = link_up_reg;
+  assign sts_an_complete       = an_complete && sync_reg;
+  assign sts_an_partner        = an_partner;
+
+  assign evt_link_down         = evt_link_down_reg;
+  assign evt_link_up           = evt_link_up_reg;
+  assign evt_loss_of_sync      = evt_loss_of_sync_reg;
+  assign evt_slide_change      = evt_slide_change_reg;
+  assign evt_slide_change_data = evt_slide_change_data_reg;
 
   // ---------------------------------------------------------------------------
   // counters
+
+  reg [31:0] cnt_code_err_reg;
+  reg [31:0] cnt_disp_err_reg;
+  reg [31:0] cnt_loss_of_sync_reg;
 
   wire [DELTA_W:0] loss_inc = {1'b0, summary_valid ? dst_loss : {DELTA_W{1'b0}}} +
                               {{DELTA_W{1'b0}}, alive_fall && sync_reg};
 
   always @(posedge clk_ref) begin
     if (rst_ref) begin
-      cnt_code_err     <= 32'd0;
-      cnt_disp_err     <= 32'd0;
-      cnt_loss_of_sync <= 32'd0;
+      cnt_code_err_reg     <= 32'd0;
+      cnt_disp_err_reg     <= 32'd0;
+      cnt_loss_of_sync_reg <= 32'd0;
     end else begin
-      cnt_code_err <= count_add(
-          cnt_clear ? 32'd0 : cnt_code_err, {1'b0, summary_valid ? dst_code : {DELTA_W{1'b0}}}
+      cnt_code_err_reg <= count_add(
+          cnt_clear ? 32'd0 : cnt_code_err_reg, {1'b0, summary_valid ? dst_code : {DELTA_W{1'b0}}}
       );
-      cnt_disp_err <= count_add(
-          cnt_clear ? 32'd0 : cnt_disp_err, {1'b0, summary_valid ? dst_disp : {DELTA_W{1'b0}}}
+      cnt_disp_err_reg <= count_add(
+          cnt_clear ? 32'd0 : cnt_disp_err_reg, {1'b0, summary_valid ? dst_disp : {DELTA_W{1'b0}}}
       );
-      cnt_loss_of_sync <= count_add(cnt_clear ? 32'd0 : cnt_loss_of_sync, loss_inc);
+      cnt_loss_of_sync_reg <= count_add(cnt_clear ? 32'd0 : cnt_loss_of_sync_reg, loss_inc);
     end
   end
+
+  assign cnt_code_err     = cnt_code_err_reg;
+  assign cnt_disp_err     = cnt_disp_err_reg;
+  assign cnt_loss_of_sync = cnt_loss_of_sync_reg;
 
 endmodule

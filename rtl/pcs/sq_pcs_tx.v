@@ -12,7 +12,7 @@ module sq_pcs_tx (
     input  wire [15:0] txd,
     input  wire        xmit_data,
     input  wire        xmit_config,
-    input  wire [15:0] tx_config_reg,
+    input  wire [15:0] tx_config,
     output wire [19:0] serdes_tx_data
 );
 
@@ -126,7 +126,7 @@ module sq_pcs_tx (
       state_next = TX_IDLE;
     end else if (xmit_config_reg) begin
       group1     = {1'b0, config_c2_reg ? D2_2 : D21_5};
-      hold_next  = tx_config_reg;
+      hold_next  = tx_config;
       c2_next    = !config_c2_reg;
       state_next = TX_CONFIG_B;
     end else if (!xmit_data_reg ||

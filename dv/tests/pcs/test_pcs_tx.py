@@ -15,7 +15,7 @@ class TxModel:
     """Clause 36 transmit process, one code group at a time.
 
     Ordered sets of more than one group start at even positions (lane 0).
-    The /C/ word is the tx_config_reg value seen when the set starts.
+    The /C/ word is the tx_config value seen when the set starts.
     """
 
     def __init__(self):
@@ -106,7 +106,7 @@ async def start(dut):
     dut.txd.value = 0
     dut.xmit_data.value = 0
     dut.xmit_config.value = 1
-    dut.tx_config_reg.value = 0
+    dut.tx_config.value = 0
     for _ in range(3):
         await FallingEdge(dut.clk)
 
@@ -128,8 +128,8 @@ async def run(dut, stim, tail=4):
     dut.rst.value = 0
     for i, s in enumerate(stim):
         apply(dut, s)
-        # tx_config_reg reaches stage 2 one cycle after the other inputs
-        dut.tx_config_reg.value = stim[i]["cfg"]
+        # tx_config reaches stage 2 one cycle after the other inputs
+        dut.tx_config.value = stim[i]["cfg"]
         await FallingEdge(dut.clk)
         outputs.append(int(dut.serdes_tx_data.value))
     return outputs, stim
@@ -300,7 +300,7 @@ async def tx_idle_in_reset(dut):
     the release carry on from its negative disparity."""
     cocotb.start_soon(Clock(dut.clk, 16, unit="ns").start())
     dut.rst.value = 1
-    dut.tx_config_reg.value = 0
+    dut.tx_config.value = 0
     apply(dut, idle_stim("CONFIG"))
     await RisingEdge(dut.clk)
     await FallingEdge(dut.clk)
