@@ -72,7 +72,10 @@ module sq_mac #(
     output wire        evt_ts_mismatch
 );
 
-  localparam integer ENTRY_W = 33;
+  `include "sq_defs.vh"
+
+  // RX FIFO entry {first, last, status, keep, data, sfd_num, sfd_lane, slide}
+  localparam integer ENTRY_W = 2 + SQ_RX_STATUS_W + 2 + 16 + SQ_SFD_NUM_W + 1 + SQ_SLIDE_W;
   localparam integer FIFO_ADDR_W = 4;
 
   wire               fifo_wr_valid;

@@ -47,15 +47,21 @@ module sq_mac_rx_ts #(
   `include "sq_defs.vh"
 
   // FIFO entry {first, last, status, keep, data, sfd_num, sfd_lane, slide}
-  localparam integer ENTRY_W = 33;
-  localparam integer ENTRY_FIRST = 32;
-  localparam integer ENTRY_LAST = 31;
-  localparam integer ENTRY_STATUS_LSB = 27;
-  localparam integer ENTRY_KEEP_LSB = 25;
-  localparam integer ENTRY_DATA_LSB = 9;
-  localparam integer ENTRY_NUM_LSB = 6;
-  localparam integer ENTRY_LANE = 5;
+  localparam integer DATA_W = 16;
+  localparam integer KEEP_W = 2;
   localparam integer ENTRY_SLIDE_LSB = 0;
+  localparam integer ENTRY_LANE = ENTRY_SLIDE_LSB + SQ_SLIDE_W;
+  localparam integer ENTRY_NUM_LSB = ENTRY_LANE + 1;
+  localparam integer ENTRY_DATA_LSB = ENTRY_NUM_LSB + SQ_SFD_NUM_W;
+  localparam integer ENTRY_KEEP_LSB = ENTRY_DATA_LSB + DATA_W;
+  localparam integer ENTRY_STATUS_LSB = ENTRY_KEEP_LSB + KEEP_W;
+  localparam integer ENTRY_LAST = ENTRY_STATUS_LSB + SQ_RX_STATUS_W;
+  localparam integer ENTRY_FIRST = ENTRY_LAST + 1;
+  localparam integer ENTRY_W = ENTRY_FIRST + 1;
+
+  // closing word of a cut-off frame, one octet with a code error
+  localparam [SQ_RX_STATUS_W-1:0] CUT_STATUS = {{(SQ_RX_STATUS_W - 1) {1'b0}}, 1'b1} << SQ_RX_STATUS_CODE;
+  localparam [KEEP_W-1:0] CUT_KEEP = 2'b01;
 
   // queue entry {phase_valid, phase, epoch, time of day}
   localparam integer QUEUE_DEPTH = 4;
@@ -223,7 +229,7 @@ module sq_mac_rx_ts #(
   assign terminate = !fifo_rd_active && in_frame_reg;
   assign in_valid = fifo_rd_valid || terminate;
   assign in_word = fifo_rd_valid ? fifo_rd_data :
-      {1'b0, 1'b1, 4'b0010, 2'b01, 16'h0000, {(ENTRY_DATA_LSB) {1'b0}}};
+      {1'b0, 1'b1, CUT_STATUS, CUT_KEEP, {DATA_W{1'b0}}, {(ENTRY_DATA_LSB) {1'b0}}};
   assign fifo_rd_ready = !rst;
 
   always @(posedge clk) begin
@@ -247,7 +253,7 @@ module sq_mac_rx_ts #(
   // queue lookup
   assign bind_first = delay2_valid_reg && delay2_word_reg[ENTRY_FIRST];
   assign bind_last = delay2_word_reg[ENTRY_LAST];
-  assign bind_keep = delay2_word_reg[ENTRY_KEEP_LSB+:2];
+  assign bind_keep = delay2_word_reg[ENTRY_KEEP_LSB+:KEEP_W];
   assign bind_num = delay2_word_reg[ENTRY_NUM_LSB+:SQ_SFD_NUM_W];
   assign bind_lane = delay2_word_reg[ENTRY_LANE];
   assign bind_slide = delay2_word_reg[ENTRY_SLIDE_LSB+:SQ_SLIDE_W];
@@ -370,8 +376,8 @@ module sq_mac_rx_ts #(
       s1_first_reg  <= bind_first;
       s1_last_reg   <= delay2_valid_reg && bind_last;
       s1_keep_reg   <= bind_keep;
-      s1_data_reg   <= delay2_word_reg[ENTRY_DATA_LSB+:16];
-      s1_status_reg <= delay2_word_reg[ENTRY_STATUS_LSB+:4];
+      s1_data_reg   <= delay2_word_reg[ENTRY_DATA_LSB+:DATA_W];
+      s1_status_reg <= delay2_word_reg[ENTRY_STATUS_LSB+:SQ_RX_STATUS_W];
       if (bind_last) begin
         s1_status_reg[SQ_RX_STATUS_RUNT] <= runt;
         s1_status_reg[SQ_RX_STATUS_LONG] <= too_long;
