@@ -1,4 +1,6 @@
 // One MAC port: TX on clk_ref, RX on clk_rx, and the crossing between them
+`include "sq_widths.vh"
+
 module sq_mac #(
     parameter integer DMTD_LOG2N = 14
 ) (
@@ -9,14 +11,14 @@ module sq_mac #(
     input wire rst_rx,
     input wire por_rx,
 
-    input  wire        s_ptp_valid,
-    output wire        s_ptp_ready,
-    input  wire [15:0] s_ptp_data,
-    input  wire        s_ptp_first,
-    input  wire        s_ptp_last,
-    input  wire [ 1:0] s_ptp_keep,
-    input  wire        s_ptp_tag_valid,
-    input  wire [ 2:0] s_ptp_tag,
+    input  wire                 s_ptp_valid,
+    output wire                 s_ptp_ready,
+    input  wire [         15:0] s_ptp_data,
+    input  wire                 s_ptp_first,
+    input  wire                 s_ptp_last,
+    input  wire [          1:0] s_ptp_keep,
+    input  wire                 s_ptp_tag_valid,
+    input  wire [`SQ_TAG_W-1:0] s_ptp_tag,
 
     input  wire        s_host_valid,
     output wire        s_host_ready,
@@ -25,39 +27,39 @@ module sq_mac #(
     input  wire        s_host_last,
     input  wire [ 1:0] s_host_keep,
 
-    input wire        link_up,
-    input wire [93:0] tod,
-    input wire [ 3:0] tod_epoch,
+    input wire                   link_up,
+    input wire [   `SQ_TS_W-1:0] tod,
+    input wire [`SQ_EPOCH_W-1:0] tod_epoch,
 
     output wire [ 1:0] tx_en,
     output wire [ 1:0] tx_er,
     output wire [15:0] txd,
 
-    output wire        tx_cpl_valid,
-    output wire [ 2:0] tx_cpl_tag,
-    output wire        tx_cpl_abort,
-    output wire [93:0] tx_cpl_ts,
-    output wire [ 3:0] tx_cpl_epoch,
+    output wire                   tx_cpl_valid,
+    output wire [  `SQ_TAG_W-1:0] tx_cpl_tag,
+    output wire                   tx_cpl_abort,
+    output wire [   `SQ_TS_W-1:0] tx_cpl_ts,
+    output wire [`SQ_EPOCH_W-1:0] tx_cpl_epoch,
 
-    input wire [ 1:0] rx_dv,
-    input wire [ 1:0] rx_er,
-    input wire [15:0] rxd,
-    input wire [ 4:0] rx_bitslide,
-    input wire        rx_sync,
+    input wire [            1:0] rx_dv,
+    input wire [            1:0] rx_er,
+    input wire [           15:0] rxd,
+    input wire [`SQ_SLIDE_W-1:0] rx_bitslide,
+    input wire                   rx_sync,
 
     input wire [DMTD_LOG2N-1:0] dmtd_phase,
     input wire                  dmtd_phase_valid,
     input wire [          15:0] cfg_max_frame_len,
 
-    output wire        m_rx_valid,
-    output wire        m_rx_first,
-    output wire        m_rx_last,
-    output wire [15:0] m_rx_data,
-    output wire [ 1:0] m_rx_keep,
-    output wire [ 3:0] m_rx_status,
-    output wire [93:0] m_rx_ts,
-    output wire [ 3:0] m_rx_ts_epoch,
-    output wire        m_rx_ts_valid,
+    output wire                       m_rx_valid,
+    output wire                       m_rx_first,
+    output wire                       m_rx_last,
+    output wire [               15:0] m_rx_data,
+    output wire [                1:0] m_rx_keep,
+    output wire [`SQ_RX_STATUS_W-1:0] m_rx_status,
+    output wire [       `SQ_TS_W-1:0] m_rx_ts,
+    output wire [    `SQ_EPOCH_W-1:0] m_rx_ts_epoch,
+    output wire                       m_rx_ts_valid,
 
     input  wire        cnt_clear,
     output wire [31:0] cnt_tx_frames,

@@ -4,6 +4,8 @@
 // raw times wait in a four-entry queue numbered like the SFD events, and each
 // frame's first word out of the CDC FIFO takes the entry with its own number,
 // corrected for SFD latency, lane and bit-slide. No entry, no timestamp.
+`include "sq_widths.vh"
+
 module sq_mac_rx_ts #(
     parameter integer DMTD_LOG2N = 14
 ) (
@@ -17,21 +19,21 @@ module sq_mac_rx_ts #(
     input  wire [32:0] fifo_rd_data,
     input  wire        fifo_rd_active,
 
-    input wire [          93:0] tod,
-    input wire [           3:0] tod_epoch,
-    input wire [DMTD_LOG2N-1:0] dmtd_phase,
-    input wire                  dmtd_phase_valid,
-    input wire [          15:0] cfg_max_frame_len,
+    input wire [   `SQ_TS_W-1:0] tod,
+    input wire [`SQ_EPOCH_W-1:0] tod_epoch,
+    input wire [ DMTD_LOG2N-1:0] dmtd_phase,
+    input wire                   dmtd_phase_valid,
+    input wire [           15:0] cfg_max_frame_len,
 
-    output wire        m_rx_valid,
-    output wire        m_rx_first,
-    output wire        m_rx_last,
-    output wire [15:0] m_rx_data,
-    output wire [ 1:0] m_rx_keep,
-    output wire [ 3:0] m_rx_status,
-    output wire [93:0] m_rx_ts,
-    output wire [ 3:0] m_rx_ts_epoch,
-    output wire        m_rx_ts_valid,
+    output wire                       m_rx_valid,
+    output wire                       m_rx_first,
+    output wire                       m_rx_last,
+    output wire [               15:0] m_rx_data,
+    output wire [                1:0] m_rx_keep,
+    output wire [`SQ_RX_STATUS_W-1:0] m_rx_status,
+    output wire [       `SQ_TS_W-1:0] m_rx_ts,
+    output wire [    `SQ_EPOCH_W-1:0] m_rx_ts_epoch,
+    output wire                       m_rx_ts_valid,
 
     input  wire        cnt_clear,
     output wire [31:0] cnt_rx_frames,
