@@ -172,9 +172,6 @@ module sq_ptp_port #(
   wire [31:0] cnt_seq_gap;
   wire [31:0] cnt_dresp_drop;
   wire [31:0] cnt_tx_abort;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [2:0] sts_dresp_level;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   sq_pcs #(
       .LINK_TIMER_CYCLES(LINK_TIMER_CYCLES)
@@ -353,7 +350,7 @@ module sq_ptp_port #(
       .evt_seq_gap_data         (evt_seq_gap_data),
       .evt_dresp_queue_full     (evt_dresp_queue_full),
       .evt_delay_resp_lost      (evt_delay_resp_lost),
-      .sts_dresp_level          (sts_dresp_level),
+      .sts_dresp_level          (),
       .cnt_clear                (cnt_clear),
       .cnt_rx_ptp               (cnt_rx_ptp),
       .cnt_tx_ptp               (cnt_tx_ptp),
