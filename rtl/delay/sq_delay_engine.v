@@ -19,10 +19,6 @@ module sq_delay_engine #(
     input wire [            `SQ_TS_W-1:0] xr_slave_ts,
     input wire [         `SQ_EPOCH_W-1:0] xr_slave_epoch,
     input wire [            `SQ_TI_W-1:0] xr_correction,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // matching is done by the frame engine, the delay engine only sees pairs
-    input wire [                    15:0] xr_seq_id,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     input wire [NUM_PORTS*32-1:0] cfg_tx_delay_local,
     input wire [NUM_PORTS*32-1:0] cfg_rx_delay_local,

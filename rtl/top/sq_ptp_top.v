@@ -204,7 +204,6 @@ module sq_ptp_top #(
   wire [SQ_TS_W-1:0] xr_slave_ts;
   wire [SQ_EPOCH_W-1:0] xr_slave_epoch;
   wire [SQ_TI_W-1:0] xr_correction;
-  wire [15:0] xr_seq_id;
 
   wire off_valid;
   wire off_port;
@@ -630,7 +629,7 @@ module sq_ptp_top #(
       .m_xr_slave_ts   (xr_slave_ts),
       .m_xr_slave_epoch(xr_slave_epoch),
       .m_xr_correction (xr_correction),
-      .m_xr_seq_id     (xr_seq_id),
+      .m_xr_seq_id     (),
       .overflow        ()
   );
 
@@ -646,7 +645,6 @@ module sq_ptp_top #(
       .xr_slave_ts         (xr_slave_ts),
       .xr_slave_epoch      (xr_slave_epoch),
       .xr_correction       (xr_correction),
-      .xr_seq_id           (xr_seq_id),
       .cfg_tx_delay_local  (cfg_tx_delay_local),
       .cfg_rx_delay_local  (cfg_rx_delay_local),
       .cfg_tx_delay_peer   (cfg_tx_delay_peer),

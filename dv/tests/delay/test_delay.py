@@ -46,7 +46,6 @@ class Bench:
         d.xr_slave_ts.value = 0
         d.xr_slave_epoch.value = 0
         d.xr_correction.value = 0
-        d.xr_seq_id.value = 0
         d.clear_port.value = 0
         d.cfg_commit.value = 0
         d.cnt_clear.value = 0
@@ -138,7 +137,9 @@ class Bench:
         d.xr_slave_ts.value = (rec.slave.sec << 46) | (rec.slave.ns << 16) | rec.slave.frac
         d.xr_slave_epoch.value = rec.epoch
         d.xr_correction.value = rec.correction & ((1 << 64) - 1)
-        d.xr_seq_id.value = self.rng.randrange(1 << 16)
+        # The engine has no sequenceId input. The draw stays so that the
+        # records of a seed remain the same.
+        self.rng.randrange(1 << 16)
 
     async def send(self, recs, now=False):
         """Send records back to back, then check the outputs of all of them."""
