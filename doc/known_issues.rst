@@ -3,8 +3,8 @@ Known issues
 
 This list holds every missed target, failing check and feature not yet
 built, a line and a reason each. Tests listed in ``dv/known_failures.txt``
-run in ``make test`` and are reported without failing it. It is empty at
-present, because every test passes.
+run in ``make test`` and are reported without failing it. That list has no
+entry, because every test passed in its last run.
 
 Failing or incomplete checks
 ----------------------------
@@ -15,35 +15,48 @@ Failing or incomplete checks
    * - check
      - status and reason
    * - formal depth
-     - the MAC RX timestamp binding proof is bounded (40 cycles, 64 half
-       cycles for the task with both sampling edges), and it takes MAC RX and
-       the CDC FIFO as free inputs under the timing assumptions listed in
-       ``doc/formal.rst``. Every other task is a full proof
+     - the three MAC RX timestamp binding tasks are bounded (40 cycles, and
+       64 half cycles for the task with both sampling edges), and they take
+       MAC RX and the CDC FIFO as free inputs under the timing assumptions
+       listed in the formal proofs (MAC timestamp paths, Limits). The other
+       proof tasks are unbounded, and the rest are covers (``make formal``)
    * - power-up from random contents
-     - proved for the handshake only. The async FIFO, the event log and the
-       MAC proofs start from reset
+     - proved for the handshake, the pulse crossing and the async FIFO (the
+       three ``powerup`` tasks). The event log and the MAC proofs start from
+       reset. A solver's random start is always 0 or 1, so the proofs cannot
+       show that the toggles become known, and a two-state simulation cannot
+       show a missing ``rst_por``. Only ``make gate-reset`` shows both
    * - ``make synth``, ``make pnr``, ``make gate``
-     - not part of the test command, because a layout takes over an hour
+     - not part of the test command, because together they take several
+       hours
    * - mutants
      - 28 of the 30 rows are killed by their tests. M11 and M27 survive and
        are proved equivalent with eqy (``dv/mutants/known_survivors.txt``).
        ``make mutants`` fails on any other row that is not killed or could
        not run
-   * - cover points
-     - ``make coverage`` gives 98.1 % of the RTL's lines and 96.4 % of its
-       branches over ``make test`` with no exclusion, and 114 of the 121
-       cover point bins are hit. The seven not hit, each with its reason in
-       ``dv/coverage_known_misses.txt``, are a W1C clear of IRQ_STATUS.EVENT,
-       FAULT, LOG_OVERFLOW or STAGE_CHANGE in the cycle its condition sets
-       it, an RX timestamp in the first 16 ns of a second, a SLAVE port going
-       straight to PASSIVE, and ``CTRL.COMMIT`` written in the cycle of a PPS
-       tick
    * - CI time
      - ``.ci/run`` (``make lint test coverage elab formal mutants``) took
-       2,058 s (34 min) on a clean clone of an 8-core machine with an empty
-       HOME, while a synthesis ran on the same machine. That is over the
-       half-hour aim. The boundary clock tests (10 to 11 minutes each), the
-       RX binding proof ``late`` (651 s) and the mutant rows set most of it
+       2,019 s (34 min) on a clean clone of an 8-core machine with an empty
+       HOME, while layout runs used six of the cores. That is over the
+       half-hour aim. The boundary clock tests (up to 14 minutes each under
+       that load), the RX binding proof ``late`` (564 s) and the mutant rows
+       set most of it
+   * - stale-delay re-link test
+     - the case of ``top_oc_relink::test_oc_relink_stale_delay`` (a Sync
+       reaches the port in UNCALIBRATED or SLAVE before the first new delay
+       exchange) depends on the phase of the model's clocks. Moving the whole
+       clock grid by 80 fs (see the testbench start-up offset below) is
+       enough to lose it, and the test then fails on its own check that the
+       case happened. The test passes as it stands
+   * - testbench start-up offset
+     - at time zero the plant computes the first half period of
+       ``clk_ref`` and ``clk_dmtd`` from the DAC code before the DAC model's
+       power-up code of 32,768 reaches it, so the clock grid of an RTL run
+       sits 80 fs later than that of a netlist run. The same top-level test
+       then gives slightly different figures on RTL and on the netlist (PPS
+       mean 12.9 ps against 14.4 ps in ``test_oc_slave_lock`` before the
+       seconds rollover moved into its run). Starting the plant from code
+       32,768 is held back by the re-link test above
 
 Targets not yet met or not yet measured
 ---------------------------------------
@@ -53,31 +66,45 @@ Targets not yet met or not yet measured
 
    * - target
      - status
-   * - 62.5 MHz at the SG13G2 slow corner
-     - both tops meet 16 ns on a netlist estimate (worst slack 1.45 ns in
-       both, ``make synth``). Only the DDMTD and host TX units are laid
-       out (``syn/pnr.sh``), with no router violation and positive setup and
-       hold at both corners. The other ten units and the tops were not laid
-       out, so ``make pnr`` has not run over its whole list
-   * - hold margin of the host TX layout
-     - 0.03 ns at the fast corner, from a drop counter to its output port,
-       short of the 0.2 ns repair target
+   * - layout of every unit (``make pnr``)
+     - laid out unit by unit with ``syn/pnr.sh`` and ``NUM_CORES=2``. dmtd,
+       pcs, host_tx, tod, mac and ptp pass at both corners with every net
+       routed and no router violation (pcs, mac and dmtd from the RTL before
+       the power-on reset, host_tx on the platform's routing tracks).
+       host_rx fails hold at the data inputs of its SRAM macros (-0.260 ns
+       slow, -0.035 ns fast), and servo failed fast-corner hold by 0.014 ns
+       at an output port in a run without the output hold guard. regs,
+       fault_mgr, port_sel and delay have no finished layout, and no whole
+       top is laid out. So ``make pnr`` over its whole list fails. This is
+       the result of the second attempt at the layout
+   * - hold after layout
+     - the flow repairs hold after clock tree synthesis and global routing on
+       estimated parasitics, which put long clock nets up to about 0.5 ns
+       later than the routed and extracted design, and it does not repair
+       after detailed routing. Paths to output ports, whose capture clock is
+       ideal, end with 0 to 0.14 ns of fast-corner hold slack, short of the
+       0.2 ns repair target. ``syn/pnr.sh`` now asks the flow for 0.3 ns more
+       output hold than the sign-off checks, which no finished layout has
+       shown yet. At the SRAM data inputs of ``host_rx`` the skew that clock
+       tree synthesis built on the estimate is gone after routing, and hold
+       fails there. It needs wire RC that matches the extraction or a hold
+       repair after routing. A larger hold margin for the host units stopped
+       clock tree synthesis at its buffer limit
    * - layout run time
-     - a unit of 5,000 to 10,000 cells took about 85 minutes on the shared
-       machine, about 20 minutes of it per routing step in pin access
-   * - gate-level reset from X
-     - ``make gate-reset`` fails on the current RTL: 243 checks see unknown
-       control outputs after reset, the SerDes TX words among them. The
-       request and acknowledge toggles of the crossings have no reset value
-       (see crossings below), so Icarus carries X through them for ever,
-       although hardware lines them up in the power-up reset. The same check
-       passed on the netlist of the RTL before the crossing fix. A reset of the
-       toggles that is safe against every order of the two resets is not
-       designed yet
+     - with the routing tracks on the pitches of the tech LEF, 14 to 28
+       minutes for 5,000 cells, about 46 for 10,000 and 50 to 53 for 16,000
+       to 18,000, with ``NUM_CORES=2`` on a shared machine
+   * - 62.5 MHz on the whole tops
+     - both tops meet 16 ns on a pre-placement netlist estimate at the slow
+       corner (worst setup slack 1.26 ns OC, 1.08 ns BC, ``make synth``).
+       The tops are laid out only unit by unit, so no figure includes the
+       wires between units
    * - gate-level test
-     - the top-level test on a netlist (``make gate-sim``) did not finish its
-       Verilator build (1,181 C++ files, stopped after 40 minutes), so no
-       top-level test has run on a netlist
+     - ``make gate-sim`` runs ``test_oc_slave_lock`` and
+       ``test_oc_master_l2`` on the netlist of the OC test build, and both
+       pass. The BC top, the other top-level tests, timing and reset from X
+       are not covered at gate level (reset from X is ``make gate-reset``,
+       which passes)
    * - sequenceId wrap of the block's own messages
      - the block's own Sync and Delay_Req sequenceId counters never wrap in a
        top-level run, because 65,536 Syncs take 268 million cycles. The wrap
@@ -102,19 +129,21 @@ Limitations of the units
        auto-negotiation
    * - MAC
      - a gap of the source inside a PTP frame shows only as an abort and no
-       counter records it. The 8-cycle SFD guard after the FIFO becomes
-       active is not exercised by any test
+       counter records it
    * - MAC
      - SFD event numbers are 3 bits wide, so a frame that reached the RX
-       timestamp lookup eight or more SFD events late would alias. A 16-word CDC FIFO and a
-       preamble of several words should keep the lag well below that, but
-       this is an argument, and no proof covers a lag beyond six events, and no simulation
-       test makes a frame late at all (the case rests on the ``late`` proof)
+       timestamp lookup eight or more SFD events late would alias. A 16-word
+       CDC FIFO and a preamble of several words keep the lag well below that,
+       by argument only. The ``late`` proof covers a lag of up to six events.
+       A burst of empty frames at one SFD every two cycles, the densest rate
+       MAC RX takes, makes no frame late (``mac::rx_runt_burst``), so no
+       simulation makes a frame late and the case rests on the proof
    * - crossings
-     - the request and acknowledge toggles of ``sq_sync_handshake`` and the
-       toggle of ``sq_sync_pulse`` have no reset value, because no reset may
-       move them. A power-up with all resets asserted together lines them up
-       (proved from random contents by ``sq_sync_handshake:powerup``)
+     - the toggles of ``sq_sync_handshake`` and ``sq_sync_pulse`` and the
+       flush channels of ``sq_async_fifo`` are cleared only by the power-on
+       reset ``rst_por``, because a domain reset that moved them would make a
+       phantom transfer. A block whose ``rst_por`` is not applied by the
+       power-up rule of the interface specification has undefined crossings
    * - PTP frame engine
      - one-step masters are not supported (their Sync reports a lost
        Follow_Up), 802.1Q tags and IPv4 options send the frame to the host,
@@ -136,7 +165,7 @@ Limitations of the units
        threshold ahead can only be slewed, at the slew limit (0.2 ns per Sync
        interval in the test build). Re-lock then takes about the offset
        divided by the slew limit, 104.3 Sync intervals for 20 ns
-       (``top_oc_slave``, ``test_oc_relock_faults``). The sequencer does not
+       (``make test``, ``top_oc_slave``, ``test_oc_relock_faults``). The sequencer does not
        time out while the slew progresses, so the bound on reaching lock or
        holdover grows with the offset (fault manager description, Loss and
        timeouts)
@@ -144,9 +173,9 @@ Limitations of the units
      - a change of recovery port before the first lock, to a master behind
        the time already set from the first master, is slewed in the same way,
        because steps are forbidden after a change of recovery port while time
-       is valid. A 20 ns case did not lock within 400,000 cycles before the
-       time timeout learned to restart on slew progress, and it has not been
-       run at the top level since
+       is valid. No top-level test runs this case. A 20 ns case run before the
+       time timeout restarted on slew progress did not lock within 400,000
+       cycles
    * - port selection
      - a full foreign-master table drops a new master's Announce until an
        entry ages out. The flags sent as grandmaster come from the
@@ -156,6 +185,11 @@ Limitations of the units
        LOCKED. During acquisition the stage timeouts cover them
    * - RAM wrapper
      - the mapping onto SG13G2 macros (define ``SQ_SRAM_MACROS``) has been
-       through place and route in the host TX unit only
+       through place and route in the host units only, and ``host_rx`` fails
+       hold at the macro data inputs (see hold after layout)
    * - counters
-     - saturation at 2^32 - 1 is not tested
+     - the shared counter wrapper is tested to saturation at 2^WIDTH - 1
+       (``counter_32`` with its state preloaded, ``counter_8`` counted
+       through), and the PCS receive deltas at 255 (``pcs_top``). The PCS and
+       event-log 32-bit counters, which do not use the wrapper, are not
+       driven to 2^32 - 1

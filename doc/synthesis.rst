@@ -963,8 +963,10 @@ on a machine shared with other jobs (load 16 to 25 on 8 cores):
      - 18 minutes 45 seconds
 
 The netlist simulates about five times slower than the RTL, which runs the
-same tests at about 10,000 cycles/s in ``make test``. There the RTL gives a
-worst t4 error of 28.7 ps and a PPS error of 12.9 ps mean and 38.6 ps RMS,
+same tests at about 10,000 cycles/s in ``make test``. In the version of
+the slave test that the gate-level run used (its seconds rollover still after
+the accuracy run), the RTL gives a worst t4 error of 28.7 ps and a PPS error
+of 12.9 ps mean and 38.6 ps RMS,
 with the lock at the same cycle, and the frames of the master test are the
 same byte for byte. The small differences come from the testbench, not
 from the netlist. The plant computes the first half period of ``clk_ref``

@@ -910,8 +910,8 @@ the unit descriptions, and the fault manager's file also reads the
    * - 1588 port state transitions
      - ``sq_port_sel`` ``port_state``, every port
      - the 17 transitions of the state decision and of the events between runs
-     - 16 of 17 hit in the full run, not hit: slave_to_passive. Hit by
-       ``portsel_oc`` and ``portsel_bc`` (``slave_to_passive``)
+     - all 17 hit, slave_to_passive by ``portsel_oc`` and ``portsel_bc``
+       (``slave_to_passive``)
    * - 1588 port state faults
      - ``sq_port_sel`` ``port_state``, every port
      - entry to FAULTY and to DISABLED from any state
@@ -923,13 +923,12 @@ the unit descriptions, and the fault manager's file also reads the
    * - ``CTRL.COMMIT`` at a PPS tick
      - ``sq_regs``
      - one
-     - not hit in the full run, hit by ``regs_oc`` and ``regs_bc``
-       (``commit_in_tick_cycle``)
+     - hit by ``regs_oc`` and ``regs_bc`` (``commit_in_tick_cycle``)
    * - W1C clear with a new event on the same bit
      - ``sq_fault_mgr``
      - each of the six IRQ_STATUS bits of the fault manager
-     - 2 of 6 hit in the full run (ext_event_bit and pps_bit), all 6 hit by
-       ``fault_mgr_oc`` and ``fault_mgr_bc`` (``irq_w1c_meets_condition``)
+     - all 6 hit, four of them only by ``fault_mgr_oc`` and ``fault_mgr_bc``
+       (``irq_w1c_meets_condition``)
    * - counter clear with an increment
      - ``sq_event_log``
      - one
@@ -961,7 +960,7 @@ the unit descriptions, and the fault manager's file also reads the
    * - nanosecond rollover during a capture
      - ``sq_mac``
      - a TX and an RX timestamp in the first 16 ns of a second
-     - 1 of 2 hit in the full run, not hit: rx_capture. Hit by ``mac``
+     - both hit, rx_capture by ``mac``
        (``rx_timestamp_first_ns_of_second``)
    * - master switch with a different UTC offset
      - ``sq_ptp_top``
@@ -975,13 +974,9 @@ the unit descriptions, and the fault manager's file also reads the
 Results
 ~~~~~~~
 
-The line and branch figures come from one ``make test JOBS=3`` followed by
-``make coverage`` on the shared 8-core machine, over the 33 builds that the
-suite held then (30 unit and model builds and three top-level builds). All
-33 passed. The run took 390 s, with the unit builds already compiled and the
-top-level builds compiled from scratch. No line or branch is excluded. The
-suite now has 46 builds, and the figures below have not been measured again
-over all of them.
+The line and branch figures come from the ``make test`` and ``make coverage``
+of one ``.ci/run`` on a clean clone, over all 49 builds of the suite, every
+one of which passed. No line or branch is excluded.
 
 Coverage costs build time rather than simulation time. Built from scratch
 side by side under the same load, ``top_oc_master`` took 286 s with coverage
@@ -998,23 +993,23 @@ noise of the shared machine.
      - branches hit
      - branch coverage
    * - ``rtl/common``
-     - 162 of 162
+     - 158 of 158
      - 100.0 %
-     - 60 of 60
+     - 56 of 56
      - 100.0 %
    * - ``rtl/ctrl``
-     - 573 of 575
+     - 619 of 621
      - 99.7 %
      - 180 of 184
      - 97.8 %
    * - ``rtl/delay``
-     - 575 of 579
-     - 99.3 %
-     - 136 of 138
+     - 644 of 648
+     - 99.4 %
+     - 142 of 144
      - 98.6 %
    * - ``rtl/dmtd``
-     - 150 of 153
-     - 98.0 %
+     - 153 of 153
+     - 100.0 %
      - 48 of 48
      - 100.0 %
    * - ``rtl/host``
@@ -1023,51 +1018,48 @@ noise of the shared machine.
      - 71 of 72
      - 98.6 %
    * - ``rtl/mac``
-     - 604 of 627
-     - 96.3 %
-     - 156 of 166
-     - 94.0 %
+     - 597 of 618
+     - 96.6 %
+     - 152 of 162
+     - 93.8 %
    * - ``rtl/pcs``
-     - 696 of 718
-     - 96.9 %
-     - 184 of 194
-     - 94.8 %
+     - 700 of 719
+     - 97.4 %
+     - 188 of 196
+     - 95.9 %
    * - ``rtl/ptp``
-     - 436 of 437
-     - 99.8 %
+     - 437 of 437
+     - 100.0 %
      - 150 of 150
      - 100.0 %
    * - ``rtl/regs``
-     - 285 of 286
+     - 295 of 296
      - 99.7 %
-     - 29 of 30
-     - 96.7 %
+     - 33 of 34
+     - 97.1 %
    * - ``rtl/servo``
-     - 516 of 534
-     - 96.6 %
-     - 163 of 180
-     - 90.6 %
+     - 536 of 548
+     - 97.8 %
+     - 169 of 184
+     - 91.8 %
    * - ``rtl/tod``
-     - 155 of 161
+     - 156 of 162
      - 96.3 %
      - 90 of 92
      - 97.8 %
    * - ``rtl/top``
-     - 24 of 24
+     - 30 of 30
      - 100.0 %
      - 6 of 6
      - 100.0 %
    * - **total**
-     - 4316 of 4400
-     - 98.1 %
-     - 1273 of 1320
-     - 96.4 %
+     - 4465 of 4534
+     - 98.5 %
+     - 1285 of 1328
+     - 96.8 %
 
-114 of the 121 cover point bins are hit. The seven that are not are named in
-the cover point table. Each of them is hit by a unit test added after this
-run (``fault_mgr_oc``, ``fault_mgr_bc``, ``regs_oc``, ``regs_bc``, ``mac``,
-``portsel_oc`` and ``portsel_bc``), so ``dv/coverage_known_misses.txt`` is
-empty and the next ``make test coverage`` must hit all 121.
+All 121 cover point bins are hit, so ``dv/coverage_known_misses.txt`` is
+empty.
 
 Diagnostic switch
 -----------------

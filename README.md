@@ -1,4 +1,4 @@
-# Shangqiu-PTP
+# Shangqiu-PTP, release 1.0
 
 Shangqiu-PTP is a time-transfer and servo subsystem for one or two 1000BASE-X
 ports, written in Verilog-2005. It runs the IEEE 1588-2019 protocol in
@@ -6,28 +6,90 @@ hardware, measures the phase of the recovered clock with a dual-mixer time
 difference (DDMTD) detector, and steers a VCXO through SPI DACs so that the
 reference clock, the time of day and the PPS output follow the link master.
 The ordinary clock (one port) and the boundary clock (two ports) are built
-from one source.
+from one source. The `ID` register reads 0x53510100, which is block
+identifier 0x5351 and release 1.0.
+
+The hierarchy, with the instance name, the module and the top-level ports
+of each unit:
 
 ```
-            +--------------------------- sq_ptp_top ----------------------------+
- SerDes p <=|=> PCS <=> MAC ==CDC==> binder ==> PTP frame engine p ==> host RX ==|==> m_axis
-            |           ^  \___ TX timestamps      |  t1..t4                     |
-            |   bit-slide, sync   RX timestamps <- DDMTD phase                   |
- s_axis  ==>|==> host TX FIFO ==> MAC TX          v                              |
-            |                               delay engine --> offset, delay       |
- clk_ref,   |  DDMTD (clk_dmtd) --> tags --> servos: helper, main, time ---------|--> SPI DACs
- clk_rx[p]->|                                  ^                                 |
-            |  port selection (BMCA) --> recovery port    fault manager, event log|--> irq
-            |  time of day --> PPS, timestamps, event capture                    |--> pps_out
- APB      <=|=> registers (shadowed, committed at a PPS tick)                    |
-            +--------------------------------------------------------------------+
+sq_ptp_top
+ +-- g_port[p].u_port   sq_ptp_port      one per port
+ |    +-- u_pcs         sq_pcs           <=> serdes_tx_data, serdes_rx_data, serdes_rx_bitslip
+ |    +-- u_mac         sq_mac
+ |    +-- u_engine      sq_ptp_engine
+ +-- u_host_tx          sq_host_tx       <== s_axis_*
+ +-- u_host_rx          sq_host_rx       ==> m_axis_*
+ +-- u_tod              sq_tod           ==> pps_out, <== ext_event_in
+ +-- u_xr_arbiter       sq_xr_arbiter
+ +-- u_delay            sq_delay_engine
+ +-- u_dmtd             sq_dmtd          <== clk_ref, clk_rx, clk_dmtd
+ +-- u_servo            sq_servo         ==> main_dac_*, helper_dac_*
+ +-- u_port_sel         sq_port_sel
+ +-- u_fault            sq_fault_mgr     ==> irq
+ +-- u_regs             sq_regs          <=> s_apb_*
 ```
+
+The path that recovers time, for the recovery port p:
+
+```
+ serdes_rx_data[p] --> u_pcs --GMII RX, bit-slide--> u_mac --RX frames, timestamps--> u_engine
+                                                       ^                                |
+                                                       | DDMTD phase                    | exchange records
+                                                       |                                v
+ clk_ref, clk_rx[p], clk_dmtd ----------------------> u_dmtd                      u_xr_arbiter
+                                                       |                                |
+                                                       | tags, phase                    v
+                                                       v              offset
+           main_dac_*, helper_dac_* <------------- u_servo <-------------------------- u_delay
+                                                    |    ^                              |
+                                               step |    | stage, loop modes            | coarse set
+                                                    |    |                              v
+                                                    +----|------------------------> u_tod --> pps_out
+                                                         |
+                        u_port_sel --recovery port--> u_fault
+```
+
+The other connections between the units:
+
+| from | to | what |
+| --- | --- | --- |
+| `u_engine` of each port | `u_mac` of the port | PTP frames with their TX tags |
+| `u_mac` of each port | `u_engine` of the port | TX completions (timestamp or abort) |
+| `u_mac` of each port | `u_pcs` of the port | GMII TX lanes, sent on `serdes_tx_data[p]` |
+| `u_host_tx` | `u_mac` of each port | host TX frames |
+| `u_mac` of each port | `u_host_rx` | RX frames with their status |
+| `u_engine` of each port | `u_host_rx` | the decision to keep or drop each RX frame |
+| `u_engine` of each port | `u_port_sel` | Announce records, Sync seen and Sync pairs by source |
+| `u_port_sel` | `u_engine` of each port | port state, parent port identity, the dataset to announce |
+| `u_port_sel` | `u_delay` | clear of a port's stored delay and windows |
+| `u_port_sel` | `u_fault` | recovery port and master loss, master and UTC offset changes |
+| `u_fault` | `u_port_sel` | locked |
+| `u_fault` | `u_servo` | stage, loop modes, engage pulses, holdover, step permission |
+| `u_fault` | `u_tod` | walk to the edge grid |
+| `u_servo` | `u_fault` | loop errors, saturation, frequency memory valid, slew progress |
+| `u_dmtd` | `u_fault` | channel lost, glitch |
+| `u_delay` | `u_servo`, `u_fault` | offset, outlier flag, delay events |
+| `u_tod` | `u_mac`, `u_delay`, `u_fault`, `u_regs` | time of day and step epoch |
+| `u_regs` | every unit | active configuration |
+| `u_regs` | `u_tod` | host set and step |
+| `u_regs` | `u_fault` | event log pop, W1C of the interrupt status |
+| every unit | `u_fault` | its events |
+| every unit | `u_regs` | status and counters |
+
+Every unit runs on `clk_ref` except the receive side of each PCS and MAC
+(`clk_rx[p]`) and the DDMTD samplers (`clk_dmtd`). The receive crossing, with
+its CDC FIFO and the binder that pairs each frame with its RX timestamp, is
+inside `u_mac`.
 
 ## Features
 
+Each item is done by the RTL and checked by a test of `make test`.
+
 - 1000BASE-X PCS with 8b/10b, comma alignment by SerDes bit-slip with the
   bit-slide reported, Clause 36 synchronization and receive state machines,
-  Clause 37 auto-negotiation and error counters.
+  Clause 37 auto-negotiation and error counters. The transmitter sends
+  idle while its domain is in reset.
 - MAC with a 16-bit datapath, CRC-32, padding, a frame-level TX arbiter, RX
   statistics, and TX and RX timestamps at the SFD. RX timestamps use the
   DDMTD phase and the bit-slide for sub-cycle precision and are bound to
@@ -46,12 +108,14 @@ from one source.
   sequencer that locks from a cold start in one pass, lock detectors and an
   event log with interrupts.
 - APB registers with double-buffered configuration, a sticky status bit for
-  a refused host time set or step, and a generated C header
-  (`sw/sq_ptp_regs.h`), and AXI4-Stream host streams with store-and-forward
-  FIFOs.
+  a refused host time set or step, and a C header (`sw/sq_ptp_regs.h`)
+  generated from the register tables, and AXI4-Stream host streams with
+  store-and-forward FIFOs.
 - Clock-domain crossings behind common wrappers (level synchronizer, pulse,
-  held-word handshake, Gray-coded async FIFO with a reset handshake) that
-  deliver every word exactly once for every order of the two resets.
+  held-word handshake, Gray-coded async FIFO with a reset handshake). A
+  power-on reset (`rst_por`) clears them at power-up, and after that, for
+  every order and overlap of the domain resets, none of them delivers a
+  word, pulse or FIFO entry twice or one that was not sent.
 
 ## Using it
 
@@ -61,8 +125,12 @@ from one source.
 | boundary clock | `rtl/sq_ptp_bc.f` | product |
 | test builds | `rtl/sq_ptp_test.f`, with `NUM_PORTS` 1 or 2 from the test runner | DDMTD divisor 2^8, Sync interval 4,096 cycles, PPS period 64,000 ns |
 
-The ports, registers and timing are specified in `doc/interface.rst` and the
-design in `doc/architecture.rst`.
+Every clock domain has its own synchronous reset (`rst_ref`, `rst_rx[p]`,
+`rst_dmtd`), and `rst_por` is the power-on reset. At power-up `rst_por` is
+asserted together with the domain resets and released before them, as the
+interface specification describes under Resets. The ports, registers,
+resets and timing are given in the interface specification and the design
+in the architecture, both in `doc/`.
 
 ## Checks
 
@@ -79,33 +147,38 @@ make lint test coverage elab formal mutants
 | `make coverage` | merges the coverage of the last `make test` and fails below 90 % of the RTL's lines or branches, or on a cover point that is not hit and not listed in `dv/coverage_known_misses.txt` |
 | `make elab` | reads both builds with Yosys and fails on a latch, a combinational loop, or an undriven or multiply driven net |
 | `make formal` | runs every SymbiYosys task in `dv/formal` and fails on a failed, undecided or timed-out one |
-| `make mutants` | runs the 30 deliberate test bugs of `dv/mutants/mutants.csv`, each on a copy of the tree against its unit test, and fails on a row that survives unless it is proved equivalent (`dv/mutants/known_survivors.txt`) |
+| `make mutants` | runs the 30 rows of `dv/mutants/mutants.csv`, each a one-line fault in a copy of the tree run against its unit test, and fails on a row that survives unless it is proved equivalent (`dv/mutants/known_survivors.txt`) |
 
 `.ci/run` installs what these need (tshark, cocotb) and runs the same command.
 `make synth` synthesizes and times both tops, `make pnr` lays the block out
-unit by unit (it is past 40,000 cells) and checks the routed result at the
-slow and fast corners, and `make gate` runs the gate-level checks. These three
-are not part of the test command.
+unit by unit (it is past 40,000 cells, so no whole-top layout is made) and
+checks each routed unit at the slow and fast corners, and
+`make gate` runs the gate-level checks (`make gate-sim` and
+`make gate-reset`). These three are not part of the test command.
 
 ## Results
 
-Measured in the test build (DDMTD divisor 2^8, Sync interval 4,096 cycles) by
-the top-level tests that `make test` runs, and by the other targets named.
+The top-level figures are measured in the test build (DDMTD divisor 2^8, so
+one detector LSB is 62.5 ps, and a Sync interval of 4,096 cycles) by the
+top-level tests of `make test`, from one run of each test on fixed seeds.
 
-| target | specification | measured | measured by |
+| requirement | target | measured | make target |
 | --- | --- | --- | --- |
-| lock accuracy, PPS time error against the model master | within +/-150 ps mean and 100 ps RMS over 64 Sync intervals after lock | 12.9 ps mean, 38.6 ps RMS | `make test` (`top_oc_slave`, `test_oc_slave_lock`) |
-| re-lock after a link drop and re-link with a changed bit-slide | back inside the lock bound within 32 Sync intervals, time never backwards | OC 13.9 Sync intervals, PPS mean -3.3 ps afterwards; BC 14.0 intervals, -1.0 ps | `make test` (`top_oc_slave`, `test_oc_relock_faults`; `top_bc_relink`) |
-| fault detection (corrupt CRC, lost Follow_Up, sequence gap, timestamp outlier, DDMTD glitch, master loss) | each logged within two Sync intervals (131 us), no event in the clean run | 1.3 us, 66.9 us, 1.4 us, 2.8 us, 2.8 us, 99.7 us; no event in the clean run | `make test` (`top_oc_slave`, `test_oc_relock_faults`) |
-| boundary clock failover | no time step larger than one detector LSB (62.5 ps) | mean clock phase step -6.7 ps, PPS -5.4 ps; largest change between two `clk_ref` edges 0.029 ps and between two PPS edges 57.3 ps (bound with the link noise 147.4 ps); time of day never decreases | `make test` (`top_bc_failover`) |
-| cold start | lock or holdover within the sum of the stage timeouts (303,296 cycles) | one pass to LOCKED for seven offsets and word-divider phases, 30,399 to 144,534 cycles after acquisition starts | `make test` (`top_oc_cold_start`) |
-| clock | 62.5 MHz at the SG13G2 slow corner, every domain | both tops meet 16 ns on a pre-placement netlist estimate: OC 161,252 cells, BC 231,952 cells, worst slack 1.45 ns in both | `make synth` |
-| layout | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | DDMTD and host TX units pass (worst setup 1.30 ns and 1.22 ns, worst hold 0.14 ns and 0.03 ns); the other ten units and the tops were not laid out | `syn/pnr.sh dmtd`, `syn/pnr.sh host_tx` |
-| reset from X | every control output known after the specified reset | fails: 243 unknown outputs, see the known issues | `make gate-reset` |
-| coverage | 90 % of the RTL's lines and branches, the test plan's cover points | 98.1 % of lines, 96.4 % of branches, 114 of 121 cover point bins | `make coverage` |
-| proofs | ordering, nothing lost or duplicated, progress | 20 tasks pass: 9 full proofs, 3 bounded tasks of the MAC RX binding (40 cycles, 64 half cycles) and 8 covers | `make formal` |
-| mutants | 30 one-line faults caught or proved equivalent | 28 killed, M11 and M27 proved equivalent with eqy | `make mutants` |
-| simulation speed | several thousand cycles per second | 2,700 to 8,100 cycles/s with one port, 3,600 to 3,800 with two | `make test` (top-level tests) |
+| lock accuracy, PPS time error against the model master | within +/-150 ps mean and 100 ps RMS over 64 Sync intervals after lock | 10.5 ps mean, 29.6 ps RMS over 65 PPS edges, with a seconds rollover and a sequenceId wrap inside the run | `make test` (`top_oc_slave`, `test_oc_slave_lock`) |
+| re-lock after a link drop and re-link with a changed bit-slide | back inside the lock bound within 32 Sync intervals, time never backwards | OC 13.9 Sync intervals (bit-slide 9 to 16), PPS mean -3.3 ps afterwards; BC 14.0 intervals (bit-slide 15), -1.0 ps; time never decreased | `make test` (`top_oc_slave`, `test_oc_relock_faults`; `top_bc_relink`, `test_bc_relink`) |
+| fault detection: corrupt CRC, lost Follow_Up, sequence gap, timestamp outlier, DDMTD glitch, master loss | each detected and logged within two Sync intervals (131 us), zero events in the clean run | 1.3 us, 66.9 us, 1.4 us, 2.8 us, 2.8 us and 99.7 us; no event in the clean run | `make test` (`top_oc_slave`, `test_oc_relock_faults`) |
+| boundary-clock failover step | no time step larger than one detector LSB (62.5 ps) | mean `clk_ref` phase step -6.7 ps, PPS step -5.4 ps; largest change of time error 0.029 ps between two `clk_ref` edges and 57.3 ps between two PPS edges, against a bound of one LSB plus the link noise (147.4 ps); no step of the time of day | `make test` (`top_bc_failover`, `test_bc_failover`) |
+| re-lock sequencer bound | lock or holdover within a bound | cold start to LOCKED in one pass for seven offsets and word-divider phases, 29,331 to 143,466 cycles after HELPER_ACQUIRE, against the sum of the stage timeouts (303,296 cycles) | `make test` (`top_oc_cold_start`) |
+| power-up and power-on reset | every control output known and every register at its reset value, no phantom frame, event or host transfer, then lock | three power-ups from random contents and six release orders pass, LOCKED 84,160 to 92,610 cycles after power-up and 60,908 after a `rst_por` of a locked slave | `make test` (`top_power`) |
+| clock | 62.5 MHz at the stated clocks, every domain | both tops meet 16 ns on a pre-placement netlist estimate at the slow corner: OC 160,430 cells, worst setup slack 1.26 ns; BC 233,312 cells, 1.08 ns | `make synth` |
+| layout | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | 6 of the 12 units pass (dmtd, pcs, host_tx, tod, mac, ptp). host_rx fails hold at its SRAM data inputs (-0.26 ns) and servo at an output port (-0.014 ns). regs, fault_mgr, port_sel and delay have no finished layout, see the known issues | `syn/pnr.sh <unit>` (`make pnr`) |
+| gate-level reset from X | the netlist, started from X in Icarus, leaves reset with every control output known | passes: every control output known for 256 cycles after the power-up sequence, and the registers read back | `make gate-reset` |
+| gate-level test | the netlist passes one top-level test | OC test-build netlist (160,075 cells): `test_oc_slave_lock` and `test_oc_master_l2` pass, LOCKED at cycle 86,483, about 2,000 cycles/s, 19 minutes with synthesis (run before the slave test gained its seconds rollover and sequenceId wrap checks, not repeated since) | `make gate-sim` |
+| coverage | 90 % of lines and branches, and the test plan's cover points | 98.5 % of lines, 96.8 % of branches, 121 of 121 cover point bins | `make coverage` |
+| mutants | 30 mutants killed or proved equivalent, at most two waived | 28 killed, M11 and M27 proved equivalent with eqy | `make mutants` |
+| proofs | ordering, nothing lost or duplicated, progress, each bounded proof with its depth | 22 tasks pass: 11 unbounded proofs, 3 bounded checks of the MAC RX timestamp binding (40 cycles, 64 half cycles, and 40 cycles for a late frame) and 8 covers | `make formal` |
+| simulation speed | several thousand cycles per second | 2,200 to 11,800 cycles/s with one port, 5,000 to 5,400 with two | `make test` (top-level tests) |
 
-The figures come from one run of each test on fixed seeds. Open items are
-listed in `doc/known_issues.rst`.
+The clock row is a synthesis estimate with wire-load models and ideal clocks,
+not a sign-off. Every open item, missed target and limitation is listed in
+the known issues.
