@@ -37,8 +37,9 @@ Failing or incomplete checks
    * - CI time
      - ``.ci/run`` (``make lint test coverage elab formal mutants``) took
        2,019 s (34 min) on a clean clone of an 8-core machine with an empty
-       HOME, while layout runs used six of the cores. That is over the
-       half-hour aim. The boundary clock tests (up to 14 minutes each under
+       HOME, while layout runs used six of the cores, and 2,401 s (40 min)
+       on the final revision with three layout runs and a synthesis beside
+       it. Both are over the half-hour aim. The boundary clock tests (up to 14 minutes each under
        that load), the RX binding proof ``late`` (564 s) and the mutant rows
        set most of it
    * - stale-delay re-link test

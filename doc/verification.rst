@@ -1023,7 +1023,7 @@ noise of the shared machine.
      - 152 of 162
      - 93.8 %
    * - ``rtl/pcs``
-     - 700 of 719
+     - 701 of 720
      - 97.4 %
      - 188 of 196
      - 95.9 %
@@ -1053,7 +1053,7 @@ noise of the shared machine.
      - 6 of 6
      - 100.0 %
    * - **total**
-     - 4465 of 4534
+     - 4466 of 4535
      - 98.5 %
      - 1285 of 1328
      - 96.8 %
