@@ -31,6 +31,14 @@ localparam integer SQ_RX_STATUS_CODE = 1;
 localparam integer SQ_RX_STATUS_RUNT = 2;
 localparam integer SQ_RX_STATUS_LONG = 3;
 
+// PTP transports of a port
+localparam integer SQ_TRANSPORT_W = `SQ_TRANSPORT_W;
+localparam [SQ_TRANSPORT_W-1:0] SQ_TRANSPORT_L2 = 2'd0;
+localparam [SQ_TRANSPORT_W-1:0] SQ_TRANSPORT_IPV4 = 2'd1;
+localparam [SQ_TRANSPORT_W-1:0] SQ_TRANSPORT_IPV6 = 2'd2;
+localparam integer SQ_IP6_ADDR_W = `SQ_IP6_ADDR_W;
+localparam integer SQ_IP6_SCOPE_W = `SQ_IP6_SCOPE_W;
+
 // fixed pipeline latencies in cycles
 // TX: the SerDes samples the code group at the edge that starts cycle
 // c + SQ_PCS_TX_LATENCY, where c is the cycle MAC TX drives it to the PCS.

@@ -16,6 +16,9 @@
 `define SQ_SFD_NUM_W 3
 `define SQ_SLIDE_W 5
 `define SQ_RX_STATUS_W 4
+`define SQ_TRANSPORT_W 2
+`define SQ_IP6_ADDR_W 128
+`define SQ_IP6_SCOPE_W 4
 
 // PTP identities, port states and the Announce record
 `define SQ_CLOCK_ID_W 64
