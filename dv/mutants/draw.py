@@ -56,9 +56,9 @@ SKIP = re.compile(r"^\s*(//|/\*|\*|`|module|endmodule|input|output|inout|wire\s*
 CONSTANT_LOAD = re.compile(r"<=\s*(\{+[^;]*\{1'b[01]\}\}+|\d*'[bdh][0-9a-fA-F_]+|\d+)\s*;")
 
 
-def candidate_lines():
+def candidate_lines(units):
     control, data = [], []
-    for unit in UNIT_TESTS:
+    for unit in units:
         for path in sorted((ROOT / "rtl" / unit).glob("*.v")):
             rel = path.relative_to(ROOT)
             for number, text in enumerate(path.read_text().splitlines(), 1):
@@ -96,6 +96,8 @@ def main():
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--control", type=int, default=None,
                         help="control rows of the draw, half of --count by default")
+    parser.add_argument("--units", nargs="+", choices=sorted(UNIT_TESTS), default=list(UNIT_TESTS),
+                        help="unit folders to draw from, every unit by default")
     args = parser.parse_args()
     control_count = args.count // 2 if args.control is None else args.control
     rows = []
@@ -104,7 +106,7 @@ def main():
             rows = list(csv.DictReader(handle))
     # a line already in the table is never drawn again
     taken = {(r["file"], r["old"]) for r in rows}
-    control, data = candidate_lines()
+    control, data = candidate_lines(args.units)
     picks = [("control", p) for p in shuf(control, control_count)] + \
             [("data", p) for p in shuf(data, args.count - control_count)]
     # rows that left the table keep their numbers retired
