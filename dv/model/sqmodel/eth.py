@@ -1,14 +1,23 @@
-"""Ethernet framing, IPv4/UDP transport and pcap output."""
+"""Ethernet framing, UDP over IPv4 and IPv6, and pcap output."""
 
 import struct
 import zlib
+from dataclasses import dataclass
 
 PREAMBLE_SFD = bytes([0x55] * 7 + [0xD5])
 ETH_PTP = 0x88F7
 ETH_IPV4 = 0x0800
+ETH_IPV6 = 0x86DD
 PTP_L2_DST = bytes.fromhex("011b19000000")
 PTP_IPV4_DST_MAC = bytes.fromhex("01005e000181")
 PTP_IPV4_DST = bytes([224, 0, 1, 129])
+PTP_IPV6_DST_MAC = bytes.fromhex("333300000181")
+IP6_DEFAULT = bytes.fromhex("fe800000000000000000000000000001")
+IP6_SCOPE_DEFAULT = 0xE
+IP6_HEADER = 40
+IP6_UDP = 14 + IP6_HEADER
+IP6_MESSAGE = IP6_UDP + 8
+NEXT_HEADER_UDP = 17
 UDP_EVENT = 319
 UDP_GENERAL = 320
 MIN_FRAME = 60
@@ -29,13 +38,68 @@ def fcs_ok(frame_with_fcs):
     return len(frame_with_fcs) >= 4 and fcs(frame_with_fcs[:-4]) == frame_with_fcs[-4:]
 
 
-def ipv4_checksum(header):
+def ones_complement_sum(data):
+    """16-bit ones' complement sum, an odd length padded with one zero byte."""
+    if len(data) % 2:
+        data = bytes(data) + b"\x00"
     total = 0
-    for i in range(0, len(header), 2):
-        total += (header[i] << 8) | header[i + 1]
+    for i in range(0, len(data), 2):
+        total += (data[i] << 8) | data[i + 1]
     while total >> 16:
         total = (total & 0xFFFF) + (total >> 16)
-    return (~total) & 0xFFFF
+    return total
+
+
+def ipv4_checksum(header):
+    return (~ones_complement_sum(header)) & 0xFFFF
+
+
+def ipv6_ptp_dst(scope=IP6_SCOPE_DEFAULT):
+    """The PTP primary multicast group FF0X::181."""
+    return bytes([0xFF, scope & 0xF]) + bytes(12) + bytes([0x01, 0x81])
+
+
+def udp6_pseudo_header(src_ip6, dst_ip6, udp_length):
+    return src_ip6 + dst_ip6 + struct.pack(">II", udp_length, NEXT_HEADER_UDP)
+
+
+def udp6_checksum(src_ip6, dst_ip6, datagram):
+    """Checksum to send for a UDP datagram whose checksum field holds zero.
+
+    A computed zero goes out as 0xFFFF, because zero means no checksum.
+    """
+    total = ones_complement_sum(udp6_pseudo_header(src_ip6, dst_ip6, len(datagram)) + datagram)
+    return ((~total) & 0xFFFF) or 0xFFFF
+
+
+def ipv6_udp(src_ip6, dst_ip6, src_port, dst_port, payload, hop_limit=1, next_header=None,
+             version=6, udp_length=None, payload_length=None, checksum=None, extension=b"",
+             after_udp=b""):
+    """IPv6 header and UDP datagram.
+
+    The defaults give a correct datagram. The other arguments build the broken
+    ones the parser must refuse: `checksum` overrides the computed field,
+    `udp_length` and `payload_length` override the length fields (the checksum
+    still covers exactly `udp_length` bytes), `extension` is placed between the
+    IPv6 header and UDP with `next_header` in the fixed header, and `after_udp`
+    is carried inside the IPv6 payload behind the datagram.
+    """
+    real_length = 8 + len(payload)
+    if udp_length is None:
+        udp_length = real_length
+    if checksum is None:
+        covered = struct.pack(">HHHH", src_port, dst_port, udp_length, 0) + payload + after_udp
+        covered = covered[:udp_length] + bytes(max(0, udp_length - len(covered)))
+        checksum = udp6_checksum(src_ip6, dst_ip6, covered)
+    datagram = struct.pack(">HHHH", src_port, dst_port, udp_length, checksum) + payload
+    body = extension + datagram + after_udp
+    if payload_length is None:
+        payload_length = len(body)
+    if next_header is None:
+        next_header = 0 if extension else NEXT_HEADER_UDP
+    header = struct.pack(">IHBB16s16s", version << 28, payload_length, next_header, hop_limit,
+                         src_ip6, dst_ip6)
+    return header + body
 
 
 def ipv4_udp(src_ip, dst_ip, src_port, dst_port, payload, ident=0, ttl=1):
@@ -46,22 +110,88 @@ def ipv4_udp(src_ip, dst_ip, src_port, dst_port, payload, ident=0, ttl=1):
     return bytes(header) + udp
 
 
-def ptp_frame(src_mac, message, event, transport, src_ip=bytes([192, 168, 1, 10]), ident=0):
-    """Wrap one PTP message for L2 ("l2") or UDP/IPv4 ("udp")."""
+def ptp_frame(src_mac, message, event, transport, src_ip=bytes([192, 168, 1, 10]), ident=0,
+              src_ip6=IP6_DEFAULT, scope=IP6_SCOPE_DEFAULT):
+    """Wrap one PTP message for L2 ("l2"), UDP/IPv4 ("udp") or UDP/IPv6 ("udp6").
+
+    Over IPv6 an event message carries two zero octets behind it, inside the
+    UDP length, so that a transparent clock can fix the checksum.
+    """
     if transport == "l2":
         return PTP_L2_DST + src_mac + struct.pack(">H", ETH_PTP) + message
     port = UDP_EVENT if event else UDP_GENERAL
+    if transport == "udp6":
+        payload = message + (bytes(2) if event else b"")
+        ip = ipv6_udp(src_ip6, ipv6_ptp_dst(scope), port, port, payload)
+        return PTP_IPV6_DST_MAC + src_mac + struct.pack(">H", ETH_IPV6) + ip
     ip = ipv4_udp(src_ip, PTP_IPV4_DST, port, port, message, ident)
     return PTP_IPV4_DST_MAC + src_mac + struct.pack(">H", ETH_IPV4) + ip
 
 
+@dataclass
+class Udp6:
+    """What a receiver reads from the IPv6 and UDP headers of a frame."""
+
+    header_ok: bool
+    dst_port: int
+    udp_length: int
+    payload_length: int
+    available: int
+    checksum_field: int
+    checksum_ok: bool
+    datagram: bytes
+
+    @property
+    def message(self):
+        return self.datagram[8:]
+
+    def lengths_ok(self, message_length):
+        """8 + messageLength <= UDP length <= payload length <= bytes after the header."""
+        return 8 + message_length <= self.udp_length <= self.payload_length <= self.available
+
+
+def udp6_read(frame):
+    """Headers of a UDP/IPv6 frame (no FCS), or None when it cannot carry UDP.
+
+    `header_ok` holds for Ethertype 0x86DD, version 6, next header 17 and
+    destination port 319 or 320. The checksum covers exactly UDP-length bytes
+    of the frame, and bytes past them are ignored.
+    """
+    if len(frame) < IP6_MESSAGE or struct.unpack_from(">H", frame, 12)[0] != ETH_IPV6:
+        return None
+    version = frame[14] >> 4
+    payload_length = struct.unpack_from(">H", frame, 18)[0]
+    next_header = frame[20]
+    src_ip6 = frame[22:38]
+    dst_ip6 = frame[38:54]
+    _, dst_port, udp_length, checksum_field = struct.unpack_from(">HHHH", frame, IP6_UDP)
+    datagram = frame[IP6_UDP:IP6_UDP + udp_length]
+    total = ones_complement_sum(udp6_pseudo_header(src_ip6, dst_ip6, udp_length) + datagram)
+    return Udp6(header_ok=version == 6 and next_header == NEXT_HEADER_UDP
+                and dst_port in (UDP_EVENT, UDP_GENERAL),
+                dst_port=dst_port, udp_length=udp_length, payload_length=payload_length,
+                available=len(frame) - 14 - IP6_HEADER, checksum_field=checksum_field,
+                checksum_ok=checksum_field != 0 and total == 0xFFFF
+                and len(datagram) == udp_length, datagram=bytes(datagram))
+
+
 def ptp_payload(frame):
-    """Return (transport, message) of a PTP frame without FCS, or (None, None)."""
+    """Return (transport, message) of a PTP frame without FCS, or (None, None).
+
+    For UDP/IPv6 the message is the UDP payload, trailer included, and the
+    frame must pass the same header, length and checksum rules as in the
+    parser (the messageLength rules are left to the caller).
+    """
     if len(frame) < 14:
         return None, None
     ethertype = struct.unpack_from(">H", frame, 12)[0]
     if ethertype == ETH_PTP:
         return "l2", frame[14:]
+    if ethertype == ETH_IPV6:
+        udp = udp6_read(frame)
+        if udp is None or not udp.header_ok or not udp.checksum_ok or not udp.lengths_ok(0):
+            return None, None
+        return "udp6", udp.message
     if ethertype != ETH_IPV4 or len(frame) < 42:
         return None, None
     ip = frame[14:34]

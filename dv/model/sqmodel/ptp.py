@@ -3,6 +3,8 @@
 import struct
 from dataclasses import dataclass, field
 
+from . import eth
+
 SYNC = 0x0
 DELAY_REQ = 0x1
 FOLLOW_UP = 0x8
@@ -68,8 +70,12 @@ class Message:
         return header + body
 
 
-def parse(data):
-    """Parse a PTP message; raise ValueError on anything malformed."""
+def parse(data, strict=True):
+    """Parse a PTP message; raise ValueError on anything malformed.
+
+    `strict` asks for exactly the messageLength of the type, as the block
+    sends. A receiver takes any messageLength from the type's length up.
+    """
     if len(data) < 44:
         raise ValueError(f"message too short ({len(data)} bytes)")
     (b0, b1, length, domain, sdo_low, flags, correction, _, clock_identity, port_number,
@@ -77,9 +83,12 @@ def parse(data):
     if b1 & 0x0F != 2:
         raise ValueError(f"versionPTP {b1 & 0x0F}")
     msg_type = b0 & 0x0F
-    if msg_type in LENGTH and length != LENGTH[msg_type]:
+    if msg_type in LENGTH and (length < LENGTH[msg_type] or
+                               (strict and length != LENGTH[msg_type])):
         raise ValueError(f"messageLength {length} for type {msg_type}")
-    if length > len(data):
+    if msg_type in LENGTH and len(data) < LENGTH[msg_type]:
+        raise ValueError(f"{len(data)} bytes for type {msg_type}")
+    if strict and length > len(data):
         raise ValueError("messageLength beyond the payload")
     msg = Message(msg_type=msg_type, sequence_id=sequence_id, clock_identity=clock_identity,
                   port_number=port_number, domain=domain, correction=correction, flags=flags,
@@ -95,3 +104,81 @@ def parse(data):
                             variance=var, priority2=p2, gm_identity=gm, steps_removed=steps,
                             time_source=source)
     return msg
+
+
+# Transport codes of cfg_transport, 3 is taken as L2
+TRANSPORTS = {"l2": 0, "udp": 1, "udp6": 2}
+
+
+def transport_name(transport):
+    if isinstance(transport, str):
+        return transport
+    return {1: "udp", 2: "udp6"}.get(transport, "l2")
+
+
+@dataclass
+class RxDecision:
+    """The parser's outcome for one frame.
+
+    `handled` is host_fwd low. `message` is the record, given only for a
+    handled frame with clean MAC status. `counted` is the ip6_error pulse.
+    """
+
+    handled: bool
+    counted: bool = False
+    message: Message = None
+
+
+def receive(frame, transport, domain, status=0):
+    """Classify a frame (no FCS) as a port of the given transport and domain does."""
+    transport = transport_name(transport)
+    if len(frame) < 14:
+        return RxDecision(False)
+    ethertype = struct.unpack_from(">H", frame, 12)[0]
+
+    # transport headers
+    counted = False
+    if transport == "l2":
+        if ethertype != eth.ETH_PTP:
+            return RxDecision(False)
+        data = frame[14:]
+    elif transport == "udp":
+        if ethertype != eth.ETH_IPV4 or len(frame) < 43:
+            return RxDecision(False)
+        ip = frame[14:34]
+        if ip[0] != 0x45 or ip[9] != 17 or struct.unpack_from(">H", ip, 6)[0] & 0x3FFF:
+            return RxDecision(False)
+        if eth.ipv4_checksum(ip) != 0:
+            return RxDecision(False)
+        event = frame[42] & 0x0F < 8
+        if struct.unpack_from(">H", frame, 36)[0] != (eth.UDP_EVENT if event else eth.UDP_GENERAL):
+            return RxDecision(False)
+        data = frame[42:]
+    else:
+        udp = eth.udp6_read(frame)
+        if udp is None or not udp.header_ok:
+            return RxDecision(False)
+        head = frame[eth.IP6_MESSAGE:eth.IP6_MESSAGE + 4]
+        msg_type = head[0] & 0x0F if head else None
+        message_length = struct.unpack(">H", head[2:4])[0] if len(head) == 4 else 0
+        length_bad = (not udp.lengths_ok(message_length)
+                      or message_length < LENGTH.get(msg_type, 0))
+        counted = status == 0 and (length_bad or not udp.checksum_ok)
+        if length_bad or not udp.checksum_ok:
+            return RxDecision(False, counted)
+        event = msg_type < 8
+        if udp.dst_port != (eth.UDP_EVENT if event else eth.UDP_GENERAL):
+            return RxDecision(False)
+        data = udp.message
+
+    # rules shared by every transport
+    if len(data) < 34:
+        return RxDecision(False, counted)
+    msg_type = data[0] & 0x0F
+    if data[1] & 0x0F != 2 or data[4] != domain or msg_type not in LENGTH:
+        return RxDecision(False, counted)
+    try:
+        message = parse(data, strict=False)
+    except ValueError:
+        return RxDecision(False, counted)
+    return RxDecision(True, counted, message if status == 0 else None)

@@ -1,9 +1,6 @@
 """Self-tests of the reference model, with no RTL. Runs under pytest or from the cocotb runner."""
 
-import json
 import random
-import shutil
-import subprocess
 import sys
 import tempfile
 from pathlib import Path
@@ -16,6 +13,7 @@ from sqmodel.link import (MasterEnd, LinkConfig, BIT_FS, CYCLE_FS, LANE_FS,  # n
                           fs_to_subns)
 from sqmodel.pcs import PcsTx, PcsRx, AnPartner, SerdesRx, Aligner  # noqa: E402
 from sqmodel.timefmt import Timestamp, difference, add_interval, FRAC, NS_PER_SEC  # noqa: E402
+from sqmodel.tshark import expert_warnings, frame_flags, ptp_fields, tshark_decode  # noqa: E402
 
 EPOCH_FS = (1_800_000_000 * NS_PER_SEC + 123_456_789) * 1_000_000 + 300_000
 
@@ -346,56 +344,9 @@ def test_ptp_messages():
             (msg_type, msg.sequence_id, msg.correction, msg.timestamp)
 
 
-def tshark_decode(path):
-    """Decode a pcap with tshark. A missing tshark fails the caller."""
-    tshark = shutil.which("tshark")
-    if tshark is None:
-        raise AssertionError("tshark is not installed")
-    # two passes, so a two-step Sync is linked to the Follow_Up after it
-    out = subprocess.run([tshark, "-2", "-r", str(path), "-T", "json"], check=True,
-                         capture_output=True, text=True, timeout=120)
-    return [packet["_source"]["layers"] for packet in json.loads(out.stdout)]
-
-
-def expert_warnings(layers):
-    """Expert messages of warning or error severity, and malformed-packet marks."""
-    found = []
-
-    def walk(node):
-        if isinstance(node, dict):
-            for key, value in node.items():
-                if key == "_ws.malformed":
-                    found.append("malformed")
-                elif key == "_ws.expert" and isinstance(value, dict):
-                    if int(value.get("_ws.expert.severity", "0")) >= 0x600000:
-                        found.append(value.get("_ws.expert.message", "expert"))
-                walk(value)
-        elif isinstance(node, list):
-            for item in node:
-                walk(item)
-    walk(layers)
-    return found
-
-
-def ptp_fields(layers):
-    fields = {}
-
-    def walk(node):
-        if isinstance(node, dict):
-            for key, value in node.items():
-                if key.startswith("ptp.") and not isinstance(value, (dict, list)):
-                    fields.setdefault(key, value)
-                walk(value)
-        elif isinstance(node, list):
-            for item in node:
-                walk(item)
-    walk(layers.get("ptp", {}))
-    return fields
-
-
 def test_model_frames_decode_in_tshark():
     messages = []
-    for transport in ("l2", "udp"):
+    for transport in ("l2", "udp", "udp6"):
         for msg_type in (ptp.SYNC, ptp.FOLLOW_UP, ptp.DELAY_REQ, ptp.DELAY_RESP, ptp.ANNOUNCE):
             msg = ptp.Message(msg_type, 65535, 0x0011_22FF_FE33_4455, correction=-12345 * FRAC,
                               timestamp=(1_800_000_000, 999_999_999), flags=ptp.FLAG_TWO_STEP,
@@ -406,18 +357,147 @@ def test_model_frames_decode_in_tshark():
         pcap = eth.PcapWriter(path)
         for n, (transport, msg) in enumerate(messages):
             pcap.write(n * 1000, eth.ptp_frame(bytes.fromhex("001122334455"), msg.pack(),
-                                               msg.msg_type in ptp.EVENT_TYPES, transport))
+                                               msg.msg_type in ptp.EVENT_TYPES, transport,
+                                               src_ip6=IP6_SOURCE, scope=5))
         pcap.close()
         packets = tshark_decode(path)
     assert len(packets) == len(messages)
     for layers, (transport, msg) in zip(packets, messages):
         assert expert_warnings(layers) == [] or msg.msg_type == ptp.SYNC, expert_warnings(layers)
+        assert frame_flags(layers) == [], frame_flags(layers)
         fields = ptp_fields(layers)
         assert int(fields["ptp.v2.messagetype"], 0) == msg.msg_type, fields
         assert int(fields["ptp.v2.sequenceid"]) == 65535
         assert int(fields["ptp.v2.versionptp"]) == 2
-        assert ("udp" in layers) == (transport == "udp")
+        assert ("udp" in layers) == (transport != "l2")
+        assert ("ipv6" in layers) == (transport == "udp6")
         assert int(fields["ptp.v2.correction.ns"]) == -12345
+        if transport == "udp6":
+            assert layers["ipv6"]["ipv6.dst"] == "ff05::181"
+            assert layers["ipv6"]["ipv6.src"] == "2001:db8::1:2"
+            assert layers["udp"]["udp.checksum.status"] == "1"
+
+
+IP6_SOURCE = bytes.fromhex("20010db8000000000000000000010002")
+
+
+def _udp6_words(msg, scope, mac):
+    """The UDP/IPv6 frame of one message as 16-bit words, written out from the frame layout."""
+    event = msg.msg_type in ptp.EVENT_TYPES
+    body = msg.pack() + (bytes(2) if event else b"")
+    udp_length = 8 + len(body)
+    port = 319 if event else 320
+    source = [int.from_bytes(IP6_SOURCE[i:i + 2], "big") for i in range(0, 16, 2)]
+    mac_words = [int.from_bytes(mac[i:i + 2], "big") for i in range(0, 6, 2)]
+    words = ([0x3333, 0x0000, 0x0181] + mac_words + [0x86DD, 0x6000, 0x0000, udp_length, 0x1101]
+             + source + [0xFF00 | scope] + [0] * 6 + [0x0181, port, port, udp_length, None]
+             + [int.from_bytes(body[i:i + 2], "big") for i in range(0, len(body), 2)])
+
+    # checksum over the pseudo-header and the datagram, written out word by word
+    terms = source + [0xFF00 | scope] + [0] * 6 + [0x0181, 0, udp_length, 0, 17]
+    terms += [port, port, udp_length, 0] + words[31:]
+    total = sum(terms)
+    while total >> 16:
+        total = (total & 0xFFFF) + (total >> 16)
+    words[30] = (~total & 0xFFFF) or 0xFFFF
+    return words
+
+
+def test_udp6_frame_layout():
+    rng = random.Random(21)
+    mac = bytes.fromhex("0a1b2c3d4e5f")
+    zero_checksum = None
+    for msg_type in (ptp.SYNC, ptp.DELAY_REQ, ptp.FOLLOW_UP, ptp.DELAY_RESP, ptp.ANNOUNCE):
+        for _ in range(20):
+            scope = rng.randrange(16)
+            msg = ptp.Message(msg_type, rng.randrange(1 << 16), rng.getrandbits(64),
+                              domain=rng.randrange(256), correction=rng.randrange(-(1 << 63), 1 << 63),
+                              timestamp=(rng.getrandbits(48), rng.randrange(NS_PER_SEC)))
+            frame = eth.ptp_frame(mac, msg.pack(), msg_type in ptp.EVENT_TYPES, "udp6",
+                                  src_ip6=IP6_SOURCE, scope=scope)
+            words = [int.from_bytes(frame[i:i + 2], "big") for i in range(0, len(frame), 2)]
+            assert words == _udp6_words(msg, scope, mac)
+            assert len(frame) + 4 == {ptp.SYNC: 112, ptp.DELAY_REQ: 112, ptp.FOLLOW_UP: 110,
+                                      ptp.DELAY_RESP: 120, ptp.ANNOUNCE: 130}[msg_type]
+            decision = ptp.receive(frame, "udp6", msg.domain)
+            assert decision.handled and not decision.counted
+            assert decision.message.sequence_id == msg.sequence_id
+            assert eth.ptp_payload(frame)[0] == "udp6"
+
+    # a Sync whose sum is 0xFFFF is sent with 0xFFFF, and zero in the field is refused
+    msg = ptp.Message(ptp.SYNC, 0, 0x0011_22FF_FE33_4455, domain=4, flags=ptp.FLAG_TWO_STEP)
+    for seq in range(1 << 16):
+        msg.sequence_id = seq
+        frame = eth.ptp_frame(mac, msg.pack(), True, "udp6", src_ip6=IP6_SOURCE)
+        if frame[60:62] == b"\xff\xff":
+            zero_checksum = frame
+            break
+    assert zero_checksum is not None
+    assert ptp.receive(zero_checksum, "udp6", 4).handled
+    cleared = zero_checksum[:60] + bytes(2) + zero_checksum[62:]
+    assert ptp.receive(cleared, "udp6", 4) == ptp.RxDecision(False, True)
+
+
+def _udp6_case(msg, **options):
+    """A UDP/IPv6 frame of `msg` with the header options of eth.ipv6_udp."""
+    trailer = options.pop("trailer", msg.msg_type in ptp.EVENT_TYPES)
+    port = options.pop("port", 319 if msg.msg_type in ptp.EVENT_TYPES else 320)
+    tail = options.pop("tail", b"")
+    payload = msg.pack() + (bytes(2) if trailer else b"") + options.pop("payload_extra", b"")
+    ip = eth.ipv6_udp(IP6_SOURCE, eth.ipv6_ptp_dst(), port, port, payload, **options)
+    return eth.PTP_IPV6_DST_MAC + bytes(6) + b"\x86\xdd" + ip + tail
+
+
+def test_udp6_receive_rules():
+    sync = ptp.Message(ptp.SYNC, 7, 0x1122_3344_5566_7788, domain=9, flags=ptp.FLAG_TWO_STEP)
+    announce = ptp.Message(ptp.ANNOUNCE, 8, 0x1122_3344_5566_7788, domain=9)
+    good = _udp6_case(sync)
+    datagram = len(good) - 54
+    hop_by_hop = bytes([17, 0, 1, 4, 0, 0, 0, 0])
+    odd = _udp6_case(announce, payload_extra=b"\x55")
+    short_ml = ptp.Message(ptp.DELAY_RESP, 3, 1, domain=9)
+    short_ml_frame = bytearray(_udp6_case(short_ml, checksum=0x1234))
+    short_ml_frame[64:66] = (44).to_bytes(2, "big")
+    cases = [
+        ("good", good, (True, False)),
+        ("no trailer", _udp6_case(sync, trailer=False), (True, False)),
+        ("trailer on a general message", _udp6_case(announce, trailer=True), (True, False)),
+        ("bad checksum", _udp6_case(sync, checksum=0x1234), (False, True)),
+        ("zero checksum", _udp6_case(sync, checksum=0), (False, True)),
+        ("hop-by-hop header", _udp6_case(sync, extension=hop_by_hop), (False, False)),
+        ("odd UDP length", odd, (True, False)),
+        ("bytes past the UDP length inside the payload", _udp6_case(sync, after_udp=bytes(5)),
+         (True, False)),
+        ("bytes past the payload", _udp6_case(sync, tail=bytes(range(9))), (True, False)),
+        ("UDP length below 8 + messageLength", _udp6_case(sync, trailer=False, udp_length=8 + 42),
+         (False, True)),
+        ("payload length below UDP length", _udp6_case(sync, payload_length=datagram - 2),
+         (False, True)),
+        ("frame shorter than the payload length", _udp6_case(sync, payload_length=datagram + 2),
+         (False, True)),
+        ("messageLength below the fixed length", bytes(short_ml_frame), (False, True)),
+        ("general port for an event message", _udp6_case(sync, port=320), (False, False)),
+        ("event port for a general message", _udp6_case(announce, port=319), (False, False)),
+        ("other port", _udp6_case(sync, port=1319), (False, False)),
+        ("version 4 in the IPv6 header", _udp6_case(sync, version=4), (False, False)),
+        ("other domain", _udp6_case(ptp.Message(ptp.SYNC, 1, 1, domain=10)), (False, False)),
+    ]
+    # the messageLength case needs a checksum that is right for its bytes
+    fixed = bytearray(short_ml_frame)
+    fixed[60:62] = bytes(2)
+    fixed[60:62] = eth.udp6_checksum(fixed[22:38], fixed[38:54], bytes(fixed[54:])).to_bytes(2, "big")
+    cases[12] = (cases[12][0], bytes(fixed), cases[12][2])
+    for name, frame, want in cases:
+        decision = ptp.receive(frame, "udp6", 9)
+        assert (decision.handled, decision.counted) == want, name
+        # a bad status never gives a record nor a count
+        bad = ptp.receive(frame, "udp6", 9, status=1)
+        assert (bad.handled, bad.counted, bad.message) == (want[0], False, None), name
+        # another transport never handles nor counts an IPv6 frame
+        for other in ("l2", "udp", 3):
+            assert ptp.receive(frame, other, 9) == ptp.RxDecision(False), name
+    assert ptp.receive(odd, "udp6", 9).message.announce == \
+        ptp.parse(announce.pack()).announce
 
 
 def test_master_follow_up_and_delay_resp():

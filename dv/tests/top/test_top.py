@@ -19,7 +19,7 @@ from hoststreams import HostStreams  # noqa: E402
 from sqmodel import eth, ptp  # noqa: E402
 from sqmodel.link import LinkConfig, FS_PER_NS, LANE_FS  # noqa: E402
 from sqmodel.timefmt import FRAC, NS_PER_SEC, Timestamp  # noqa: E402
-from test_model import expert_warnings, tshark_decode, ptp_fields  # noqa: E402
+from sqmodel.tshark import expert_warnings, tshark_decode, ptp_fields  # noqa: E402
 
 BUILD = Path(os.environ.get("SQ_BUILD_DIR", ROOT / "build" / "top_oc"))
 if "SQ_BUILD_DIR" in os.environ:
