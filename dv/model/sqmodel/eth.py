@@ -102,30 +102,40 @@ def ipv6_udp(src_ip6, dst_ip6, src_port, dst_port, payload, hop_limit=1, next_he
     return header + body
 
 
-def ipv4_udp(src_ip, dst_ip, src_port, dst_port, payload, ident=0, ttl=1):
+def ipv4_udp(src_ip, dst_ip, src_port, dst_port, payload, ident=0, ttl=1, protocol=17, ihl=5,
+             fragment=0x4000, checksum_error=False):
+    """IPv4 header and UDP datagram with checksum 0.
+
+    `fragment` is the flags and offset word (DF set by default). `ihl` only
+    changes the header's first byte, and `checksum_error` flips one bit of the
+    header checksum.
+    """
     udp = struct.pack(">HHHH", src_port, dst_port, 8 + len(payload), 0) + payload
-    header = bytearray(struct.pack(">BBHHHBBH4s4s", 0x45, 0, 20 + len(udp), ident, 0x4000,
-                                   ttl, 17, 0, src_ip, dst_ip))
-    struct.pack_into(">H", header, 10, ipv4_checksum(header))
+    header = bytearray(struct.pack(">BBHHHBBH4s4s", 0x40 | ihl, 0, 20 + len(udp), ident,
+                                   fragment, ttl, protocol, 0, src_ip, dst_ip))
+    struct.pack_into(">H", header, 10, ipv4_checksum(header) ^ (0x0100 if checksum_error else 0))
     return bytes(header) + udp
 
 
 def ptp_frame(src_mac, message, event, transport, src_ip=bytes([192, 168, 1, 10]), ident=0,
-              src_ip6=IP6_DEFAULT, scope=IP6_SCOPE_DEFAULT):
+              src_ip6=IP6_DEFAULT, scope=IP6_SCOPE_DEFAULT, udp_port=None, ethertype=None,
+              **header):
     """Wrap one PTP message for L2 ("l2"), UDP/IPv4 ("udp") or UDP/IPv6 ("udp6").
 
     Over IPv6 an event message carries two zero octets behind it, inside the
-    UDP length, so that a transparent clock can fix the checksum.
+    UDP length, so that a transparent clock can fix the checksum. `udp_port`
+    and `ethertype` replace the usual values, and `header` goes to ipv4_udp or
+    ipv6_udp, to build frames a receiver must refuse.
     """
     if transport == "l2":
-        return PTP_L2_DST + src_mac + struct.pack(">H", ETH_PTP) + message
-    port = UDP_EVENT if event else UDP_GENERAL
+        return PTP_L2_DST + src_mac + struct.pack(">H", ethertype or ETH_PTP) + message
+    port = udp_port or (UDP_EVENT if event else UDP_GENERAL)
     if transport == "udp6":
         payload = message + (bytes(2) if event else b"")
-        ip = ipv6_udp(src_ip6, ipv6_ptp_dst(scope), port, port, payload)
-        return PTP_IPV6_DST_MAC + src_mac + struct.pack(">H", ETH_IPV6) + ip
-    ip = ipv4_udp(src_ip, PTP_IPV4_DST, port, port, message, ident)
-    return PTP_IPV4_DST_MAC + src_mac + struct.pack(">H", ETH_IPV4) + ip
+        ip = ipv6_udp(src_ip6, ipv6_ptp_dst(scope), port, port, payload, **header)
+        return PTP_IPV6_DST_MAC + src_mac + struct.pack(">H", ethertype or ETH_IPV6) + ip
+    ip = ipv4_udp(src_ip, PTP_IPV4_DST, port, port, message, ident, **header)
+    return PTP_IPV4_DST_MAC + src_mac + struct.pack(">H", ethertype or ETH_IPV4) + ip
 
 
 @dataclass
@@ -178,31 +188,10 @@ def udp6_read(frame):
 def ptp_payload(frame):
     """Return (transport, message) of a PTP frame without FCS, or (None, None).
 
-    For UDP/IPv6 the message is the UDP payload, trailer included, and the
-    frame must pass the same header, length and checksum rules as in the
-    parser (the messageLength rules are left to the caller).
+    The transport rules are the parser's, in ptp.transport_payload.
     """
-    if len(frame) < 14:
-        return None, None
-    ethertype = struct.unpack_from(">H", frame, 12)[0]
-    if ethertype == ETH_PTP:
-        return "l2", frame[14:]
-    if ethertype == ETH_IPV6:
-        udp = udp6_read(frame)
-        if udp is None or not udp.header_ok or not udp.checksum_ok or not udp.lengths_ok(0):
-            return None, None
-        return "udp6", udp.message
-    if ethertype != ETH_IPV4 or len(frame) < 42:
-        return None, None
-    ip = frame[14:34]
-    if ip[0] != 0x45 or ip[9] != 17 or ipv4_checksum(ip) != 0:
-        return None, None
-    total = struct.unpack_from(">H", ip, 2)[0]
-    src_port, dst_port, length = struct.unpack_from(">HHH", frame, 34)
-    if dst_port not in (UDP_EVENT, UDP_GENERAL):
-        return None, None
-    end = min(14 + total, 34 + length, len(frame))
-    return "udp", frame[42:end]
+    from . import ptp  # ptp builds on this module, so it is imported late
+    return ptp.payload(frame)
 
 
 class PcapWriter:

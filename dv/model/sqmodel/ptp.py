@@ -46,28 +46,60 @@ class Message:
     requesting_identity: int = 0
     requesting_port: int = 0
     announce: dict = field(default_factory=dict)
-    length: int = 0
+    length: int = None
+    version: int = 2
+    extra: bytes = b""
+
+    @property
+    def source(self):
+        """sourcePortIdentity as one 80-bit number."""
+        return (self.clock_identity << 16) | self.port_number
+
+    @source.setter
+    def source(self, value):
+        self.clock_identity, self.port_number = value >> 16, value & 0xFFFF
+
+    @property
+    def requesting(self):
+        return (self.requesting_identity << 16) | self.requesting_port
+
+    @requesting.setter
+    def requesting(self, value):
+        self.requesting_identity, self.requesting_port = value >> 16, value & 0xFFFF
 
     def pack(self):
+        """The message bytes. `length` overrides messageLength, `extra` is sent behind the body."""
         body = pack_timestamp(*self.timestamp)
         if self.msg_type == DELAY_RESP:
             body += struct.pack(">QH", self.requesting_identity, self.requesting_port)
         elif self.msg_type == ANNOUNCE:
             a = self.announce
-            body += struct.pack(">hBBBBHBQHB", a.get("utc_offset", 37), 0,
+            body += struct.pack(">HBBBBHBQHB", a.get("utc_offset", 37) & 0xFFFF, 0,
                                 a.get("priority1", 128), a.get("clock_class", 6),
                                 a.get("accuracy", 0x21), a.get("variance", 0x4E5D),
                                 a.get("priority2", 128), a.get("gm_identity", self.clock_identity),
                                 a.get("steps_removed", 0), a.get("time_source", 0x20))
-        length = 34 + len(body)
-        header = struct.pack(">BBHBBHq4sQHHBb",
+        length = 34 + len(body) if self.length is None else self.length
+        header = struct.pack(">BBHBBHq4sQHHBB",
                              ((self.sdo_id >> 8) << 4) | self.msg_type,
-                             (self.minor_version << 4) | 2,
+                             (self.minor_version << 4) | self.version,
                              length, self.domain, self.sdo_id & 0xFF, self.flags,
                              self.correction, bytes(4), self.clock_identity,
                              self.port_number, self.sequence_id,
-                             CONTROL.get(self.msg_type, 5), self.log_interval)
-        return header + body
+                             CONTROL.get(self.msg_type, 5), self.log_interval & 0xFF)
+        return header + body + self.extra
+
+    def announce_record(self):
+        """The Announce record port selection gets (SQ_ANN_W), most significant field first."""
+        a = self.announce
+        parts = [(a["priority1"], 8), (a["clock_class"], 8), (a["accuracy"], 8),
+                 (a["variance"], 16), (a["priority2"], 8), (a["gm_identity"], 64),
+                 (a["steps_removed"], 16), (self.source, 80), (a["utc_offset"], 16),
+                 (a["time_source"], 8), (self.flags, 16)]
+        value = 0
+        for part, width in parts:
+            value = (value << width) | (part & ((1 << width) - 1))
+        return value
 
 
 def parse(data, strict=True):
@@ -129,51 +161,60 @@ class RxDecision:
     message: Message = None
 
 
-def receive(frame, transport, domain, status=0):
-    """Classify a frame (no FCS) as a port of the given transport and domain does."""
+def transport_payload(frame, transport):
+    """Apply a port's transport rules to a frame (no FCS).
+
+    Returns (message, error): the bytes from the first PTP byte on, or None
+    when the frame fails the rules, and whether it is an IPv6 length or
+    checksum failure (ip6_error, before the MAC status is looked at).
+    """
     transport = transport_name(transport)
     if len(frame) < 14:
-        return RxDecision(False)
+        return None, False
     ethertype = struct.unpack_from(">H", frame, 12)[0]
 
-    # transport headers
-    counted = False
+    # Layer 2
     if transport == "l2":
-        if ethertype != eth.ETH_PTP:
-            return RxDecision(False)
-        data = frame[14:]
-    elif transport == "udp":
+        return (frame[14:] if ethertype == eth.ETH_PTP else None), False
+
+    # UDP/IPv4, IHL 5, not a fragment, port by the message class
+    if transport == "udp":
         if ethertype != eth.ETH_IPV4 or len(frame) < 43:
-            return RxDecision(False)
+            return None, False
         ip = frame[14:34]
         if ip[0] != 0x45 or ip[9] != 17 or struct.unpack_from(">H", ip, 6)[0] & 0x3FFF:
-            return RxDecision(False)
+            return None, False
         if eth.ipv4_checksum(ip) != 0:
-            return RxDecision(False)
+            return None, False
         event = frame[42] & 0x0F < 8
         if struct.unpack_from(">H", frame, 36)[0] != (eth.UDP_EVENT if event else eth.UDP_GENERAL):
-            return RxDecision(False)
-        data = frame[42:]
-    else:
-        udp = eth.udp6_read(frame)
-        if udp is None or not udp.header_ok:
-            return RxDecision(False)
-        head = frame[eth.IP6_MESSAGE:eth.IP6_MESSAGE + 4]
-        msg_type = head[0] & 0x0F if head else None
-        message_length = struct.unpack(">H", head[2:4])[0] if len(head) == 4 else 0
-        length_bad = (not udp.lengths_ok(message_length)
-                      or message_length < LENGTH.get(msg_type, 0))
-        counted = status == 0 and (length_bad or not udp.checksum_ok)
-        if length_bad or not udp.checksum_ok:
-            return RxDecision(False, counted)
-        event = msg_type < 8
-        if udp.dst_port != (eth.UDP_EVENT if event else eth.UDP_GENERAL):
-            return RxDecision(False)
-        data = udp.message
+            return None, False
+        return frame[42:], False
+
+    # UDP/IPv6, only the checked datagram is read
+    udp = eth.udp6_read(frame)
+    if udp is None or not udp.header_ok:
+        return None, False
+    head = frame[eth.IP6_MESSAGE:eth.IP6_MESSAGE + 4]
+    msg_type = head[0] & 0x0F if head else None
+    message_length = struct.unpack(">H", head[2:4])[0] if len(head) == 4 else 0
+    length_bad = not udp.lengths_ok(message_length) or message_length < LENGTH.get(msg_type, 0)
+    if length_bad or not udp.checksum_ok:
+        return None, True
+    event = msg_type < 8
+    if udp.dst_port != (eth.UDP_EVENT if event else eth.UDP_GENERAL):
+        return None, False
+    return udp.message, False
+
+
+def receive(frame, transport, domain, status=0):
+    """Classify a frame (no FCS) as a port of the given transport and domain does."""
+    data, error = transport_payload(frame, transport)
+    counted = error and status == 0
+    if data is None or len(data) < 34:
+        return RxDecision(False, counted)
 
     # rules shared by every transport
-    if len(data) < 34:
-        return RxDecision(False, counted)
     msg_type = data[0] & 0x0F
     if data[1] & 0x0F != 2 or data[4] != domain or msg_type not in LENGTH:
         return RxDecision(False, counted)
@@ -182,3 +223,12 @@ def receive(frame, transport, domain, status=0):
     except ValueError:
         return RxDecision(False, counted)
     return RxDecision(True, counted, message if status == 0 else None)
+
+
+def payload(frame):
+    """(transport, message bytes) of a frame that passes one transport's rules, else (None, None)."""
+    for transport in TRANSPORTS:
+        data, _ = transport_payload(frame, transport)
+        if data is not None:
+            return transport, data
+    return None, None

@@ -1,9 +1,28 @@
 """Bus drivers and monitors for the frame engine tests."""
 
+import sys
+from pathlib import Path
+
 from cocotb.triggers import ReadOnly, RisingEdge
 
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+
+from sqmodel import eth, ptp  # noqa: E402
+from sqmodel.timefmt import NS_PER_SEC  # noqa: E402
+
 TS_W = 94
-NS_PER_SEC = 10**9
+HANDLED = (ptp.SYNC, ptp.DELAY_REQ, ptp.FOLLOW_UP, ptp.DELAY_RESP, ptp.ANNOUNCE)
+PEER_MAC = bytes.fromhex("020000000001")
+PEER_IP = bytes([10, 0, 0, 1])
+PEER_IP6 = bytes.fromhex("fe800000000000000000000000000002")
+
+
+def frame_of(m, transport, **options):
+    """A frame as a peer sends it, no FCS; `options` as for eth.ptp_frame."""
+    options.setdefault("src_ip", PEER_IP)
+    options.setdefault("src_ip6", PEER_IP6)
+    return eth.ptp_frame(PEER_MAC, m.pack(), m.msg_type < 8, ptp.transport_name(transport),
+                         **options)
 
 
 def ts_pack(sec, ns, frac):
@@ -93,20 +112,29 @@ class RxDriver:
 
 
 class HostMonitor:
-    """Collects host decisions as (cycle, forward)."""
+    """Collects host decisions as (cycle, forward, ip6_error).
 
-    def __init__(self, dut, clock):
+    With `ip6_error` the parser's error pulse is sampled too, and a pulse
+    outside a decision cycle is kept in `stray`.
+    """
+
+    def __init__(self, dut, clock, ip6_error=False):
         self.dut = dut
         self.clock = clock
+        self.ip6_error = ip6_error
         self.decisions = []
+        self.stray = []
 
     async def run(self):
         d = self.dut
         while True:
             await RisingEdge(d.clk)
             await ReadOnly()
+            error = int(d.ip6_error.value) if self.ip6_error else 0
             if d.host_fwd_valid.value:
-                self.decisions.append((self.clock.cycle, int(d.host_fwd.value)))
+                self.decisions.append((self.clock.cycle, int(d.host_fwd.value), error))
+            elif error:
+                self.stray.append(self.clock.cycle)
 
 
 class TxSink:

@@ -1,5 +1,6 @@
 """Frame engine of one port: master and slave exchanges, built frames checked by tshark."""
 
+import ipaddress
 import os
 import random
 from pathlib import Path
@@ -8,8 +9,10 @@ import cocotb
 from cocotb.clock import Clock as ClockGen
 from cocotb.triggers import ReadOnly, RisingEdge
 
-import ptp_model as pm
-from ptp_tb import Clock, HostMonitor, RxDriver, TxSink, random_ts, reset, ts_unpack
+from ptp_tb import (NS_PER_SEC, Clock, HostMonitor, RxDriver, TxSink, frame_of, random_ts, reset,
+                    ts_unpack)
+from sqmodel import eth, ptp
+from sqmodel.tshark import flatten, frame_flags, tshark_decode
 
 MASK64 = (1 << 64) - 1
 PORT_NUMBER = 1
@@ -53,7 +56,6 @@ class OutputMonitor:
                     "slave_ts": int(d.xr_slave_ts.value),
                     "epoch": int(d.xr_slave_epoch.value),
                     "correction": int(d.xr_correction.value),
-                    "seq": int(d.xr_seq_id.value),
                 })
             if d.ann_valid.value:
                 self.ann.append(int(d.ann_record.value))
@@ -84,8 +86,11 @@ class Env:
         self.host = HostMonitor(dut, self.clock)
         self.out = OutputMonitor(dut, self.clock)
         self.clock_identity = self.rng.randrange(1 << 64)
-        self.mac = self.rng.randrange(1 << 48)
+        # a unicast source MAC, since tshark flags a group address
+        self.mac = self.rng.randrange(1 << 48) & ~(1 << 40)
         self.ip = self.rng.randrange(1 << 32)
+        self.ip6 = self.rng.randrange(1 << 128)
+        self.scope = self.rng.randrange(16)
         self.ds = {
             "priority1": self.rng.randrange(256), "clock_class": self.rng.randrange(256),
             "clock_accuracy": self.rng.randrange(256), "variance": self.rng.randrange(1 << 16),
@@ -113,10 +118,12 @@ class Env:
     def configure(self, transport, state, parent=0):
         d = self.dut
         self.transport = transport
-        d.cfg_transport.value = transport
+        d.cfg_transport.value = ptp.TRANSPORTS[transport]
         d.cfg_domain.value = DOMAIN
         d.cfg_mac_addr.value = self.mac
         d.cfg_ip_addr.value = self.ip
+        d.cfg_ip6_addr.value = self.ip6
+        d.cfg_ip6_scope.value = self.scope
         d.cfg_clock_identity.value = self.clock_identity
         d.cfg_sync_interval.value = SYNC_INTERVAL
         d.cfg_announce_interval.value = ANNOUNCE_INTERVAL
@@ -139,7 +146,7 @@ class Env:
     async def send(self, m, ts=None, epoch=0, ts_valid=1, status=0):
         if ts is None:
             ts = random_ts(self.rng)
-        await self.rx.send(pm.frame(m, self.transport), status, ts, epoch, ts_valid)
+        await self.rx.send(frame_of(m, self.transport), status, ts, epoch, ts_valid)
         await self.rx.gap(self.rng.randrange(2, 12))
         return ts
 
@@ -147,17 +154,30 @@ class Env:
         await self.rx.gap(cycles)
 
     def message(self, msg_type, **fields):
-        m = pm.Message(msg_type, domain=DOMAIN)
+        m = ptp.Message(msg_type, 0, 0, domain=DOMAIN, log_interval=0)
         for key, value in fields.items():
             setattr(m, key, value)
         return m
 
+    def model_frame(self, m, transport=None):
+        """The frame the model builds for a message from this configuration."""
+        return eth.ptp_frame(self.mac.to_bytes(6, "big"), m.pack(), m.msg_type in ptp.EVENT_TYPES,
+                             transport or self.transport, src_ip=self.ip.to_bytes(4, "big"),
+                             src_ip6=self.ip6.to_bytes(16, "big"), scope=self.scope)
+
     def built(self, msg_type=None):
-        """Frames the engine sent, parsed by the model as a receiver of our transport."""
+        """Frames the engine sent, parsed by the model as a receiver of our transport.
+
+        Every frame must also equal, byte for byte, the frame the model builds
+        from the message it carries and the configuration.
+        """
         out = []
         for cycle, data, tag in self.sink.frames:
-            m = pm.parse(data, self.transport, DOMAIN)
-            assert m is not None, f"built frame not accepted by the model: {data.hex()}"
+            decision = ptp.receive(data, self.transport, DOMAIN)
+            assert decision.handled, f"built frame not accepted by the model: {data.hex()}"
+            m = decision.message
+            assert data == self.model_frame(m), \
+                f"built frame {data.hex()}\nmodel frame {self.model_frame(m).hex()}"
             if msg_type is None or m.msg_type == msg_type:
                 out.append((cycle, m, tag, data))
         return out
@@ -180,34 +200,54 @@ def correction_from_tshark(fields):
     return ns * 65536 + subns
 
 
+def signed(value, bits):
+    return value - (1 << bits) if value >> (bits - 1) else value
+
+
+def announce_dataset(ds):
+    """The Announce body of the ds_* inputs, as the model's Message holds it."""
+    return dict(utc_offset=signed(ds["utc_offset"], 16), priority1=ds["priority1"],
+                clock_class=ds["clock_class"], accuracy=ds["clock_accuracy"],
+                variance=ds["variance"], priority2=ds["priority2"],
+                gm_identity=ds["gm_identity"], steps_removed=ds["steps_removed"],
+                time_source=ds["time_source"])
+
+
+def ipv6_text(value):
+    groups = [f"{(value >> (112 - 16 * i)) & 0xFFFF:x}" for i in range(8)]
+    return str(ipaddress.IPv6Address(":".join(groups)))
+
+
 def tshark_check(env, frames, name):
     """Decode built frames with tshark and compare every field it shows with the model."""
-    path = pcap_path(f"{name}_{'udp' if env.transport else 'l2'}.pcap")
-    pm.write_pcap(path, [data for _, _, _, data in frames])
+    path = pcap_path(f"{name}_{env.transport}.pcap")
+    write_pcap(path, [data for _, _, _, data in frames])
     packets = tshark_decode_checked(path, len(frames))
     errors = []
     for (cycle, m, tag, data), fields in zip(frames, packets):
         def want(key, value):
             got = fields.get(key, [None])[0]
             if got != str(value):
-                errors.append(f"{name} seq {m.seq} type {m.msg_type}: {key} {got}, expected {value}")
+                errors.append(f"{name} seq {m.sequence_id} type {m.msg_type}: {key} {got}, "
+                              f"expected {value}")
+        event = m.msg_type in ptp.EVENT_TYPES
         want("ptp.v2.messagetype", f"0x{m.msg_type:02x}")
         want("ptp.v2.versionptp", 2)
         want("ptp.v2.domainnumber", DOMAIN)
-        want("ptp.v2.messagelength", pm.MESSAGE_LENGTH[m.msg_type])
-        want("ptp.v2.sequenceid", m.seq)
+        want("ptp.v2.messagelength", ptp.LENGTH[m.msg_type])
+        want("ptp.v2.sequenceid", m.sequence_id)
         want("ptp.v2.clockidentity", f"0x{env.clock_identity:016x}")
         want("ptp.v2.sourceportid", PORT_NUMBER)
         want("ptp.v2.controlfield", {0: 0, 1: 1, 8: 2, 9: 3}.get(m.msg_type, 5))
-        if m.msg_type == pm.ANNOUNCE:
+        if m.msg_type == ptp.ANNOUNCE:
             want("ptp.v2.flags.twostep", (env.ds["flags"] >> 9) & 1)
         else:
-            want("ptp.v2.flags.twostep", int(m.msg_type == pm.SYNC))
+            want("ptp.v2.flags.twostep", int(m.msg_type == ptp.SYNC))
         want("eth.src", ":".join(f"{b:02x}" for b in env.mac.to_bytes(6, "big")))
         if correction_from_tshark(fields) != m.correction:
-            errors.append(f"{name} seq {m.seq}: tshark correction {correction_from_tshark(fields)}, "
-                          f"model {m.correction}")
-        if env.transport == pm.UDP:
+            errors.append(f"{name} seq {m.sequence_id}: tshark correction "
+                          f"{correction_from_tshark(fields)}, model {m.correction}")
+        if env.transport == "udp":
             want("eth.dst", "01:00:5e:00:01:81")
             want("ip.dst", "224.0.1.129")
             want("ip.src", ".".join(str(b) for b in env.ip.to_bytes(4, "big")))
@@ -215,18 +255,32 @@ def tshark_check(env, frames, name):
             want("ip.checksum.status", 1)
             want("udp.dstport", 320 if m.msg_type & 8 else 319)
             want("udp.checksum", "0x0000")
+        elif env.transport == "udp6":
+            want("eth.dst", "33:33:00:00:01:81")
+            want("eth.type", "0x86dd")
+            want("ipv6.src", ipv6_text(env.ip6))
+            want("ipv6.dst", f"ff0{env.scope:x}::181")
+            want("ipv6.hlim", 1)
+            want("ipv6.nxt", 17)
+            want("ipv6.flow", "0x00000")
+            want("ipv6.plen", 8 + ptp.LENGTH[m.msg_type] + 2 * event)
+            want("udp.srcport", 319 if event else 320)
+            want("udp.dstport", 319 if event else 320)
+            want("udp.length", 8 + ptp.LENGTH[m.msg_type] + 2 * event)
+            want("udp.checksum", f"0x{int.from_bytes(data[60:62], 'big'):04x}")
+            want("udp.checksum.status", 1)
         else:
             want("eth.dst", "01:1b:19:00:00:00")
             want("eth.type", "0x88f7")
-        if m.msg_type == pm.FOLLOW_UP:
-            want("ptp.v2.fu.preciseorigintimestamp.seconds", m.ts_sec)
-            want("ptp.v2.fu.preciseorigintimestamp.nanoseconds", m.ts_ns)
-        if m.msg_type == pm.DELAY_RESP:
-            want("ptp.v2.dr.receivetimestamp.seconds", m.ts_sec)
-            want("ptp.v2.dr.receivetimestamp.nanoseconds", m.ts_ns)
-            want("ptp.v2.dr.requestingsourceportidentity", f"0x{m.requesting >> 16:016x}")
-            want("ptp.v2.dr.requestingsourceportid", m.requesting & 0xFFFF)
-        if m.msg_type == pm.ANNOUNCE:
+        if m.msg_type == ptp.FOLLOW_UP:
+            want("ptp.v2.fu.preciseorigintimestamp.seconds", m.timestamp[0])
+            want("ptp.v2.fu.preciseorigintimestamp.nanoseconds", m.timestamp[1])
+        if m.msg_type == ptp.DELAY_RESP:
+            want("ptp.v2.dr.receivetimestamp.seconds", m.timestamp[0])
+            want("ptp.v2.dr.receivetimestamp.nanoseconds", m.timestamp[1])
+            want("ptp.v2.dr.requestingsourceportidentity", f"0x{m.requesting_identity:016x}")
+            want("ptp.v2.dr.requestingsourceportid", m.requesting_port)
+        if m.msg_type == ptp.ANNOUNCE:
             want("ptp.v2.an.priority1", env.ds["priority1"])
             want("ptp.v2.an.grandmasterclockclass", env.ds["clock_class"])
             want("ptp.v2.an.grandmasterclockaccuracy", f"0x{env.ds['clock_accuracy']:02x}")
@@ -234,19 +288,30 @@ def tshark_check(env, frames, name):
             want("ptp.v2.an.priority2", env.ds["priority2"])
             want("ptp.v2.an.grandmasterclockidentity", f"0x{env.ds['gm_identity']:016x}")
             want("ptp.v2.an.localstepsremoved", env.ds["steps_removed"])
-            utc = env.ds["utc_offset"]
-            want("ptp.v2.an.origincurrentutcoffset", utc - 65536 if utc >= 32768 else utc)
+            want("ptp.v2.an.origincurrentutcoffset", signed(env.ds["utc_offset"], 16))
             want("ptp.v2.timesource", f"0x{env.ds['time_source']:02x}")
             want("ptp.v2.flags", f"0x{env.ds['flags']:04x}")
     return errors
 
 
+def write_pcap(path, frames):
+    pcap = eth.PcapWriter(path)
+    for n, data in enumerate(frames):
+        pcap.write(n * 1000, data)
+    pcap.close()
+
+
 def tshark_decode_checked(path, count):
-    packets = pm.tshark_decode(path)
+    """Flattened fields of every packet; a frame tshark flags fails the test."""
+    packets = tshark_decode(path)
     assert len(packets) == count, f"tshark decoded {len(packets)} of {count} frames"
-    for fields in packets:
+    out = []
+    for n, layers in enumerate(packets):
+        fields = flatten(layers)
         assert "ptp" in fields.get("frame.protocols", [""])[0], "tshark did not see PTP"
-    return packets
+        assert not frame_flags(layers), f"tshark flags frame {n}: {frame_flags(layers)}"
+        out.append(fields)
+    return out
 
 
 async def run_master(env, delay_reqs=6, cycles=3600, slave_id=None):
@@ -257,7 +322,7 @@ async def run_master(env, delay_reqs=6, cycles=3600, slave_id=None):
     for n in range(delay_reqs):
         await env.wait(env.rng.randrange(150, 450))
         correction = env.rng.choice([0, -env.rng.randrange(1, 1 << 40), env.rng.randrange(1 << 40)])
-        m = env.message(pm.DELAY_REQ, seq=n, source=slave_id, correction=correction)
+        m = env.message(ptp.DELAY_REQ, sequence_id=n, source=slave_id, correction=correction)
         ts = await env.send(m, epoch=n % 16)
         requests.append((m, ts))
     await env.wait(max(0, cycles - (env.clock.cycle - start)))
@@ -267,13 +332,13 @@ async def run_master(env, delay_reqs=6, cycles=3600, slave_id=None):
 
 def check_master(env, requests):
     errors = []
-    syncs = env.built(pm.SYNC)
-    follow_ups = {m.seq: m for _, m, _, _ in env.built(pm.FOLLOW_UP)}
+    syncs = env.built(ptp.SYNC)
+    follow_ups = {m.sequence_id: m for _, m, _, _ in env.built(ptp.FOLLOW_UP)}
     for n, (cycle, m, tag, _) in enumerate(syncs):
-        if (m.seq != n or m.flags != 0x0200 or m.source != env.own_id or m.log_interval != LOG_SYNC
-                or m.correction != 0 or (m.ts_sec, m.ts_ns) != (0, 0)):
-            errors.append(f"Sync {n}: seq {m.seq} flags {m.flags:#x} log {m.log_interval:#x} "
-                          f"correction {m.correction} origin {m.ts_sec}.{m.ts_ns}")
+        if (m.sequence_id != n or m.flags != 0x0200 or m.source != env.own_id
+                or m.log_interval & 0xFF != LOG_SYNC or m.correction != 0 or m.timestamp != (0, 0)):
+            errors.append(f"Sync {n}: seq {m.sequence_id} flags {m.flags:#x} log "
+                          f"{m.log_interval & 0xFF:#x} correction {m.correction} origin {m.timestamp}")
         if tag is None or tag >= 4:
             errors.append(f"Sync {n}: tag {tag}")
         if n and not SYNC_INTERVAL - 120 <= cycle - syncs[n - 1][0] <= SYNC_INTERVAL + 120:
@@ -283,31 +348,31 @@ def check_master(env, requests):
             errors.append(f"Sync {n}: no completion")
             continue
         sec, ns, frac = ts_unpack(cpl[3])
-        fu = follow_ups.get(m.seq)
+        fu = follow_ups.get(m.sequence_id)
         if cpl[2]:
             if fu is not None:
                 errors.append(f"Sync {n}: aborted but Follow_Up sent")
             continue
         if fu is None:
             errors.append(f"Sync {n}: no Follow_Up")
-        elif (fu.ts_sec, fu.ts_ns, fu.correction) != (sec, ns, frac):
-            errors.append(f"Follow_Up {n}: {fu.ts_sec}.{fu.ts_ns} corr {fu.correction}, "
+        elif (fu.timestamp, fu.correction) != ((sec, ns), frac):
+            errors.append(f"Follow_Up {n}: {fu.timestamp} corr {fu.correction}, "
                           f"expected {sec}.{ns} corr {frac}")
-        elif fu.source != env.own_id or fu.log_interval != LOG_SYNC:
+        elif fu.source != env.own_id or fu.log_interval & 0xFF != LOG_SYNC:
             errors.append(f"Follow_Up {n}: header")
-    announces = env.built(pm.ANNOUNCE)
+    announces = env.built(ptp.ANNOUNCE)
     for n, (_, m, tag, _) in enumerate(announces):
-        got = {k: getattr(m, k) for k in env.ds}
-        if (got != env.ds or m.seq != n or tag is not None or m.log_interval != LOG_ANNOUNCE
+        if (m.announce != announce_dataset(env.ds) or m.flags != env.ds["flags"]
+                or m.sequence_id != n or tag is not None or m.log_interval & 0xFF != LOG_ANNOUNCE
                 or m.correction != 0 or m.source != env.own_id):
-            errors.append(f"Announce {n}: {got} seq {m.seq}")
-    responses = env.built(pm.DELAY_RESP)
+            errors.append(f"Announce {n}: {m.announce} flags {m.flags:#x} seq {m.sequence_id}")
+    responses = env.built(ptp.DELAY_RESP)
     if len(responses) != len(requests):
         errors.append(f"{len(responses)} Delay_Resp for {len(requests)} Delay_Req")
     for (req, t4), (_, m, tag, _) in zip(requests, responses):
         sec, ns, frac = ts_unpack(t4)
-        want = (req.seq, req.source, sec, ns, signed64(req.correction - frac))
-        got = (m.seq, m.requesting, m.ts_sec, m.ts_ns, m.correction)
+        want = (req.sequence_id, req.source, (sec, ns), signed64(req.correction - frac))
+        got = (m.sequence_id, m.requesting, m.timestamp, m.correction)
         if got != want or tag is not None:
             errors.append(f"Delay_Resp: {got}, expected {want}")
     return errors, syncs, announces, responses
@@ -317,8 +382,8 @@ def check_master(env, requests):
 async def master_frames(dut):
     """Sync, Follow_Up, Announce and Delay_Resp over both transports, decoded by tshark."""
     env = Env(dut, 11)
-    await env.start(pm.L2, PS_MASTER)
-    for transport in (pm.L2, pm.UDP):
+    await env.start("l2", PS_MASTER)
+    for transport in ("l2", "udp"):
         env.sink.frames.clear()
         env.configure(transport, PS_MASTER)
         await reset(dut)
@@ -331,7 +396,7 @@ async def master_frames(dut):
         counts = env.counters()
         assert counts["tx_ptp"] == len(env.sink.frames), counts
         assert counts["rx_ptp"] == len(requests), counts
-        assert all(fwd == 0 for _, fwd in env.host.decisions[-len(requests):])
+        assert all(fwd == 0 for _, fwd, _ in env.host.decisions[-len(requests):])
 
 
 async def slave_exchange(env, seq, t1, sync_correction, fu_correction, resp_correction,
@@ -340,18 +405,18 @@ async def slave_exchange(env, seq, t1, sync_correction, fu_correction, resp_corr
     parent = env.parent
     t2 = random_ts(env.rng)
     epoch = env.rng.randrange(16)
-    sync = env.message(pm.SYNC, seq=seq, source=parent, flags=0x0200, correction=sync_correction)
+    sync = env.message(ptp.SYNC, sequence_id=seq, source=parent, flags=0x0200,
+                       correction=sync_correction)
     await env.send(sync, ts=t2, epoch=epoch, ts_valid=sync_ts_valid)
     if not follow_up:
         return []
-    fu = env.message(pm.FOLLOW_UP, seq=seq, source=parent, correction=fu_correction,
-                     ts_sec=t1[0], ts_ns=t1[1])
+    fu = env.message(ptp.FOLLOW_UP, sequence_id=seq, source=parent, correction=fu_correction,
+                     timestamp=(t1[0], t1[1]))
     await env.send(fu)
     expected = []
     if sync_ts_valid:
         expected.append({"kind": 0, "master_ts": (t1[0] << 30) | t1[1], "slave_ts": t2,
-                         "epoch": epoch, "correction": (sync_correction + fu_correction) & MASK64,
-                         "seq": seq})
+                         "epoch": epoch, "correction": (sync_correction + fu_correction) & MASK64})
     return expected
 
 
@@ -360,8 +425,8 @@ async def slave_side(dut):
     """Sync pairs, Delay_Req and Delay_Resp, wrap, gap and lost Follow_Up."""
     env = Env(dut, 12)
     env.parent = env.rng.randrange(1 << 80)
-    await env.start(pm.L2, PS_SLAVE, env.parent)
-    for transport in (pm.L2, pm.UDP):
+    await env.start("l2", PS_SLAVE, env.parent)
+    for transport in ("l2", "udp"):
         env.sink.frames.clear()
         env.sink.sent_completions.clear()
         env.out.xr.clear()
@@ -374,7 +439,7 @@ async def slave_side(dut):
         plan = [(65533, True), (65534, True), (65535, True), (0, True), (1, True),
                 (3, True), (4, False), (5, True), (6, True)]
         for seq, with_fu in plan:
-            t1 = (env.rng.randrange(1 << 48), env.rng.randrange(pm.NS_PER_SEC))
+            t1 = (env.rng.randrange(1 << 48), env.rng.randrange(NS_PER_SEC))
             sync_corr = env.rng.randrange(-(1 << 30), 1 << 30)
             fu_corr = env.rng.randrange(0, 1 << 16)
             expected += await slave_exchange(env, seq, t1, sync_corr, fu_corr, 0, follow_up=with_fu)
@@ -382,27 +447,27 @@ async def slave_side(dut):
                 continue
             # the Delay_Req leaves after the programmed delay; answer it
             await env.wait(DELAY_REQ_DELAY + 60)
-            dreqs = env.built(pm.DELAY_REQ)
+            dreqs = env.built(ptp.DELAY_REQ)
             assert len(dreqs) == delay_reqs + 1, f"{len(dreqs)} Delay_Req after Sync {seq}"
             cycle, req, tag, _ = dreqs[-1]
             delay_reqs += 1
-            assert req.seq == delay_reqs - 1 and req.source == env.own_id and tag >= 4
+            assert req.sequence_id == delay_reqs - 1 and req.source == env.own_id and tag >= 4
             assert req.log_interval == 0x7F and req.correction == 0
             await env.wait(40)
             cpl = env.sink.completion_for(tag, cycle)
             assert cpl is not None and not cpl[2]
-            t4 = (env.rng.randrange(1 << 48), env.rng.randrange(pm.NS_PER_SEC))
+            t4 = (env.rng.randrange(1 << 48), env.rng.randrange(NS_PER_SEC))
             resp_corr = -env.rng.randrange(1, 1 << 16)
             # one answer names another port and must be ignored first
-            wrong = env.message(pm.DELAY_RESP, seq=req.seq, source=env.parent,
-                                requesting=env.own_id ^ 1, ts_sec=t4[0], ts_ns=t4[1])
+            wrong = env.message(ptp.DELAY_RESP, sequence_id=req.sequence_id, source=env.parent,
+                                requesting=env.own_id ^ 1, timestamp=(t4[0], t4[1]))
             await env.send(wrong)
-            resp = env.message(pm.DELAY_RESP, seq=req.seq, source=env.parent,
+            resp = env.message(ptp.DELAY_RESP, sequence_id=req.sequence_id, source=env.parent,
                                requesting=env.own_id, correction=resp_corr,
-                               ts_sec=t4[0], ts_ns=t4[1])
+                               timestamp=(t4[0], t4[1]))
             await env.send(resp)
             expected.append({"kind": 1, "master_ts": (t4[0] << 30) | t4[1], "slave_ts": cpl[3],
-                             "epoch": cpl[4], "correction": resp_corr & MASK64, "seq": req.seq})
+                             "epoch": cpl[4], "correction": resp_corr & MASK64})
             env.sink.epoch = (env.sink.epoch + 1) % 16
         # a Sync whose Follow_Up never comes times out after one interval
         await slave_exchange(env, 7, (0, 0), 0, 0, 0, follow_up=False)
@@ -411,7 +476,7 @@ async def slave_side(dut):
         await slave_exchange(env, 8, (5, 6), 0, 0, 0, sync_ts_valid=0)
         await env.wait(DELAY_REQ_DELAY + 100)
 
-        got = [{k: x[k] for k in ("kind", "master_ts", "slave_ts", "epoch", "correction", "seq")}
+        got = [{k: x[k] for k in ("kind", "master_ts", "slave_ts", "epoch", "correction")}
                for x in env.out.xr]
         assert all(x["port"] == 0 for x in env.out.xr)
         assert got == expected, f"records\n{got}\nexpected\n{expected}"
@@ -431,22 +496,24 @@ async def foreign_sync_and_states(dut):
     env = Env(dut, 13)
     env.parent = env.rng.randrange(1 << 80)
     other = env.rng.randrange(1 << 80)
-    await env.start(pm.UDP, PS_LISTENING, env.parent)
-    env.configure(pm.UDP, PS_LISTENING, env.parent)
+    await env.start("udp", PS_LISTENING, env.parent)
+    env.configure("udp", PS_LISTENING, env.parent)
     for state, source in ((PS_LISTENING, env.parent), (PS_SLAVE, other),
                           (PS_UNCALIBRATED, env.parent)):
         env.dut.port_state.value = state
         for seq in range(3):
-            await env.send(env.message(pm.SYNC, seq=seq, source=source))
-            await env.send(env.message(pm.FOLLOW_UP, seq=seq, source=source, ts_sec=1, ts_ns=2))
+            await env.send(env.message(ptp.SYNC, sequence_id=seq, source=source))
+            await env.send(env.message(ptp.FOLLOW_UP, sequence_id=seq, source=source,
+                                       timestamp=(1, 2)))
             await env.wait(DELAY_REQ_DELAY + 80)
-    ann = env.message(pm.ANNOUNCE, seq=1, source=other, **{k: v for k, v in env.ds.items()})
+    ann = env.message(ptp.ANNOUNCE, sequence_id=1, source=other, flags=env.ds["flags"],
+                      announce=announce_dataset(env.ds))
     await env.send(ann)
     await env.wait(10)
     assert env.out.seen == [env.parent] * 3 + [other] * 3 + [env.parent] * 3
     assert env.out.pairs == env.out.seen
     assert [x["kind"] for x in env.out.xr] == [0, 0, 0], env.out.xr
-    assert len(env.built(pm.DELAY_REQ)) == 3
+    assert len(env.built(ptp.DELAY_REQ)) == 3
     assert env.out.ann == [ann.announce_record()]
     # the unanswered Delay_Reqs are reported as each next one leaves
     assert [e[0] for e in env.out.events] == ["delay_resp_lost"] * 2, env.out.events
@@ -456,10 +523,10 @@ async def foreign_sync_and_states(dut):
 async def built_frames_parse_back(dut):
     """Frames built as master are parsed as slave, and the reverse, on both transports."""
     env = Env(dut, 14)
-    await env.start(pm.L2, PS_MASTER)
+    await env.start("l2", PS_MASTER)
     master_identity = env.clock_identity
     slave_identity = env.rng.randrange(1 << 64)
-    for transport in (pm.L2, pm.UDP):
+    for transport in ("l2", "udp"):
         # master run, answering a Delay_Req from the future slave identity
         env.clock_identity = master_identity
         env.sink.frames.clear()
@@ -482,29 +549,31 @@ async def built_frames_parse_back(dut):
         await reset(dut)
         sync_cycle, sync_msg, _, sync_data = syncs[0]
         fu_data = [d for _, m, _, d in master_frames_built
-                   if m.msg_type == pm.FOLLOW_UP and m.seq == sync_msg.seq][0]
-        fu_msg = pm.parse(fu_data, transport, DOMAIN)
+                   if m.msg_type == ptp.FOLLOW_UP and m.sequence_id == sync_msg.sequence_id][0]
+        fu_msg = ptp.receive(fu_data, transport, DOMAIN).message
         t2 = random_ts(env.rng)
         await env.rx.send(sync_data, 0, t2, 3, 1)
         await env.wait(20)
         await env.rx.send(fu_data, 0, random_ts(env.rng), 0, 1)
         await env.wait(DELAY_REQ_DELAY + 100)
-        dreqs = env.built(pm.DELAY_REQ)
-        assert len(dreqs) == 1 and dreqs[0][1].seq == 0
-        resp_data = [d for _, m, _, d in master_frames_built if m.msg_type == pm.DELAY_RESP][0]
-        resp_msg = pm.parse(resp_data, transport, DOMAIN)
+        dreqs = env.built(ptp.DELAY_REQ)
+        assert len(dreqs) == 1 and dreqs[0][1].sequence_id == 0
+        resp_data = [d for _, m, _, d in master_frames_built if m.msg_type == ptp.DELAY_RESP][0]
+        resp_msg = ptp.receive(resp_data, transport, DOMAIN).message
         await env.rx.send(resp_data, 0, random_ts(env.rng), 0, 1)
-        ann_data = [d for _, m, _, d in master_frames_built if m.msg_type == pm.ANNOUNCE][0]
+        ann_data = [d for _, m, _, d in master_frames_built if m.msg_type == ptp.ANNOUNCE][0]
         await env.rx.send(ann_data, 0, random_ts(env.rng), 0, 1)
         await env.wait(20)
         assert [x["kind"] for x in env.out.xr] == [0, 1], env.out.xr
         x0, x1 = env.out.xr
-        assert x0["master_ts"] == (fu_msg.ts_sec << 30) | fu_msg.ts_ns
-        assert x0["slave_ts"] == t2 and x0["epoch"] == 3 and x0["seq"] == sync_msg.seq
+        assert x0["master_ts"] == (fu_msg.timestamp[0] << 30) | fu_msg.timestamp[1]
+        assert x0["slave_ts"] == t2 and x0["epoch"] == 3
         assert x0["correction"] == fu_msg.correction & MASK64
-        assert x1["master_ts"] == (resp_msg.ts_sec << 30) | resp_msg.ts_ns
+        assert x1["master_ts"] == (resp_msg.timestamp[0] << 30) | resp_msg.timestamp[1]
         assert x1["correction"] == resp_msg.correction & MASK64
-        ann = pm.Message(pm.ANNOUNCE, source=master_id, **env.ds)
+        ann = ptp.Message(ptp.ANNOUNCE, 0, 0, flags=env.ds["flags"],
+                          announce=announce_dataset(env.ds))
+        ann.source = master_id
         assert env.out.ann == [ann.announce_record()]
         dreq_data = dreqs[0][3]
 
@@ -516,12 +585,12 @@ async def built_frames_parse_back(dut):
         t4 = random_ts(env.rng)
         await env.rx.send(dreq_data, 0, t4, 0, 1)
         await env.wait(300)
-        responses = env.built(pm.DELAY_RESP)
+        responses = env.built(ptp.DELAY_RESP)
         assert len(responses) == 1
         m = responses[0][1]
         sec, ns, frac = ts_unpack(t4)
-        assert (m.requesting, m.seq, m.ts_sec, m.ts_ns, m.correction) == \
-            ((slave_identity << 16) | PORT_NUMBER, 0, sec, ns, -frac)
+        assert (m.requesting, m.sequence_id, m.timestamp, m.correction) == \
+            ((slave_identity << 16) | PORT_NUMBER, 0, (sec, ns), -frac)
 
 
 @cocotb.test()
@@ -529,11 +598,11 @@ async def delay_resp_queue_full(dut):
     """Five and six Delay_Req while the MAC stalls: four answered, two dropped and counted."""
     env = Env(dut, 15)
     env.sink.hold = True
-    await env.start(pm.UDP, PS_MASTER)
+    await env.start("udp", PS_MASTER)
     slave_id = env.rng.randrange(1 << 80)
     requests = []
     for n in range(6):
-        m = env.message(pm.DELAY_REQ, seq=100 + n, source=slave_id)
+        m = env.message(ptp.DELAY_REQ, sequence_id=100 + n, source=slave_id)
         requests.append((m, await env.send(m)))
     await env.wait(10)
     assert int(dut.sts_dresp_level.value) == 4
@@ -541,11 +610,11 @@ async def delay_resp_queue_full(dut):
     assert env.counters()["dresp_drop"] == 2
     env.sink.hold = False
     await env.wait(600)
-    responses = env.built(pm.DELAY_RESP)
-    assert [m.seq for _, m, _, _ in responses] == [100, 101, 102, 103]
+    responses = env.built(ptp.DELAY_RESP)
+    assert [m.sequence_id for _, m, _, _ in responses] == [100, 101, 102, 103]
     for (req, t4), (_, m, _, _) in zip(requests, responses):
         sec, ns, frac = ts_unpack(t4)
-        assert (m.ts_sec, m.ts_ns, m.correction, m.requesting) == (sec, ns, -frac, slave_id)
+        assert (m.timestamp, m.correction, m.requesting) == ((sec, ns), -frac, slave_id)
     assert int(dut.sts_dresp_level.value) == 0
 
 
@@ -554,13 +623,13 @@ async def sync_abort(dut):
     """An aborted Sync gets no Follow_Up and is counted; the next one is normal."""
     env = Env(dut, 16)
     env.sink.abort_next = 1
-    await env.start(pm.L2, PS_MASTER)
+    await env.start("l2", PS_MASTER)
     await env.wait(2 * SYNC_INTERVAL + 200)
     requests = []
     errors, syncs, _, _ = check_master(env, requests)
     assert not errors, "\n".join(errors)
-    follow_ups = [m.seq for _, m, _, _ in env.built(pm.FOLLOW_UP)]
-    assert [m.seq for _, m, _, _ in syncs] == [0, 1, 2] and follow_ups == [1, 2]
+    follow_ups = [m.sequence_id for _, m, _, _ in env.built(ptp.FOLLOW_UP)]
+    assert [m.sequence_id for _, m, _, _ in syncs] == [0, 1, 2] and follow_ups == [1, 2]
     assert env.counters()["tx_abort"] == 1
 
 
@@ -568,7 +637,7 @@ async def sync_abort(dut):
 async def counter_clear(dut):
     """A clear in the same cycle as an increment leaves the counter at one."""
     env = Env(dut, 17)
-    await env.start(pm.L2, PS_LISTENING, sink=False)
+    await env.start("l2", PS_LISTENING, sink=False)
     dut.m_tx_ready.value = 1
     for n in range(3):
         await RisingEdge(dut.clk)
@@ -603,7 +672,7 @@ async def reset_in_traffic(dut):
     """Reset in mid-frame on TX and with a Sync pending on RX; work resumes at once."""
     env = Env(dut, 18)
     env.parent = env.rng.randrange(1 << 80)
-    await env.start(pm.UDP, PS_MASTER)
+    await env.start("udp", PS_MASTER)
 
     # reset while a frame is on the TX bus, seen as a cut frame by the sink
     for _ in range(2 * SYNC_INTERVAL):
@@ -615,23 +684,23 @@ async def reset_in_traffic(dut):
     env.sink.frames.clear()
     await reset(dut, cycles=2)
     await env.wait(400)
-    syncs = env.built(pm.SYNC)
-    assert syncs and syncs[0][1].seq == 0, syncs
+    syncs = env.built(ptp.SYNC)
+    assert syncs and syncs[0][1].sequence_id == 0, syncs
     assert syncs[0][0] - env.sink.frames[0][0] <= 0, "the Sync was not the first frame"
     assert not env.sink.protocol_errors, env.sink.protocol_errors
 
     # as slave, a Sync pending before reset is forgotten
-    env.configure(pm.UDP, PS_SLAVE, env.parent)
+    env.configure("udp", PS_SLAVE, env.parent)
     await reset(dut)
-    await env.send(env.message(pm.SYNC, seq=9, source=env.parent))
+    await env.send(env.message(ptp.SYNC, sequence_id=9, source=env.parent))
     await reset(dut)
-    await env.send(env.message(pm.FOLLOW_UP, seq=9, source=env.parent, ts_sec=1, ts_ns=2))
+    await env.send(env.message(ptp.FOLLOW_UP, sequence_id=9, source=env.parent, timestamp=(1, 2)))
     await env.wait(DELAY_REQ_DELAY + 50)
     assert not env.out.xr and not env.out.pairs
     # and a full exchange right after reset works
     await reset(dut)
-    await env.send(env.message(pm.SYNC, seq=10, source=env.parent))
-    await env.send(env.message(pm.FOLLOW_UP, seq=10, source=env.parent, ts_sec=1, ts_ns=2))
+    await env.send(env.message(ptp.SYNC, sequence_id=10, source=env.parent))
+    await env.send(env.message(ptp.FOLLOW_UP, sequence_id=10, source=env.parent, timestamp=(1, 2)))
     await env.wait(20)
-    assert [x["seq"] for x in env.out.xr] == [10]
+    assert [(x["kind"], x["master_ts"]) for x in env.out.xr] == [(0, (1 << 30) | 2)]
     assert not env.out.events

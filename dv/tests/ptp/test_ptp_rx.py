@@ -6,32 +6,25 @@ import cocotb
 from cocotb.clock import Clock as ClockGen
 from cocotb.triggers import ReadOnly, RisingEdge
 
-import ptp_model as pm
-from ptp_tb import Clock, HostMonitor, RxDriver, random_ts, reset, words
+from ptp_tb import HANDLED, Clock, HostMonitor, RxDriver, frame_of, random_ts, reset, words
+from sqmodel import ptp
 
 MASK64 = (1 << 64) - 1
 
 
 def random_message(rng, msg_type, domain):
-    m = pm.Message(msg_type)
-    m.seq = rng.randrange(1 << 16)
-    m.domain = domain
+    m = ptp.Message(msg_type, rng.randrange(1 << 16), 0, domain=domain)
     m.source = rng.randrange(1 << 80)
     m.flags = rng.randrange(1 << 16)
     m.correction = rng.randrange(-(1 << 63), 1 << 63)
     m.log_interval = rng.randrange(256)
-    m.ts_sec = rng.randrange(1 << 48)
-    m.ts_ns = rng.randrange(1 << 32)
+    m.timestamp = (rng.randrange(1 << 48), rng.randrange(1 << 32))
     m.requesting = rng.randrange(1 << 80)
-    m.utc_offset = rng.randrange(1 << 16)
-    m.priority1 = rng.randrange(256)
-    m.clock_class = rng.randrange(256)
-    m.clock_accuracy = rng.randrange(256)
-    m.variance = rng.randrange(1 << 16)
-    m.priority2 = rng.randrange(256)
-    m.gm_identity = rng.randrange(1 << 64)
-    m.steps_removed = rng.randrange(1 << 16)
-    m.time_source = rng.randrange(256)
+    m.announce = dict(utc_offset=rng.randrange(1 << 16), priority1=rng.randrange(256),
+                      clock_class=rng.randrange(256), accuracy=rng.randrange(256),
+                      variance=rng.randrange(1 << 16), priority2=rng.randrange(256),
+                      gm_identity=rng.randrange(1 << 64), steps_removed=rng.randrange(1 << 16),
+                      time_source=rng.randrange(256))
     return m
 
 
@@ -41,14 +34,14 @@ def random_frame(rng, transport, domain):
         ["ptp", "other_transport", "domain", "version", "unhandled", "non_ptp", "udp_bad",
          "short", "length_field", "vlan"],
         weights=[50, 6, 5, 4, 6, 8, 8, 5, 3, 2])[0]
-    msg_type = rng.choice(pm.HANDLED)
+    msg_type = rng.choice(HANDLED)
     m = random_message(rng, msg_type, domain)
     if rng.random() < 0.3:
         m.extra = bytes(rng.randrange(256) for _ in range(rng.randrange(1, 12)))
     options = {}
     use_transport = transport
     if kind == "other_transport":
-        use_transport = 1 - transport
+        use_transport = "udp" if transport == "l2" else "l2"
     elif kind == "domain":
         m.domain = (domain + rng.randrange(1, 256)) % 256
     elif kind == "version":
@@ -56,12 +49,12 @@ def random_frame(rng, transport, domain):
     elif kind == "unhandled":
         m.msg_type = rng.choice([0x2, 0x3, 0xA, 0xC, 0xD])
     elif kind == "udp_bad":
-        if transport == pm.L2:
+        if transport == "l2":
             options["ethertype"] = rng.choice([0x88F8, 0x0800])
         else:
             bad = rng.choice(["checksum", "port", "fragment", "protocol", "ihl"])
             if bad == "checksum":
-                options["ip_checksum_error"] = True
+                options["checksum_error"] = True
             elif bad == "port":
                 options["udp_port"] = rng.choice([53, 123, 320 if msg_type & 8 == 0 else 319])
             elif bad == "fragment":
@@ -71,16 +64,16 @@ def random_frame(rng, transport, domain):
             else:
                 options["ihl"] = 6
     elif kind == "length_field":
-        m.length = pm.MESSAGE_LENGTH[msg_type] - rng.randrange(1, 20)
+        m.length = ptp.LENGTH[msg_type] - rng.randrange(1, 20)
     if kind == "non_ptp":
         data = bytes(rng.randrange(256) for _ in range(12))
         data += rng.choice([b"\x08\x06", b"\x86\xdd", b"\x08\x00", b"\x88\xf8"])
         data += bytes(rng.randrange(256) for _ in range(rng.randrange(46, 80)))
         return data, kind
     if kind == "vlan":
-        inner = pm.frame(m, pm.L2)
+        inner = frame_of(m, "l2")
         return inner[:12] + b"\x81\x00\x00\x05" + inner[12:], kind
-    data = pm.frame(m, use_transport, **options)
+    data = frame_of(m, use_transport, **options)
     if kind == "short":
         data = data[:len(data) - len(m.extra) - rng.randrange(1, 12)]
     return data, kind
@@ -117,18 +110,18 @@ class MsgMonitor:
 def expected_record(m, ts, epoch, ts_valid):
     rec = {
         "type": m.msg_type,
-        "seq": m.seq,
+        "seq": m.sequence_id,
         "source": m.source,
         "correction": m.correction & MASK64,
-        "ts_sec": m.ts_sec,
-        "ts_ns": m.ts_ns,
+        "ts_sec": m.timestamp[0],
+        "ts_ns": m.timestamp[1],
         "rx_ts": ts,
         "rx_epoch": epoch,
         "rx_ts_valid": ts_valid,
     }
-    if m.msg_type == pm.DELAY_RESP:
+    if m.msg_type == ptp.DELAY_RESP:
         rec["requesting"] = m.requesting
-    if m.msg_type == pm.ANNOUNCE:
+    if m.msg_type == ptp.ANNOUNCE:
         rec["announce"] = m.announce_record()
     return rec
 
@@ -139,7 +132,7 @@ async def start(dut, seed):
     clock = Clock(dut)
     cocotb.start_soon(clock.run())
     driver = RxDriver(dut, clock, rng)
-    host = HostMonitor(dut, clock)
+    host = HostMonitor(dut, clock, ip6_error=True)
     msgs = MsgMonitor(dut, clock)
     cocotb.start_soon(host.run())
     cocotb.start_soon(msgs.run())
@@ -150,22 +143,26 @@ async def start(dut, seed):
 
 
 def check(driver, host, msgs, sent_meta):
-    """Compare decisions and records with the model, frame by frame."""
+    """Compare decisions, error pulses and records with the model, frame by frame."""
     errors = []
     if len(host.decisions) != len(driver.sent):
         errors.append(f"{len(host.decisions)} host decisions for {len(driver.sent)} frames")
+    if host.stray:
+        errors.append(f"ip6_error outside a decision at cycles {host.stray[:5]}")
     expected_msgs = []
     for i, ((data, status, last_cycle), meta, decision) in enumerate(
             zip(driver.sent, sent_meta, host.decisions)):
         transport, domain, ts, epoch, ts_valid, kind = meta
-        model = pm.parse(data, transport, domain)
-        cycle, forward = decision
+        model = ptp.receive(data, transport, domain, status)
+        cycle, forward, ip6_error = decision
         if not 1 <= cycle - last_cycle <= 4:
             errors.append(f"frame {i}: decision {cycle - last_cycle} cycles after last")
-        if forward != int(model is None):
-            errors.append(f"frame {i} ({kind}): host_fwd {forward}, model {int(model is None)}")
-        if model is not None and status == 0:
-            expected_msgs.append((i, last_cycle, expected_record(model, ts, epoch, ts_valid)))
+        if forward != int(not model.handled):
+            errors.append(f"frame {i} ({kind}): host_fwd {forward}, model {int(not model.handled)}")
+        if ip6_error != int(model.counted):
+            errors.append(f"frame {i} ({kind}): ip6_error {ip6_error}, model {int(model.counted)}")
+        if model.message is not None:
+            expected_msgs.append((i, last_cycle, expected_record(model.message, ts, epoch, ts_valid)))
     if len(msgs.records) != len(expected_msgs):
         errors.append(f"{len(msgs.records)} records, model {len(expected_msgs)}")
     for (i, last_cycle, want), got in zip(expected_msgs, msgs.records):
@@ -183,10 +180,10 @@ async def random_frames(dut):
     rng, clock, driver, host, msgs = await start(dut, 1)
     meta = []
     counts = {}
-    for transport in (pm.L2, pm.UDP):
+    for transport in ("l2", "udp"):
         domain = rng.randrange(256)
         await driver.gap(3)
-        dut.cfg_transport.value = transport
+        dut.cfg_transport.value = ptp.TRANSPORTS[transport]
         dut.cfg_domain.value = domain
         await driver.gap(3)
         for _ in range(160):
@@ -214,15 +211,15 @@ async def line_rate(dut):
     """Back-to-back minimum-size frames with no idle cycle between them."""
     rng, clock, driver, host, msgs = await start(dut, 2)
     meta = []
-    for transport in (pm.L2, pm.UDP):
+    for transport in ("l2", "udp"):
         domain = rng.randrange(256)
         await driver.gap(3)
-        dut.cfg_transport.value = transport
+        dut.cfg_transport.value = ptp.TRANSPORTS[transport]
         dut.cfg_domain.value = domain
         await driver.gap(3)
         for n in range(60):
-            m = random_message(rng, rng.choice(pm.HANDLED), domain)
-            data = pm.frame(m, transport)
+            m = random_message(rng, rng.choice(HANDLED), domain)
+            data = frame_of(m, transport)
             if n % 5 == 4:
                 data = bytes(60)
             data = data + bytes(max(0, 60 - len(data)))
@@ -242,11 +239,11 @@ async def reset_mid_frame(dut):
     domain = 77
     dut.cfg_domain.value = domain
     meta = []
-    for transport in (pm.L2, pm.UDP):
-        dut.cfg_transport.value = transport
+    for transport in ("l2", "udp"):
+        dut.cfg_transport.value = ptp.TRANSPORTS[transport]
         for cut in (3, 10, 25):
-            m = random_message(rng, pm.ANNOUNCE, domain)
-            data = pm.frame(m, transport)
+            m = random_message(rng, ptp.ANNOUNCE, domain)
+            data = frame_of(m, transport)
             # first part of a frame, then reset with the bus idle
             for i, (word, keep) in enumerate(words(data)[:cut]):
                 await RisingEdge(dut.clk)
@@ -262,10 +259,10 @@ async def reset_mid_frame(dut):
             dut.rst.value = 0
             # the next frame starts in the first cycle out of reset
             before = len(host.decisions)
-            m = random_message(rng, rng.choice(pm.HANDLED), domain)
+            m = random_message(rng, rng.choice(HANDLED), domain)
             ts = random_ts(rng)
             driver.sent.clear()
-            await driver.send(pm.frame(m, transport), 0, ts, 5, 1)
+            await driver.send(frame_of(m, transport), 0, ts, 5, 1)
             await driver.gap(6)
             assert len(host.decisions) == before + 1, "decision for the cut frame"
             meta_one = [(transport, domain, ts, 5, 1, "after_reset")]
