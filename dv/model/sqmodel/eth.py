@@ -118,12 +118,13 @@ def ipv4_udp(src_ip, dst_ip, src_port, dst_port, payload, ident=0, ttl=1, protoc
 
 
 def ptp_frame(src_mac, message, event, transport, src_ip=bytes([192, 168, 1, 10]), ident=0,
-              src_ip6=IP6_DEFAULT, scope=IP6_SCOPE_DEFAULT, udp_port=None, ethertype=None,
-              **header):
+              src_ip6=IP6_DEFAULT, scope=IP6_SCOPE_DEFAULT, trailer=None, udp_port=None,
+              ethertype=None, **header):
     """Wrap one PTP message for L2 ("l2"), UDP/IPv4 ("udp") or UDP/IPv6 ("udp6").
 
     Over IPv6 an event message carries two zero octets behind it, inside the
-    UDP length, so that a transparent clock can fix the checksum. `udp_port`
+    UDP length, so that a transparent clock can fix the checksum (`trailer`
+    forces them on or off). `udp_port`
     and `ethertype` replace the usual values, and `header` goes to ipv4_udp or
     ipv6_udp, to build frames a receiver must refuse.
     """
@@ -131,7 +132,7 @@ def ptp_frame(src_mac, message, event, transport, src_ip=bytes([192, 168, 1, 10]
         return PTP_L2_DST + src_mac + struct.pack(">H", ethertype or ETH_PTP) + message
     port = udp_port or (UDP_EVENT if event else UDP_GENERAL)
     if transport == "udp6":
-        payload = message + (bytes(2) if event else b"")
+        payload = message + (bytes(2) if (event if trailer is None else trailer) else b"")
         ip = ipv6_udp(src_ip6, ipv6_ptp_dst(scope), port, port, payload, **header)
         return PTP_IPV6_DST_MAC + src_mac + struct.pack(">H", ethertype or ETH_IPV6) + ip
     ip = ipv4_udp(src_ip, PTP_IPV4_DST, port, port, message, ident, **header)

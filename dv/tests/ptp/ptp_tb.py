@@ -147,6 +147,7 @@ class TxSink:
         self.ready_chance = ready_chance
         self.hold = False
         self.frames = []         # (cycle of first word, data, tag or None)
+        self.spans = []          # (cycle of first word, cycle of last word, words)
         self.completions = []    # pending (due cycle, tag, abort, ts, epoch)
         self.sent_completions = []
         self.abort_next = 0
@@ -204,7 +205,7 @@ class TxSink:
                 if current is not None:
                     self.protocol_errors.append("first inside a frame")
                 current = {"cycle": self.clock.cycle, "bytes": bytearray(),
-                           "tag": tag if tag_valid else None}
+                           "tag": tag if tag_valid else None, "words": 0}
                 if tag_valid:
                     self.schedule(tag)
             elif current is None:
@@ -212,11 +213,13 @@ class TxSink:
                 continue
             elif tag_valid:
                 self.protocol_errors.append("tag on a later word")
+            current["words"] += 1
             current["bytes"].append(data & 0xFF)
             if keep == 3:
                 current["bytes"].append(data >> 8)
             if last:
                 self.frames.append((current["cycle"], bytes(current["bytes"]), current["tag"]))
+                self.spans.append((current["cycle"], self.clock.cycle, current["words"]))
                 current = None
 
     def schedule(self, tag):

@@ -11,10 +11,31 @@ TESTS = [
         "test_module": "test_ptp_rx",
     },
     {
+        "name": "ptp_rx_ipv6",
+        "toplevel": "sq_ptp_rx",
+        "sources": [],
+        "filelists": FILELISTS,
+        "test_module": "test_ptp_rx_ipv6",
+    },
+    {
         "name": "ptp_engine",
         "toplevel": "sq_ptp_engine",
         "sources": [],
         "filelists": FILELISTS,
         "test_module": "test_ptp_engine",
+    },
+    {
+        "name": "ptp_engine_ipv6",
+        "toplevel": "sq_ptp_engine",
+        "sources": [],
+        "filelists": FILELISTS,
+        "test_module": "test_ptp_ipv6",
+    },
+    {
+        "name": "ptp_engine_snapshot",
+        "toplevel": "sq_ptp_engine",
+        "sources": [],
+        "filelists": FILELISTS,
+        "test_module": "test_ptp_snapshot",
     },
 ]
