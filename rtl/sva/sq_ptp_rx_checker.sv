@@ -10,8 +10,19 @@ module sq_ptp_rx_checker (
     input wire [3:0] status_reg,
     input wire       host_fwd_valid,
     input wire       host_fwd,
-    input wire       msg_valid
+    input wire       msg_valid,
+
+    // IPv6 rules
+    input wire [ 1:0] transport_reg,
+    input wire        udp_holds_message_reg,
+    input wire        udp_in_payload_reg,
+    input wire [15:0] payload_left_reg,
+    input wire        checksum_zero_reg,
+    input wire        sum_ok,
+    input wire        ip6_error
 );
+
+  localparam [1:0] TRANSPORT_IPV6 = 2'd2;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -35,18 +46,49 @@ module sq_ptp_rx_checker (
   a_record_clean :
   assert property (msg_valid |-> $past(end_reg && status_reg == 4'd0));
 
+  // An IPv6 record comes only from a datagram that holds the message, sits in
+  // the frame and has a good checksum.
+  a_ip6_record_checked :
+  assert property (msg_valid && $past(
+      transport_reg == TRANSPORT_IPV6
+  ) |-> $past(
+      udp_holds_message_reg && udp_in_payload_reg && payload_left_reg == 16'd0 &&
+      sum_ok && !checksum_zero_reg
+  ));
+
+  // error pulse rides on the decision of a clean IPv6 frame
+  a_ip6_error_decision :
+  assert property (ip6_error |-> host_fwd_valid && host_fwd);
+  a_ip6_error_no_record :
+  assert property (ip6_error |-> !msg_valid);
+  a_ip6_error_frame :
+  assert property (ip6_error |-> $past(
+      end_reg && status_reg == 4'd0 && transport_reg == TRANSPORT_IPV6
+  ));
+
+  // a counted frame has at least 29 words, so two pulses never touch
+  a_ip6_error_single :
+  assert property (ip6_error |=> !ip6_error);
+
 endmodule
 
 bind sq_ptp_rx sq_ptp_rx_checker checker_inst (
-    .clk           (clk),
-    .rst           (rst),
-    .s_rx_valid    (s_rx_valid),
-    .s_rx_last     (s_rx_last),
-    .s_rx_keep     (s_rx_keep),
-    .accept        (accept),
-    .end_reg       (end_reg),
-    .status_reg    (status_reg),
-    .host_fwd_valid(host_fwd_valid),
-    .host_fwd      (host_fwd),
-    .msg_valid     (msg_valid)
+    .clk                  (clk),
+    .rst                  (rst),
+    .s_rx_valid           (s_rx_valid),
+    .s_rx_last            (s_rx_last),
+    .s_rx_keep            (s_rx_keep),
+    .accept               (accept),
+    .end_reg              (end_reg),
+    .status_reg           (status_reg),
+    .host_fwd_valid       (host_fwd_valid),
+    .host_fwd             (host_fwd),
+    .msg_valid            (msg_valid),
+    .transport_reg        (transport_reg),
+    .udp_holds_message_reg(udp_holds_message_reg),
+    .udp_in_payload_reg   (udp_in_payload_reg),
+    .payload_left_reg     (payload_left_reg),
+    .checksum_zero_reg    (checksum_zero_reg),
+    .sum_ok               (sum_ok),
+    .ip6_error            (ip6_error)
 );
