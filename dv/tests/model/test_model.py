@@ -13,7 +13,7 @@ from sqmodel.link import (MasterEnd, LinkConfig, BIT_FS, CYCLE_FS, LANE_FS,  # n
                           fs_to_subns)
 from sqmodel.pcs import PcsTx, PcsRx, AnPartner, SerdesRx, Aligner  # noqa: E402
 from sqmodel.timefmt import Timestamp, difference, add_interval, FRAC, NS_PER_SEC  # noqa: E402
-from sqmodel.tshark import expert_warnings, frame_flags, ptp_fields, tshark_decode  # noqa: E402
+from sqmodel.tshark import expert_warnings, flatten, frame_flags, ptp_fields, tshark_decode  # noqa: E402
 
 EPOCH_FS = (1_800_000_000 * NS_PER_SEC + 123_456_789) * 1_000_000 + 300_000
 
@@ -498,6 +498,41 @@ def test_udp6_receive_rules():
             assert ptp.receive(frame, other, 9) == ptp.RxDecision(False), name
     assert ptp.receive(odd, "udp6", 9).message.announce == \
         ptp.parse(announce.pack()).announce
+
+
+def test_udp6_checksum_agrees_with_tshark():
+    """The receiver's checksum verdict against tshark's, on frames whose lengths nest."""
+    rng = random.Random(22)
+    frames = []
+    for n in range(60):
+        msg = ptp.Message(rng.choice([ptp.SYNC, ptp.FOLLOW_UP, ptp.DELAY_RESP, ptp.ANNOUNCE]),
+                          rng.randrange(1 << 16), rng.getrandbits(64), domain=rng.randrange(256))
+        options = {}
+        after = bytes(rng.randrange(256) for _ in range(rng.randrange(0, 6)))
+        if after:
+            options["after_udp"] = after
+            if rng.random() < 0.5:
+                options["udp_length"] = 8 + len(msg.pack()) + 2 * (msg.msg_type == ptp.SYNC) + 1
+        if n % 4 == 1:
+            options["checksum"] = rng.choice([0, rng.randrange(1, 1 << 16)])
+        frames.append(eth.ptp_frame(bytes.fromhex("021122334455"), msg.pack(),
+                                    msg.msg_type in ptp.EVENT_TYPES, "udp6",
+                                    src_ip6=rng.getrandbits(128).to_bytes(16, "big"),
+                                    scope=rng.randrange(16), **options))
+    with tempfile.TemporaryDirectory() as tmp:
+        path = Path(tmp) / "checksums.pcap"
+        pcap = eth.PcapWriter(path)
+        for n, frame in enumerate(frames):
+            pcap.write(n * 1000, frame)
+        pcap.close()
+        packets = tshark_decode(path)
+    verdicts = []
+    for layers, frame in zip(packets, frames):
+        udp = eth.udp6_read(frame)
+        good = flatten(layers)["udp.checksum.status"] == ["1"]
+        assert udp.checksum_ok == good, (frame.hex(), layers["udp"])
+        verdicts.append(good)
+    assert len(packets) == len(frames) and 0 < sum(verdicts) < len(verdicts)
 
 
 def test_master_follow_up_and_delay_resp():
