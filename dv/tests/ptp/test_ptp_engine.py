@@ -89,7 +89,8 @@ class Env:
         # a unicast source MAC, since tshark flags a group address
         self.mac = self.rng.randrange(1 << 48) & ~(1 << 40)
         self.ip = self.rng.randrange(1 << 32)
-        self.ip6 = self.rng.randrange(1 << 128)
+        # never a multicast source address
+        self.ip6 = self.rng.randrange(1 << 127)
         self.scope = self.rng.randrange(16)
         self.ds = {
             "priority1": self.rng.randrange(256), "clock_class": self.rng.randrange(256),
@@ -262,7 +263,9 @@ def tshark_check(env, frames, name):
             want("ipv6.dst", f"ff0{env.scope:x}::181")
             want("ipv6.hlim", 1)
             want("ipv6.nxt", 17)
-            want("ipv6.flow", "0x00000")
+            want("ipv6.version", 6)
+            want("ipv6.tclass", "0x00000000")
+            want("ipv6.flow", "0x000000")
             want("ipv6.plen", 8 + ptp.LENGTH[m.msg_type] + 2 * event)
             want("udp.srcport", 319 if event else 320)
             want("udp.dstport", 319 if event else 320)

@@ -31,7 +31,7 @@ def changed(env, values, item):
     new = dict(values, ds=dict(values["ds"]))
     rng = env.rng
     fresh = dict(mac=rng.randrange(1 << 48) & ~(1 << 40), ip=rng.randrange(1 << 32),
-                 ip6=rng.randrange(1 << 128), scope=(values["scope"] + rng.randrange(1, 16)) % 16,
+                 ip6=rng.randrange(1 << 127), scope=(values["scope"] + rng.randrange(1, 16)) % 16,
                  domain=(values["domain"] + rng.randrange(1, 256)) % 256,
                  clock_identity=rng.randrange(1 << 64),
                  transport=OTHER_TRANSPORT[values["transport"]])
