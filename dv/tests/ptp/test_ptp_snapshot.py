@@ -92,6 +92,10 @@ async def enter_master(env):
 
 async def apply_at(env, cycle, values):
     """Drive the values so that they are present from `cycle` on."""
+    assert cycle >= env.clock.cycle, f"cycle {cycle} has passed"
+    if cycle == env.clock.cycle:
+        drive(env.dut, values)
+        return
     while True:
         await RisingEdge(env.dut.clk)
         await ReadWrite()
