@@ -145,6 +145,7 @@ module sq_ptp_rx (
   reg [15:0] payload_left_reg;
   reg [15:0] udp_left_reg;
   reg [16:0] udp_room_reg;
+  reg udp_header_reg;
   reg udp_in_payload_reg;
   reg udp_holds_message_reg;
   reg checksum_zero_reg;
@@ -218,13 +219,10 @@ module sq_ptp_rx (
     end
   end
 
-  // A port missing from a cut frame must read as no port, so the frame is not counted.
   always @(posedge clk) begin
     if (accept) begin
-      if (s_rx_first) begin
-        udp_port_reg <= 16'd0;
-      end else if ((transport_udp && word_index == WORD_UDP_DST_PORT) ||
-                   (transport_udp6 && word_index == WORD_UDP6_DST_PORT)) begin
+      if ((transport_udp && word_index == WORD_UDP_DST_PORT) ||
+          (transport_udp6 && word_index == WORD_UDP6_DST_PORT)) begin
         udp_port_reg <= word_be;
       end
     end
@@ -304,14 +302,17 @@ module sq_ptp_rx (
     end
   end
 
-  // Length flags start failed, so a cut frame fails them.
+  // The flags start failed, so a frame cut before a field fails its rule. A
+  // frame cut inside the UDP header is never counted.
   always @(posedge clk) begin
     if (rst) begin
+      udp_header_reg        <= 1'b0;
       udp_in_payload_reg    <= 1'b0;
       udp_holds_message_reg <= 1'b0;
       checksum_zero_reg     <= 1'b0;
     end else if (accept) begin
       if (s_rx_first) begin
+        udp_header_reg        <= 1'b0;
         udp_in_payload_reg    <= 1'b0;
         udp_holds_message_reg <= 1'b0;
         checksum_zero_reg     <= 1'b0;
@@ -320,6 +321,7 @@ module sq_ptp_rx (
           udp_in_payload_reg <= word_be <= payload_length_reg;
         end
         if (word_index == WORD_UDP6_CHECKSUM) begin
+          udp_header_reg    <= s_rx_keep[1];
           checksum_zero_reg <= word_be == 16'd0;
         end
         if (word_index == PTP_BASE_UDP6 + PTP_LENGTH) begin
@@ -435,7 +437,8 @@ module sq_ptp_rx (
       ip_version_reg == IP_VERSION_IHL && ip_fragment_reg == 14'd0 &&
       ip_protocol_reg == IP_PROTOCOL_UDP && sum_ok && port_ok;
   wire udp6_frame = transport_reg == SQ_TRANSPORT_IPV6 && ethertype_reg == ETHERTYPE_IPV6 &&
-      ip_version_reg[7:4] == IP6_VERSION && ip_protocol_reg == IP_PROTOCOL_UDP && port_any;
+      ip_version_reg[7:4] == IP6_VERSION && ip_protocol_reg == IP_PROTOCOL_UDP && port_any &&
+      udp_header_reg;
   wire udp6_length_ok = udp_holds_message_reg && udp_in_payload_reg &&
       payload_left_reg == 16'd0 && !message_short_reg;
   wire udp6_checksum_ok = sum_ok && !checksum_zero_reg;

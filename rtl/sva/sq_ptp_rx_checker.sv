@@ -66,7 +66,7 @@ module sq_ptp_rx_checker (
       end_reg && status_reg == 4'd0 && transport_reg == TRANSPORT_IPV6
   ));
 
-  // a counted frame has at least 29 words, so two pulses never touch
+  // a counted frame has at least 31 words, so two pulses never touch
   a_ip6_error_single :
   assert property (ip6_error |=> !ip6_error);
 
