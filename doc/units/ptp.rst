@@ -32,18 +32,22 @@ Parser
 
 The parser follows the RX frame bus word by word. It never stalls and needs no
 idle cycle between frames, so back-to-back minimum-size frames are handled at
-line rate. Because the L2 header is 14 bytes and the Ethernet, IPv4 and UDP
-headers are 42 bytes, the PTP message always starts on a word boundary (frame
-word 7 or 21), and every field is taken from a fixed word position.
+line rate. The L2 header is 14 bytes, the Ethernet, IPv4 and UDP headers are
+42 bytes, and the Ethernet, IPv6 and UDP headers are 62 bytes, so the PTP
+message always starts on a word boundary (frame word 7, 21 or 31), and every
+field is taken from a fixed word position. ``cfg_transport`` is sampled with
+the first word of each frame: 0 is Layer 2, 1 is UDP/IPv4, 2 is UDP/IPv6, and
+3 is taken as Layer 2.
 
 A frame is handled when all of the following hold:
 
 * for L2, the Ethertype is 0x88F7. An 802.1Q tag is not recognised, so a tagged
   frame goes to the host.
-* for UDP, the Ethertype is 0x0800, the first IPv4 byte is 0x45, the protocol
-  is 17, the MF flag and the fragment offset are zero, the header checksum
-  sums to 0xFFFF, and the destination port is 319 for an event message
+* for UDP/IPv4, the Ethertype is 0x0800, the first IPv4 byte is 0x45, the
+  protocol is 17, the MF flag and the fragment offset are zero, the header
+  checksum sums to 0xFFFF, and the destination port is 319 for an event message
   (messageType below 8) or 320 for a general one.
+* for UDP/IPv6, every rule of the table below holds.
 * the transport is the one set in ``cfg_transport``.
 * versionPTP is 2 and domainNumber equals ``cfg_domain``. minorVersionPTP and
   majorSdoId are not checked.
@@ -64,6 +68,84 @@ field registers hold their value for at least six more cycles, because the next
 frame reaches its PTP words no earlier than that. The RX timestamp is the
 exception, since it is captured with the next frame's first word, so it is
 copied into a hold register at the end of each frame.
+
+UDP over IPv6
+~~~~~~~~~~~~~
+
+Over IPv6 we accept only a UDP datagram that directly follows the 40-byte IPv6
+header, and we read no PTP field from outside that datagram. The lengths must
+nest as 8 + messageLength <= UDP length <= payload length <= the bytes that the
+frame holds after the IPv6 header. A message with the two-octet trailer of the
+event messages is accepted, and so is one without it or with any other UDP
+length that passes these rules. Bytes past the UDP length are ignored, whether
+they are inside the payload length or past it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - rule
+     - frame words
+     - counted
+   * - Ethertype 0x86DD
+     - 6
+     - no
+   * - version 6
+     - 7
+     - no
+   * - next header 17, so no extension header
+     - 10
+     - no
+   * - destination port 319 for messageType below 8, 320 otherwise
+     - 28
+     - no
+   * - UDP length at least 8 + messageLength
+     - 29, 32
+     - yes
+   * - payload length at least the UDP length
+     - 9, 29
+     - yes
+   * - bytes after the IPv6 header at least the payload length
+     - 9 to last
+     - yes
+   * - messageLength at least the fixed length of a known type
+     - 31, 32
+     - yes
+   * - UDP checksum sums to 0xFFFF
+     - 11 to last
+     - yes
+   * - UDP checksum field nonzero
+     - 30
+     - yes
+
+The checksum covers the pseudo-header (source and destination address from
+words 11 to 26, the UDP length and next header 17) and exactly UDP-length bytes
+from word 27 on. An odd UDP length is padded with one zero byte. A frame whose
+checksum field is 0x0000 is not handled even when its sum is right, because
+IPv6 makes the checksum mandatory. A sender that computes 0x0000 sends 0xFFFF,
+which we accept.
+
+``ip6_error`` is a one-cycle pulse in the cycle of ``host_fwd_valid``, and the
+engine counts it in ``CNT_RX_IP6_ERR``. It is asserted for a frame with clean
+MAC status on a port set to UDP/IPv6 that has Ethertype 0x86DD, version 6,
+next header 17, destination port 319 or 320 and a complete UDP header (at
+least 62 bytes), and that fails a rule marked counted. A frame that ends before
+messageLength fails the first length rule. Frames that fail only on version,
+next header, the port of the message class, domain, versionPTP or type go to
+the host without a count. For example, a Sync with a wrong checksum to port 320
+is counted, while a correct Sync to port 320 is not. Every counted frame goes
+to the host.
+
+The decision keeps the two-cycle latency of the other transports because
+every rule is reduced to a registered flag while the words pass. The checksum
+is summed one word per cycle in a 17-bit accumulator whose top bit holds the
+end-around carry, which is added with the next word, so each cycle has a
+single 16-bit adder. The sum is right when the accumulator reads 0x0FFFF or
+0x1FFFE. The UDP length is added twice in one word, rotated left by one bit.
+Down-counters follow the payload and UDP bytes, so the checksum stops at the
+UDP length and the frame-length rule is a zero test of the payload counter.
+The other length rules are compared in the cycle that their second operand
+passes. The word counter saturates at 63, which is enough because no field
+lies past word 62, so frames of any length are parsed.
 
 Builder
 -------
