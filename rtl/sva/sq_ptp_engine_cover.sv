@@ -1,7 +1,8 @@
-// Cover points of one port's frame engine: message types per transport, header corners and IPv6 rules
+// Cover points of one port's frame engine: message types, header corners, IPv6 rules
 module sq_ptp_engine_cover (
     input wire        clk,
     input wire        rst,
+    input wire [ 1:0] cfg_transport,
     input wire        s_rx_valid,
     input wire        s_rx_first,
     input wire        s_rx_last,
@@ -27,6 +28,9 @@ module sq_ptp_engine_cover (
   localparam [1:0] TRANSPORT_L2 = 2'd1;
   localparam [1:0] TRANSPORT_UDP = 2'd2;
   localparam [1:0] TRANSPORT_UDP6 = 2'd3;
+
+  // cfg_transport of a UDP/IPv6 port
+  localparam [1:0] PORT_UDP6 = 2'd2;
 
   // IPv6 frame words kept for the checksum, enough for a full-size frame
   localparam int RX_WORDS_MAX = 1024;
@@ -133,8 +137,10 @@ module sq_ptp_engine_cover (
   logic    [ 3:0] rx_type;
   logic           rx_negative;
   logic    [15:0] rx_seq_id;
-  logic    [15:0] rx_words     [RX_WORDS_MAX];
+  logic    [15:0] rx_words           [RX_WORDS_MAX];
   int             rx_bytes;
+  logic    [ 1:0] rx_port_transport;
+  logic    [ 1:0] rx_frame_transport;
 
   always_ff @(posedge clk) begin
     rx_done <= 1'b0;
@@ -144,7 +150,8 @@ module sq_ptp_engine_cover (
     end else if (s_rx_valid) begin
       if (s_rx_first) begin
         rx_fields <= pick('0, 0, s_rx_data);
-        rx_index  <= 1;
+        rx_index <= 1;
+        rx_port_transport <= cfg_transport;
       end else begin
         rx_fields <= pick(rx_fields, rx_index, s_rx_data);
         rx_index  <= rx_index + 1;
@@ -155,7 +162,8 @@ module sq_ptp_engine_cover (
       if (s_rx_last && s_rx_status == 4'd0) begin
         rx_frame <= s_rx_first ? pick('0, 0, s_rx_data) : pick(rx_fields, rx_index, s_rx_data);
         rx_bytes <= (s_rx_first ? 0 : 2 * rx_index) + (s_rx_keep[1] ? 2 : 1);
-        rx_done  <= 1'b1;
+        rx_frame_transport <= s_rx_first ? cfg_transport : rx_port_transport;
+        rx_done <= 1'b1;
       end
     end
   end
@@ -188,7 +196,7 @@ module sq_ptp_engine_cover (
     return total[15:0];
   endfunction
 
-  // IPv6 rules of the frame, ready in the cycle of its host decision
+  // IPv6 rules of a frame on a UDP/IPv6 port, ready in the cycle of its host decision
   logic       rx6_done;
   logic       rx6_bad_version;
   logic       rx6_bad_next_header;
@@ -213,7 +221,8 @@ module sq_ptp_engine_cover (
     rx6_done <= 1'b0;
     if (rst) begin
       rx6_done <= 1'b0;
-    end else if (rx_done && rx_frame.ethertype == ETHERTYPE_IPV6) begin
+    end else if (rx_done && rx_frame_transport == PORT_UDP6 &&
+                 rx_frame.ethertype == ETHERTYPE_IPV6) begin
       message_length = int'(rx_frame.udp6_message_length);
       udp_length = int'(rx_frame.udp6_length);
       payload_length = int'(rx_frame.ip6_payload_length);
@@ -239,6 +248,7 @@ module sq_ptp_engine_cover (
   wire rx6_decided = rx6_done && host_fwd_valid;
   wire rx6_lengths_ok = !rx6_udp_short && !rx6_payload_short && !rx6_frame_short &&
       !rx6_message_short;
+  wire rx6_checksum_only = rx6_bad_checksum && !rx6_zero_checksum && rx6_lengths_ok;
 
   // transmit side
   fields_t tx_fields;
@@ -349,9 +359,7 @@ module sq_ptp_engine_cover (
 
   // IPv6 frames sent to the host for each rule, and accepted corners
   covergroup cg_ptp_rx_udp6 @(posedge clk iff (rx6_decided));
-    bad_checksum: coverpoint rx6_bad_checksum && !rx6_zero_checksum && rx6_lengths_ok iff (host_fwd) {
-      bins rejected = {1'b1};
-    }
+    bad_checksum: coverpoint rx6_checksum_only iff (host_fwd) {bins rejected = {1'b1};}
     zero_checksum: coverpoint rx6_zero_checksum iff (host_fwd) {bins rejected = {1'b1};}
     next_header: coverpoint rx6_bad_next_header iff (host_fwd) {bins rejected = {1'b1};}
     version: coverpoint rx6_bad_version iff (host_fwd) {bins rejected = {1'b1};}
@@ -386,6 +394,7 @@ endmodule
 bind sq_ptp_engine sq_ptp_engine_cover cover_inst (
     .clk           (clk),
     .rst           (rst),
+    .cfg_transport (cfg_transport),
     .s_rx_valid    (s_rx_valid),
     .s_rx_first    (s_rx_first),
     .s_rx_last     (s_rx_last),
