@@ -346,9 +346,9 @@ Parameter ``PORT`` (default 0) is the port index. It gives the portNumber
      - 1, 80
      - matched Sync and Follow_Up from any source
    * - ``xr_valid``, ``xr_port``, ``xr_kind``, ``xr_master_ts``,
-       ``xr_slave_ts``, ``xr_slave_epoch``, ``xr_correction``, ``xr_seq_id``
+       ``xr_slave_ts``, ``xr_slave_epoch``, ``xr_correction``
      - out
-     - 1, 1, 1, 78, 94, 4, 64, 16
+     - 1, 1, 1, 78, 94, 4, 64
      - exchange records to the delay engine
 
 Configuration, status, events and counters

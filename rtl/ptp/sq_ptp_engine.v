@@ -82,7 +82,6 @@ module sq_ptp_engine #(
     output wire [            `SQ_TS_W-1:0] xr_slave_ts,
     output wire [         `SQ_EPOCH_W-1:0] xr_slave_epoch,
     output wire [            `SQ_TI_W-1:0] xr_correction,
-    output wire [                    15:0] xr_seq_id,
 
     // events
     output wire        evt_followup_lost,
@@ -221,7 +220,6 @@ module sq_ptp_engine #(
       .xr_slave_ts           (xr_slave_ts),
       .xr_slave_epoch        (xr_slave_epoch),
       .xr_correction         (xr_correction),
-      .xr_seq_id             (xr_seq_id),
       .sync_seen_valid       (sync_seen_valid),
       .sync_seen_src         (sync_seen_src),
       .sync_pair_valid       (sync_pair_valid),

@@ -48,7 +48,6 @@ module sq_ptp_slave #(
     output wire [            `SQ_TS_W-1:0] xr_slave_ts,
     output wire [         `SQ_EPOCH_W-1:0] xr_slave_epoch,
     output wire [            `SQ_TI_W-1:0] xr_correction,
-    output wire [                    15:0] xr_seq_id,
 
     output wire                     sync_seen_valid,
     output wire [`SQ_PORT_ID_W-1:0] sync_seen_src,
@@ -82,7 +81,6 @@ module sq_ptp_slave #(
   reg [`SQ_TI_W-1:0] xr_correction_reg;
   reg xr_kind_reg;
   reg [`SQ_SEC_W + `SQ_NS_W-1:0] xr_master_ts_reg;
-  reg [15:0] xr_seq_id_reg;
   reg [`SQ_EPOCH_W-1:0] xr_slave_epoch_reg;
   reg [`SQ_TS_W-1:0] xr_slave_ts_reg;
   reg xr_valid_reg;
@@ -250,13 +248,11 @@ module sq_ptp_slave #(
       xr_slave_ts_reg    <= sync_t2_reg;
       xr_slave_epoch_reg <= sync_epoch_reg;
       xr_correction_reg  <= sync_correction_reg + msg_correction;
-      xr_seq_id_reg      <= sync_seq_reg;
     end else if (is_delay_resp) begin
       xr_kind_reg        <= 1'b1;
       xr_slave_ts_reg    <= t3_reg;
       xr_slave_epoch_reg <= t3_epoch_reg;
       xr_correction_reg  <= msg_correction;
-      xr_seq_id_reg      <= dreq_sent_seq_reg;
     end
     if (msg_valid) begin
       xr_master_ts_reg <= {msg_ts_sec, msg_ts_ns[SQ_NS_W-1:0]};
@@ -316,7 +312,6 @@ module sq_ptp_slave #(
   assign xr_correction = xr_correction_reg;
   assign xr_kind = xr_kind_reg;
   assign xr_master_ts = xr_master_ts_reg;
-  assign xr_seq_id = xr_seq_id_reg;
   assign xr_slave_epoch = xr_slave_epoch_reg;
   assign xr_slave_ts = xr_slave_ts_reg;
   assign xr_valid = xr_valid_reg;
