@@ -150,28 +150,99 @@ lies past word 62, so frames of any length are parsed.
 Builder
 -------
 
-The builder takes one request at a time, latches it whole with the Announce
-dataset, and reads the frame out one word per cycle from a word table. The
-output word sits in a register that advances whenever ``m_tx_ready`` is high.
-The first word appears two cycles after the request is accepted, and there is
-one idle cycle between two frames. ``m_tx_keep`` is always ``2'b11`` because
-every frame the engine builds has an even length. The MAC pads L2 frames of
-58 bytes to the Ethernet minimum.
+The builder takes one request at a time. In the cycle it accepts a request
+(``req_valid`` and ``req_ready`` high) it copies the request and every
+configuration and dataset input the frame carries into a snapshot, and it then
+reads the frame out one word per cycle from a word table over that snapshot.
+The output word sits in a register that advances whenever ``m_tx_ready`` is
+high. The first word appears two cycles after the request is accepted, and
+``m_tx_valid`` then stays high until the last word has been taken, because
+MAC TX cannot take an underrun. A request that is waiting when the last word
+leaves is accepted in that cycle, so back-to-back frames leave with exactly one
+idle cycle between them on every transport. ``m_tx_keep`` is always ``2'b11``
+because every frame the engine builds has an even length. The MAC pads L2
+frames of 58 bytes to the Ethernet minimum.
 
-.. list-table::
+Snapshot
+~~~~~~~~
+
+The snapshot holds the request fields, ``cfg_transport``, ``cfg_domain``,
+``cfg_mac_addr``, ``cfg_ip_addr``, ``cfg_ip6_addr``, ``cfg_ip6_scope``,
+``cfg_clock_identity``, the log interval of the message type and every
+``ds_*`` input. The word table and both checksums read only the snapshot, so a
+register commit or a dataset change that lands while a frame leaves reaches
+the next frame and never part of this one. For example, a commit of a new
+IPv6 source address in the cycle after a Sync is accepted leaves the whole
+Sync, its address words and its UDP checksum, on the old address.
+
+Fields that a message type does not carry are cleared in the snapshot
+(originTimestamp of Sync, Delay_Req and Announce, requestingPortIdentity of
+every type but Delay_Resp), so the message table is zero past messageLength.
+The two-octet trailer of the IPv6 event messages is read from that zero tail.
+
+Frame layout
+~~~~~~~~~~~~
+
+The PTP message starts at frame word 7 over L2, 21 over UDP/IPv4 and 31 over
+UDP/IPv6. Over UDP/IPv6, Sync and Delay_Req carry two zero octets after the
+message, inside the UDP length and outside messageLength (IEEE 1588-2019,
+annex "Transport of PTP over User Datagram Protocol over Internet Protocol
+Version 6"), so that a transparent clock can
+correct the UDP checksum after changing correctionField.
+
+.. list-table:: Frame length in 16-bit words, without FCS
+   :header-rows: 1
+
+   * - message
+     - messageLength
+     - L2
+     - UDP/IPv4
+     - UDP/IPv6
+     - IPv6 UDP length
+   * - Sync, Delay_Req
+     - 44
+     - 29
+     - 43
+     - 54
+     - 54
+   * - Follow_Up
+     - 44
+     - 29
+     - 43
+     - 53
+     - 52
+   * - Delay_Resp
+     - 54
+     - 34
+     - 48
+     - 58
+     - 62
+   * - Announce
+     - 64
+     - 39
+     - 53
+     - 63
+     - 72
+
+.. list-table:: Header and message fields
    :header-rows: 1
 
    * - field
      - value
    * - destination MAC
-     - 01-1B-19-00-00-00 (L2), 01-00-5E-00-01-81 (UDP)
-   * - source MAC, source IPv4 address
-     - ``cfg_mac_addr``, ``cfg_ip_addr``
+     - 01-1B-19-00-00-00 (L2), 01-00-5E-00-01-81 (UDP/IPv4),
+       33-33-00-00-01-81 (UDP/IPv6)
+   * - source MAC, source IPv4 address, source IPv6 address
+     - ``cfg_mac_addr``, ``cfg_ip_addr``, ``cfg_ip6_addr``
    * - IPv4 header
      - version 4, IHL 5, TOS 0, identification 0, DF set, TTL 1, protocol 17,
        destination 224.0.1.129, header checksum computed
+   * - IPv6 header
+     - version 6, traffic class 0, flow label 0, next header 17, hop limit 1,
+       destination FF0X::181 with X = ``cfg_ip6_scope``
    * - UDP header
      - source and destination port 319 (Sync, Delay_Req) or 320, checksum 0
+       over IPv4 and computed over IPv6
    * - majorSdoId, minorVersionPTP, versionPTP
      - 0, 1, 2
    * - domainNumber
@@ -188,7 +259,94 @@ every frame the engine builds has an even length. The MAC pads L2 frames of
    * - originTimestamp
      - zero in Sync, Delay_Req and Announce
    * - Announce body
-     - ``ds_*`` as latched with the request
+     - ``ds_*`` from the snapshot
+
+.. list-table:: UDP/IPv6 header words
+   :header-rows: 1
+
+   * - frame word
+     - content
+   * - 0 to 2
+     - 0x3333, 0x0000, 0x0181
+   * - 3 to 5
+     - ``cfg_mac_addr``
+   * - 6
+     - 0x86DD
+   * - 7, 8
+     - 0x6000, 0x0000
+   * - 9
+     - payload length, equal to the UDP length
+   * - 10
+     - 0x1101 (next header 17, hop limit 1)
+   * - 11 to 18
+     - ``cfg_ip6_addr``, bits 127:112 first
+   * - 19
+     - 0xFF0X, X = ``cfg_ip6_scope``
+   * - 20 to 25
+     - 0x0000
+   * - 26
+     - 0x0181
+   * - 27, 28
+     - UDP source and destination port
+   * - 29
+     - UDP length, 8 + messageLength, plus 2 for Sync and Delay_Req
+   * - 30
+     - UDP checksum
+
+Checksums
+~~~~~~~~~
+
+The IPv4 header checksum is summed from the snapshot in one cycle, folded and
+complemented in the next, and is ready long before word 12.
+
+The UDP checksum over IPv6 must be in its register before word 30 is read,
+which is at the earliest 30 cycles after acceptance, and a one-word-per-cycle
+accumulator would need up to 53 cycles for an Announce. We therefore sum the
+whole datagram at once in an adder tree over the snapshot. The tree has 48
+terms of 16 bits: the 32 message words, the eight source address words, the
+group word 0xFF0X, the constant 0x0192 (0x0181 of the group plus next header
+17), the UDP length twice (pseudo-header and UDP header), both ports and two
+zero terms. The trailer and the checksum field are zero and add nothing.
+Carries are kept in the growing width of each stage and folded back only at
+the end, which gives the same ones' complement sum.
+
+.. list-table:: UDP checksum pipeline (cycle A accepts the request)
+   :header-rows: 1
+
+   * - register
+     - content
+     - width
+     - valid from cycle
+   * - snapshot
+     - request, configuration and dataset fields
+     -
+     - A + 1
+   * - stage 1
+     - 12 sums of four terms
+     - 18
+     - A + 2
+   * - stage 2
+     - 3 sums of four stage-1 sums
+     - 20
+     - A + 3
+   * - stage 3
+     - sum of the three stage-2 sums
+     - 22
+     - A + 4
+   * - fold
+     - low 16 bits plus the top 6 bits
+     - 17
+     - A + 5
+   * - checksum
+     - second fold, complemented, 0x0000 sent as 0xFFFF
+     - 16
+     - A + 6
+
+Word 30 is read from the table in cycle A + 31 at the earliest, so the
+checksum has 25 cycles to spare and the frame never waits for it. Each stage
+is at most three adds of 22 bits or less. The tree runs freely on the
+snapshot, which only changes at an acceptance, and the next acceptance comes
+after the last word of the frame.
 
 Timestamps and correctionField
 ------------------------------
@@ -354,10 +512,10 @@ Parameter ``PORT`` (default 0) is the port index. It gives the portNumber
 Configuration, status, events and counters
 ------------------------------------------
 
-The configuration inputs are read while the engine runs. A change takes
-effect with the next message, but a change in the middle of a frame can give a
-frame that mixes old and new values, so the registers should commit them
-between frames (at a PPS tick they do).
+The configuration inputs are read while the engine runs. The builder takes
+them into its snapshot with each request, so a change reaches the next frame
+built and never part of a frame on the line. The parser samples
+``cfg_transport`` with the first word of each frame.
 
 .. list-table::
    :header-rows: 1
@@ -367,8 +525,8 @@ between frames (at a PPS tick they do).
      - meaning
      - suggested reset value
    * - ``cfg_transport``
-     - 1
-     - 0 for L2, 1 for UDP/IPv4
+     - 2
+     - 0 for L2, 1 for UDP/IPv4, 2 for UDP/IPv6, 3 taken as L2
      - 0
    * - ``cfg_domain``
      - 8
@@ -382,6 +540,14 @@ between frames (at a PPS tick they do).
      - 32
      - source IPv4 address, first byte in bits 31:24
      - board specific
+   * - ``cfg_ip6_addr``
+     - 128
+     - source IPv6 address, first byte in bits 127:120
+     - FE80::1 plus the port number
+   * - ``cfg_ip6_scope``
+     - 4
+     - scope nibble X of the destination group FF0X::181
+     - 0xE
    * - ``cfg_clock_identity``
      - 64
      - clockIdentity of this clock
@@ -445,6 +611,10 @@ between frames (at a PPS tick they do).
    * - ``cnt_tx_abort``
      - 32
      - completions with ``tx_cpl_abort``, any tag
+     - 0
+   * - ``cnt_rx_ip6_err``
+     - 32
+     - ``ip6_error`` pulses of the parser, UDP/IPv6 length and checksum failures
      - 0
 
 Reset

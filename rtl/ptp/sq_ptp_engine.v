@@ -11,16 +11,18 @@ module sq_ptp_engine #(
     input wire rst,
 
     // configuration
-    input wire                      cfg_transport,
-    input wire [               7:0] cfg_domain,
-    input wire [              47:0] cfg_mac_addr,
-    input wire [              31:0] cfg_ip_addr,
-    input wire [`SQ_CLOCK_ID_W-1:0] cfg_clock_identity,
-    input wire [              31:0] cfg_sync_interval,
-    input wire [              31:0] cfg_announce_interval,
-    input wire [               7:0] cfg_log_sync_interval,
-    input wire [               7:0] cfg_log_announce_interval,
-    input wire [              31:0] cfg_delay_req_delay,
+    input wire [`SQ_TRANSPORT_W-1:0] cfg_transport,
+    input wire [                7:0] cfg_domain,
+    input wire [               47:0] cfg_mac_addr,
+    input wire [               31:0] cfg_ip_addr,
+    input wire [ `SQ_IP6_ADDR_W-1:0] cfg_ip6_addr,
+    input wire [`SQ_IP6_SCOPE_W-1:0] cfg_ip6_scope,
+    input wire [ `SQ_CLOCK_ID_W-1:0] cfg_clock_identity,
+    input wire [               31:0] cfg_sync_interval,
+    input wire [               31:0] cfg_announce_interval,
+    input wire [                7:0] cfg_log_sync_interval,
+    input wire [                7:0] cfg_log_announce_interval,
+    input wire [               31:0] cfg_delay_req_delay,
 
     // port selection
     input  wire [      `SQ_PS_W-1:0] port_state,
@@ -99,7 +101,8 @@ module sq_ptp_engine #(
     output wire [31:0] cnt_followup_lost,
     output wire [31:0] cnt_seq_gap,
     output wire [31:0] cnt_dresp_drop,
-    output wire [31:0] cnt_tx_abort
+    output wire [31:0] cnt_tx_abort,
+    output wire [31:0] cnt_rx_ip6_err
 );
 
   `include "sq_defs.vh"
@@ -138,6 +141,7 @@ module sq_ptp_engine #(
   wire [    SQ_TAG_W-1:0] dreq_tag;
   wire                    req_ready;
   wire                    dresp_drop;
+  wire                    ip6_error;
 
   sq_ptp_rx parser (
       .clk            (clk),
@@ -155,6 +159,7 @@ module sq_ptp_engine #(
       .s_rx_ts_valid  (s_rx_ts_valid),
       .host_fwd_valid (host_fwd_valid),
       .host_fwd       (host_fwd),
+      .ip6_error      (ip6_error),
       .msg_valid      (msg_valid),
       .msg_type       (msg_type),
       .msg_seq        (msg_seq),
@@ -279,6 +284,8 @@ module sq_ptp_engine #(
       .cfg_domain               (cfg_domain),
       .cfg_mac_addr             (cfg_mac_addr),
       .cfg_ip_addr              (cfg_ip_addr),
+      .cfg_ip6_addr             (cfg_ip6_addr),
+      .cfg_ip6_scope            (cfg_ip6_scope),
       .cfg_clock_identity       (cfg_clock_identity),
       .cfg_log_sync_interval    (cfg_log_sync_interval),
       .cfg_log_announce_interval(cfg_log_announce_interval),
@@ -359,6 +366,14 @@ module sq_ptp_engine #(
       .clear    (cnt_clear),
       .increment(tx_cpl_valid && tx_cpl_abort),
       .count    (cnt_tx_abort)
+  );
+
+  sq_counter rx_ip6_err_counter (
+      .clk      (clk),
+      .rst      (rst),
+      .clear    (cnt_clear),
+      .increment(ip6_error),
+      .count    (cnt_rx_ip6_err)
   );
 
   assign ann_record = ann_record_reg;

@@ -11,7 +11,10 @@ module sq_ptp_engine_checker (
     input wire [2:0] tx_cpl_tag,
     input wire       xr_valid,
     input wire       evt_dresp_queue_full,
-    input wire [2:0] sts_dresp_level
+    input wire [2:0] sts_dresp_level,
+    input wire       ip6_error,
+    input wire       host_fwd_valid,
+    input wire       host_fwd
 );
 
   default clocking cb @(posedge clk);
@@ -44,6 +47,10 @@ module sq_ptp_engine_checker (
   a_drop_when_full :
   assert property (evt_dresp_queue_full |-> sts_dresp_level == 3'd4);
 
+  // a counted IPv6 error is a frame the host receives
+  a_ip6_error_to_host :
+  assert property (ip6_error |-> host_fwd_valid && host_fwd);
+
 endmodule
 
 bind sq_ptp_engine sq_ptp_engine_checker checker_inst (
@@ -58,5 +65,8 @@ bind sq_ptp_engine sq_ptp_engine_checker checker_inst (
     .tx_cpl_tag          (tx_cpl_tag),
     .xr_valid            (xr_valid),
     .evt_dresp_queue_full(evt_dresp_queue_full),
-    .sts_dresp_level     (sts_dresp_level)
+    .sts_dresp_level     (sts_dresp_level),
+    .ip6_error           (ip6_error),
+    .host_fwd_valid      (host_fwd_valid),
+    .host_fwd            (host_fwd)
 );

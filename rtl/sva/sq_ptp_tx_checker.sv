@@ -19,12 +19,21 @@ module sq_ptp_tx_checker (
   endclocking
   default disable iff (rst);
 
+  // shortest frame (Layer 2 Sync) and longest (IPv6 Announce) in words
+  localparam [6:0] FRAME_WORDS_MIN = 7'd29;
+  localparam [6:0] FRAME_WORDS_MAX = 7'd63;
+
+  wire transfer = m_tx_valid && m_tx_ready;
+
   reg in_frame_reg;
+  reg [6:0] words_reg;
   always @(posedge clk) begin
     if (rst) begin
       in_frame_reg <= 1'b0;
-    end else if (m_tx_valid && m_tx_ready) begin
+      words_reg    <= 7'd0;
+    end else if (transfer) begin
       in_frame_reg <= !m_tx_last;
+      words_reg    <= m_tx_last ? 7'd0 : words_reg + 7'd1;
     end
   end
 
@@ -38,15 +47,30 @@ module sq_ptp_tx_checker (
   a_request_when_idle :
   assert property (req_valid && req_ready |-> !busy_reg);
 
+  // MAC TX cannot take an underrun, so once the first word is offered the
+  // valid stays high until the last word is taken
+  a_no_gap_in_frame :
+  assert property (m_tx_valid && !(m_tx_ready && m_tx_last) |=> m_tx_valid);
+
   // framing
   a_first_outside :
   assert property (m_tx_valid && m_tx_first |-> !in_frame_reg);
   a_word_inside :
   assert property (m_tx_valid && !m_tx_first |-> in_frame_reg);
+  a_first_not_last :
+  assert property (m_tx_valid && m_tx_first |-> !m_tx_last);
+  a_frame_long_enough :
+  assert property (m_tx_valid && m_tx_last |-> words_reg + 7'd1 >= FRAME_WORDS_MIN);
+  a_frame_short_enough :
+  assert property (m_tx_valid && !m_tx_last |-> words_reg + 7'd1 < FRAME_WORDS_MAX);
   a_tag_on_first :
   assert property (m_tx_tag_valid |-> m_tx_valid && m_tx_first);
   a_keep_full :
   assert property (m_tx_valid |-> m_tx_keep == 2'b11);
+
+  // a waiting request leaves exactly one idle cycle after the last word
+  a_one_idle_between :
+  assert property (transfer && m_tx_last && req_valid && req_ready |=> !m_tx_valid ##1 m_tx_valid && m_tx_first);
 
   // nothing is offered in the cycle after a reset cycle
   a_idle_after_reset :
