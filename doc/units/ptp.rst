@@ -5,9 +5,10 @@ Each port has its own frame engine, ``sq_ptp_engine``, in the ``clk_ref``
 domain. It parses every frame that MAC RX delivers, builds the PTP frames that
 the port sends, and turns the timestamps of both into the half-exchange records
 that the delay engine consumes. The engine is two-step only and speaks one
-transport per port, Layer 2 (IEEE 1588-2019, Annex E, Ethertype 0x88F7) or
-UDP over IPv4 (Annex C, ports 319 and 320). Everything else on the link goes to
-the host.
+transport per port, Layer 2 (IEEE 1588-2019, Annex E, Ethertype 0x88F7),
+UDP over IPv4 (Annex C, ports 319 and 320) or UDP over IPv6 (the annex
+"Transport of PTP over User Datagram Protocol over Internet Protocol
+Version 6", the same ports). Everything else on the link goes to the host.
 
 The engine is made of five modules.
 
@@ -157,9 +158,10 @@ reads the frame out one word per cycle from a word table over that snapshot.
 The output word sits in a register that advances whenever ``m_tx_ready`` is
 high. The first word appears two cycles after the request is accepted, and
 ``m_tx_valid`` then stays high until the last word has been taken, because
-MAC TX cannot take an underrun. A request that is waiting when the last word
-leaves is accepted in that cycle, so back-to-back frames leave with exactly one
-idle cycle between them on every transport. ``m_tx_keep`` is always ``2'b11``
+MAC TX cannot take an underrun. The builder is free again in the cycle its
+last word is offered, and a waiting request is accepted then, so with
+``m_tx_ready`` high back-to-back frames leave with exactly one idle cycle
+between them on every transport. ``m_tx_keep`` is always ``2'b11``
 because every frame the engine builds has an even length. The MAC pads L2
 frames of 58 bytes to the Ethernet minimum.
 
@@ -185,10 +187,9 @@ Frame layout
 
 The PTP message starts at frame word 7 over L2, 21 over UDP/IPv4 and 31 over
 UDP/IPv6. Over UDP/IPv6, Sync and Delay_Req carry two zero octets after the
-message, inside the UDP length and outside messageLength (IEEE 1588-2019,
-annex "Transport of PTP over User Datagram Protocol over Internet Protocol
-Version 6"), so that a transparent clock can
-correct the UDP checksum after changing correctionField.
+message, inside the UDP length and outside messageLength, as the IPv6 annex
+of IEEE 1588-2019 asks, so that a transparent clock can correct the UDP
+checksum after changing correctionField.
 
 .. list-table:: Frame length in 16-bit words, without FCS
    :header-rows: 1
