@@ -318,10 +318,10 @@ module sq_ptp_tx #(
     udp_fold_reg <= {1'b0, stage3_reg[15:0]} + {11'd0, stage3_reg[STAGE3_W-1:16]};
 
     // a computed zero is sent as all ones
-    if (udp_sum[15:0] == 16'hFFFF) begin
+    if (udp_sum == 16'hFFFF) begin
       udp_checksum_reg <= 16'hFFFF;
     end else begin
-      udp_checksum_reg <= ~udp_sum[15:0];
+      udp_checksum_reg <= ~udp_sum;
     end
   end
 
