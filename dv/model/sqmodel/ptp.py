@@ -226,7 +226,7 @@ def receive(frame, transport, domain, status=0):
 
 
 def payload(frame):
-    """(transport, message bytes) of a frame that passes one transport's rules, else (None, None)."""
+    """(transport, message bytes) of a frame that passes a transport's rules, or (None, None)."""
     for transport in TRANSPORTS:
         data, _ = transport_payload(frame, transport)
         if data is not None:

@@ -13,7 +13,8 @@ from sqmodel.link import (MasterEnd, LinkConfig, BIT_FS, CYCLE_FS, LANE_FS,  # n
                           fs_to_subns)
 from sqmodel.pcs import PcsTx, PcsRx, AnPartner, SerdesRx, Aligner  # noqa: E402
 from sqmodel.timefmt import Timestamp, difference, add_interval, FRAC, NS_PER_SEC  # noqa: E402
-from sqmodel.tshark import expert_warnings, flatten, frame_flags, ptp_fields, tshark_decode  # noqa: E402
+from sqmodel.tshark import (expert_warnings, flatten, frame_flags, ptp_fields,  # noqa: E402
+                            tshark_decode)
 
 EPOCH_FS = (1_800_000_000 * NS_PER_SEC + 123_456_789) * 1_000_000 + 300_000
 
@@ -411,7 +412,8 @@ def test_udp6_frame_layout():
         for _ in range(20):
             scope = rng.randrange(16)
             msg = ptp.Message(msg_type, rng.randrange(1 << 16), rng.getrandbits(64),
-                              domain=rng.randrange(256), correction=rng.randrange(-(1 << 63), 1 << 63),
+                              domain=rng.randrange(256),
+                              correction=rng.randrange(-(1 << 63), 1 << 63),
                               timestamp=(rng.getrandbits(48), rng.randrange(NS_PER_SEC)))
             frame = eth.ptp_frame(mac, msg.pack(), msg_type in ptp.EVENT_TYPES, "udp6",
                                   src_ip6=IP6_SOURCE, scope=scope)
@@ -456,8 +458,13 @@ def test_udp6_receive_rules():
     hop_by_hop = bytes([17, 0, 1, 4, 0, 0, 0, 0])
     odd = _udp6_case(announce, payload_extra=b"\x55")
     short_ml = ptp.Message(ptp.DELAY_RESP, 3, 1, domain=9)
-    short_ml_frame = bytearray(_udp6_case(short_ml, checksum=0x1234))
+    # messageLength 44 in a Delay_Resp, with a checksum that is right for those bytes
+    short_ml_frame = bytearray(_udp6_case(short_ml, checksum=0))
     short_ml_frame[64:66] = (44).to_bytes(2, "big")
+    checksum = eth.udp6_checksum(short_ml_frame[22:38], short_ml_frame[38:54],
+                                 bytes(short_ml_frame[54:]))
+    short_ml_frame[60:62] = checksum.to_bytes(2, "big")
+    assert eth.udp6_read(bytes(short_ml_frame)).checksum_ok
     cases = [
         ("good", good, (True, False)),
         ("no trailer", _udp6_case(sync, trailer=False), (True, False)),
@@ -482,11 +489,6 @@ def test_udp6_receive_rules():
         ("version 4 in the IPv6 header", _udp6_case(sync, version=4), (False, False)),
         ("other domain", _udp6_case(ptp.Message(ptp.SYNC, 1, 1, domain=10)), (False, False)),
     ]
-    # the messageLength case needs a checksum that is right for its bytes
-    fixed = bytearray(short_ml_frame)
-    fixed[60:62] = bytes(2)
-    fixed[60:62] = eth.udp6_checksum(fixed[22:38], fixed[38:54], bytes(fixed[54:])).to_bytes(2, "big")
-    cases[12] = (cases[12][0], bytes(fixed), cases[12][2])
     for name, frame, want in cases:
         decision = ptp.receive(frame, "udp6", 9)
         assert (decision.handled, decision.counted) == want, name

@@ -12,7 +12,7 @@ from cocotb.triggers import ReadOnly, RisingEdge
 from ptp_tb import (NS_PER_SEC, Clock, HostMonitor, RxDriver, TxSink, frame_of, random_ts, reset,
                     ts_unpack)
 from sqmodel import eth, ptp
-from sqmodel.tshark import flatten, frame_flags, tshark_decode
+from sqmodel.tshark import flatten, frame_flags, tshark_decode, write_pcap
 
 MASK64 = (1 << 64) - 1
 PORT_NUMBER = 1
@@ -297,13 +297,6 @@ def tshark_check(env, frames, name):
     return errors
 
 
-def write_pcap(path, frames):
-    pcap = eth.PcapWriter(path)
-    for n, data in enumerate(frames):
-        pcap.write(n * 1000, data)
-    pcap.close()
-
-
 def tshark_decode_checked(path, count):
     """Flattened fields of every packet; a frame tshark flags fails the test."""
     packets = tshark_decode(path)
@@ -341,7 +334,8 @@ def check_master(env, requests):
         if (m.sequence_id != n or m.flags != 0x0200 or m.source != env.own_id
                 or m.log_interval & 0xFF != LOG_SYNC or m.correction != 0 or m.timestamp != (0, 0)):
             errors.append(f"Sync {n}: seq {m.sequence_id} flags {m.flags:#x} log "
-                          f"{m.log_interval & 0xFF:#x} correction {m.correction} origin {m.timestamp}")
+                          f"{m.log_interval & 0xFF:#x} correction {m.correction} "
+                          f"origin {m.timestamp}")
         if tag is None or tag >= 4:
             errors.append(f"Sync {n}: tag {tag}")
         if n and not SYNC_INTERVAL - 120 <= cycle - syncs[n - 1][0] <= SYNC_INTERVAL + 120:

@@ -1,13 +1,14 @@
-"""Frame engine on UDP/IPv6: built frames against the model and tshark, checksums, spacing, errors."""
+"""Frame engine on UDP/IPv6: built frames, checksums, frame spacing and the error counter."""
 
 import cocotb
 
 from ptp_tb import PEER_IP6, frame_of, random_ts, reset
 from sqmodel import ptp
 from test_ptp_engine import (DELAY_REQ_DELAY, DOMAIN, LOG_SYNC, PS_MASTER, PS_SLAVE, SYNC_INTERVAL,
-                             Env, check_master, run_master, slave_exchange, tshark_check,
-                             tshark_decode_checked, pcap_path, write_pcap)
+                             Env, check_master, pcap_path, run_master, slave_exchange, tshark_check,
+                             tshark_decode_checked)
 from sqmodel.timefmt import NS_PER_SEC
+from sqmodel.tshark import write_pcap
 
 
 def ip6_errors(dut):
@@ -124,7 +125,8 @@ async def back_to_back_spacing(dut):
         assert sorted(kinds) == sorted(want), f"{transport}: frames {kinds}"
         spans = env.sink.spans[:6]
         for first, last, words in spans:
-            assert last - first == words - 1, f"{transport}: frame paused ({first}, {last}, {words})"
+            assert last - first == words - 1, \
+                f"{transport}: frame paused ({first}, {last}, {words})"
         gaps = [b[0] - a[1] - 1 for a, b in zip(spans, spans[1:])]
         results[transport] = gaps
         dut._log.info(f"{transport}: frames {kinds}, idle cycles between them {gaps}")

@@ -162,7 +162,8 @@ def check(driver, host, msgs, sent_meta):
         if ip6_error != int(model.counted):
             errors.append(f"frame {i} ({kind}): ip6_error {ip6_error}, model {int(model.counted)}")
         if model.message is not None:
-            expected_msgs.append((i, last_cycle, expected_record(model.message, ts, epoch, ts_valid)))
+            record = expected_record(model.message, ts, epoch, ts_valid)
+            expected_msgs.append((i, last_cycle, record))
     if len(msgs.records) != len(expected_msgs):
         errors.append(f"{len(msgs.records)} records, model {len(expected_msgs)}")
     for (i, last_cycle, want), got in zip(expected_msgs, msgs.records):

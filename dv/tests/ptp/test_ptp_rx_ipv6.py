@@ -1,4 +1,4 @@
-"""Parser on a UDP/IPv6 port: each acceptance rule, the error pulse and a random mix at line rate."""
+"""Parser on a UDP/IPv6 port: each acceptance rule, the error pulse, a random mix at line rate."""
 
 import cocotb
 

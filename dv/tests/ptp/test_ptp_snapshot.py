@@ -40,7 +40,8 @@ def changed(env, values, item):
     elif item in fresh:
         new[item] = fresh[item]
     elif item == "utc_offset":
-        new["ds"]["utc_offset"] = (values["ds"]["utc_offset"] + rng.randrange(1, 1 << 16)) % (1 << 16)
+        step = rng.randrange(1, 1 << 16)
+        new["ds"]["utc_offset"] = (values["ds"]["utc_offset"] + step) % (1 << 16)
     else:
         for key in new["ds"]:
             width = 64 if key == "gm_identity" else 16 if key in (
