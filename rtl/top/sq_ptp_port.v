@@ -88,7 +88,6 @@ module sq_ptp_port #(
     output wire [            `SQ_TS_W-1:0] xr_slave_ts,
     output wire [         `SQ_EPOCH_W-1:0] xr_slave_epoch,
     output wire [            `SQ_TI_W-1:0] xr_correction,
-    output wire [                    15:0] xr_seq_id,
 
     // status
     output wire                   sts_link_up,
@@ -278,7 +277,6 @@ module sq_ptp_port #(
       .evt_ts_mismatch      (evt_ts_mismatch)
   );
 
-  /* verilator lint_off PINCONNECTEMPTY */
   sq_ptp_engine #(
       .PORT(PORT)
   ) u_engine (
@@ -337,20 +335,29 @@ module sq_ptp_port #(
       .tx_cpl_ts                (tx_cpl_ts),
       .tx_cpl_epoch             (tx_cpl_epoch),
       .xr_valid                 (xr_valid),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // the top knows the port of each record by its arbiter input
       .xr_port                  (),
+      /* verilator lint_on PINCONNECTEMPTY */
       .xr_kind                  (xr_kind),
       .xr_master_ts             (xr_master_ts),
       .xr_slave_ts              (xr_slave_ts),
       .xr_slave_epoch           (xr_slave_epoch),
       .xr_correction            (xr_correction),
-      .xr_seq_id                (xr_seq_id),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // the delay engine takes the pairs as matched, without their sequenceId
+      .xr_seq_id                (),
+      /* verilator lint_on PINCONNECTEMPTY */
       .evt_followup_lost        (evt_followup_lost),
       .evt_followup_lost_data   (evt_followup_lost_data),
       .evt_seq_gap              (evt_seq_gap),
       .evt_seq_gap_data         (evt_seq_gap_data),
       .evt_dresp_queue_full     (evt_dresp_queue_full),
       .evt_delay_resp_lost      (evt_delay_resp_lost),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // queue level for the engine's checker and unit test, no register shows it
       .sts_dresp_level          (),
+      /* verilator lint_on PINCONNECTEMPTY */
       .cnt_clear                (cnt_clear),
       .cnt_rx_ptp               (cnt_rx_ptp),
       .cnt_tx_ptp               (cnt_tx_ptp),
@@ -359,7 +366,6 @@ module sq_ptp_port #(
       .cnt_dresp_drop           (cnt_dresp_drop),
       .cnt_tx_abort             (cnt_tx_abort)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   // counters in the order of the port register table
   assign cnt_port = {

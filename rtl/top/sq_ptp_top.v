@@ -262,8 +262,8 @@ module sq_ptp_top #(
   wire step_allow;
   wire align_req;
   wire locked;
-  wire [127:0] evt_head;
-  wire [5:0] evt_level;
+  wire [`SQ_EVT_RECORD_W-1:0] evt_head;
+  wire [`SQ_EVT_LOG_ADDR_W:0] evt_level;
   wire evt_empty;
   wire sts_evt_overflow;
   wire [31:0] cnt_evt_coalesced;
@@ -325,7 +325,6 @@ module sq_ptp_top #(
   wire [NUM_PORTS*94-1:0] port_xr_slave_ts;
   wire [NUM_PORTS*4-1:0] port_xr_slave_epoch;
   wire [NUM_PORTS*64-1:0] port_xr_correction;
-  wire [NUM_PORTS*16-1:0] port_xr_seq_id;
 
   wire [NUM_PORTS-1:0] ann_valid;
   wire [NUM_PORTS*SQ_ANN_W-1:0] ann_record;
@@ -475,7 +474,6 @@ module sq_ptp_top #(
           .xr_slave_ts              (port_xr_slave_ts[port*94+:94]),
           .xr_slave_epoch           (port_xr_slave_epoch[port*4+:4]),
           .xr_correction            (port_xr_correction[port*64+:64]),
-          .xr_seq_id                (port_xr_seq_id[port*16+:16]),
           .sts_link_up              (link_up[port]),
           .sts_sync                 (sts_sync[port]),
           .sts_bitslide             (sts_bitslide[port*5+:5]),
@@ -564,7 +562,6 @@ module sq_ptp_top #(
 
   // ---------------------------------------------------------------------
   // time of day
-  /* verilator lint_off PINCONNECTEMPTY */
   sq_tod #(
       .PPS_PERIOD_NS(PPS_PERIOD_NS)
   ) u_tod (
@@ -595,7 +592,10 @@ module sq_ptp_top #(
       .pps_tick          (pps_tick),
       .pps_out           (pps_out),
       .on_grid           (on_grid),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // only the tod checker watches the jump sequencer
       .sts_busy          (),
+      /* verilator lint_on PINCONNECTEMPTY */
       .servo_step_refused(servo_step_refused),
       .servo_step_dropped(servo_step_dropped),
       .host_refused      (host_refused),
@@ -605,11 +605,9 @@ module sq_ptp_top #(
       .evt_ext_event     (evt_ext_event),
       .evt_ext_overflow  (evt_ext_overflow)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   // ---------------------------------------------------------------------
   // exchanges and delay engine
-  /* verilator lint_off PINCONNECTEMPTY */
   sq_xr_arbiter #(
       .NUM_PORTS(NUM_PORTS)
   ) u_xr_arbiter (
@@ -621,7 +619,6 @@ module sq_ptp_top #(
       .s_xr_slave_ts   (port_xr_slave_ts),
       .s_xr_slave_epoch(port_xr_slave_epoch),
       .s_xr_correction (port_xr_correction),
-      .s_xr_seq_id     (port_xr_seq_id),
       .m_xr_valid      (xr_valid),
       .m_xr_port       (xr_port),
       .m_xr_kind       (xr_kind),
@@ -629,8 +626,10 @@ module sq_ptp_top #(
       .m_xr_slave_ts   (xr_slave_ts),
       .m_xr_slave_epoch(xr_slave_epoch),
       .m_xr_correction (xr_correction),
-      .m_xr_seq_id     (),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // a port makes one record per received frame and a record leaves every cycle, so no queue fills
       .overflow        ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   sq_delay_engine #(
@@ -666,10 +665,19 @@ module sq_ptp_top #(
       .off_epoch           (off_epoch),
       .delay_valid         (delay_valid),
       .delay_ms            (delay_ms),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // the registers show the one-way delay only
       .round_trip          (),
+      /* verilator lint_on PINCONNECTEMPTY */
       .sts_offset          (sts_offset),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // asymmetry factor for the delay engine's checker
       .sts_factor          (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      /* verilator lint_off PINCONNECTEMPTY */
+      // nothing waits on the delay pipeline
       .sts_busy            (),
+      /* verilator lint_on PINCONNECTEMPTY */
       .set_valid           (set_valid),
       .set_sec             (set_sec),
       .set_ns              (set_ns),
@@ -688,11 +696,9 @@ module sq_ptp_top #(
       .cnt_order_error     (cnt_order_error),
       .cnt_queue_drop      (cnt_delay_queue_drop)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   // ---------------------------------------------------------------------
   // phase detector and servos
-  /* verilator lint_off PINCONNECTEMPTY */
   sq_dmtd #(
       .NUM_CH    (NUM_CH),
       .DMTD_LOG2N(DMTD_LOG2N)
@@ -707,7 +713,10 @@ module sq_ptp_top #(
       .cfg_deglitch_thr(cfg_deglitch_thr),
       .tag_valid       (dmtd_tag_valid),
       .tag             (dmtd_tag),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // glitches reach the fault manager as evt_glitch
       .glitch          (),
+      /* verilator lint_on PINCONNECTEMPTY */
       .lost            (dmtd_lost),
       .phase_valid     (dmtd_phase_valid),
       .phase           (dmtd_phase),
@@ -715,7 +724,6 @@ module sq_ptp_top #(
       .evt_glitch      (evt_dmtd_glitch),
       .evt_channel_lost(evt_dmtd_lost)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   sq_servo #(
       .NUM_PORTS    (NUM_PORTS),

@@ -16,7 +16,6 @@ module sq_xr_arbiter #(
     input wire [            NUM_PORTS*`SQ_TS_W-1:0] s_xr_slave_ts,
     input wire [         NUM_PORTS*`SQ_EPOCH_W-1:0] s_xr_slave_epoch,
     input wire [            NUM_PORTS*`SQ_TI_W-1:0] s_xr_correction,
-    input wire [                  NUM_PORTS*16-1:0] s_xr_seq_id,
 
     output wire                            m_xr_valid,
     output wire                            m_xr_port,
@@ -25,20 +24,17 @@ module sq_xr_arbiter #(
     output wire [            `SQ_TS_W-1:0] m_xr_slave_ts,
     output wire [         `SQ_EPOCH_W-1:0] m_xr_slave_epoch,
     output wire [            `SQ_TI_W-1:0] m_xr_correction,
-    output wire [                    15:0] m_xr_seq_id,
 
     output wire [NUM_PORTS-1:0] overflow
 );
 
   localparam integer MASTER_TS_W = `SQ_SEC_W + `SQ_NS_W;
-  localparam integer SEQ_ID_W = 16;
-  localparam integer RECORD_W = 1 + MASTER_TS_W + `SQ_TS_W + `SQ_EPOCH_W + `SQ_TI_W + SEQ_ID_W;
+  localparam integer RECORD_W = 1 + MASTER_TS_W + `SQ_TS_W + `SQ_EPOCH_W + `SQ_TI_W;
 
   reg  [            `SQ_TI_W-1:0] m_xr_correction_reg;
   reg                             m_xr_kind_reg;
   reg  [`SQ_SEC_W + `SQ_NS_W-1:0] m_xr_master_ts_reg;
   reg                             m_xr_port_reg;
-  reg  [                    15:0] m_xr_seq_id_reg;
   reg  [         `SQ_EPOCH_W-1:0] m_xr_slave_epoch_reg;
   reg  [            `SQ_TS_W-1:0] m_xr_slave_ts_reg;
   reg                             m_xr_valid_reg;
@@ -56,11 +52,9 @@ module sq_xr_arbiter #(
         s_xr_master_ts[port*MASTER_TS_W+:MASTER_TS_W],
         s_xr_slave_ts[port*`SQ_TS_W+:`SQ_TS_W],
         s_xr_slave_epoch[port*`SQ_EPOCH_W+:`SQ_EPOCH_W],
-        s_xr_correction[port*`SQ_TI_W+:`SQ_TI_W],
-        s_xr_seq_id[port*SEQ_ID_W+:SEQ_ID_W]
+        s_xr_correction[port*`SQ_TI_W+:`SQ_TI_W]
       };
 
-      /* verilator lint_off PINCONNECTEMPTY */
       sq_sync_fifo #(
           .WIDTH (RECORD_W),
           .ADDR_W(1)
@@ -73,9 +67,11 @@ module sq_xr_arbiter #(
           .rd_valid(queue_valid[port]),
           .rd_ready(queue_pop[port]),
           .rd_data (queue_data[port*RECORD_W+:RECORD_W]),
+          /* verilator lint_off PINCONNECTEMPTY */
+          // the pop needs only rd_valid
           .level   ()
+          /* verilator lint_on PINCONNECTEMPTY */
       );
-      /* verilator lint_on PINCONNECTEMPTY */
 
       assign overflow[port] = s_xr_valid[port] && !queue_ready[port];
     end
@@ -106,7 +102,6 @@ module sq_xr_arbiter #(
       m_xr_slave_ts_reg    <= {`SQ_TS_W{1'b0}};
       m_xr_slave_epoch_reg <= {`SQ_EPOCH_W{1'b0}};
       m_xr_correction_reg  <= {`SQ_TI_W{1'b0}};
-      m_xr_seq_id_reg      <= 16'd0;
     end else begin
       m_xr_valid_reg <= |queue_pop;
       for (select = 0; select < NUM_PORTS; select = select + 1) begin
@@ -117,8 +112,7 @@ module sq_xr_arbiter #(
             m_xr_master_ts_reg,
             m_xr_slave_ts_reg,
             m_xr_slave_epoch_reg,
-            m_xr_correction_reg,
-            m_xr_seq_id_reg
+            m_xr_correction_reg
           } <= queue_data[select*RECORD_W+:RECORD_W];
         end
       end
@@ -129,7 +123,6 @@ module sq_xr_arbiter #(
   assign m_xr_kind        = m_xr_kind_reg;
   assign m_xr_master_ts   = m_xr_master_ts_reg;
   assign m_xr_port        = m_xr_port_reg;
-  assign m_xr_seq_id      = m_xr_seq_id_reg;
   assign m_xr_slave_epoch = m_xr_slave_epoch_reg;
   assign m_xr_slave_ts    = m_xr_slave_ts_reg;
   assign m_xr_valid       = m_xr_valid_reg;
