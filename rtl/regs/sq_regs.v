@@ -25,7 +25,7 @@ module sq_regs #(
     parameter [31:0] HELPER_TIMEOUT_RESET = 32'd0,
     parameter [31:0] MAIN_TIMEOUT_RESET = 32'd0,
     parameter [31:0] TIME_TIMEOUT_RESET = 32'd0,
-    parameter integer PORT_COUNTERS = 24
+    parameter integer PORT_COUNTERS = 25
 ) (
     input wire clk,
     input wire rst,
@@ -114,19 +114,21 @@ module sq_regs #(
     output wire [              15:0] cfg_max_frame_len,
 
     // port configuration
-    output wire [NUM_PORTS-1:0]    cfg_port_enable,
-    output wire [NUM_PORTS-1:0]    cfg_transport,
-    output wire [NUM_PORTS-1:0]    cfg_slave_only,
-    output wire [NUM_PORTS-1:0]    cfg_master_only,
-    output wire [NUM_PORTS-1:0]    cfg_an_enable,
-    output wire [NUM_PORTS*16-1:0] cfg_an_ability,
-    output wire [NUM_PORTS*48-1:0] cfg_mac_addr,
-    output wire [NUM_PORTS*32-1:0] cfg_ip_addr,
-    output wire [NUM_PORTS*32-1:0] cfg_tx_delay_local,
-    output wire [NUM_PORTS*32-1:0] cfg_rx_delay_local,
-    output wire [NUM_PORTS*32-1:0] cfg_tx_delay_peer,
-    output wire [NUM_PORTS*32-1:0] cfg_rx_delay_peer,
-    output wire [NUM_PORTS*32-1:0] cfg_asymmetry,
+    output wire [                NUM_PORTS-1:0] cfg_port_enable,
+    output wire [NUM_PORTS*`SQ_TRANSPORT_W-1:0] cfg_transport,
+    output wire [                NUM_PORTS-1:0] cfg_slave_only,
+    output wire [                NUM_PORTS-1:0] cfg_master_only,
+    output wire [                NUM_PORTS-1:0] cfg_an_enable,
+    output wire [             NUM_PORTS*16-1:0] cfg_an_ability,
+    output wire [             NUM_PORTS*48-1:0] cfg_mac_addr,
+    output wire [             NUM_PORTS*32-1:0] cfg_ip_addr,
+    output wire [ NUM_PORTS*`SQ_IP6_ADDR_W-1:0] cfg_ip6_addr,
+    output wire [NUM_PORTS*`SQ_IP6_SCOPE_W-1:0] cfg_ip6_scope,
+    output wire [             NUM_PORTS*32-1:0] cfg_tx_delay_local,
+    output wire [             NUM_PORTS*32-1:0] cfg_rx_delay_local,
+    output wire [             NUM_PORTS*32-1:0] cfg_tx_delay_peer,
+    output wire [             NUM_PORTS*32-1:0] cfg_rx_delay_peer,
+    output wire [             NUM_PORTS*32-1:0] cfg_asymmetry,
 
     // global status
     input wire                        sts_time_valid,
@@ -463,16 +465,25 @@ module sq_regs #(
   generate
     for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_port_cfg
       localparam integer BASE = GLOBAL_SLOTS + port * PORT_SLOTS;
-      assign cfg_port_enable[port] = active_slot[BASE+PSLOT_PORT_CTRL][0];
-      assign cfg_transport[port] = active_slot[BASE+PSLOT_PORT_CTRL][1];
-      assign cfg_slave_only[port] = active_slot[BASE+PSLOT_PORT_CTRL][2];
-      assign cfg_master_only[port] = active_slot[BASE+PSLOT_PORT_CTRL][3];
-      assign cfg_an_enable[port] = active_slot[BASE+PSLOT_PORT_CTRL][4];
+      assign cfg_port_enable[port] = active_slot[BASE+PSLOT_PORT_CTRL][PORT_CTRL_ENABLE];
+      assign cfg_transport[port*`SQ_TRANSPORT_W+:`SQ_TRANSPORT_W] =
+          active_slot[BASE+PSLOT_PORT_CTRL][PORT_CTRL_TRANSPORT+:`SQ_TRANSPORT_W];
+      assign cfg_slave_only[port] = active_slot[BASE+PSLOT_PORT_CTRL][PORT_CTRL_SLAVE_ONLY];
+      assign cfg_master_only[port] = active_slot[BASE+PSLOT_PORT_CTRL][PORT_CTRL_MASTER_ONLY];
+      assign cfg_an_enable[port] = active_slot[BASE+PSLOT_PORT_CTRL][PORT_CTRL_AN_ENABLE];
       assign cfg_an_ability[port*16+:16] = active_slot[BASE+PSLOT_AN_ABILITY][15:0];
       assign cfg_mac_addr[port*48+:48] = {
         active_slot[BASE+PSLOT_MAC_HI][15:0], active_slot[BASE+PSLOT_MAC_LO]
       };
       assign cfg_ip_addr[port*32+:32] = active_slot[BASE+PSLOT_IP_ADDR];
+      assign cfg_ip6_addr[port*`SQ_IP6_ADDR_W+:`SQ_IP6_ADDR_W] = {
+        active_slot[BASE+PSLOT_IP6_ADDR_0],
+        active_slot[BASE+PSLOT_IP6_ADDR_1],
+        active_slot[BASE+PSLOT_IP6_ADDR_2],
+        active_slot[BASE+PSLOT_IP6_ADDR_3]
+      };
+      assign cfg_ip6_scope[port*`SQ_IP6_SCOPE_W+:`SQ_IP6_SCOPE_W] =
+          active_slot[BASE+PSLOT_IP6_SCOPE][`SQ_IP6_SCOPE_W-1:0];
       assign cfg_tx_delay_local[port*32+:32] = active_slot[BASE+PSLOT_TX_DELAY_LOCAL];
       assign cfg_rx_delay_local[port*32+:32] = active_slot[BASE+PSLOT_RX_DELAY_LOCAL];
       assign cfg_tx_delay_peer[port*32+:32] = active_slot[BASE+PSLOT_TX_DELAY_PEER];

@@ -3,7 +3,7 @@
 
 module sq_regs_decode #(
     parameter integer NUM_PORTS = 1,
-    parameter integer PORT_COUNTERS = 24
+    parameter integer PORT_COUNTERS = 25
 ) (
     input wire [11:0] addr,
 
@@ -81,6 +81,11 @@ module sq_regs_decode #(
         8'h1C:   port_slot = PSLOT_TX_DELAY_PEER;
         8'h20:   port_slot = PSLOT_RX_DELAY_PEER;
         8'h24:   port_slot = PSLOT_ASYMMETRY;
+        8'h2C:   port_slot = PSLOT_IP6_ADDR_0;
+        8'h30:   port_slot = PSLOT_IP6_ADDR_1;
+        8'h34:   port_slot = PSLOT_IP6_ADDR_2;
+        8'h38:   port_slot = PSLOT_IP6_ADDR_3;
+        8'h3C:   port_slot = PSLOT_IP6_SCOPE;
         default: port_slot = NO_SLOT;
       endcase
     end

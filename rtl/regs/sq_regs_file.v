@@ -5,7 +5,7 @@
 `include "sq_widths.vh"
 
 module sq_regs_file #(
-    parameter integer NUM_SLOTS = 47,
+    parameter integer NUM_SLOTS = 52,
     parameter integer PPS_PERIOD_NS = 1000000000,
     parameter integer SYNC_INTERVAL_RESET = 62500000,
     parameter integer LOG_SYNC_INTERVAL_RESET = 0,
@@ -55,9 +55,10 @@ module sq_regs_file #(
     begin
       if (slot >= GLOBAL_SLOTS) begin
         case ((slot - GLOBAL_SLOTS) % PORT_SLOTS)
-          PSLOT_PORT_CTRL: slot_mask = 32'h0000_001F;
+          PSLOT_PORT_CTRL: slot_mask = 32'h0000_007D;
           PSLOT_AN_ABILITY: slot_mask = 32'h0000_FFFF;
           PSLOT_MAC_HI: slot_mask = 32'h0000_FFFF;
+          PSLOT_IP6_SCOPE: slot_mask = 32'h0000_000F;
           default: slot_mask = 32'hFFFF_FFFF;
         endcase
       end else begin
@@ -88,6 +89,9 @@ module sq_regs_file #(
           PSLOT_MAC_LO: slot_reset = 32'h0000_0001 + (slot - GLOBAL_SLOTS) / PORT_SLOTS;
           PSLOT_MAC_HI: slot_reset = 32'h0000_0200;
           PSLOT_IP_ADDR: slot_reset = 32'hC0A8_0001 + (slot - GLOBAL_SLOTS) / PORT_SLOTS;
+          PSLOT_IP6_ADDR_0: slot_reset = 32'hFE80_0000;
+          PSLOT_IP6_ADDR_3: slot_reset = 32'h0000_0001 + (slot - GLOBAL_SLOTS) / PORT_SLOTS;
+          PSLOT_IP6_SCOPE: slot_reset = 32'h0000_000E;
           default: slot_reset = 32'd0;
         endcase
       end else begin

@@ -62,7 +62,12 @@ localparam integer PSLOT_RX_DELAY_LOCAL = 6;
 localparam integer PSLOT_TX_DELAY_PEER = 7;
 localparam integer PSLOT_RX_DELAY_PEER = 8;
 localparam integer PSLOT_ASYMMETRY = 9;
-localparam integer PORT_SLOTS = 10;
+localparam integer PSLOT_IP6_ADDR_0 = 10;
+localparam integer PSLOT_IP6_ADDR_1 = 11;
+localparam integer PSLOT_IP6_ADDR_2 = 12;
+localparam integer PSLOT_IP6_ADDR_3 = 13;
+localparam integer PSLOT_IP6_SCOPE = 14;
+localparam integer PORT_SLOTS = 15;
 
 localparam [11:0] PORT_BASE = 12'h400;
 localparam [31:0] BLOCK_ID = 32'h5351_0100;
@@ -119,7 +124,7 @@ localparam [7:0] PADDR_OFFSET_HI = 8'h58;
 localparam [7:0] PADDR_DELAY_LO = 8'h5C;
 localparam [7:0] PADDR_DELAY_HI = 8'h60;
 localparam [7:0] PADDR_COUNTERS = 8'h80;
-localparam [7:0] PADDR_COUNTERS_END = 8'hE0;
+localparam [7:0] PADDR_COUNTERS_END = 8'hE4;
 
 // command bits of CTRL
 localparam integer CTRL_COMMIT = 0;
@@ -129,6 +134,13 @@ localparam integer CTRL_EXT_POP = 3;
 localparam integer CTRL_EXT_OVF_CLEAR = 4;
 localparam integer CTRL_EVT_POP = 5;
 localparam integer IRQ_BITS = `SQ_IRQ_W;
+
+// fields of the port's PORT_CTRL
+localparam integer PORT_CTRL_ENABLE = 0;
+localparam integer PORT_CTRL_SLAVE_ONLY = 2;
+localparam integer PORT_CTRL_MASTER_ONLY = 3;
+localparam integer PORT_CTRL_AN_ENABLE = 4;
+localparam integer PORT_CTRL_TRANSPORT = 5;
 
 // command bits of TOD_CMD and of the port's AN_CMD
 localparam integer TOD_CMD_SET = 0;

@@ -6,7 +6,7 @@
 module sq_regs_read #(
     parameter integer NUM_PORTS = 1,
     parameter integer DMTD_LOG2N = 14,
-    parameter integer PORT_COUNTERS = 24
+    parameter integer PORT_COUNTERS = 25
 ) (
     input wire clk,
     input wire rst,

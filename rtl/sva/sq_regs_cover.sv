@@ -18,7 +18,7 @@ module sq_regs_cover (
   // register is checked by its offset in the port block.
   function automatic logic shadowed(input logic [11:0] addr);
     logic [11:0] word = {addr[11:2], 2'b00};
-    if (word >= 12'h400) return word[7:0] <= 8'h24;
+    if (word >= 12'h400) return word[7:0] <= 8'h24 || (word[7:0] >= 8'h2C && word[7:0] <= 8'h3C);
     case (word)
       12'h068, 12'h06C, 12'h070: return 1'b1;
       default: ;

@@ -1,6 +1,6 @@
 // Commit rules of the shadowed configuration
 module sq_regs_file_checker #(
-    parameter integer NUM_SLOTS = 47
+    parameter integer NUM_SLOTS = 52
 ) (
     input wire                    clk,
     input wire                    rst,

@@ -35,7 +35,7 @@ def expected_registers(dut, num_ports):
                 value = params["PPS_PERIOD_NS"] // 32
             else:
                 value = int(reset, 0)
-            if row["register"] in ("MAC_LO", "IP_ADDR"):
+            if "plus port number" in row["description"]:
                 value += port
             value &= (1 << width) - 1
             entry = regs.setdefault(addr, {"name": row["register"], "fields": []})
@@ -366,26 +366,137 @@ async def commands_and_snapshot(dut):
     assert fr == frac
 
 
+def port_counter_offsets():
+    """Offsets of the port counters, in the order of the port table."""
+    offsets = sorted({int(row["offset"], 16) for row in load_table("registers_port.csv")
+                      if row["register"].startswith("CNT_")})
+    assert offsets == list(range(0x80, 0x80 + 4 * len(offsets), 4)), "counters not contiguous"
+    return offsets
+
+
 @cocotb.test()
 async def port_counters_and_status(dut):
-    """Per-port counters and status read from the right port."""
+    """Every port counter and the port status read from the right port."""
     setup_params(dut)
     await start(dut)
     apb = Apb(dut)
     num_ports = PARAMS["NUM_PORTS"]
+    offsets = port_counter_offsets()
     value = 0
     for port in range(num_ports):
-        for index in range(24):
-            value |= (port * 1000 + index + 1) << (32 * (port * 24 + index))
+        for index in range(len(offsets)):
+            value |= (port * 1000 + index + 1) << (32 * (port * len(offsets) + index))
     dut.cnt_port.value = value
     dut.sts_port_state.value = sum((6 + p) << (4 * p) for p in range(num_ports))
     for port in range(num_ports):
         base = PORT_BASE + PORT_STRIDE * port
-        for index in (0, 7, 23):
-            rdata, err = await apb.read(base + 0x80 + 4 * index)
-            assert err == 0 and rdata == port * 1000 + index + 1
+        for index, offset in enumerate(offsets):
+            rdata, err = await apb.read(base + offset)
+            assert err == 0 and rdata == port * 1000 + index + 1, \
+                f"port {port} counter at 0x{offset:02X}: err {err} data {rdata}"
+        rdata, err = await apb.read(base + offsets[-1] + 4)
+        assert err == 1 and rdata == 0, "address after the last counter must be unmapped"
         rdata, _ = await apb.read(base + 0x40)
         assert rdata & 0xF == 6 + port
+
+
+def port_field(name, field):
+    row = next(r for r in load_table("registers_port.csv")
+               if r["register"] == name and r["field"] == field)
+    return int(row["offset"], 16), int(row["msb"]), int(row["lsb"])
+
+
+def port_output(dut, name, port, width):
+    return int(getattr(dut, name).value) >> (port * width) & ((1 << width) - 1)
+
+
+@cocotb.test()
+async def port_ip6_configuration(dut):
+    """Transport, IPv6 source address and scope reach the port outputs at a commit.
+
+    IP6_ADDR_0 holds address bits 127:96, the first on the wire, so it lands
+    in the top bits of cfg_ip6_addr. Every transport code, reserved 3
+    included, passes through as written.
+    """
+    setup_params(dut)
+    await start(dut)
+    apb = Apb(dut)
+    num_ports = PARAMS["NUM_PORTS"]
+    regs = expected_registers(dut, num_ports)
+    ctrl_offset, transport_msb, transport_lsb = port_field("PORT_CTRL", "TRANSPORT")
+    transport_w = transport_msb - transport_lsb + 1
+    scope_offset, scope_msb, scope_lsb = port_field("IP6_SCOPE", "SCOPE")
+    scope_w = scope_msb - scope_lsb + 1
+    address_offsets = [port_field(f"IP6_ADDR_{n}", "ADDR")[0] for n in range(4)]
+
+    def reset_of(port, offset):
+        return sum(value << lsb for _, _, lsb, value, _, _ in
+                   regs[PORT_BASE + PORT_STRIDE * port + offset]["fields"])
+
+    def expected(words):
+        return sum(word << (32 * (3 - n)) for n, word in enumerate(words))
+
+    def scope(transport, port):
+        return (3 * transport + port + 2) & ((1 << scope_w) - 1)
+
+    async def check(port, transport, address, scope, when):
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        got = (port_output(dut, "cfg_transport", port, transport_w),
+               port_output(dut, "cfg_ip6_addr", port, 128),
+               port_output(dut, "cfg_ip6_scope", port, scope_w))
+        assert got == (transport, address, scope), \
+            f"port {port} {when}: transport {got[0]}, address {got[1]:032X}, scope {got[2]:X}"
+
+    for port in range(num_ports):
+        await check(port, reset_of(port, ctrl_offset) >> transport_lsb & ((1 << transport_w) - 1),
+                    expected([reset_of(port, o) for o in address_offsets]),
+                    reset_of(port, scope_offset) >> scope_lsb, "after reset")
+
+    for transport in range(1 << transport_w):
+        words = {}
+        for port in range(num_ports):
+            base = PORT_BASE + PORT_STRIDE * port
+            ctrl = reset_of(port, ctrl_offset) & ~(((1 << transport_w) - 1) << transport_lsb)
+            await apb.write(base + ctrl_offset, ctrl | (transport ^ port) << transport_lsb)
+            words[port] = [0x2001_0DB8 + 0x1111 * transport, 0x0000_0100 + port,
+                           0x8000_0000 | transport << 8 | port, 0x0000_00FF ^ transport]
+            for offset, word in zip(address_offsets, words[port]):
+                await apb.write(base + offset, word)
+            await apb.write(base + scope_offset, 0xFFFF_FFF0 | scope(transport, port))
+            rdata, _ = await apb.read(base + scope_offset)
+            assert rdata == scope(transport, port), f"IP6_SCOPE reads 0x{rdata:X}"
+        before = [(port_output(dut, "cfg_transport", p, transport_w),
+                   port_output(dut, "cfg_ip6_addr", p, 128),
+                   port_output(dut, "cfg_ip6_scope", p, scope_w)) for p in range(num_ports)]
+        await apb.write(0x008, 1)
+        await ClockCycles(dut.clk, 3)
+        for port in range(num_ports):
+            await check(port, *before[port], "before the PPS tick")
+        await pulse_pps(dut)
+        for port in range(num_ports):
+            await check(port, transport ^ port, expected(words[port]), scope(transport, port),
+                        f"after the commit of transport {transport}")
+
+
+@cocotb.test()
+async def unused_bits_read_zero(dut):
+    """Bits outside the fields of a RW register read as zero after writing ones.
+
+    PORT_CTRL bit 1, the transport bit of the earlier map, is one of them.
+    """
+    setup_params(dut)
+    await start(dut)
+    apb = Apb(dut)
+    regs = expected_registers(dut, PARAMS["NUM_PORTS"])
+    for addr, reg in sorted(regs.items()):
+        if not all(a == "RW" for _, _, _, _, a, _ in reg["fields"]) or reg["name"] == "IRQ_MASK":
+            continue
+        field_mask = sum(m for _, m, _, _, _, _ in reg["fields"])
+        await apb.write(addr, 0xFFFF_FFFF)
+        rdata, _ = await apb.read(addr)
+        assert rdata == field_mask, \
+            f"{reg['name']} at 0x{addr:03X} reads 0x{rdata:08X}, fields 0x{field_mask:08X}"
 
 
 @cocotb.test()
