@@ -8,7 +8,7 @@ module sq_ptp_port #(
     parameter integer PORT = 0,
     parameter integer DMTD_LOG2N = 14,
     parameter integer LINK_TIMER_CYCLES = 625000,
-    parameter integer PORT_COUNTERS = 24
+    parameter integer PORT_COUNTERS = 25
 ) (
     input wire clk_ref,
     input wire rst_ref,
@@ -23,21 +23,23 @@ module sq_ptp_port #(
     output wire        serdes_rx_bitslip,
 
     // configuration
-    input wire                      cfg_an_enable,
-    input wire                      cfg_an_restart,
-    input wire [              15:0] cfg_an_ability,
-    input wire [              15:0] cfg_max_frame_len,
-    input wire                      cfg_transport,
-    input wire [               7:0] cfg_domain,
-    input wire [              47:0] cfg_mac_addr,
-    input wire [              31:0] cfg_ip_addr,
-    input wire [`SQ_CLOCK_ID_W-1:0] cfg_clock_identity,
-    input wire [              31:0] cfg_sync_interval,
-    input wire [              31:0] cfg_announce_interval,
-    input wire [               7:0] cfg_log_sync_interval,
-    input wire [               7:0] cfg_log_announce_interval,
-    input wire [              31:0] cfg_delay_req_delay,
-    input wire                      cnt_clear,
+    input wire                       cfg_an_enable,
+    input wire                       cfg_an_restart,
+    input wire [               15:0] cfg_an_ability,
+    input wire [               15:0] cfg_max_frame_len,
+    input wire [`SQ_TRANSPORT_W-1:0] cfg_transport,
+    input wire [                7:0] cfg_domain,
+    input wire [               47:0] cfg_mac_addr,
+    input wire [               31:0] cfg_ip_addr,
+    input wire [ `SQ_IP6_ADDR_W-1:0] cfg_ip6_addr,
+    input wire [`SQ_IP6_SCOPE_W-1:0] cfg_ip6_scope,
+    input wire [ `SQ_CLOCK_ID_W-1:0] cfg_clock_identity,
+    input wire [               31:0] cfg_sync_interval,
+    input wire [               31:0] cfg_announce_interval,
+    input wire [                7:0] cfg_log_sync_interval,
+    input wire [                7:0] cfg_log_announce_interval,
+    input wire [               31:0] cfg_delay_req_delay,
+    input wire                       cnt_clear,
 
     // time and phase
     input wire [   `SQ_TS_W-1:0] tod,
@@ -171,6 +173,7 @@ module sq_ptp_port #(
   wire [31:0] cnt_seq_gap;
   wire [31:0] cnt_dresp_drop;
   wire [31:0] cnt_tx_abort;
+  wire [31:0] cnt_rx_ip6_err;
 
   sq_pcs #(
       .LINK_TIMER_CYCLES(LINK_TIMER_CYCLES)
@@ -286,6 +289,8 @@ module sq_ptp_port #(
       .cfg_domain               (cfg_domain),
       .cfg_mac_addr             (cfg_mac_addr),
       .cfg_ip_addr              (cfg_ip_addr),
+      .cfg_ip6_addr             (cfg_ip6_addr),
+      .cfg_ip6_scope            (cfg_ip6_scope),
       .cfg_clock_identity       (cfg_clock_identity),
       .cfg_sync_interval        (cfg_sync_interval),
       .cfg_announce_interval    (cfg_announce_interval),
@@ -364,11 +369,13 @@ module sq_ptp_port #(
       .cnt_followup_lost        (cnt_followup_lost),
       .cnt_seq_gap              (cnt_seq_gap),
       .cnt_dresp_drop           (cnt_dresp_drop),
-      .cnt_tx_abort             (cnt_tx_abort)
+      .cnt_tx_abort             (cnt_tx_abort),
+      .cnt_rx_ip6_err           (cnt_rx_ip6_err)
   );
 
   // counters in the order of the port register table
   assign cnt_port = {
+    cnt_rx_ip6_err,
     cnt_host_tx_drop_full,
     cnt_host_tx_drop_len,
     cnt_host_tx_frames,

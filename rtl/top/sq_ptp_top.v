@@ -91,7 +91,7 @@ module sq_ptp_top #(
       (SLEW_LIMIT_RESET == 32'd0) ? 1 : SLEW_LIMIT_RESET;
   localparam integer COLD_SLEW_SYNCS = (COLD_SLEW_SUBNS + SLEW_UNITS_RESET - 1) / SLEW_UNITS_RESET;
   localparam [31:0] TIME_TIMEOUT_RESET = (16 + COLD_SLEW_SYNCS) * SYNC_INTERVAL_RESET;
-  localparam integer PORT_COUNTERS = 24;
+  localparam integer PORT_COUNTERS = 25;
 
   // ---------------------------------------------------------------------
   // configuration and commands from the registers
@@ -159,13 +159,15 @@ module sq_ptp_top #(
   wire [15:0] cfg_max_frame_len;
 
   wire [NUM_PORTS-1:0] cfg_port_enable;
-  wire [NUM_PORTS-1:0] cfg_transport;
+  wire [NUM_PORTS*SQ_TRANSPORT_W-1:0] cfg_transport;
   wire [NUM_PORTS-1:0] cfg_slave_only;
   wire [NUM_PORTS-1:0] cfg_master_only;
   wire [NUM_PORTS-1:0] cfg_an_enable;
   wire [NUM_PORTS*16-1:0] cfg_an_ability;
   wire [NUM_PORTS*48-1:0] cfg_mac_addr;
   wire [NUM_PORTS*32-1:0] cfg_ip_addr;
+  wire [NUM_PORTS*SQ_IP6_ADDR_W-1:0] cfg_ip6_addr;
+  wire [NUM_PORTS*SQ_IP6_SCOPE_W-1:0] cfg_ip6_scope;
   wire [NUM_PORTS*32-1:0] cfg_tx_delay_local;
   wire [NUM_PORTS*32-1:0] cfg_rx_delay_local;
   wire [NUM_PORTS*32-1:0] cfg_tx_delay_peer;
@@ -421,10 +423,12 @@ module sq_ptp_top #(
           .cfg_an_restart           (an_restart[port]),
           .cfg_an_ability           (cfg_an_ability[port*16+:16]),
           .cfg_max_frame_len        (cfg_max_frame_len),
-          .cfg_transport            (cfg_transport[port]),
+          .cfg_transport            (cfg_transport[port*SQ_TRANSPORT_W+:SQ_TRANSPORT_W]),
           .cfg_domain               (cfg_domain),
           .cfg_mac_addr             (cfg_mac_addr[port*48+:48]),
           .cfg_ip_addr              (cfg_ip_addr[port*32+:32]),
+          .cfg_ip6_addr             (cfg_ip6_addr[port*SQ_IP6_ADDR_W+:SQ_IP6_ADDR_W]),
+          .cfg_ip6_scope            (cfg_ip6_scope[port*SQ_IP6_SCOPE_W+:SQ_IP6_SCOPE_W]),
           .cfg_clock_identity       (cfg_clock_identity),
           .cfg_sync_interval        (cfg_sync_interval),
           .cfg_announce_interval    (cfg_announce_interval),
@@ -1058,6 +1062,8 @@ module sq_ptp_top #(
       .cfg_an_ability           (cfg_an_ability),
       .cfg_mac_addr             (cfg_mac_addr),
       .cfg_ip_addr              (cfg_ip_addr),
+      .cfg_ip6_addr             (cfg_ip6_addr),
+      .cfg_ip6_scope            (cfg_ip6_scope),
       .cfg_tx_delay_local       (cfg_tx_delay_local),
       .cfg_rx_delay_local       (cfg_rx_delay_local),
       .cfg_tx_delay_peer        (cfg_tx_delay_peer),
