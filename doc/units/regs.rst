@@ -35,7 +35,7 @@ Shadowed configuration
 ----------------------
 
 Each shadowed register is a 32-bit slot. The 37 global slots come first,
-then 10 slots per port, so the two-port build has 57. The bits outside the
+then 15 slots per port, so the two-port build has 67. The bits outside the
 fields of the register tables are cut off at the outputs of both copies, so
 they read as zero and synthesis keeps flops only for the field bits. A write
 lands in the shadow copy, and a read of the register returns the shadow
@@ -69,13 +69,22 @@ An address that is not in the tables, or a port block beyond ``NUM_PORTS``,
 answers with ``s_apb_pslverr`` in the access phase and reads zero. A write to
 such an address does nothing.
 
+The setup cycle holds the whole read: the decode, a 67-to-1 slot multiplexer
+and a 50-to-1 counter multiplexer in the two-port build, and the final
+select. Synthesized alone with ``syn/synth.sh regs``, the path from
+``s_apb_paddr`` to the read data register has 6.4 ns of setup slack at the
+slow corner, after the 4.8 ns input delay of the constraints.
+
 Ports
 -----
 
 ``P`` is ``NUM_PORTS``. The configuration outputs carry the names of the
 register fields (``cfg_<field>``) and the status inputs the names of the
 units that drive them (``sts_*``, ``cnt_*``, ``evt_*``, ``tod``), so only the
-control ports are listed.
+control ports are listed. The exceptions are ``cfg_ip6_addr``, 128 bits per
+port with ``IP6_ADDR_0`` in bits 127:96, ``cfg_ip6_scope`` (``IP6_SCOPE``,
+4 bits per port) and ``cfg_transport`` (2 bits per port, passed as written,
+the reserved 3 included).
 
 .. list-table::
    :header-rows: 1
@@ -124,7 +133,7 @@ control ports are listed.
      - IRQ_MASK, not shadowed
    * - ``cnt_port``
      - in
-     - P x 24 x 32
+     - P x 25 x 32
      - port counters in the order of the port register table
 
 Reset loads every shadow and active slot with the reset value of the tables
@@ -165,7 +174,15 @@ registers), the csv files that also generate the C header. Both builds,
    * - ``commands_and_snapshot``
      - command pulses once, step value, TOD snapshot
    * - ``port_counters_and_status``
-     - counters and status read from the right port
+     - every counter of the table and the status read from the right port,
+       the word after the last counter unmapped
+   * - ``port_ip6_configuration``
+     - every transport code, the IPv6 address word order and the scope reach
+       ``cfg_transport``, ``cfg_ip6_addr`` and ``cfg_ip6_scope`` of each port
+       at the tick after a commit and not before
+   * - ``unused_bits_read_zero``
+     - bits outside the fields of every RW register read 0 after writing
+       ones, ``PORT_CTRL`` bit 1 among them
    * - ``access_right_after_reset``
      - an access in the first cycle after reset
 
