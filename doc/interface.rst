@@ -266,6 +266,149 @@ a frame.
 While ``rst_ref`` is high, ``s_axis_tready``, ``m_axis_tvalid`` and
 ``s_apb_pready`` are low, and the SerDes ports send idle as described above.
 
+PTP frames
+----------
+
+Each port speaks PTP over one transport, chosen by its ``PORT_CTRL.TRANSPORT``
+field. The block is two-step and sends and handles Sync, Follow_Up,
+Delay_Req, Delay_Resp and Announce. Every other frame that arrives goes to
+the host RX stream.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``TRANSPORT``
+     - transport
+     - destination of the frames sent
+   * - 0
+     - Layer 2 (IEEE 1588-2019, Annex E), Ethertype 0x88F7
+     - MAC 01-1B-19-00-00-00
+   * - 1
+     - UDP over IPv4 (Annex C), UDP checksum 0
+     - 224.0.1.129, MAC 01-00-5E-00-01-81
+   * - 2
+     - UDP over IPv6 (Annex D)
+     - FF0X::181 with X from ``IP6_SCOPE``, MAC 33-33-00-00-01-81
+   * - 3
+     - reserved. The field reads back 3 and the port works as with 0
+     -
+
+The transport is shadowed like the rest of the port configuration and changes
+at a commit. A frame whose build started before the commit still leaves whole
+in the old transport, and a received frame is judged by the transport in force
+at its first word.
+
+Frames sent over UDP/IPv6
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The table lists the frame in 16-bit words in network byte order. Word n holds
+frame bytes 2n and 2n+1, and byte 0 is the first byte of the destination MAC
+address. The UDP header follows the IPv6 header directly, without extension
+headers, and the PTP message starts at byte 62 (word 31). The MAC appends the
+FCS.
+
+.. list-table::
+   :header-rows: 1
+
+   * - word
+     - field
+     - value
+   * - 0 to 2
+     - destination MAC
+     - 33-33-00-00-01-81
+   * - 3 to 5
+     - source MAC
+     - ``MAC_HI``, ``MAC_LO``
+   * - 6
+     - Ethertype
+     - 0x86DD
+   * - 7, 8
+     - version, traffic class, flow label
+     - 0x6000, 0x0000 (version 6, the rest 0)
+   * - 9
+     - payload length
+     - the UDP length
+   * - 10
+     - next header, hop limit
+     - 0x1101 (UDP, hop limit 1)
+   * - 11 to 18
+     - source address
+     - ``IP6_ADDR_0`` to ``IP6_ADDR_3``, bits 31:16 of ``IP6_ADDR_0`` in word 11
+   * - 19 to 26
+     - destination address
+     - 0xFF0X with X = ``IP6_SCOPE``, six words 0x0000, then 0x0181
+   * - 27, 28
+     - UDP source and destination port
+     - 319 for Sync and Delay_Req, 320 for Follow_Up, Delay_Resp and Announce
+   * - 29
+     - UDP length
+     - 8 + messageLength, plus 2 for Sync and Delay_Req
+   * - 30
+     - UDP checksum
+     - see below
+   * - 31 on
+     - PTP message
+     - the same message as over the other transports
+   * - after the message
+     - trailer of Sync and Delay_Req
+     - 0x0000
+
+The two trailer octets of Sync and Delay_Req lie inside the UDP length and
+outside messageLength, so that a transparent clock can correct the checksum
+after it changes correctionField. With the FCS, Sync and Delay_Req frames are
+112 bytes long, Follow_Up 110, Delay_Resp 120 and Announce 130. The MAC never
+pads them.
+
+The UDP checksum is the ones' complement of the ones' complement sum of the
+16-bit words of the pseudo-header (source address, destination address, the
+UDP length as a 32-bit number and the next header 17 as a 32-bit number), of
+the UDP header with a checksum of 0, and of the UDP payload including the
+trailer. A computed checksum of 0x0000 is sent as 0xFFFF. Every frame has an
+even length and no pad byte enters the sum.
+
+For example, port 0 after reset sends from FE80::1 to FF0E::181, and its Sync
+frames have a payload length and a UDP length of 54.
+
+Frames received over UDP/IPv6
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+On a port with transport 2, the block handles a frame when all of the
+following hold:
+
+* the frame arrived without a CRC or code error and is at least 64 and at
+  most ``MAX_FRAME_LEN`` bytes long with the FCS.
+* the Ethertype is 0x86DD, the IPv6 version is 6 and the next header is 17 (a
+  frame with an extension header fails here).
+* the UDP destination port is 319 for an event message (messageType below 8)
+  and 320 for a general message.
+* the lengths nest as 8 + messageLength <= UDP length <= payload length <= the
+  number of bytes that the frame holds after the 40-byte IPv6 header, FCS not
+  counted.
+* messageLength is at least the length of the message type, which is 44 for
+  Sync, Delay_Req and Follow_Up, 54 for Delay_Resp and 64 for Announce.
+* the UDP checksum field is not zero, and the checksum over the pseudo-header
+  and exactly UDP-length bytes from the start of the UDP header is correct. An
+  odd UDP length is padded with one zero byte, and bytes past the UDP length
+  are ignored.
+* versionPTP is 2, domainNumber equals ``DS_VARIANCE.DOMAIN`` and the message
+  type is one of the five above.
+
+The addresses, the hop limit, the traffic class, the flow label and the UDP
+source port are not checked, and a message is handled with or without the
+two-octet trailer. A frame that fails any rule goes to the host.
+
+``CNT_RX_IP6_ERR`` counts exactly the frames on a port with transport 2 that
+pass the first rule, have Ethertype 0x86DD, version 6, next header 17 and
+destination port 319 or 320, and then fail a length rule or the checksum. The
+length failures are a UDP length below 8 + messageLength, a payload length
+below the UDP length, fewer bytes after the IPv6 header than the payload
+length, and a messageLength below the length of its message type when that is
+one of the five above. The checksum fails when the field is zero or the sum is
+wrong. A frame counts once, whatever the number of rules it breaks. A frame
+that fails only on the IPv6 version, the next header, the destination port,
+versionPTP, the domain or the message type goes to the host without being
+counted.
+
 Resets
 ------
 
@@ -394,6 +537,14 @@ Requests that can meet on one register or resource resolve as follows.
    * - host set or step while an earlier set or step has not yet landed
        (at most 33 + R cycles, see the time of day description)
      - refused, and ``IRQ_STATUS.TIME_REFUSED`` is set
+   * - commit, or a change of the datasets sent in Announce (for example a
+       new master with another UTC offset), while a PTP frame is built
+     - every frame is built wholly from the values in force in one cycle, the
+       cycle in which its build starts, before its first byte leaves. This
+       covers every field of every transport: transport, MAC and IP
+       addresses, scope, domain, clock identity, log intervals and the
+       Announce dataset, and the IPv4 header checksum and the UDP/IPv6
+       checksum over them. A frame is never a mix of old and new values
    * - reading ``TOD_NS``
      - latches the time of day of the setup cycle of the read (the cycle
        with ``s_apb_psel`` high and ``s_apb_penable`` low) into the snapshot
@@ -424,6 +575,11 @@ Port registers
 ~~~~~~~~~~~~~~
 
 Port ``p`` has the registers below at ``0x400 + 0x100 * p`` plus the offset.
+Where a reset value is marked plus port number, port ``p`` resets to it plus
+``p``. Port 1 therefore resets to MAC address 02-00-00-00-00-02, IPv4 address
+192.168.0.2 and IPv6 address FE80::2. ``IP6_ADDR_0`` holds the address bits
+127:96, which are sent first. For example, 2001:DB8::5 is written as
+0x20010DB8, 0, 0 and 5 into ``IP6_ADDR_0`` to ``IP6_ADDR_3``.
 
 .. csv-table::
    :file: registers_port.csv
