@@ -349,10 +349,6 @@ module sq_ptp_port #(
       .xr_slave_ts              (xr_slave_ts),
       .xr_slave_epoch           (xr_slave_epoch),
       .xr_correction            (xr_correction),
-      /* verilator lint_off PINCONNECTEMPTY */
-      // the delay engine takes the pairs as matched, without their sequenceId
-      .xr_seq_id                (),
-      /* verilator lint_on PINCONNECTEMPTY */
       .evt_followup_lost        (evt_followup_lost),
       .evt_followup_lost_data   (evt_followup_lost_data),
       .evt_seq_gap              (evt_seq_gap),
