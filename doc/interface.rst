@@ -398,16 +398,17 @@ source port are not checked, and a message is handled with or without the
 two-octet trailer. A frame that fails any rule goes to the host.
 
 ``CNT_RX_IP6_ERR`` counts exactly the frames on a port with transport 2 that
-pass the first rule, have Ethertype 0x86DD, version 6, next header 17 and
-destination port 319 or 320, and then fail a length rule or the checksum. The
-length failures are a UDP length below 8 + messageLength, a payload length
-below the UDP length, fewer bytes after the IPv6 header than the payload
-length, and a messageLength below the length of its message type when that is
-one of the five above. The checksum fails when the field is zero or the sum is
-wrong. A frame counts once, whatever the number of rules it breaks. A frame
-that fails only on the IPv6 version, the next header, the destination port,
-versionPTP, the domain or the message type goes to the host without being
-counted.
+pass the first rule, have Ethertype 0x86DD, version 6, next header 17,
+destination port 319 or 320 and the whole UDP header (at least 62 bytes before
+the FCS), and then fail a length rule or the checksum. The length failures are
+a UDP length below 8 + messageLength, a payload length below the UDP length,
+fewer bytes after the IPv6 header than the payload length, and a messageLength
+below the length of its message type when that is one of the five above. A
+frame that ends before messageLength fails the first of them. The checksum
+fails when the field is zero or the sum is wrong. A frame counts once, whatever
+the number of rules it breaks. A frame that fails only on the IPv6 version, the
+next header, the destination port, versionPTP, the domain or the message type
+goes to the host without being counted.
 
 Resets
 ------
