@@ -631,7 +631,8 @@ module sq_ptp_top #(
       .m_xr_slave_epoch(xr_slave_epoch),
       .m_xr_correction (xr_correction),
       /* verilator lint_off PINCONNECTEMPTY */
-      // a port makes one record per received frame and a record leaves every cycle, so no queue fills
+      // A port makes at most one record per received frame and a record leaves
+      // every cycle, so no queue can fill.
       .overflow        ()
       /* verilator lint_on PINCONNECTEMPTY */
   );
