@@ -196,8 +196,13 @@ def transport_payload(frame, transport):
     if udp is None or not udp.header_ok:
         return None, False
     head = frame[eth.IP6_MESSAGE:eth.IP6_MESSAGE + 4]
-    msg_type = head[0] & 0x0F if head else None
-    message_length = struct.unpack(">H", head[2:4])[0] if len(head) == 4 else 0
+
+    # A frame that ends before messageLength fails the length rule, as no
+    # messageLength can be read from it.
+    if len(head) < 4:
+        return None, True
+    msg_type = head[0] & 0x0F
+    message_length = struct.unpack(">H", head[2:4])[0]
     length_bad = not udp.lengths_ok(message_length) or message_length < LENGTH.get(msg_type, 0)
     if length_bad or not udp.checksum_ok:
         return None, True

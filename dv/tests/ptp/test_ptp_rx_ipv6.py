@@ -2,7 +2,7 @@
 
 import cocotb
 
-from ptp_tb import HANDLED, PEER_IP6, frame_of, random_ts
+from ptp_tb import HANDLED, PEER_IP6, PEER_MAC, frame_of, random_ts
 from sqmodel import eth, ptp
 from test_ptp_rx import check, random_message, start
 
@@ -69,6 +69,13 @@ def parser_cases(rng, domain):
         ("L2 frame", frame_of(sync, "l2")),
         ("IPv4 frame", frame_of(announce, "udp")),
     ]
+    # datagrams that end before messageLength, each with a correct checksum
+    for name, head, event in (("UDP header only, 62 bytes", b"", False),
+                              ("one PTP byte, 63 bytes", bytes([0x05]), True),
+                              ("three PTP bytes, 65 bytes", bytes([0x0B, 0x02, 0x00]), False)):
+        cases.append((name, eth.ptp_frame(PEER_MAC, head, event, "udp6", src_ip6=PEER_IP6,
+                                          trailer=False)))
+
     # a bad checksum on top of a length fault still counts once
     both = bytearray(frame_of(resp, "udp6", udp_length=8 + 52))
     both[60] ^= 0x40
@@ -116,6 +123,9 @@ async def parser_rules(dut):
     assert outcomes["messageLength below the fixed length"] == (False, True)
     assert outcomes["event message on port 320"] == (False, False)
     assert outcomes["IPv6 version 4"] == (False, False)
+    assert outcomes["UDP header only, 62 bytes"] == (False, True)
+    assert outcomes["one PTP byte, 63 bytes"] == (False, True)
+    assert outcomes["three PTP bytes, 65 bytes"] == (False, True)
     meta = await run_cases(dut, driver, rng, cases, domain, statuses=(0, 1, 4))
     await driver.gap(8)
     errors = check(driver, host, msgs, meta)
