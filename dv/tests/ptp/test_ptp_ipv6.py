@@ -1,12 +1,12 @@
-"""Frame engine on UDP/IPv6: built frames, checksums, frame spacing and the error counter."""
+"""Frame engine on UDP/IPv6: built and received frames, checksums, spacing, error counter."""
 
 import cocotb
 
 from ptp_tb import PEER_IP6, frame_of, random_ts, reset
 from sqmodel import ptp
-from test_ptp_engine import (DELAY_REQ_DELAY, DOMAIN, LOG_SYNC, PS_MASTER, PS_SLAVE, SYNC_INTERVAL,
-                             Env, check_master, pcap_path, run_master, slave_exchange, tshark_check,
-                             tshark_decode_checked)
+from test_ptp_engine import (DELAY_REQ_DELAY, DOMAIN, LOG_SYNC, MASK64, PS_MASTER, PS_SLAVE,
+                             SYNC_INTERVAL, Env, check_master, pcap_path, run_master,
+                             slave_exchange, tshark_check, tshark_decode_checked)
 from sqmodel.timefmt import NS_PER_SEC
 from sqmodel.tshark import write_pcap
 
@@ -179,3 +179,107 @@ async def error_counter(dut):
     dut.cnt_clear.value = 0
     await env.wait(4)
     assert ip6_errors(dut) == 0
+
+
+def random_dataset(rng):
+    return dict(utc_offset=rng.randrange(-(1 << 15), 1 << 15), priority1=rng.randrange(256),
+                clock_class=rng.randrange(256), accuracy=rng.randrange(256),
+                variance=rng.randrange(1 << 16), priority2=rng.randrange(256),
+                gm_identity=rng.randrange(1 << 64), steps_removed=rng.randrange(1 << 16),
+                time_source=rng.randrange(256))
+
+
+@cocotb.test()
+async def receive_rules(dut):
+    """Delay_Resp and Announce taken as slave, refused and odd-sized frames, against the model."""
+    env = Env(dut, 35)
+    env.parent = env.rng.randrange(1 << 80)
+    await env.start("udp6", PS_SLAVE, env.parent)
+    rng = env.rng
+    counted = 0
+    handled = 0
+    announces = []
+
+    async def deliver(name, data, want):
+        """Send one frame; its host decision and the counter must follow the model."""
+        nonlocal counted, handled
+        decision = ptp.receive(data, "udp6", DOMAIN)
+        assert (decision.handled, decision.counted) == want, \
+            f"{name}: model says {decision.handled, decision.counted}, the case needs {want}"
+        before = len(env.host.decisions)
+        await env.rx.send(data, 0, random_ts(rng), 0, 1)
+        await env.wait(rng.randrange(6, 12))
+        forwards = [fwd for _, fwd, _ in env.host.decisions[before:]]
+        assert forwards == [int(not decision.handled)], f"{name}: host_fwd {forwards}"
+        counted += decision.counted
+        handled += decision.handled
+        assert ip6_errors(dut) == counted, f"{name}: cnt_rx_ip6_err {ip6_errors(dut)}, " \
+            f"model {counted}"
+        return decision
+
+    # Sync and Follow_Up from the parent, so that a Delay_Req leaves
+    t1 = (rng.randrange(1 << 48), rng.randrange(NS_PER_SEC))
+    before = len(env.host.decisions)
+    records = await slave_exchange(env, 0, t1, rng.randrange(1 << 20), rng.randrange(1 << 16), 0)
+    await env.wait(4)
+    assert [fwd for _, fwd, _ in env.host.decisions[before:]] == [0, 0]
+    handled += 2
+
+    # The sink takes words at a random pace, so we wait for the whole Delay_Req frame.
+    await env.wait(DELAY_REQ_DELAY + 200)
+    dreqs = env.built(ptp.DELAY_REQ)
+    assert len(dreqs) == 1, dreqs
+    cycle, request, tag, _ = dreqs[0]
+    await env.wait(40)
+    completion = env.sink.completion_for(tag, cycle)
+    assert completion is not None and not completion[2]
+
+    # two broken answers to that request, refused before the good one
+    t4 = (rng.randrange(1 << 48), rng.randrange(NS_PER_SEC))
+    resp = env.message(ptp.DELAY_RESP, sequence_id=request.sequence_id, source=env.parent,
+                       requesting=env.own_id, correction=-rng.randrange(1, 1 << 16),
+                       timestamp=t4)
+    await deliver("Delay_Resp in IPv6 version 4", frame_of(resp, "udp6", version=4),
+                  (False, False))
+    short = env.message(ptp.DELAY_RESP, sequence_id=request.sequence_id, source=env.parent,
+                        requesting=env.own_id, timestamp=t4, length=ptp.LENGTH[ptp.SYNC])
+    await deliver("Delay_Resp with messageLength 44", frame_of(short, "udp6"), (False, True))
+    assert [x["kind"] for x in env.out.xr] == [0], env.out.xr
+
+    # the answer itself
+    decision = await deliver("Delay_Resp", frame_of(resp, "udp6"), (True, False))
+    taken = decision.message
+    records.append({"kind": 1, "master_ts": (taken.timestamp[0] << 30) | taken.timestamp[1],
+                    "slave_ts": completion[3], "epoch": completion[4],
+                    "correction": taken.correction & MASK64})
+
+    # Announce, plain, with an odd UDP length and with bytes past the UDP length
+    cases = (
+            ("Announce", {}, b""),
+            ("Announce with an odd UDP length", {"udp_length": 8 + ptp.LENGTH[ptp.ANNOUNCE] + 1,
+                                                 "after_udp": bytes([rng.randrange(1, 256)])},
+             b""),
+            ("Announce with bytes past the UDP length",
+             {"after_udp": bytes(rng.randrange(256) for _ in range(5))}, b""),
+            ("Announce with bytes past the payload", {},
+             bytes(rng.randrange(256) for _ in range(7))))
+    for sequence, (name, options, tail) in enumerate(cases):
+        announce = env.message(ptp.ANNOUNCE, sequence_id=sequence, source=env.parent,
+                               flags=rng.randrange(1 << 16), announce=random_dataset(rng))
+        decision = await deliver(name, frame_of(announce, "udp6", **options) + tail,
+                                 (True, False))
+        announces.append(decision.message.announce_record())
+
+    # a Sync in IPv6 version 4 never reaches port selection
+    sync = env.message(ptp.SYNC, sequence_id=1, source=env.parent, flags=ptp.FLAG_TWO_STEP)
+    await deliver("Sync in IPv6 version 4", frame_of(sync, "udp6", version=4), (False, False))
+    await env.wait(DELAY_REQ_DELAY + 60)
+
+    got = [{k: x[k] for k in ("kind", "master_ts", "slave_ts", "epoch", "correction")}
+           for x in env.out.xr]
+    assert got == records, f"records\n{got}\nexpected\n{records}"
+    assert env.out.ann == announces, f"Announce records {env.out.ann}\nexpected {announces}"
+    assert env.out.seen == [env.parent], env.out.seen
+    assert len(env.built(ptp.DELAY_REQ)) == 1
+    assert env.counters()["rx_ptp"] == handled, (env.counters(), handled)
+    assert counted == 1 and ip6_errors(dut) == 1
