@@ -91,282 +91,283 @@ module sq_ptp_top #(
       (SLEW_LIMIT_RESET == 32'd0) ? 1 : SLEW_LIMIT_RESET;
   localparam integer COLD_SLEW_SYNCS = (COLD_SLEW_SUBNS + SLEW_UNITS_RESET - 1) / SLEW_UNITS_RESET;
   localparam [31:0] TIME_TIMEOUT_RESET = (16 + COLD_SLEW_SYNCS) * SYNC_INTERVAL_RESET;
-  localparam integer PORT_COUNTERS = 24;
+  localparam integer PORT_COUNTERS = 25;
 
   // ---------------------------------------------------------------------
   // configuration and commands from the registers
-  wire cfg_commit;
-  wire cnt_clear;
-  wire time_invalidate;
-  wire ext_pop;
-  wire ext_overflow_clear;
-  wire evt_pop;
-  wire host_set_valid;
-  wire [SQ_SEC_W-1:0] host_set_sec;
-  wire [SQ_NS_W-1:0] host_set_ns;
-  wire host_step_valid;
-  wire [63:0] host_step_ns;
-  wire [NUM_PORTS-1:0] an_restart;
-  wire [6:0] sts_irq_status;
-  wire [6:0] irq_w1c_value;
-  wire irq_w1c_strobe;
-  wire [6:0] cfg_irq_mask;
+  wire                                  cfg_commit;
+  wire                                  cnt_clear;
+  wire                                  time_invalidate;
+  wire                                  ext_pop;
+  wire                                  ext_overflow_clear;
+  wire                                  evt_pop;
+  wire                                  host_set_valid;
+  wire [                  SQ_SEC_W-1:0] host_set_sec;
+  wire [                   SQ_NS_W-1:0] host_set_ns;
+  wire                                  host_step_valid;
+  wire [                          63:0] host_step_ns;
+  wire [                 NUM_PORTS-1:0] an_restart;
+  wire [                           6:0] sts_irq_status;
+  wire [                           6:0] irq_w1c_value;
+  wire                                  irq_w1c_strobe;
+  wire [                           6:0] cfg_irq_mask;
 
-  wire [31:0] cfg_trim;
-  wire cfg_pps_enable;
-  wire [31:0] cfg_pps_width;
-  wire [31:0] cfg_helper_kp;
-  wire [31:0] cfg_helper_ki;
-  wire [31:0] cfg_main_kp;
-  wire [31:0] cfg_main_ki;
-  wire [31:0] cfg_time_kp;
-  wire [31:0] cfg_time_ki;
-  wire [15:0] cfg_main_dac_min;
-  wire [15:0] cfg_main_dac_max;
-  wire [15:0] cfg_helper_dac_min;
-  wire [15:0] cfg_helper_dac_max;
-  wire [31:0] cfg_step_threshold;
-  wire [31:0] cfg_slew_limit;
-  wire [31:0] cfg_helper_timeout;
-  wire [31:0] cfg_main_timeout;
-  wire [31:0] cfg_time_timeout;
-  wire [31:0] cfg_helper_lock_thr;
-  wire [15:0] cfg_helper_lock_count;
-  wire [31:0] cfg_main_lock_thr;
-  wire [15:0] cfg_main_lock_count;
-  wire [31:0] cfg_time_lock_thr;
-  wire [15:0] cfg_time_lock_count;
-  wire [31:0] cfg_phase_jump_thr;
-  wire [15:0] cfg_deglitch_thr;
-  wire [31:0] cfg_rt_limit;
-  wire [31:0] cfg_rt_outlier_thr;
-  wire [31:0] cfg_off_outlier_thr;
-  wire [SQ_CLOCK_ID_W-1:0] cfg_clock_identity;
-  wire [7:0] cfg_priority1;
-  wire [7:0] cfg_priority2;
-  wire [7:0] cfg_clock_class;
-  wire [7:0] cfg_clock_accuracy;
-  wire [15:0] cfg_variance;
-  wire [7:0] cfg_domain;
-  wire [15:0] cfg_utc_offset;
-  wire [7:0] cfg_time_source;
-  wire [31:0] cfg_sync_interval;
-  wire [31:0] cfg_announce_interval;
-  wire [7:0] cfg_log_sync_interval;
-  wire [7:0] cfg_log_announce_interval;
-  wire [3:0] cfg_announce_timeout;
-  wire [31:0] cfg_delay_req_delay;
-  wire [15:0] cfg_max_frame_len;
+  wire [                          31:0] cfg_trim;
+  wire                                  cfg_pps_enable;
+  wire [                          31:0] cfg_pps_width;
+  wire [                          31:0] cfg_helper_kp;
+  wire [                          31:0] cfg_helper_ki;
+  wire [                          31:0] cfg_main_kp;
+  wire [                          31:0] cfg_main_ki;
+  wire [                          31:0] cfg_time_kp;
+  wire [                          31:0] cfg_time_ki;
+  wire [                          15:0] cfg_main_dac_min;
+  wire [                          15:0] cfg_main_dac_max;
+  wire [                          15:0] cfg_helper_dac_min;
+  wire [                          15:0] cfg_helper_dac_max;
+  wire [                          31:0] cfg_step_threshold;
+  wire [                          31:0] cfg_slew_limit;
+  wire [                          31:0] cfg_helper_timeout;
+  wire [                          31:0] cfg_main_timeout;
+  wire [                          31:0] cfg_time_timeout;
+  wire [                          31:0] cfg_helper_lock_thr;
+  wire [                          15:0] cfg_helper_lock_count;
+  wire [                          31:0] cfg_main_lock_thr;
+  wire [                          15:0] cfg_main_lock_count;
+  wire [                          31:0] cfg_time_lock_thr;
+  wire [                          15:0] cfg_time_lock_count;
+  wire [                          31:0] cfg_phase_jump_thr;
+  wire [                          15:0] cfg_deglitch_thr;
+  wire [                          31:0] cfg_rt_limit;
+  wire [                          31:0] cfg_rt_outlier_thr;
+  wire [                          31:0] cfg_off_outlier_thr;
+  wire [             SQ_CLOCK_ID_W-1:0] cfg_clock_identity;
+  wire [                           7:0] cfg_priority1;
+  wire [                           7:0] cfg_priority2;
+  wire [                           7:0] cfg_clock_class;
+  wire [                           7:0] cfg_clock_accuracy;
+  wire [                          15:0] cfg_variance;
+  wire [                           7:0] cfg_domain;
+  wire [                          15:0] cfg_utc_offset;
+  wire [                           7:0] cfg_time_source;
+  wire [                          31:0] cfg_sync_interval;
+  wire [                          31:0] cfg_announce_interval;
+  wire [                           7:0] cfg_log_sync_interval;
+  wire [                           7:0] cfg_log_announce_interval;
+  wire [                           3:0] cfg_announce_timeout;
+  wire [                          31:0] cfg_delay_req_delay;
+  wire [                          15:0] cfg_max_frame_len;
 
-  wire [NUM_PORTS-1:0] cfg_port_enable;
-  wire [NUM_PORTS-1:0] cfg_transport;
-  wire [NUM_PORTS-1:0] cfg_slave_only;
-  wire [NUM_PORTS-1:0] cfg_master_only;
-  wire [NUM_PORTS-1:0] cfg_an_enable;
-  wire [NUM_PORTS*16-1:0] cfg_an_ability;
-  wire [NUM_PORTS*48-1:0] cfg_mac_addr;
-  wire [NUM_PORTS*32-1:0] cfg_ip_addr;
-  wire [NUM_PORTS*32-1:0] cfg_tx_delay_local;
-  wire [NUM_PORTS*32-1:0] cfg_rx_delay_local;
-  wire [NUM_PORTS*32-1:0] cfg_tx_delay_peer;
-  wire [NUM_PORTS*32-1:0] cfg_rx_delay_peer;
-  wire [NUM_PORTS*32-1:0] cfg_asymmetry;
+  wire [                 NUM_PORTS-1:0] cfg_port_enable;
+  wire [  NUM_PORTS*SQ_TRANSPORT_W-1:0] cfg_transport;
+  wire [                 NUM_PORTS-1:0] cfg_slave_only;
+  wire [                 NUM_PORTS-1:0] cfg_master_only;
+  wire [                 NUM_PORTS-1:0] cfg_an_enable;
+  wire [              NUM_PORTS*16-1:0] cfg_an_ability;
+  wire [              NUM_PORTS*48-1:0] cfg_mac_addr;
+  wire [              NUM_PORTS*32-1:0] cfg_ip_addr;
+  wire [   NUM_PORTS*SQ_IP6_ADDR_W-1:0] cfg_ip6_addr;
+  wire [  NUM_PORTS*SQ_IP6_SCOPE_W-1:0] cfg_ip6_scope;
+  wire [              NUM_PORTS*32-1:0] cfg_tx_delay_local;
+  wire [              NUM_PORTS*32-1:0] cfg_rx_delay_local;
+  wire [              NUM_PORTS*32-1:0] cfg_tx_delay_peer;
+  wire [              NUM_PORTS*32-1:0] cfg_rx_delay_peer;
+  wire [              NUM_PORTS*32-1:0] cfg_asymmetry;
 
   // ---------------------------------------------------------------------
   // shared units
-  wire [SQ_TS_W-1:0] tod;
-  wire [SQ_EPOCH_W-1:0] tod_epoch;
-  wire time_valid;
-  wire pps_tick;
-  wire on_grid;
-  wire servo_step_refused;
-  wire servo_step_dropped;
-  wire host_refused;
-  wire ext_valid;
-  wire [SQ_TS_W-1:0] ext_ts;
-  wire ext_overflow;
-  wire evt_ext_event;
-  wire evt_ext_overflow;
+  wire [                   SQ_TS_W-1:0] tod;
+  wire [                SQ_EPOCH_W-1:0] tod_epoch;
+  wire                                  time_valid;
+  wire                                  pps_tick;
+  wire                                  on_grid;
+  wire                                  servo_step_refused;
+  wire                                  servo_step_dropped;
+  wire                                  host_refused;
+  wire                                  ext_valid;
+  wire [                   SQ_TS_W-1:0] ext_ts;
+  wire                                  ext_overflow;
+  wire                                  evt_ext_event;
+  wire                                  evt_ext_overflow;
 
-  wire [NUM_CH-1:0] dmtd_tag_valid;
-  wire [NUM_CH*DMTD_LOG2N-1:0] dmtd_tag;
-  wire [NUM_CH-1:0] dmtd_lost;
-  wire [NUM_PORTS-1:0] dmtd_phase_valid;
-  wire [NUM_PORTS*DMTD_LOG2N-1:0] dmtd_phase;
-  wire [NUM_PORTS-1:0] dmtd_phase_ok;
-  wire [NUM_CH-1:0] evt_dmtd_glitch;
-  wire [NUM_CH-1:0] evt_dmtd_lost;
+  wire [                    NUM_CH-1:0] dmtd_tag_valid;
+  wire [         NUM_CH*DMTD_LOG2N-1:0] dmtd_tag;
+  wire [                    NUM_CH-1:0] dmtd_lost;
+  wire [                 NUM_PORTS-1:0] dmtd_phase_valid;
+  wire [      NUM_PORTS*DMTD_LOG2N-1:0] dmtd_phase;
+  wire [                 NUM_PORTS-1:0] dmtd_phase_ok;
+  wire [                    NUM_CH-1:0] evt_dmtd_glitch;
+  wire [                    NUM_CH-1:0] evt_dmtd_lost;
 
-  wire xr_valid;
-  wire xr_port;
-  wire xr_kind;
-  wire [77:0] xr_master_ts;
-  wire [SQ_TS_W-1:0] xr_slave_ts;
-  wire [SQ_EPOCH_W-1:0] xr_slave_epoch;
-  wire [SQ_TI_W-1:0] xr_correction;
+  wire                                  xr_valid;
+  wire                                  xr_port;
+  wire                                  xr_kind;
+  wire [                          77:0] xr_master_ts;
+  wire [                   SQ_TS_W-1:0] xr_slave_ts;
+  wire [                SQ_EPOCH_W-1:0] xr_slave_epoch;
+  wire [                   SQ_TI_W-1:0] xr_correction;
 
-  wire off_valid;
-  wire off_port;
-  wire [63:0] off_value;
-  wire off_outlier;
-  wire [SQ_EPOCH_W-1:0] off_epoch;
-  wire [NUM_PORTS-1:0] delay_valid;
-  wire [NUM_PORTS*64-1:0] delay_ms;
-  wire [NUM_PORTS*64-1:0] sts_offset;
-  wire set_valid;
-  wire [SQ_SEC_W-1:0] set_sec;
-  wire [SQ_NS_W-1:0] set_ns;
-  wire [31:0] cnt_epoch_discard;
-  wire [31:0] cnt_outlier;
-  wire [31:0] cnt_order_error;
-  wire [31:0] cnt_delay_queue_drop;
-  wire evt_order_error;
-  wire [31:0] evt_order_error_data;
-  wire evt_rt_outlier;
-  wire [31:0] evt_rt_outlier_data;
-  wire evt_off_outlier;
-  wire [31:0] evt_off_outlier_data;
-  wire evt_range_fault;
-  wire [31:0] evt_range_fault_data;
-  wire evt_forward_set;
-  wire [31:0] evt_forward_set_data;
+  wire                                  off_valid;
+  wire                                  off_port;
+  wire [                          63:0] off_value;
+  wire                                  off_outlier;
+  wire [                SQ_EPOCH_W-1:0] off_epoch;
+  wire [                 NUM_PORTS-1:0] delay_valid;
+  wire [              NUM_PORTS*64-1:0] delay_ms;
+  wire [              NUM_PORTS*64-1:0] sts_offset;
+  wire                                  set_valid;
+  wire [                  SQ_SEC_W-1:0] set_sec;
+  wire [                   SQ_NS_W-1:0] set_ns;
+  wire [                          31:0] cnt_epoch_discard;
+  wire [                          31:0] cnt_outlier;
+  wire [                          31:0] cnt_order_error;
+  wire [                          31:0] cnt_delay_queue_drop;
+  wire                                  evt_order_error;
+  wire [                          31:0] evt_order_error_data;
+  wire                                  evt_rt_outlier;
+  wire [                          31:0] evt_rt_outlier_data;
+  wire                                  evt_off_outlier;
+  wire [                          31:0] evt_off_outlier_data;
+  wire                                  evt_range_fault;
+  wire [                          31:0] evt_range_fault_data;
+  wire                                  evt_forward_set;
+  wire [                          31:0] evt_forward_set_data;
 
-  wire servo_step_valid;
-  wire [63:0] servo_step_ns;
-  wire helper_err_valid;
-  wire [31:0] helper_err;
-  wire main_err_valid;
-  wire [31:0] main_err;
-  wire helper_sat;
-  wire main_sat;
-  wire freq_mem_valid;
-  wire main_engaged;
-  wire [15:0] sts_helper_dac;
-  wire [15:0] sts_main_dac;
-  wire [15:0] sts_freq_mem;
-  wire [31:0] sts_setpoint;
-  wire evt_saturation;
-  wire [31:0] evt_saturation_data;
-  wire evt_backward_slew;
-  wire slew_progress;
+  wire                                  servo_step_valid;
+  wire [                          63:0] servo_step_ns;
+  wire                                  helper_err_valid;
+  wire [                          31:0] helper_err;
+  wire                                  main_err_valid;
+  wire [                          31:0] main_err;
+  wire                                  helper_sat;
+  wire                                  main_sat;
+  wire                                  freq_mem_valid;
+  wire                                  main_engaged;
+  wire [                          15:0] sts_helper_dac;
+  wire [                          15:0] sts_main_dac;
+  wire [                          15:0] sts_freq_mem;
+  wire [                          31:0] sts_setpoint;
+  wire                                  evt_saturation;
+  wire [                          31:0] evt_saturation_data;
+  wire                                  evt_backward_slew;
+  wire                                  slew_progress;
 
-  wire [2:0] stage;
-  wire helper_ref_rx;
-  wire ref_port;
-  wire helper_run;
-  wire main_run;
-  wire time_run;
-  wire main_engage;
-  wire time_engage;
-  wire holdover;
-  wire step_allow;
-  wire align_req;
-  wire locked;
-  wire [127:0] evt_head;
-  wire [5:0] evt_level;
-  wire evt_empty;
-  wire sts_evt_overflow;
-  wire [31:0] cnt_evt_coalesced;
-  wire [31:0] cnt_evt_drop;
-  wire sts_helper_lock;
-  wire sts_main_lock;
-  wire sts_time_lock;
+  wire [                           2:0] stage;
+  wire                                  helper_ref_rx;
+  wire                                  ref_port;
+  wire                                  helper_run;
+  wire                                  main_run;
+  wire                                  time_run;
+  wire                                  main_engage;
+  wire                                  time_engage;
+  wire                                  holdover;
+  wire                                  step_allow;
+  wire                                  align_req;
+  wire                                  locked;
+  wire [          `SQ_EVT_RECORD_W-1:0] evt_head;
+  wire [          `SQ_EVT_LOG_ADDR_W:0] evt_level;
+  wire                                  evt_empty;
+  wire                                  sts_evt_overflow;
+  wire [                          31:0] cnt_evt_coalesced;
+  wire [                          31:0] cnt_evt_drop;
+  wire                                  sts_helper_lock;
+  wire                                  sts_main_lock;
+  wire                                  sts_time_lock;
 
-  wire [NUM_PORTS*SQ_PS_W-1:0] port_state;
-  wire [NUM_PORTS*SQ_PORT_ID_W-1:0] parent_port_id;
-  wire recovery_valid;
-  wire recovery_port;
-  wire [7:0] ds_priority1;
-  wire [7:0] ds_clock_class;
-  wire [7:0] ds_clock_accuracy;
-  wire [15:0] ds_variance;
-  wire [7:0] ds_priority2;
-  wire [SQ_CLOCK_ID_W-1:0] ds_gm_identity;
-  wire [15:0] ds_steps_removed;
-  wire [15:0] ds_utc_offset;
-  wire [7:0] ds_time_source;
-  wire [15:0] ds_flags;
-  wire [NUM_PORTS-1:0] clear_port;
-  wire [NUM_PORTS-1:0] evt_master_loss;
-  wire [NUM_PORTS*32-1:0] evt_master_loss_data;
-  wire [NUM_PORTS-1:0] evt_master_change;
-  wire [NUM_PORTS*32-1:0] evt_master_change_data;
-  wire evt_utc_offset_change;
-  wire [31:0] evt_utc_offset_change_data;
+  wire [         NUM_PORTS*SQ_PS_W-1:0] port_state;
+  wire [    NUM_PORTS*SQ_PORT_ID_W-1:0] parent_port_id;
+  wire                                  recovery_valid;
+  wire                                  recovery_port;
+  wire [                           7:0] ds_priority1;
+  wire [                           7:0] ds_clock_class;
+  wire [                           7:0] ds_clock_accuracy;
+  wire [                          15:0] ds_variance;
+  wire [                           7:0] ds_priority2;
+  wire [             SQ_CLOCK_ID_W-1:0] ds_gm_identity;
+  wire [                          15:0] ds_steps_removed;
+  wire [                          15:0] ds_utc_offset;
+  wire [                           7:0] ds_time_source;
+  wire [                          15:0] ds_flags;
+  wire [                 NUM_PORTS-1:0] clear_port;
+  wire [                 NUM_PORTS-1:0] evt_master_loss;
+  wire [              NUM_PORTS*32-1:0] evt_master_loss_data;
+  wire [                 NUM_PORTS-1:0] evt_master_change;
+  wire [              NUM_PORTS*32-1:0] evt_master_change_data;
+  wire                                  evt_utc_offset_change;
+  wire [                          31:0] evt_utc_offset_change_data;
 
   // ---------------------------------------------------------------------
   // per-port signals
-  wire [NUM_PORTS-1:0] link_up;
-  wire [NUM_PORTS-1:0] sts_sync;
-  wire [NUM_PORTS-1:0] sts_an_complete;
-  wire [NUM_PORTS*5-1:0] sts_bitslide;
-  wire [NUM_PORTS*16-1:0] sts_an_partner;
+  wire [                 NUM_PORTS-1:0] link_up;
+  wire [                 NUM_PORTS-1:0] sts_sync;
+  wire [                 NUM_PORTS-1:0] sts_an_complete;
+  wire [               NUM_PORTS*5-1:0] sts_bitslide;
+  wire [              NUM_PORTS*16-1:0] sts_an_partner;
   wire [NUM_PORTS*PORT_COUNTERS*32-1:0] cnt_port;
 
-  wire [NUM_PORTS-1:0] rx_valid;
-  wire [NUM_PORTS-1:0] rx_first;
-  wire [NUM_PORTS-1:0] rx_last;
-  wire [NUM_PORTS*16-1:0] rx_data;
-  wire [NUM_PORTS*2-1:0] rx_keep;
-  wire [NUM_PORTS*SQ_RX_STATUS_W-1:0] rx_status;
-  wire [NUM_PORTS-1:0] host_fwd_valid;
-  wire [NUM_PORTS-1:0] host_fwd;
+  wire [                 NUM_PORTS-1:0] rx_valid;
+  wire [                 NUM_PORTS-1:0] rx_first;
+  wire [                 NUM_PORTS-1:0] rx_last;
+  wire [              NUM_PORTS*16-1:0] rx_data;
+  wire [               NUM_PORTS*2-1:0] rx_keep;
+  wire [  NUM_PORTS*SQ_RX_STATUS_W-1:0] rx_status;
+  wire [                 NUM_PORTS-1:0] host_fwd_valid;
+  wire [                 NUM_PORTS-1:0] host_fwd;
 
-  wire [NUM_PORTS-1:0] host_tx_valid;
-  wire [NUM_PORTS-1:0] host_tx_ready;
-  wire [NUM_PORTS*16-1:0] host_tx_data;
-  wire [NUM_PORTS-1:0] host_tx_first;
-  wire [NUM_PORTS-1:0] host_tx_last;
-  wire [NUM_PORTS*2-1:0] host_tx_keep;
+  wire [                 NUM_PORTS-1:0] host_tx_valid;
+  wire [                 NUM_PORTS-1:0] host_tx_ready;
+  wire [              NUM_PORTS*16-1:0] host_tx_data;
+  wire [                 NUM_PORTS-1:0] host_tx_first;
+  wire [                 NUM_PORTS-1:0] host_tx_last;
+  wire [               NUM_PORTS*2-1:0] host_tx_keep;
 
-  wire [NUM_PORTS-1:0] port_xr_valid;
-  wire [NUM_PORTS-1:0] port_xr_kind;
-  wire [NUM_PORTS*78-1:0] port_xr_master_ts;
-  wire [NUM_PORTS*94-1:0] port_xr_slave_ts;
-  wire [NUM_PORTS*4-1:0] port_xr_slave_epoch;
-  wire [NUM_PORTS*64-1:0] port_xr_correction;
-  wire [NUM_PORTS*16-1:0] port_xr_seq_id;
+  wire [                 NUM_PORTS-1:0] port_xr_valid;
+  wire [                 NUM_PORTS-1:0] port_xr_kind;
+  wire [              NUM_PORTS*78-1:0] port_xr_master_ts;
+  wire [              NUM_PORTS*94-1:0] port_xr_slave_ts;
+  wire [               NUM_PORTS*4-1:0] port_xr_slave_epoch;
+  wire [              NUM_PORTS*64-1:0] port_xr_correction;
 
-  wire [NUM_PORTS-1:0] ann_valid;
-  wire [NUM_PORTS*SQ_ANN_W-1:0] ann_record;
-  wire [NUM_PORTS-1:0] sync_seen_valid;
-  wire [NUM_PORTS*SQ_PORT_ID_W-1:0] sync_seen_src;
-  wire [NUM_PORTS-1:0] sync_pair_valid;
-  wire [NUM_PORTS*SQ_PORT_ID_W-1:0] sync_pair_src;
+  wire [                 NUM_PORTS-1:0] ann_valid;
+  wire [        NUM_PORTS*SQ_ANN_W-1:0] ann_record;
+  wire [                 NUM_PORTS-1:0] sync_seen_valid;
+  wire [    NUM_PORTS*SQ_PORT_ID_W-1:0] sync_seen_src;
+  wire [                 NUM_PORTS-1:0] sync_pair_valid;
+  wire [    NUM_PORTS*SQ_PORT_ID_W-1:0] sync_pair_src;
 
-  wire [NUM_PORTS-1:0] evt_link_down;
-  wire [NUM_PORTS-1:0] evt_link_up;
-  wire [NUM_PORTS-1:0] evt_loss_of_sync;
-  wire [NUM_PORTS-1:0] evt_remote_fault;
-  wire [NUM_PORTS*32-1:0] evt_remote_fault_data;
-  wire [NUM_PORTS-1:0] evt_slide_change;
-  wire [NUM_PORTS*32-1:0] evt_slide_change_data;
-  wire [NUM_PORTS-1:0] evt_crc_error;
-  wire [NUM_PORTS-1:0] evt_ts_mismatch;
-  wire [NUM_PORTS-1:0] evt_followup_lost;
-  wire [NUM_PORTS*32-1:0] evt_followup_lost_data;
-  wire [NUM_PORTS-1:0] evt_seq_gap;
-  wire [NUM_PORTS*32-1:0] evt_seq_gap_data;
-  wire [NUM_PORTS-1:0] evt_dresp_queue_full;
-  wire [NUM_PORTS-1:0] evt_delay_resp_lost;
+  wire [                 NUM_PORTS-1:0] evt_link_down;
+  wire [                 NUM_PORTS-1:0] evt_link_up;
+  wire [                 NUM_PORTS-1:0] evt_loss_of_sync;
+  wire [                 NUM_PORTS-1:0] evt_remote_fault;
+  wire [              NUM_PORTS*32-1:0] evt_remote_fault_data;
+  wire [                 NUM_PORTS-1:0] evt_slide_change;
+  wire [              NUM_PORTS*32-1:0] evt_slide_change_data;
+  wire [                 NUM_PORTS-1:0] evt_crc_error;
+  wire [                 NUM_PORTS-1:0] evt_ts_mismatch;
+  wire [                 NUM_PORTS-1:0] evt_followup_lost;
+  wire [              NUM_PORTS*32-1:0] evt_followup_lost_data;
+  wire [                 NUM_PORTS-1:0] evt_seq_gap;
+  wire [              NUM_PORTS*32-1:0] evt_seq_gap_data;
+  wire [                 NUM_PORTS-1:0] evt_dresp_queue_full;
+  wire [                 NUM_PORTS-1:0] evt_delay_resp_lost;
 
-  wire [NUM_PORTS*32-1:0] cnt_host_rx_frames;
-  wire [NUM_PORTS*32-1:0] cnt_host_rx_drop_crc;
-  wire [NUM_PORTS*32-1:0] cnt_host_rx_drop_long;
-  wire [NUM_PORTS*32-1:0] cnt_host_rx_drop_overflow;
-  wire [NUM_PORTS*32-1:0] cnt_host_tx_frames;
-  wire [NUM_PORTS*32-1:0] cnt_host_tx_drop_len;
-  wire [NUM_PORTS*32-1:0] cnt_host_tx_drop_full;
-  wire [31:0] cnt_host_tx_drop_port;
+  wire [              NUM_PORTS*32-1:0] cnt_host_rx_frames;
+  wire [              NUM_PORTS*32-1:0] cnt_host_rx_drop_crc;
+  wire [              NUM_PORTS*32-1:0] cnt_host_rx_drop_long;
+  wire [              NUM_PORTS*32-1:0] cnt_host_rx_drop_overflow;
+  wire [              NUM_PORTS*32-1:0] cnt_host_tx_frames;
+  wire [              NUM_PORTS*32-1:0] cnt_host_tx_drop_len;
+  wire [              NUM_PORTS*32-1:0] cnt_host_tx_drop_full;
+  wire [                          31:0] cnt_host_tx_drop_port;
 
   // ---------------------------------------------------------------------
   // power-on reset
   // Each domain takes rst_por through a synchronizer of its own, and the
   // copies clear the toggles of the crossings. No synchronizer flop is
   // reset, because nothing but rst_por could reset it.
-  wire                 por_ref;
-  wire                 por_dmtd;
-  wire [NUM_PORTS-1:0] por_rx;
+  wire                                  por_ref;
+  wire                                  por_dmtd;
+  wire [                 NUM_PORTS-1:0] por_rx;
 
   sq_sync_level #(
       .WIDTH      (1),
@@ -422,10 +423,12 @@ module sq_ptp_top #(
           .cfg_an_restart           (an_restart[port]),
           .cfg_an_ability           (cfg_an_ability[port*16+:16]),
           .cfg_max_frame_len        (cfg_max_frame_len),
-          .cfg_transport            (cfg_transport[port]),
+          .cfg_transport            (cfg_transport[port*SQ_TRANSPORT_W+:SQ_TRANSPORT_W]),
           .cfg_domain               (cfg_domain),
           .cfg_mac_addr             (cfg_mac_addr[port*48+:48]),
           .cfg_ip_addr              (cfg_ip_addr[port*32+:32]),
+          .cfg_ip6_addr             (cfg_ip6_addr[port*SQ_IP6_ADDR_W+:SQ_IP6_ADDR_W]),
+          .cfg_ip6_scope            (cfg_ip6_scope[port*SQ_IP6_SCOPE_W+:SQ_IP6_SCOPE_W]),
           .cfg_clock_identity       (cfg_clock_identity),
           .cfg_sync_interval        (cfg_sync_interval),
           .cfg_announce_interval    (cfg_announce_interval),
@@ -475,7 +478,6 @@ module sq_ptp_top #(
           .xr_slave_ts              (port_xr_slave_ts[port*94+:94]),
           .xr_slave_epoch           (port_xr_slave_epoch[port*4+:4]),
           .xr_correction            (port_xr_correction[port*64+:64]),
-          .xr_seq_id                (port_xr_seq_id[port*16+:16]),
           .sts_link_up              (link_up[port]),
           .sts_sync                 (sts_sync[port]),
           .sts_bitslide             (sts_bitslide[port*5+:5]),
@@ -564,7 +566,6 @@ module sq_ptp_top #(
 
   // ---------------------------------------------------------------------
   // time of day
-  /* verilator lint_off PINCONNECTEMPTY */
   sq_tod #(
       .PPS_PERIOD_NS(PPS_PERIOD_NS)
   ) u_tod (
@@ -595,7 +596,10 @@ module sq_ptp_top #(
       .pps_tick          (pps_tick),
       .pps_out           (pps_out),
       .on_grid           (on_grid),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // only the tod checker watches the jump sequencer
       .sts_busy          (),
+      /* verilator lint_on PINCONNECTEMPTY */
       .servo_step_refused(servo_step_refused),
       .servo_step_dropped(servo_step_dropped),
       .host_refused      (host_refused),
@@ -605,11 +609,9 @@ module sq_ptp_top #(
       .evt_ext_event     (evt_ext_event),
       .evt_ext_overflow  (evt_ext_overflow)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   // ---------------------------------------------------------------------
   // exchanges and delay engine
-  /* verilator lint_off PINCONNECTEMPTY */
   sq_xr_arbiter #(
       .NUM_PORTS(NUM_PORTS)
   ) u_xr_arbiter (
@@ -621,7 +623,6 @@ module sq_ptp_top #(
       .s_xr_slave_ts   (port_xr_slave_ts),
       .s_xr_slave_epoch(port_xr_slave_epoch),
       .s_xr_correction (port_xr_correction),
-      .s_xr_seq_id     (port_xr_seq_id),
       .m_xr_valid      (xr_valid),
       .m_xr_port       (xr_port),
       .m_xr_kind       (xr_kind),
@@ -629,8 +630,11 @@ module sq_ptp_top #(
       .m_xr_slave_ts   (xr_slave_ts),
       .m_xr_slave_epoch(xr_slave_epoch),
       .m_xr_correction (xr_correction),
-      .m_xr_seq_id     (),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // A port makes at most one record per received frame and a record leaves
+      // every cycle, so no queue can fill.
       .overflow        ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   sq_delay_engine #(
@@ -666,10 +670,19 @@ module sq_ptp_top #(
       .off_epoch           (off_epoch),
       .delay_valid         (delay_valid),
       .delay_ms            (delay_ms),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // the registers show the one-way delay only
       .round_trip          (),
+      /* verilator lint_on PINCONNECTEMPTY */
       .sts_offset          (sts_offset),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // asymmetry factor for the delay engine's checker
       .sts_factor          (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      /* verilator lint_off PINCONNECTEMPTY */
+      // nothing waits on the delay pipeline
       .sts_busy            (),
+      /* verilator lint_on PINCONNECTEMPTY */
       .set_valid           (set_valid),
       .set_sec             (set_sec),
       .set_ns              (set_ns),
@@ -688,11 +701,9 @@ module sq_ptp_top #(
       .cnt_order_error     (cnt_order_error),
       .cnt_queue_drop      (cnt_delay_queue_drop)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   // ---------------------------------------------------------------------
   // phase detector and servos
-  /* verilator lint_off PINCONNECTEMPTY */
   sq_dmtd #(
       .NUM_CH    (NUM_CH),
       .DMTD_LOG2N(DMTD_LOG2N)
@@ -707,7 +718,10 @@ module sq_ptp_top #(
       .cfg_deglitch_thr(cfg_deglitch_thr),
       .tag_valid       (dmtd_tag_valid),
       .tag             (dmtd_tag),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // glitches reach the fault manager as evt_glitch
       .glitch          (),
+      /* verilator lint_on PINCONNECTEMPTY */
       .lost            (dmtd_lost),
       .phase_valid     (dmtd_phase_valid),
       .phase           (dmtd_phase),
@@ -715,7 +729,6 @@ module sq_ptp_top #(
       .evt_glitch      (evt_dmtd_glitch),
       .evt_channel_lost(evt_dmtd_lost)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   sq_servo #(
       .NUM_PORTS    (NUM_PORTS),
@@ -1050,6 +1063,8 @@ module sq_ptp_top #(
       .cfg_an_ability           (cfg_an_ability),
       .cfg_mac_addr             (cfg_mac_addr),
       .cfg_ip_addr              (cfg_ip_addr),
+      .cfg_ip6_addr             (cfg_ip6_addr),
+      .cfg_ip6_scope            (cfg_ip6_scope),
       .cfg_tx_delay_local       (cfg_tx_delay_local),
       .cfg_rx_delay_local       (cfg_rx_delay_local),
       .cfg_tx_delay_peer        (cfg_tx_delay_peer),
