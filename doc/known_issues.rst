@@ -68,29 +68,31 @@ Targets not yet met or not yet measured
    * - target
      - status
    * - layout of every unit (``make pnr``)
-     - laid out unit by unit with ``syn/pnr.sh`` and ``NUM_CORES=2``. dmtd,
-       pcs, host_tx, tod, mac and ptp pass at both corners with every net
-       routed and no router violation (pcs, mac and dmtd from the RTL before
-       the power-on reset, host_tx on the platform's routing tracks).
-       host_rx fails hold at the data inputs of its SRAM macros (-0.260 ns
-       slow, -0.035 ns fast), and servo failed fast-corner hold by 0.014 ns
-       at an output port in a run without the output hold guard. regs,
-       fault_mgr, port_sel and delay have no finished layout, and no whole
-       top is laid out. So ``make pnr`` over its whole list fails. This is
-       the result of the second attempt at the layout
+     - not passed, so the release does not pass layout. In the third attempt
+       ``host_rx`` passes with the fitted wire RC (hold 0.139 ns slow and
+       0.170 ns fast) and ``dmtd`` passes, both on the current RTL, at both
+       corners, with every net routed and no router violation. ``pcs``,
+       ``mac``, ``host_tx``, ``tod`` and ``ptp`` pass only in older runs
+       (``pcs`` and ``mac`` before the power-on reset, ``host_tx`` on the
+       platform's tracks, ``ptp`` before UDP/IPv6). The best finished figure
+       of ``servo`` is a fast-corner hold of -0.014 ns at the output port
+       ``sts_setpoint[29]``, from a run with the platform's RC and without
+       the output hold guard, which the guard and the fitted RC are meant to
+       cure. ``regs``, ``fault_mgr``, ``port_sel`` and ``delay`` have no
+       finished layout, because their runs were still in detailed routing
+       (layout results per unit), and no whole top is laid out
    * - hold after layout
-     - the flow repairs hold after clock tree synthesis and global routing on
-       estimated parasitics, which put long clock nets up to about 0.5 ns
-       later than the routed and extracted design, and it does not repair
-       after detailed routing. Paths to output ports, whose capture clock is
-       ideal, end with 0 to 0.14 ns of fast-corner hold slack, short of the
-       0.2 ns repair target. ``syn/pnr.sh`` now asks the flow for 0.3 ns more
-       output hold than the sign-off checks, which no finished layout has
-       shown yet. At the SRAM data inputs of ``host_rx`` the skew that clock
-       tree synthesis built on the estimate is gone after routing, and hold
-       fails there. It needs wire RC that matches the extraction or a hold
-       repair after routing. A larger hold margin for the host units stopped
-       clock tree synthesis at its buffer limit
+     - the flow's estimates used the platform's wire RC, which has Metal2 and
+       Metal3 at 5.8 and 3.5 times the resistance OpenRCX extracts and vias
+       at a tenth. Long clock nets were estimated up to 0.5 ns late, and the
+       hold repair counted on skew that routing removed. ``syn/layer_rc.tcl``
+       now holds values fitted to OpenRCX, and the clock latency estimate of
+       ``host_rx`` is within 37 ps of the extraction. Its capacitance comes
+       from ``dmtd`` and is lower than that of ``host_rx``, so the hold at
+       the ``host_rx`` SRAM inputs is 50 ps less after routing than in the
+       estimate (0.139 ns against 0.189 ns). The flow still does not repair
+       after detailed routing. Only ``host_rx`` has been laid out with the
+       fitted values so far
    * - layout run time
      - with the routing tracks on the pitches of the tech LEF, 14 to 28
        minutes for 5,000 cells, about 46 for 10,000 and 50 to 53 for 16,000
@@ -103,7 +105,7 @@ Targets not yet met or not yet measured
    * - gate-level test
      - ``make gate-sim`` runs ``test_oc_slave_lock`` and
        ``test_oc_master_l2`` on the netlist of the OC test build, and both
-       pass. The BC top, the other top-level tests, timing and reset from X
+       pass on the UDP/IPv6 RTL. The BC top, the other top-level tests, timing and reset from X
        are not covered at gate level (reset from X is ``make gate-reset``,
        which passes)
    * - sequenceId wrap of the block's own messages
@@ -186,8 +188,9 @@ Limitations of the units
        LOCKED. During acquisition the stage timeouts cover them
    * - RAM wrapper
      - the mapping onto SG13G2 macros (define ``SQ_SRAM_MACROS``) has been
-       through place and route in the host units only, and ``host_rx`` fails
-       hold at the macro data inputs (see hold after layout)
+       through place and route in the host units only. ``host_rx`` passes
+       with the fitted wire RC, and ``host_tx`` was laid out only with the
+       platform's RC and tracks
    * - counters
      - the shared counter wrapper is tested to saturation at 2^WIDTH - 1
        (``counter_32`` with its state preloaded, ``counter_8`` counted

@@ -613,6 +613,9 @@ sets what a layout needs:
    * - output hold during the flow
      - 0.3 ns above the 0.5 ns of the SDC (``SQ_OUTPUT_HOLD_GUARD``, set by
        ``pnr.sh``, see hold after routing)
+   * - wire RC of the estimates
+     - ``syn/layer_rc.tcl`` through ``LAYER_PARASITICS_FILE``, fitted to
+       OpenRCX instead of the platform's values (see hold after routing)
    * - power grid
      - ``syn/pdn.tcl`` for the host units and the tops, otherwise the
        platform's grid
@@ -703,16 +706,29 @@ Results per unit
 
 Every row comes from ``NUM_CORES=2 syn/pnr.sh <unit>``, which is what
 ``make pnr PNR_UNITS=<unit>`` runs, with the routing tracks above. The runs
-went two or three at a time on a machine shared with other jobs, so the
-minutes vary with the load. Cells are the instances of the netlist that the
-run synthesized, and slack is in ns. Every row was run before ``pnr.sh`` gave
-the flow its output hold guard (see below). ``pcs``, ``mac`` and ``dmtd`` were laid
-out from their RTL before the power-on reset of the crossing toggles.
+went up to six at a time on a machine shared with other jobs, so the minutes
+vary with the load. Cells are the instances of the netlist that the run
+synthesized, and slack is in ns. The second column gives the revision whose
+RTL was laid out and the wire RC of the flow's estimates, either the fitted
+values of ``syn/layer_rc.tcl`` or the platform's (see hold after routing).
+
+The UDP/IPv6 revision, 78c6925, changes the RTL of ``ptp`` and ``regs`` only.
+The other units have the same RTL in b5eaef6, d12835d and 78c6925, apart from
+shared definitions that none of them uses, so their rows from those
+revisions stand for 78c6925. The other rows are older and come from release
+1.0. ``pcs`` and ``mac`` were laid out before the power-on reset of the
+crossing toggles (6d3b3a1), ``host_tx`` on the platform's routing tracks
+before 1d230e6, ``tod`` from a revision that was not recorded, and ``servo``
+and ``ptp`` before e2ce465, which is also before the UDP/IPv6 logic of
+``ptp``. They all ran before ``pnr.sh`` had its output hold guard. The runs
+of this revision for ``servo``, ``ptp`` and the units without any finished
+layout are in the second table.
 
 .. list-table::
    :header-rows: 1
 
    * - unit
+     - RTL, wire RC
      - cells
      - die, um
      - routed nets
@@ -721,14 +737,16 @@ out from their RTL before the power-on reset of the crossing toggles.
      - hold slow / fast
      - minutes
    * - ``dmtd``
-     - 4,594
-     - 478 x 478
-     - 5,200 of 5,200
+     - d12835d, platform
+     - 4,362
+     - 468 x 468
+     - 5,094 of 5,094
      - 0
-     - 2.455 / 2.912
-     - 0.426 / 0.138
-     - 14
+     - 2.501 / 2.926
+     - 0.287 / 0.192
+     - 19
    * - ``pcs``
+     - before 6d3b3a1, platform
      - 4,927
      - 493 x 493
      - 5,993 of 5,993
@@ -737,6 +755,7 @@ out from their RTL before the power-on reset of the crossing toggles.
      - 0.334 / 0.130
      - 28
    * - ``host_tx``
+     - before 1d230e6, platform
      - 6,801
      - 1,100 x 1,000
      - 9,800 of 9,800
@@ -745,14 +764,16 @@ out from their RTL before the power-on reset of the crossing toggles.
      - 0.082 / 0.033
      - 84
    * - ``host_rx``
+     - d12835d, fitted
      - 8,562
      - 1,100 x 1,000
-     - 11,663 of 11,663
+     - 12,132 of 12,132
      - 0
-     - 1.202 / 5.398
-     - -0.260 / -0.035
-     - 46
+     - 1.521 / 5.592
+     - 0.139 / 0.170
+     - 51
    * - ``tod``
+     - before 8472cdf, platform
      - 9,787
      - 674 x 674
      - 11,242 of 11,242
@@ -761,6 +782,7 @@ out from their RTL before the power-on reset of the crossing toggles.
      - 0.283 / 0.035
      - 46
    * - ``mac``
+     - before 6d3b3a1, platform
      - 13,008
      - 874 x 874
      - 17,266 of 17,266
@@ -768,15 +790,8 @@ out from their RTL before the power-on reset of the crossing toggles.
      - 2.517 / 2.862
      - 0.279 / 0.000
      - 40
-   * - ``ptp``
-     - 16,375
-     - 1,019 x 1,019
-     - 23,275 of 23,275
-     - 0
-     - 5.057 / 8.721
-     - 0.462 / 0.027
-     - 53
    * - ``servo``
+     - before e2ce465, platform
      - 17,667
      - 861 x 861
      - 19,871 of 19,871
@@ -784,6 +799,28 @@ out from their RTL before the power-on reset of the crossing toggles.
      - 3.839 / 8.200
      - 0.354 / -0.014
      - 50
+   * - ``ptp``
+     - before e2ce465, platform
+     - 16,375
+     - 1,019 x 1,019
+     - 23,275 of 23,275
+     - 0
+     - 5.057 / 8.721
+     - 0.462 / 0.027
+     - 53
+
+``host_rx`` passes every check with the fitted wire RC. With the platform's
+values it failed hold at the data inputs of its SRAM macros (-0.260 ns slow
+and -0.035 ns fast in release 1.0), and now its worst hold path still ends at
+such an input, from ``g_port[1].queue.low_reg[2]`` at the fast corner, with
+0.170 ns to spare. ``dmtd``, with the output hold guard and the platform's
+values, has its worst fast-corner hold path inside the threshold crossing
+(0.192 ns), no longer at an output port. In the older rows the fast-corner
+hold margins are thin, all of them at output ports. The worst hold path of
+``mac`` runs from ``tx.tx_cpl_epoch[2]`` to its output port and meets the
+0.5 ns output hold with less than a picosecond to spare. The worst setup path
+of each unit is a crossing inside the 8 ns bound, or starts at an input port
+or at the read data of an SRAM macro.
 
 The ``host_tx`` row is the earlier run with the platform's tracks, which was
 not repeated. The flow's macro placer put its two SRAM macros in the fixed
@@ -793,68 +830,197 @@ antenna repair (eight diodes). Its final database has ``VDD!`` and
 ``VDDARRAY!`` on ``VDD`` and ``VSS!`` on ``VSS``, with the Metal5 straps in
 place.
 
-Two units fail on hold, as described below. ``host_rx`` fails at both
-corners at the data inputs of an SRAM macro, and ``servo`` fails at the fast
-corner by 14 ps on the output port ``sts_setpoint[29]``. Every other unit
-passes every check, but the hold margins at the fast corner are thin, all of
-them on output ports. The worst hold path of ``mac`` runs from
-``tx.tx_cpl_epoch[2]`` to its output port and meets the 0.5 ns output hold
-with less than a picosecond to spare. The worst setup path of each unit is
-a crossing inside the 8 ns bound, or starts at an input port or at the read
-data of an SRAM macro.
+These runs had not finished when this table was written, and the stage each
+had reached is given instead:
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - RTL, wire RC
+     - started
+     - stage at 02:45 UTC
+   * - ``servo``
+     - d12835d, fitted
+     - 01:33
+     - detailed routing, pass 4, 2,748 violations at its start
+   * - ``ptp``
+     - 78c6925, fitted
+     - 01:46
+     - detailed routing, pass 1
+   * - ``regs``
+     - 78c6925, fitted
+     - 01:46
+     - detailed routing, pass 1
+   * - ``fault_mgr``
+     - b5eaef6, platform
+     - 00:20
+     - detailed routing, pass 2, 10,341 violations at its start
+   * - ``port_sel``
+     - b5eaef6, platform
+     - 00:20
+     - detailed routing, pass 1
+   * - ``delay``
+     - b5eaef6, platform
+     - 00:20
+     - detailed routing, pass 1
+
+The start times are UTC on the day of the runs. The three runs with the
+platform's values were started on b5eaef6 before the wire RC was fitted.
+Detailed routing was the slow step of every run. With six layouts and other
+jobs on the eight cores, the first pass of ``delay`` and ``port_sel`` took
+well over an hour.
 
 Hold after routing
 ~~~~~~~~~~~~~~~~~~
 
-The flow repairs hold after clock tree synthesis and again after global
-routing, each time against parasitics that it estimates from the placement or
-the global routes with the platform's wire RC. It does not repair after
-detailed routing. For long clock nets the estimate runs well above what
-OpenRCX extracts from the routed wires. On one net of the ``host_rx`` register
-tree, 733 um on Metal2 and Metal3, OpenRCX finds 802 ohm, while the
-platform's 2.49 ohm/um for clock wires gives 1.8 kohm. Between two registers
-of the same tree the error largely cancels, but it shows in full wherever
-launch and capture clocks take different routes.
+The flow repairs hold twice, after clock tree synthesis and after global
+routing. This version of the flow has no repair after detailed routing, only
+a hook for a user script there. Both repairs time the design on estimated
+parasitics. After clock tree synthesis the estimate comes from Steiner trees
+of the placement with one resistance and capacitance per um for clock nets
+and one for signal nets (``set_wire_rc``). After global routing it comes from
+the global routes with a resistance and capacitance per um for each layer and
+a resistance per via (``set_layer_rc``). The sign-off times the routed design
+on what OpenRCX extracts. Where launch and capture clocks take different
+routes, the hold slack that the repair leaves only survives routing if the
+estimate and the extraction agree on the clock.
 
-Output ports are the first case. The minimum output delay of -0.5 ns is
-checked against the ideal clock at the port, so only the launch clock has
-latency. In ``host_tx`` the clock of the drop counter arrives at 0.58 ns at
-the fast corner in the estimate after clock tree synthesis, and at 0.35 ns in
-the routed design, most of the difference on the root net from the ``clk``
-port and on the first level of the register tree. The repair saw 0.28 ns of
-hold slack on ``cnt_tx_drop_full[10]`` and left it alone, and the sign-off
-finds 0.03 ns. The worst fast-corner hold path of every other unit in the
-table but ``host_rx`` is of the same kind, for example ``phase_valid[1]`` in
-``dmtd``, ``cnt_loss_of_sync[3]`` in ``pcs`` and ``tod[42]`` in ``tod``. In
-``servo`` it ends 14 ps short.
+With the platform's values (its ``setRC.tcl``) they did not. ``syn/rc_fit.py``
+reads a routed layout and its SPEF, measures every net's wire length on each
+layer and its via cuts, and finds by least squares the resistance per um and
+per cut that give each net's total extracted resistance, and the capacitance
+per um that gives its total capacitance. Over the 5,153 routed nets of
+``dmtd`` it gives:
 
-The SRAM inputs are the second case. Clock tree synthesis gives the clock
-pins of the macros their own branch, a chain of delay buffers balanced
-against the register tree on the estimated parasitics. The macro needs its
-``A_DIN`` inputs held for about 0.96 ns after the clock at the slow corner
-when the data edge is sharp. On the routed ``host_rx`` netlist, the
-placement estimate has the register tree at 1.42 ns and the macro branch at
-1.06 ns at the slow corner, while the extracted parasitics put both at
-0.93 ns. The 0.36 ns of skew that the repair counted on is gone, and the
-path from ``g_port[1].queue.low_reg[8]`` through a multiplexer and a repeater
-to ``A_DIN[8]`` of the port 1 macro ends at -0.260 ns (slow) and -0.035 ns
-(fast), where the repair after global routing had left 0.20 ns.
+.. list-table::
+   :header-rows: 1
 
-To cover the ports, ``pnr.sh`` runs the flow with
-``SQ_OUTPUT_HOLD_GUARD=0.3``, and ``syn/constraint.sdc`` then asks for 0.8 ns
-of hold at every output port instead of 0.5 ns. The sign-off step runs
-without the variable and checks the 0.5 ns of the requirement. The guard
-covers the 0.25 ns by which the estimate was off in ``host_tx``, with some
-room. No row of the table was run with it.
+   * - layer
+     - routed length, um
+     - resistance, platform
+     - resistance, OpenRCX
+     - capacitance, platform
+     - capacitance, OpenRCX
+   * - Metal2
+     - 63,209
+     - 2.54 ohm/um
+     - 0.44 ohm/um
+     - 0.169 fF/um
+     - 0.137 fF/um
+   * - Metal3
+     - 63,389
+     - 1.54 ohm/um
+     - 0.44 ohm/um
+     - 0.183 fF/um
+     - 0.158 fF/um
+   * - Metal4
+     - 4,318
+     - 0.63 ohm/um
+     - 0.44 ohm/um
+     - 0.166 fF/um
+     - 0.113 fF/um
+   * - Metal5
+     - 449
+     - 0.68 ohm/um
+     - 0.44 ohm/um
+     - 0.086 fF/um
+     - 0.108 fF/um
+   * - Via1 to Via4
+     - 30,428 cuts
+     - 2 ohm
+     - 20 ohm
+     -
+     -
 
-The guard does nothing for the SRAM inputs of ``host_rx``. A
-``HOLD_SLACK_MARGIN`` of 0.7 ns for the host units was tried instead, and the
-run stopped in clock tree synthesis when the resizer reached its maximum
-buffer count (2,316 hold buffers, 5 % more area), because the repair stalled
-at 0.21 ns on the flops of the descriptor memories. Both cases would be
-cured by wire RC figures that agree with OpenRCX, or by a hold repair after
-detailed routing. The flow has neither, and correlating the RC needs runs
-over several designs that we have not made.
+The resistance of 99 % of the nets is within 1.3 % of these figures,
+because OpenRCX takes one resistance per um for each layer and the cut
+resistance of the tech LEF. The platform has the wires 1.4 to 5.8 times too
+resistive and the vias 10 times too little. A short net with many vias comes
+out about right in total, but a long clock net is mostly wire and comes out
+far too slow. The capacitance scatters more from net to net (a median error
+of 7 % on the 91 nets longer than 200 um) and depends on the wiring density.
+The same fit over the 12,303 nets of ``host_rx`` gives 0.136, 0.192, 0.159
+and 0.168 fF/um for Metal2 to Metal5, and the same resistances.
+
+``syn/layer_rc.tcl`` holds the fitted values of ``dmtd``, and
+``syn/config.mk`` hands it to the flow through ``LAYER_PARASITICS_FILE``.
+Metal1 and the top metals carry no signal routes and keep the platform's
+values. The placement estimate has no vias and measures Steiner trees, which
+are shorter than the routes, so it gets 0.75 ohm/um instead of the wire's
+0.44. At that value the estimated clock latency of ``dmtd`` and ``host_rx``
+matched the routed one, where 0.44 ohm/um put it 10 to 70 ps early and
+1.0 ohm/um 10 to 50 ps late. Its capacitance is the extracted average per um
+of ``dmtd``, 0.13 fF/um on clock and 0.15 fF/um on signal nets.
+
+The table compares the clock arrival at the 2,209 clock pins of registers
+and macros in ``host_rx`` as laid out with the fitted values. The same
+database is timed with each set of parasitics, the placement estimate on the
+database after clock tree synthesis, and the error is the estimate minus the
+extraction, in ns.
+
+.. list-table::
+   :header-rows: 1
+
+   * - parasitics
+     - mean latency, slow
+     - error mean / max, slow
+     - mean latency, fast
+     - error mean / max, fast
+   * - OpenRCX, as in the sign-off
+     - 0.823
+     -
+     - 0.422
+     -
+   * - placement, platform values
+     - 1.185
+     - 0.362 / 0.424
+     - 0.741
+     - 0.320 / 0.377
+   * - placement, fitted values
+     - 0.843
+     - 0.021 / 0.036
+     - 0.443
+     - 0.021 / 0.037
+   * - global routes, platform values
+     - 1.174
+     - 0.351 / 0.412
+     - 0.714
+     - 0.292 / 0.348
+   * - global routes, fitted values
+     - 0.843
+     - 0.020 / 0.033
+     - 0.430
+     - 0.009 / 0.021
+
+In ``dmtd``, with a die of 478 um, the platform's global-route estimate had
+the clock 85 ps late on average (106 ps at most) at the slow corner, and the
+fitted values 10 ps (18 ps at most).
+
+The failing ``host_rx`` layout shows what the error did. Clock tree synthesis
+gives the clock pins of the SRAM macros their own branch of delay buffers,
+balanced against the register tree on the estimate. The macro needs its
+``A_DIN`` inputs held for about 0.96 ns after the clock at the slow corner.
+With the platform's values the estimate had the register tree 0.36 ns later
+than the macro branch, and the hold repair counted on that skew. After
+routing both arrive at 0.93 ns, and the path from
+``g_port[1].queue.low_reg[8]`` to ``A_DIN[8]`` of the port 1 macro ended at
+-0.260 ns (slow) and -0.035 ns (fast). With the fitted values the repair sees
+the real skew. It inserted 688 hold buffers after clock tree synthesis (347
+before) and 11 after global routing, and the sign-off finds 0.139 ns (slow)
+and 0.170 ns (fast) of hold slack. The rest of the difference from the
+0.2 ns target is in the data paths. Because the capacitance of ``dmtd`` is
+lower than that of ``host_rx``, the global-route estimate has the data at
+the SRAM inputs 80 ps early on average at the slow corner, and the worst
+hold slack there is 0.189 ns in the estimate and 0.139 ns after routing.
+
+Output ports are checked against the ideal clock at the port, so only the
+launch clock has latency there, and the same error showed as thin
+fast-corner hold at the ports of every unit (``servo`` ended 14 ps short
+with the platform's values). ``pnr.sh`` still runs the flow with
+``SQ_OUTPUT_HOLD_GUARD=0.3``, so that ``syn/constraint.sdc`` asks for 0.8 ns
+of hold at every output port during the flow instead of 0.5 ns. The sign-off
+runs without the variable and checks the 0.5 ns of the requirement.
 
 Gate-level checks
 -----------------
@@ -897,7 +1063,7 @@ word count only while ``s_apb_pready`` or ``m_axis_tvalid`` is high.
      - passes, 8 minutes with the synthesis
    * - ``make gate-sim``
      - OC, test parameters
-     - both tests pass, 19 minutes with synthesis
+     - both tests pass, 41 minutes with synthesis and two build jobs
 
 Gate-level test
 ~~~~~~~~~~~~~~~
@@ -939,8 +1105,10 @@ error, on a failed or skipped test, and when the build and the tests take
 longer than an hour (``SQ_GATE_TIME_LIMIT``, in seconds). It writes its
 times to ``build/gate_oc_test/gate_figures.json``.
 
-One run of ``make gate-sim`` on the OC test build with the power-on reset,
-on a machine shared with other jobs (load 16 to 25 on 8 cores):
+One run of ``make gate-sim`` on the OC test build, from the RTL of the
+UDP/IPv6 revision (78c6925), with two build jobs (``SQ_GATE_JOBS=2``) on a
+machine shared with six layout runs. Its slave test already holds the
+seconds rollover (at 4.0 ms) and the master's sequenceId wrap (at 4.3 ms):
 
 .. list-table::
    :header-rows: 1
@@ -948,45 +1116,49 @@ on a machine shared with other jobs (load 16 to 25 on 8 cores):
    * - step
      - result
    * - synthesis of ``oc_test``
-     - 5.5 minutes, 160,075 cells and 2 macros
+     - 13.7 minutes, 168,643 cells and 2 macros
    * - Verilator, netlist to C++
-     - 4.5 minutes, 98 files
-   * - C++ compile, four jobs
-     - 5.1 minutes
+     - 11.8 minutes, 103 files
+   * - C++ compile, two jobs
+     - 11.2 minutes
    * - ``test_oc_master_l2``
-     - passes, 98,925 cycles in 49 s (2,028 cycles/s), 20 packets, worst
+     - passes, 98,925 cycles in 48 s (2,053 cycles/s), 20 packets, worst
        t4 error 28.8 ps
    * - ``test_oc_slave_lock``
-     - passes, LOCKED at cycle 86,483, PPS error 14.4 ps mean and 39.8 ps
-       RMS over 66 edges, 348,838 cycles in 173 s (2,022 cycles/s)
+     - passes, LOCKED at cycle 86,483, PPS error 12.2 ps mean and 31.3 ps
+       RMS over 65 edges, no sequence gap, 348,838 cycles in 215 s
+       (1,620 cycles/s)
    * - whole target
-     - 18 minutes 45 seconds
+     - 41 minutes
 
 The netlist simulates about five times slower than the RTL, which runs the
-same tests at about 10,000 cycles/s in ``make test``. In the version of
-the slave test that the gate-level run used (its seconds rollover still after
-the accuracy run), the RTL gives a worst t4 error of 28.7 ps and a PPS error
-of 12.9 ps mean and 38.6 ps RMS,
-with the lock at the same cycle, and the frames of the master test are the
-same byte for byte. The small differences come from the testbench, not
-from the netlist. The plant computes the first half period of ``clk_ref``
-and ``clk_dmtd`` at time zero from the DAC codes, and whether the DAC
-model's initial code of 32,768 has reached the plant by then depends on how
-Verilator schedules time zero, which differs between the two builds. In the
-RTL build the plant still sees 0, so every clock edge there falls 80 fs
-later than in the netlist build. In a trial run of the two tests with the
-plant taking the mid-scale code for its first half period, the RTL and the
-netlist wrote identical results files and captures, and the netlist's
-figures did not change (28.82 ps, and 14.35 ps mean and 39.84 ps RMS).
+same tests at about 10,000 cycles/s in ``make test``. An earlier run, with the
+previous version of the slave test, found the RTL and the netlist a little
+apart (PPS error 12.9 ps mean and 38.6 ps RMS on the RTL, 14.4 ps and
+39.8 ps on the netlist), and the difference came from the testbench. The
+plant computes the first half period of ``clk_ref`` and ``clk_dmtd`` at time
+zero from the DAC codes, and whether the DAC model's initial code of 32,768
+has reached the plant by then depends on how Verilator schedules time zero,
+which differs between the two builds. In the RTL build the plant still sees
+0, so every clock edge there falls 80 fs later than in the netlist build.
+With the plant taking the mid-scale code for its first half period, the RTL
+and the netlist wrote identical results files and captures. The figures of
+the current slave test were not compared with an RTL run.
 
 What was not run
 ----------------
 
-Layout was run for the units in the table of layout results only, and both
-whole tops were not laid out. ``regs``, ``fault_mgr``, ``port_sel`` and
-``delay`` have no finished layout, and ``servo`` has none with the output
-hold guard. ``make pnr`` has not been run over its whole list in one go, and
-with the hold failures above it would stop at ``host_rx``.
+Layout was run for the units in the tables of layout results only, and
+both whole tops were not laid out. Of the runs on the current RTL, only
+``host_rx`` and ``dmtd`` finished. ``servo``, ``ptp``, ``regs``,
+``fault_mgr``, ``port_sel`` and ``delay`` were still routing, and ``pcs``
+and ``mac`` were not laid out again for lack of time on the shared
+machine. ``regs``, ``fault_mgr``, ``port_sel`` and ``delay`` have
+no finished layout at all. ``make pnr`` has not been run over its whole list
+in one go, and the release does not pass layout.
+
+The fitted wire RC was measured on ``dmtd`` and checked on ``host_rx`` only.
+Every other finished row ran with the platform's values.
 
 Only two top-level tests run on a netlist, and only on the OC test build.
 The netlist is simulated without delays and in two states, with every flop
