@@ -50,11 +50,18 @@ def data_files(partial=False):
             problems.append(f"{name}: no coverage.dat")
         elif path.stat().st_mtime < run["start"]:
             problems.append(f"{name}: coverage.dat is older than the last test run")
+        elif not (path.parent / "build_dir.txt").exists():
+            problems.append(f"{name}: no build_dir.txt naming the build it ran on")
         else:
             files.append(path)
     if problems:
         raise CoverageError("coverage data missing or stale:\n  " + "\n  ".join(problems))
     return files
+
+
+def build_folder(run_folder):
+    """The Verilator build a test ran on, which several tests may share."""
+    return Path((run_folder / "build_dir.txt").read_text().strip())
 
 
 def verilator_coverage(*args):
@@ -205,7 +212,7 @@ def main():
     rtl_files = sorted(p.relative_to(ROOT).as_posix() for p in (ROOT / "rtl").rglob("*.v"))
     built = set()
     for path in files:
-        listing = path.parent / "Vtop__verFiles.dat"
+        listing = build_folder(path.parent) / "Vtop__verFiles.dat"
         if listing.exists():
             built.update(rtl_path(name) for name in re.findall(r'^S .*"([^"]+)"$', listing.read_text(), re.M))
     never_built = [f for f in rtl_files if f not in built]

@@ -5,10 +5,11 @@ import argparse
 import importlib.util
 import json
 import os
+import resource
 import sys
 import time
 import traceback
-from concurrent.futures import ProcessPoolExecutor, as_completed
+from concurrent.futures import FIRST_COMPLETED, ProcessPoolExecutor, wait
 from pathlib import Path
 
 DV = Path(__file__).resolve().parent
@@ -44,19 +45,22 @@ def known_failures():
     return known
 
 
-def run_one(entry):
-    entry = dict(entry)
-    name = entry["name"]
-    entry.pop("group")
-    log = sim.BUILD / name / "run.log"
+def cpu_seconds():
+    """User and system time of this worker and the tools it has run."""
+    own = resource.getrusage(resource.RUSAGE_SELF)
+    tools = resource.getrusage(resource.RUSAGE_CHILDREN)
+    return own.ru_utime + own.ru_stime + tools.ru_utime + tools.ru_stime
+
+
+def captured(log, work):
+    """Call `work` with stdout and stderr in `log`; return (ok, first line of the error)."""
     log.parent.mkdir(parents=True, exist_ok=True)
-    start = time.time()
     fd = os.open(log, os.O_WRONLY | os.O_CREAT | os.O_TRUNC, 0o644)
     saved_out, saved_err = os.dup(1), os.dup(2)
     os.dup2(fd, 1)
     os.dup2(fd, 2)
     try:
-        sim.run(**entry)
+        work()
         ok, why = True, ""
     except BaseException as exc:  # a crash is a failure, never a pass
         traceback.print_exc()
@@ -67,18 +71,63 @@ def run_one(entry):
         os.dup2(saved_out, 1)
         os.dup2(saved_err, 2)
         os.close(fd)
-    return name, ok, why, time.time() - start, str(log)
+    return ok, why
+
+
+def build_one(entry):
+    _, folder = sim.build_spec(**entry)
+    start, cpu = time.time(), cpu_seconds()
+    ok, why = captured(folder / "build.log", lambda: sim.build(**entry))
+    return ok, why, time.time() - start, cpu_seconds() - cpu, str(folder / "build.log")
+
+
+def run_one(entry, prebuilt):
+    entry = dict(entry)
+    entry.pop("group")
+    start, cpu = time.time(), cpu_seconds()
+    ok, why = captured(sim.BUILD / entry["name"] / "run.log",
+                       lambda: sim.run(**entry, prebuilt=prebuilt))
+    return ok, why, time.time() - start, cpu_seconds() - cpu, str(sim.BUILD / entry["name"] / "run.log")
+
+
+def build_failed(name, build_log, why):
+    log = sim.BUILD / name / "run.log"
+    log.parent.mkdir(parents=True, exist_ok=True)
+    log.write_text(f"not run, the build failed (log {build_log}): {why}\n")
+    return False, f"build failed: {why}", 0.0, 0.0, str(log)
+
+
+# Seconds of the last run, so that the longest chains start first. A test or
+# build never timed before gets a default, long for the top-level benches.
+DURATIONS = sim.BUILD / "durations.json"
+DEFAULT_SECS = {"run": 60.0, "build": 60.0}
+DEFAULT_TOP_SECS = {"run": 900.0, "build": 300.0}
+
+
+def read_durations():
+    try:
+        data = json.loads(DURATIONS.read_text())
+        return {"run": dict(data.get("run", {})), "build": dict(data.get("build", {}))}
+    except (OSError, ValueError):
+        return {"run": {}, "build": {}}
+
+
+def expected(durations, kind, key, entry):
+    default = DEFAULT_TOP_SECS if entry["group"].startswith("top") else DEFAULT_SECS
+    return durations[kind].get(key, default[kind])
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 2)
-    parser.add_argument("-k", "--filter", default="", help="run tests whose name contains this")
+    parser.add_argument("-k", "--filter", action="append", default=[],
+                        help="run tests whose name contains this, may be given more than once")
     parser.add_argument("-x", "--exclude", default=None, help="skip tests whose name contains this")
     parser.add_argument("--list", action="store_true")
     args = parser.parse_args()
 
-    tests = [t for t in discover() if args.filter in t["name"]
+    filters = args.filter or [""]
+    tests = [t for t in discover() if any(f in t["name"] for f in filters)
              and not (args.exclude and args.exclude in t["name"])]
     if args.list:
         for t in tests:
@@ -87,8 +136,6 @@ def main():
     if not tests:
         print("no tests selected")
         return 1
-    # the top-level tests take longest, so they start first
-    tests.sort(key=lambda t: t["group"] != "top")
     known = known_failures()
     # the stamp tells make coverage which run its data files must come from
     sim.BUILD.mkdir(parents=True, exist_ok=True)
@@ -97,14 +144,63 @@ def main():
         "coverage": sim.coverage_enabled(),
         "tests": [t["name"] for t in tests],
     }))
-    results = []
+
+    # one build per distinct build folder, ahead of the runs that use it
+    builds = {}
+    for test in tests:
+        _, folder = sim.build_spec(**test)
+        builds.setdefault(str(folder), []).append(test)
+    durations = read_durations()
+
+    def run_secs(test):
+        return expected(durations, "run", test["name"], test)
+
+    def priority(job):
+        kind, folder, test = job
+        if kind == "run":
+            return run_secs(test)
+        users = builds[folder]
+        return expected(durations, "build", Path(folder).name, users[0]) \
+            + max(run_secs(t) for t in users)
+
+    def report(name, ok, why, secs, cpu, log):
+        state = "PASS" if ok else ("KNOWN-FAIL" if name in known else "FAIL")
+        print(f"{state:10s} {name:40s} {secs:7.1f} s {cpu:7.1f} s cpu  {why if not ok else ''}",
+              flush=True)
+        results.append((name, ok, log))
+
+    ready = [("build", folder, None) for folder in builds]
+    pending, results, total_cpu = {}, [], 0.0
     with ProcessPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_one, t) for t in tests]
-        for future in as_completed(futures):
-            name, ok, why, secs, log = future.result()
-            state = "PASS" if ok else ("KNOWN-FAIL" if name in known else "FAIL")
-            print(f"{state:10s} {name:40s} {secs:7.1f} s  {why if not ok else ''}", flush=True)
-            results.append((name, ok, log))
+        while ready or pending:
+            ready.sort(key=priority, reverse=True)
+            while ready and len(pending) < args.jobs:
+                job = ready.pop(0)
+                kind, folder, test = job
+                if kind == "build":
+                    future = pool.submit(build_one, dict(builds[folder][0]))
+                else:
+                    future = pool.submit(run_one, test, folder)
+                pending[future] = job
+            done, _ = wait(pending, return_when=FIRST_COMPLETED)
+            for future in done:
+                kind, folder, test = pending.pop(future)
+                ok, why, secs, cpu, log = future.result()
+                total_cpu += cpu
+                if kind == "run":
+                    durations["run"][test["name"]] = secs
+                    report(test["name"], ok, why, secs, cpu, log)
+                    continue
+                durations["build"][Path(folder).name] = secs
+                users = builds[folder]
+                print(f"{'BUILT' if ok else 'NO-BUILD':10s} {Path(folder).name:40s} {secs:7.1f} s "
+                      f"{cpu:7.1f} s cpu  for {', '.join(t['name'] for t in users)}", flush=True)
+                for user in users:
+                    if ok:
+                        ready.append(("run", folder, user))
+                    else:
+                        report(user["name"], *build_failed(user["name"], log, why))
+            DURATIONS.write_text(json.dumps(durations, indent=1, sort_keys=True))
     failed = [r for r in results if not r[1] and r[0] not in known]
     fixed = [r for r in results if r[1] and r[0] in known]
     for name, _, log in failed:
@@ -112,7 +208,8 @@ def main():
     for name, _, _ in fixed:
         print(f"listed as known failure but passed: {name}")
     print(f"{len(results)} tests, {sum(r[1] for r in results)} passed, "
-          f"{len(results) - sum(r[1] for r in results)} failed ({len(failed)} not listed)")
+          f"{len(results) - sum(r[1] for r in results)} failed ({len(failed)} not listed), "
+          f"{len(builds)} builds, {total_cpu / 60:.1f} min cpu")
     return 1 if failed else 0
 
 

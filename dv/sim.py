@@ -1,11 +1,15 @@
 """Build and run one cocotb test on Verilator with the project's settings."""
 
+import fcntl
+import hashlib
+import json
 import os
 import subprocess
 import sys
 import xml.etree.ElementTree as ET
 from pathlib import Path
 
+import cocotb_tools.runner
 from cocotb_tools.runner import get_runner
 
 ROOT = Path(__file__).resolve().parent.parent
@@ -27,6 +31,17 @@ VERILATOR_ARGS = [
 # build/<name>/coverage.dat, which make coverage merges.
 COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
 COVER_LIST = "rtl/sva/cover.f"
+
+# Model and run-time library at -O2 instead of Verilator's -Os. They go in as make
+# variables, because -CFLAGS would also reach the run-once construction code,
+# whose symbol table alone is megabytes and compiles unoptimized in a fraction
+# of the time. SQ_SIM_OPT=0 gives Verilator's defaults.
+OPT_ARGS = ["-O3"]
+OPT_MAKE = ["OPT_FAST=-O2", "OPT_GLOBAL=-O2"]
+
+# Simulations of one toplevel, source set, parameter set and build arguments
+# share one Verilator build in build/sim.
+SHARED = BUILD / "sim"
 
 
 def coverage_enabled():
@@ -58,15 +73,25 @@ def read_filelist(path):
     return sources, params, incdirs
 
 
-def run(name, toplevel, sources, test_module, test_dir, parameters=None,
-        filelists=(), seed=12345, extra_args=(), timescale=("1ns", "1fs"),
-        testcase=None, extra_env=None, runs=None):
-    """Build `toplevel` into build/<name> and run `test_module`; raise on any failure.
+def optimized():
+    return os.environ.get("SQ_SIM_OPT", "1") != "0"
 
-    `runs` lists several simulations of the one build, each a dict with a label and
-    its own testcase, seed and plusargs. They run one after the other, and their
-    coverage files are merged into coverage.dat.
-    """
+
+def build_spec(toplevel, sources=(), parameters=None, filelists=(), extra_args=(),
+               timescale=("1ns", "1fs"), **_run_only):
+    """Everything a build depends on, and the folder of that build."""
+    spec = dict(toplevel=toplevel, sources=[str(s) for s in sources],
+                parameters={k: str(v) for k, v in (parameters or {}).items()},
+                filelists=[str(f) for f in filelists], extra_args=[str(a) for a in extra_args],
+                timescale=list(timescale), coverage=coverage_enabled(), optimized=optimized())
+    digest = hashlib.sha1(json.dumps(spec, sort_keys=True).encode()).hexdigest()[:12]
+    return spec, SHARED / f"{toplevel}_{digest}"
+
+
+def build(toplevel, sources=(), parameters=None, filelists=(), extra_args=(),
+          timescale=("1ns", "1fs"), **_run_only):
+    """Build `toplevel` into its shared folder, once, and return the folder."""
+    spec, build_dir = build_spec(toplevel, sources, parameters, filelists, extra_args, timescale)
     srcs, params, incdirs = [], {}, [str(ROOT / "rtl" / "common")]
     for f in filelists:
         s, p, i = read_filelist(ROOT / f)
@@ -74,8 +99,7 @@ def run(name, toplevel, sources, test_module, test_dir, parameters=None,
         params.update(p)
         incdirs += i
     srcs += [str(ROOT / s) for s in sources]
-    coverage = coverage_enabled()
-    if coverage:
+    if spec["coverage"]:
         srcs += read_filelist(ROOT / COVER_LIST)[0]
     params.update(parameters or {})
     seen, ordered = set(), []
@@ -83,33 +107,75 @@ def run(name, toplevel, sources, test_module, test_dir, parameters=None,
         if s not in seen:
             seen.add(s)
             ordered.append(s)
-    build_dir = BUILD / name
-    coverage_file = build_dir / "coverage.dat"
+    args = VERILATOR_ARGS + (COVERAGE_ARGS if spec["coverage"] else []) + list(extra_args)
+    if spec["optimized"]:
+        args += OPT_ARGS
+    jobs = os.environ.get("SQ_BUILD_JOBS")
+    if jobs:
+        cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = int(jobs)
+
+    # a lock, because two callers outside run_tests.py may share a build
+    build_dir.mkdir(parents=True, exist_ok=True)
+    with open(build_dir / "build.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        (build_dir / "build.json").write_text(json.dumps(spec, indent=1, sort_keys=True))
+        saved = os.environ.get("MAKEFLAGS")
+        if spec["optimized"]:
+            os.environ["MAKEFLAGS"] = " ".join(filter(None, [saved] + OPT_MAKE))
+        try:
+            get_runner("verilator").build(
+                sources=ordered,
+                hdl_toplevel=toplevel,
+                includes=incdirs,
+                parameters=params,
+                build_dir=str(build_dir),
+                build_args=args,
+                timescale=timescale,
+                always=False,
+            )
+        finally:
+            if saved is None:
+                os.environ.pop("MAKEFLAGS", None)
+            else:
+                os.environ["MAKEFLAGS"] = saved
+    return build_dir
+
+
+def run(name, toplevel, sources, test_module, test_dir, parameters=None,
+        filelists=(), seed=12345, extra_args=(), timescale=("1ns", "1fs"),
+        testcase=None, extra_env=None, runs=None, prebuilt=None):
+    """Run `test_module` on the shared build of `toplevel`; raise on any failure.
+
+    Results, coverage data and logs go to build/<name>. `prebuilt` is the build
+    folder when the caller has built it already, otherwise it is built here.
+
+    `runs` lists several simulations of the one build, each a dict with a label and
+    its own testcase, seed and plusargs. They run one after the other, and their
+    coverage files are merged into coverage.dat.
+    """
+    coverage = coverage_enabled()
+    build_dir = Path(prebuilt) if prebuilt else build(
+        toplevel, sources, parameters, filelists, extra_args, timescale)
+    out_dir = BUILD / name
+    out_dir.mkdir(parents=True, exist_ok=True)
+    (out_dir / "build_dir.txt").write_text(f"{build_dir}\n")
+    coverage_file = out_dir / "coverage.dat"
     if coverage_file.exists():
         coverage_file.unlink()
     runner = get_runner("verilator")
-    runner.build(
-        sources=ordered,
-        hdl_toplevel=toplevel,
-        includes=incdirs,
-        parameters=params,
-        build_dir=str(build_dir),
-        build_args=VERILATOR_ARGS + (COVERAGE_ARGS if coverage else []) + list(extra_args),
-        timescale=timescale,
-        always=False,
-    )
     env = dict(extra_env or {})
     env.setdefault("SQ_ROOT", str(ROOT))
     if runs is None:
         results = runner.test(
             hdl_toplevel=toplevel,
+            hdl_toplevel_lang="verilog",
             test_module=test_module,
             build_dir=str(build_dir),
             test_dir=str(test_dir),
             seed=seed,
             testcase=testcase,
             extra_env=env,
-            results_xml=str(build_dir / f"results_{test_module}.xml"),
+            results_xml=str(out_dir / f"results_{test_module}.xml"),
             plusargs=[f"+verilator+coverage+file+{coverage_file}"] if coverage else [],
         )
         check_results(results)
@@ -118,18 +184,19 @@ def run(name, toplevel, sources, test_module, test_dir, parameters=None,
     failures, parts = [], []
     for spec in runs:
         label = spec["label"]
-        part = build_dir / f"coverage_{label}.dat"
+        part = out_dir / f"coverage_{label}.dat"
         part.unlink(missing_ok=True)
         try:
             results = runner.test(
                 hdl_toplevel=toplevel,
+                hdl_toplevel_lang="verilog",
                 test_module=test_module,
                 build_dir=str(build_dir),
                 test_dir=str(test_dir),
                 seed=spec.get("seed", seed),
                 testcase=spec["testcase"],
                 extra_env=env,
-                results_xml=str(build_dir / f"results_{test_module}_{label}.xml"),
+                results_xml=str(out_dir / f"results_{test_module}_{label}.xml"),
                 plusargs=list(spec.get("plusargs", ()))
                 + ([f"+verilator+coverage+file+{part}"] if coverage else []),
             )
