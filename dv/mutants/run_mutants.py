@@ -3,10 +3,12 @@
 
 import argparse
 import csv
+import json
 import os
 import shutil
 import subprocess
 import sys
+import time
 import xml.etree.ElementTree as ET
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
@@ -16,6 +18,8 @@ TABLE = ROOT / "dv" / "mutants" / "mutants.csv"
 WORK = ROOT / "build" / "mutants"
 TIMEOUT = 900
 KNOWN = ROOT / "dv" / "mutants" / "known_survivors.txt"
+# seconds of each row in the last run, so that the longest rows start first
+DURATIONS = WORK / "durations.json"
 
 
 def known_survivors():
@@ -54,10 +58,14 @@ def prepare(row):
     return copy
 
 
-def selected(copy, test):
-    """Names of the tests that run_tests.py -k test runs in the copy."""
-    listing = subprocess.run([sys.executable, str(copy / "dv" / "run_tests.py"), "--list", "-k", test],
-                             cwd=copy, capture_output=True, text=True)
+def filters(row):
+    return [arg for test in row["test"].split() for arg in ("-k", test)]
+
+
+def selected(copy, row):
+    """Names of the tests that run_tests.py runs in the copy for the row."""
+    listing = subprocess.run([sys.executable, str(copy / "dv" / "run_tests.py"), "--list"]
+                             + filters(row), cwd=copy, capture_output=True, text=True)
     return listing.stdout.split() if listing.returncode == 0 else []
 
 
@@ -85,28 +93,30 @@ def outcome(copy, names):
 
 
 def run(row):
+    start = time.time()
     copy = prepare(row)
     if copy is None:
-        return row["id"], "line-gone"
+        return row["id"], "line-gone", time.time() - start
     # coverage is not needed here and only slows the builds
     env = dict(os.environ, SQ_COVERAGE="0")
-    verdicts = []
-    for test in row["test"].split():
-        names = selected(copy, test)
-        try:
-            subprocess.run([sys.executable, str(copy / "dv" / "run_tests.py"), "-j", "1", "-k", test],
-                           cwd=copy, capture_output=True, text=True, timeout=TIMEOUT, env=env)
-        except subprocess.TimeoutExpired:
-            verdicts.append("timeout")
-            continue
-        verdicts.append(outcome(copy, names))
-    # a time-out or a test that could not run is never a kill
-    for verdict in ("timeout", "no-build"):
-        if verdict in verdicts:
-            return row["id"], verdict
-    if "killed" in verdicts:
-        return row["id"], "killed"
-    return row["id"], "survived"
+    # All tests of a row go to one run_tests.py, so that tests of one build
+    # share it. Each test keeps its own time allowance.
+    names = selected(copy, row)
+    try:
+        subprocess.run([sys.executable, str(copy / "dv" / "run_tests.py"), "-j", "1"] + filters(row),
+                       cwd=copy, capture_output=True, text=True,
+                       timeout=TIMEOUT * max(1, len(names)), env=env)
+    except subprocess.TimeoutExpired:
+        # a time-out is never a kill
+        return row["id"], "timeout", time.time() - start
+    return row["id"], outcome(copy, names), time.time() - start
+
+
+def read_durations():
+    try:
+        return json.loads(DURATIONS.read_text())
+    except (OSError, ValueError):
+        return {}
 
 
 def main():
@@ -121,8 +131,16 @@ def main():
     if not rows:
         print("no mutant rows selected")
         return 1
+    durations = read_durations()
+    # a row not timed yet counts a minute for each unit it tests
+    order = sorted(rows, key=lambda r: durations.get(r["id"], 60.0 * len(r["test"].split())),
+                   reverse=True)
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = dict(pool.map(run, rows))
+        finished = list(pool.map(run, order))
+    results = {row_id: verdict for row_id, verdict, _ in finished}
+    durations.update({row_id: secs for row_id, _, secs in finished})
+    WORK.mkdir(parents=True, exist_ok=True)
+    DURATIONS.write_text(json.dumps(durations, indent=1, sort_keys=True))
     known = known_survivors()
     bad = 0
     for row in rows:
