@@ -9,7 +9,7 @@ limit=${FORMAL_TIMEOUT:-3000}
 mkdir -p "$build"
 
 # one "file task" pair per line; task "-" for a file without tasks
-list_tasks() {
+all_tasks() {
   for sby in "$here"/*.sby; do
     [ -e "$sby" ] || continue
     name=$(basename "$sby" .sby)
@@ -25,6 +25,19 @@ list_tasks() {
       for task in $tasks; do echo "$name $task"; done
     fi
   done
+}
+
+# Longest first, by the seconds of the last run in build/formal, or by the
+# task's timeout when it has not run here yet
+list_tasks() {
+  all_tasks | while read -r name task; do
+    secs=$(awk -v n="$name" -v t="$task" '$1 == n && $2 == t { s = $3 } END { print s }' \
+      "$build/durations.txt" 2>/dev/null)
+    if [ -z "$secs" ]; then
+      secs=$(sed -n 's/^timeout[ \t]*\([0-9]*\).*/\1/p' "$here/$name.sby" | head -n 1)
+    fi
+    echo "${secs:-0} $name $task"
+  done | sort -k1,1nr -s | cut -d' ' -f2-
 }
 
 # runs one task, prints its line and leaves a result file
@@ -59,6 +72,7 @@ run_task() {
     "${status:-none}" "$secs" "${mode:-no mode}" "${engine:-no engine result}")
   echo "$line"
   echo "$result $line" > "$build/${name}_$task.result"
+  echo "$name $task $secs" > "$build/${name}_$task.secs"
 }
 
 if [ "${1:-}" = "--task" ]; then
@@ -67,10 +81,11 @@ if [ "${1:-}" = "--task" ]; then
   exit 0
 fi
 
-rm -f "$build"/*.result
+rm -f "$build"/*.result "$build"/*.secs
 begin=$(date +%s)
 list_tasks | xargs -P "$jobs" -L 1 "$0" --task
 total=$(($(date +%s) - begin))
+cat "$build"/*.secs > "$build/durations.new" 2>/dev/null && mv "$build/durations.new" "$build/durations.txt"
 
 count=$(cat "$build"/*.result 2>/dev/null | wc -l)
 failed=$(grep -c '^FAIL' "$build"/*.result 2>/dev/null | awk -F: '{ n += $NF } END { print n + 0 }')
