@@ -21,7 +21,7 @@ half: multiclock on
 
 [engines]
 bmc: abc bmc3
-late: abc bmc3
+late: abc scorr; dc2; bmc3
 edges: abc bmc3
 cover: smtbmc yices
 edges_cover: smtbmc yices
