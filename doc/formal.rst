@@ -19,7 +19,9 @@ Running them
 ``*.sby`` file in ``dv/formal`` and every task in its ``[tasks]`` section (a
 file without one is a single task), so a new proof needs no change to the
 script. It runs the tasks ``FORMAL_JOBS`` at a time (default: the number of
-cores), prints one line per
+cores), longest first by the seconds of the last run in
+``build/formal/durations.txt`` and, for a task that has not run there yet,
+by the timeout of its file. It prints one line per
 task as it ends (file, task, result, SymbiYosys status, seconds, mode and
 engine) and a closing summary line, and exits non-zero unless every task
 passed: a failed, undecided (``UNKNOWN``), errored or timed-out task fails
@@ -552,10 +554,10 @@ Results
      - 3.2 min
    * - ``sq_mac_rx_ts``
      - ``late``
-     - abc bmc3
+     - abc bmc3 after scorr and dc2
      - 40
      - pass (finding 6, fixed)
-     - 10.8 min
+     - 290 s CPU
    * - ``sq_mac_rx_ts``
      - ``cover``
      - smtbmc yices
@@ -583,8 +585,26 @@ reset.
 
 abc pdr did not close the RX proof within 15 minutes, so the RX tasks are
 bounded. The RX times were measured one task at a time, with at most one
-other solver or simulation running. The RX tasks have a timeout of 2,400 s,
-about four times the time of ``late``, to leave room on a loaded machine.
+other solver or simulation running. The RX tasks have a timeout of 2,400 s
+to leave room on a loaded machine.
+
+The ``late`` task simplifies the model before the bounded check. ABC's
+``scorr`` merges registers and gates that are equal in every reachable state,
+which it proves by induction from the initial state, and ``dc2`` rewrites
+the logic that is left. The simplified model therefore fails at exactly the
+steps where the full one fails, so the task shows what it showed before, to
+the same depth and with the same properties and rules. It has 263 registers
+and about 1,400 gates where the full model has 551 and 13,000, and bmc3 needs
+622 variables per step instead of 5,718. The task then took 290 s of CPU
+time to depth 40 (9 minutes wall clock at a load of about 20 on the shared
+8-core machine). Plain bmc3 on the full model had used 647 s of CPU time and
+was still at depth 36 when we stopped it after 27 minutes at a similar load.
+The earlier runs of plain bmc3 took 564 s to 1,442 s wall clock. A failing
+run still ends with a trace of the full model, because the simplification
+keeps the inputs. With the lookup fault of
+the table below, the task fails at step 35 with the epoch assertion and its
+trace. abc pdr on the simplified model proved five of the eight assertions
+in 15 minutes and did not close the other three, so ``late`` stays bounded.
 The 40 cycles of the ``bmc`` task include a reset, a flush of 5 cycles and the activation, the
 first bound frame (reached at cycle 19), a frame whose queue is cleared before
 its lookup (19), three entries in the queue (19), a third bound frame (23)

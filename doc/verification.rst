@@ -813,6 +813,37 @@ case. A run of a build writes its figures to ``build/<build>/results.json``.
        and now run inside ``top_oc_events`` and ``top_oc_cold_start``
      - ``python3 dv/run_tests.py -k top_oc_events`` and the others by name
 
+Builds and run order
+--------------------
+
+``dv/run_tests.py`` builds each Verilator model once and runs every test that
+needs it on that build. Two entries of the runners share a build when their
+toplevel, sources, file lists, parameters, build arguments and time scale are
+the same, so the eleven top-level entries need two builds (one port and two
+ports) and the 49 entries of the suite 36. A build goes to
+``build/sim/<toplevel>_<hash>`` and is made, with its own ``build.log``,
+before the first test that uses it starts. Each test keeps its results,
+``coverage.dat``, ``results.json`` and ``run.log`` in ``build/<test>``, and
+``build/<test>/build_dir.txt`` names the build it ran on, which
+``make coverage`` reads for the list of built sources. A build that fails
+fails every test on it.
+
+The tests start longest first. ``build/durations.json`` keeps the seconds of
+every build and test of the last run, and a build is ranked by its own time
+plus that of its longest test. A build or test that has no record yet counts
+300 s and 900 s at the top level and 60 s elsewhere, so on a clean clone the
+two top-level builds start first. Every line of the run reports wall clock
+and CPU seconds, and the closing line the CPU minutes of the whole run.
+
+The models are compiled with Verilator ``-O3`` and the generated model code
+and run-time library at ``-O2`` (``OPT_FAST`` and ``OPT_GLOBAL``) instead of
+Verilator's ``-Os``. The construction code keeps Verilator's unoptimized
+default, because its symbol table for the cocotb access is a single file of
+about 2 MB that takes most of a build. The X settings (``--x-assign unique``
+and ``--x-initial unique``) are unchanged, because the power-up tests depend
+on random start values. ``SQ_SIM_OPT=0`` gives Verilator's
+own settings, for comparison.
+
 Coverage
 --------
 
