@@ -26,4 +26,5 @@ TESTS = [
     entry("top_bc_relink", ["test_bc_relink"]),
     entry("top_bc_resets", ["test_bc_domain_resets"]),
     entry("top_bc_ahead", ["test_bc_failover_ahead"]),
+    entry("top_bc_behind", ["test_bc_failover_behind_before_lock"]),
 ]

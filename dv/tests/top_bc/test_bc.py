@@ -14,7 +14,7 @@ from bcenv import (CYCLE_FS, FRAC, FS_PER_NS, NS_PER_SEC, PS_MASTER, PS_SLAVE,  
                    check_error_changes, check_service, close_and_decode, cold_lock, count,
                    drain_events, error_changes, make_env, open_pcap, parent_dataset,
                    program_port, ptp, state_of, take_service, write_results)
-from env import now_fs  # noqa: E402
+from env import STAGE_HOLDOVER, now_fs  # noqa: E402
 from hoststreams import HostStreams  # noqa: E402
 
 DDMTD_LSB_PS = 16_000 / 256
@@ -600,4 +600,125 @@ async def test_bc_failover_ahead(dut):
     results["cycles_per_second"] = env.cycles_per_second()
     results["simulated_cycles"] = env.cycles() - env.sim_start
     write_results("bc_failover_ahead", results)
+    assert not env.failures, "; ".join(env.failures[:10])
+
+
+@cocotb.test(timeout_time=60, timeout_unit="ms")
+async def test_bc_failover_behind_before_lock(dut):
+    """Port 0 is lost in TIME_ACQUIRE, with time valid and near A, and B runs 20 ns behind A."""
+    env = make_env(dut, 95)
+    first, second = env.far
+    second.clock_identity = 0x001122FFFE990001
+    second.announce_fields = dict(priority2=129)
+    behind_ns = 20
+    first.epoch_fs = env.master_epoch_fs + behind_ns * FS_PER_NS
+    env.master_epoch_fs = first.epoch_fs
+    await env.start()
+    for port in range(2):
+        await program_port(env, port, link=env.links[port])
+    await env.commit()
+    timeouts = {reg: await env.regs.read(reg) for reg in
+                ("HELPER_TIMEOUT", "MAIN_TIMEOUT", "TIME_TIMEOUT")}
+    slew = await env.regs.read("SLEW_LIMIT")
+    env.connect(0)
+    env.connect(1)
+
+    # cold start on A, lost in TIME_ACQUIRE once the block is within 4 ns of A, so at least
+    # 16 ns ahead of B
+    near_ns = 4
+    trace = []
+    start = env.cycles()
+    lost_at = None
+    while env.cycles() - start < 400_000:
+        await env.wait_cycles(512)
+        cycle, tod, _ = await env.read_tod()
+        status = await env.status()
+        edge_fs = await env.edge_time(cycle)
+        tod_fs = (tod.sec * NS_PER_SEC + tod.ns) * FS_PER_NS + tod.frac * FS_PER_NS // FRAC
+        from_a_ns = (tod_fs - first.epoch_fs - edge_fs) / FS_PER_NS
+        trace.append((env.cycles() - start, STAGES.get(status["STAGE"]), status["TIME_VALID"],
+                      round(from_a_ns, 3)))
+        del trace[:-16]
+        if status["STAGE"] == STAGE_LOCKED:
+            break
+        if status["STAGE"] == 3 and status["TIME_VALID"] and status["RECOVERY_PORT"] == 0 \
+                and abs(from_a_ns) <= near_ns:
+            env.disconnect(0)
+            lost_at = env.cycles()
+            break
+    if lost_at is None:
+        write_results("bc_failover_behind_before_lock", dict(before_loss=trace))
+        raise AssertionError(f"port 0 never in TIME_ACQUIRE with valid time within {near_ns} ns "
+                             f"of A before LOCKED: {trace}")
+    cycle, tod, _ = await env.read_tod()
+    edge_fs = await env.edge_time(cycle)
+    tod_fs = (tod.sec * NS_PER_SEC + tod.ns) * FS_PER_NS + tod.frac * FS_PER_NS // FRAC
+    ahead_of_b_ns = (tod_fs - second.epoch_fs - edge_fs) / FS_PER_NS
+    ahead_of_a_ns = (tod_fs - first.epoch_fs - edge_fs) / FS_PER_NS
+    env.master_epoch_fs = second.epoch_fs
+    dut._log.info(f"port 0 lost {lost_at - start} cycles after link-up, the block "
+                  f"{ahead_of_a_ns:.3f} ns ahead of A and {ahead_of_b_ns:.3f} ns ahead of B")
+
+    # The sequencer's bound from the start of an acquisition is the three stage timeouts
+    # plus three cycles plus the TIME_ACQUIRE cycles up to the last slew pulse. We count it
+    # from the loss, and with one slew pulse per Sync interval, as in a slew that never stalls.
+    offset_subns = abs(round(ahead_of_b_ns * FRAC))
+    slew_intervals = -(-offset_subns // slew)
+    timeout_sum = sum(timeouts.values())
+    bound = timeout_sum + 3 + (slew_intervals + 1) * SYNC_CYCLES
+    worst_bound = timeouts["HELPER_TIMEOUT"] + timeouts["MAIN_TIMEOUT"] + 3 + \
+        (2 + 2 * offset_subns // slew) * timeouts["TIME_TIMEOUT"]
+    reached = None
+    acquiring_at = None
+    stages = []
+    worst_step_ns = 0.0
+    last_read = env.tod_reads[-1]
+    while env.cycles() - lost_at < bound + 4 * SYNC_CYCLES:
+        await env.wait_cycles(1024)
+        cycle, tod, _ = await env.read_tod()
+        if last_read[2] and env.tod_reads[-1][2]:
+            # Steps are whole cycles and the trim is parts per million, so a change of the
+            # count below -8 ns between two reads is a backward step.
+            before_cycle, before, _ = last_read
+            moved = (tod.sec - before.sec) * NS_PER_SEC + tod.ns - before.ns + \
+                (tod.frac - before.frac) / FRAC - 16 * (cycle - before_cycle)
+            worst_step_ns = min(worst_step_ns, moved)
+            if moved < -8:
+                env.fail(f"time of day stepped back by {-moved:.3f} ns between cycles "
+                         f"{before_cycle} and {cycle}")
+        last_read = env.tod_reads[-1]
+        state = await state_of(env)
+        entry = (STAGES.get(state["stage"]), state["recovery"], state["ports"])
+        if not stages or stages[-1][1:] != entry:
+            stages.append((env.cycles() - lost_at,) + entry)
+        if acquiring_at is None and state["stage"] in (1, 2, 3) and state["recovery_valid"] \
+                and state["recovery"] == 1:
+            acquiring_at = env.cycles() - lost_at
+        if recovering_on(1)(state) or (acquiring_at is not None and
+                                       state["stage"] == STAGE_HOLDOVER):
+            reached = env.cycles() - lost_at
+            break
+    results = dict(lost_after_cycles=lost_at - start, ahead_of_a_ns=ahead_of_a_ns,
+                   ahead_of_b_ns=ahead_of_b_ns, timeouts=timeouts, timeout_sum=timeout_sum,
+                   slew_limit=slew, slew_intervals=slew_intervals, bound_cycles=bound,
+                   worst_case_bound_cycles=worst_bound, acquiring_after_cycles=acquiring_at,
+                   reached_cycles=reached,
+                   reached_intervals=None if reached is None else reached / SYNC_CYCLES,
+                   reached_stage=stages[-1][1] if stages else None, stages=stages[-16:],
+                   worst_backward_ns=worst_step_ns, before_loss=trace[-4:])
+    if reached is None:
+        env.fail(f"neither LOCKED on port 1 nor HOLDOVER within {bound} cycles of losing port 0 "
+                 f"({timeout_sum} of stage timeouts and {slew_intervals} intervals of slew "
+                 f"for {ahead_of_b_ns:.1f} ns): {stages[-6:]}")
+    elif stages[-1][1] == "LOCKED":
+        since = now_fs()
+        await env.wait_cycles(8 * SYNC_CYCLES)
+        errors = env.pps_errors_ps(since)
+        results["pps_mean_after_ps"] = mean(errors)
+        if not errors or abs(mean(errors)) > 150:
+            env.fail(f"PPS mean error {mean(errors)} ps against B after the lock")
+    dut._log.info(f"LOCKED or HOLDOVER {reached} cycles after the loss, bound {bound}")
+    results["cycles_per_second"] = env.cycles_per_second()
+    results["simulated_cycles"] = env.cycles() - env.sim_start
+    write_results("bc_failover_behind_before_lock", results)
     assert not env.failures, "; ".join(env.failures[:10])
