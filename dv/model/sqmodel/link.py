@@ -1,6 +1,6 @@
 """Far end of one link: the model master or the model slave peer, driven per word."""
 
-from dataclasses import dataclass
+from dataclasses import dataclass, replace
 
 from . import eth, ptp
 from .pcs import PcsTx, PcsRx, AnPartner, SerdesRx
@@ -43,6 +43,39 @@ class LinkConfig:
         return subns_to_fs(self.tx_local + self.fiber_sm_subns + self.rx_peer)
 
 
+@dataclass(frozen=True)
+class BlockAddress:
+    """Transport and addresses that one port of the block puts in the frames it sends."""
+    transport: str = "l2"
+    mac: bytes = bytes.fromhex("020000000001")
+    ip: bytes = bytes([192, 168, 0, 1])
+    ip6: bytes = eth.IP6_DEFAULT
+    scope: int = eth.IP6_SCOPE_DEFAULT
+
+    @classmethod
+    def reset(cls, port, transport="l2"):
+        """The register reset values, which add the port number to MAC, IPv4 and IPv6."""
+        def plus(value, size):
+            return (int.from_bytes(value, "big") + port).to_bytes(size, "big")
+        base = cls()
+        return cls(transport, plus(base.mac, 6), plus(base.ip, 4), plus(base.ip6, 16), base.scope)
+
+    def but(self, **changes):
+        return replace(self, **changes)
+
+    def frame(self, message, event):
+        """The whole frame, without FCS and padded, that carries `message` from this port."""
+        frame = eth.ptp_frame(self.mac, message, event, self.transport, src_ip=self.ip,
+                              src_ip6=self.ip6, scope=self.scope)
+        return frame + bytes(max(0, eth.MIN_FRAME - len(frame)))
+
+
+def eui64_ip6(mac):
+    """Link-local address of a MAC, as a host would form it."""
+    eui = bytes([mac[0] ^ 0x02]) + mac[1:3] + bytes([0xFF, 0xFE]) + mac[3:]
+    return bytes.fromhex("fe80000000000000") + eui
+
+
 class FarEnd:
     """PCS, Clause 37 and SerDes framing of the model's side of one port.
 
@@ -59,6 +92,9 @@ class FarEnd:
         self.transport = transport
         self.clock_identity = clock_identity
         self.mac = bytes.fromhex("001122334455")
+        self.ip_addr = bytes([192, 168, 1, 10])
+        self.ip6_addr = eui64_ip6(self.mac)
+        self.ip6_scope = eth.IP6_SCOPE_DEFAULT
         self.phase_fs = 0
         self.tx = PcsTx()
         self.rx = PcsRx()
@@ -73,6 +109,11 @@ class FarEnd:
         self.pending = []
         self.log = []
         self.pcap = None
+        # With a list of BlockAddress, every frame from the block must be exactly the one
+        # the model builds for one of them. frame_spans keeps /S/, SFD and /T/ times.
+        self.block_addresses = None
+        self.frame_matches = []
+        self.frame_spans = []
 
     # clock
     def tod_subns(self, sim_fs):
@@ -153,11 +194,11 @@ class FarEnd:
         self.an.step(events)
         for event in events:
             if event[0] == "frame":
-                self._frame(event[1])
+                self._frame(event[1], edge_fs)
             elif event[0] == "error":
                 self.errors.append((edge_fs, event[1]))
 
-    def _frame(self, info):
+    def _frame(self, info, end_fs):
         data = bytes(info["data"])
         if info["errors"] or info["sfd_word"] in (None, -1):
             self.errors.append((info["start_word"], "; ".join(info["errors"]) or "no SFD"))
@@ -169,11 +210,19 @@ class FarEnd:
             return
         frame = data[:-4]
         sfd_fs = info["sfd_word"] + info["sfd_lane"] * LANE_FS
+        self.frame_spans.append(dict(start_fs=info["start_word"], sfd_fs=sfd_fs, end_fs=end_fs,
+                                     length=len(data)))
         if self.pcap is not None:
             self.pcap.write(sfd_fs // FS_PER_NS, frame)
         self.frames_in.append((sfd_fs, frame))
         transport, message = eth.ptp_payload(frame)
         if message is None:
+            udp = eth.udp6_read(frame)
+            if udp is not None and udp.header_ok:
+                self.errors.append((sfd_fs, f"UDP/IPv6 PTP frame fails the rules: checksum "
+                                            f"{udp.checksum_field:#06x} ok {udp.checksum_ok}, "
+                                            f"lengths {udp.udp_length}/{udp.payload_length}/"
+                                            f"{udp.available}"))
             self.on_other(frame, sfd_fs)
             return
         try:
@@ -181,13 +230,30 @@ class FarEnd:
         except ValueError as exc:
             self.errors.append((sfd_fs, f"bad PTP message: {exc}"))
             return
-        if transport != self.transport:
+        if self.block_addresses is not None:
+            self._match(frame, transport, message[:msg.length], msg, sfd_fs)
+        elif transport != self.transport:
             self.errors.append((sfd_fs, f"transport {transport}, expected {self.transport}"))
         self.on_message(msg, sfd_fs, frame)
 
+    def _match(self, frame, transport, message, msg, sfd_fs):
+        event = msg.msg_type in ptp.EVENT_TYPES
+        matches = [n for n, address in enumerate(self.block_addresses)
+                   if address.transport == transport and address.frame(message, event) == frame]
+        self.frame_matches.append((sfd_fs, transport, msg.msg_type, msg.sequence_id, matches))
+        if not matches:
+            self.errors.append((sfd_fs, f"{transport} frame of type {msg.msg_type} seq "
+                                        f"{msg.sequence_id} is not the model's frame for any of "
+                                        f"{len(self.block_addresses)} configurations: "
+                                        f"{frame[:64].hex()}"))
+
+    def frame_of(self, msg):
+        return eth.ptp_frame(self.mac, msg.pack(), msg.msg_type in ptp.EVENT_TYPES,
+                             self.transport, src_ip=self.ip_addr, src_ip6=self.ip6_addr,
+                             scope=self.ip6_scope)
+
     def send(self, msg, tag=None, release_fs=None):
-        frame = eth.ptp_frame(self.mac, msg.pack(), msg.msg_type in ptp.EVENT_TYPES,
-                              self.transport)
+        frame = self.frame_of(msg)
         if release_fs is None:
             self.tx.queue(eth.add_fcs(frame), tag)
         else:
@@ -275,8 +341,7 @@ class MasterEnd(FarEnd):
                                timestamp=self._rough(m))
             msg.flags |= ptp.FLAG_TWO_STEP
             if seq in self.corrupt_syncs:
-                frame = eth.ptp_frame(self.mac, msg.pack(), True, self.transport)
-                good = eth.add_fcs(frame)
+                good = eth.add_fcs(self.frame_of(msg))
                 self.tx.queue(good[:-1] + bytes([good[-1] ^ 0xFF]), ("sync", seq))
             else:
                 self.send(msg, tag=("sync", seq))
@@ -335,6 +400,7 @@ class PeerEnd(FarEnd):
         self.requests = {}
         self.want_request = None
         self.messages = []
+        self.corrections = {}
 
     def on_word(self, m):
         super().on_word(m)
@@ -342,10 +408,14 @@ class PeerEnd(FarEnd):
             self.want_request = None
             seq = self.req_seq
             self.req_seq = (self.req_seq + 1) & 0xFFFF
-            msg = ptp.Message(ptp.DELAY_REQ, seq, self.clock_identity, port_number=1,
-                              timestamp=self._rough(m), log_interval=0x7F,
-                              correction=self.req_correction)
+            msg = self.delay_req(seq, m)
+            self.corrections[seq] = msg.correction
             self.send(msg, tag=("dreq", seq))
+
+    def delay_req(self, seq, m):
+        return ptp.Message(ptp.DELAY_REQ, seq, self.clock_identity, port_number=1,
+                           timestamp=self._rough(m), log_interval=0x7F,
+                           correction=self.req_correction)
 
     def _rough(self, m):
         t = self.tod(self.word_time_fs(m))
@@ -364,7 +434,7 @@ class PeerEnd(FarEnd):
         plane_fs = self.word_time_fs(m) + lane * LANE_FS
         arrival_fs = plane_fs + self.to_block_fs()
         self.requests[tag[1]] = dict(t3=self.tod(plane_fs), arrival_fs=arrival_fs,
-                                     correction=self.req_correction)
+                                     correction=self.corrections.get(tag[1], self.req_correction))
 
     def on_message(self, msg, sfd_fs, frame):
         self.messages.append((sfd_fs, msg))
