@@ -401,15 +401,24 @@ class PeerEnd(FarEnd):
         self.want_request = None
         self.messages = []
         self.corrections = {}
+        # words at which a Delay_Req goes out besides the one after each Follow_Up
+        self.extra_requests = []
+        self.request_words = {}
 
     def on_word(self, m):
         super().on_word(m)
-        if self.want_request is not None and m >= self.want_request:
+        due = self.want_request is not None and m >= self.want_request
+        if due:
             self.want_request = None
+        if self.extra_requests and m >= self.extra_requests[0]:
+            self.extra_requests.pop(0)
+            due = True
+        if due:
             seq = self.req_seq
             self.req_seq = (self.req_seq + 1) & 0xFFFF
             msg = self.delay_req(seq, m)
             self.corrections[seq] = msg.correction
+            self.request_words[seq] = m
             self.send(msg, tag=("dreq", seq))
 
     def delay_req(self, seq, m):

@@ -1,0 +1,497 @@
+"""PTP over UDP/IPv6 at the top level, against the model master, slave peer and tshark."""
+
+import math
+import sys
+from pathlib import Path
+
+import cocotb
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "top"))
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "top_bc"))
+
+from env import Env, PS_MASTER, PS_SLAVE, PS_UNCALIBRATED, STAGES, STAGE_LOCKED, now_fs  # noqa: E402
+from sqmodel import eth, ptp  # noqa: E402
+from sqmodel.link import FS_PER_NS  # noqa: E402
+from sqmodel.timefmt import FRAC  # noqa: E402
+from test_top import (BLOCK_CLOCK_ID, BUILD, SYNC_CYCLES, anchor_clock,  # noqa: E402
+                      check_free_running_tod, check_master_messages, check_second_crossed,
+                      check_slave_traffic, check_sync_wrap, cold_lock, drain_events,
+                      fault_records, lock_link, near_second, program_port, write_results)
+from bcenv import (MASTER_FLAGS, anchor, bring_up, check_error_changes,  # noqa: E402
+                   check_service, count, error_changes, make_env, parent_dataset, take_service)
+from test_bc import parent_of, recovering_on, wait_for  # noqa: E402
+from ipv6env import (MAC_GAP_CYCLES, address, aimed_commit, check_decode,  # noqa: E402
+                     check_frames, check_order, check_reset_addresses, landings,
+                     program_address, zero_checksum_address)
+
+DDMTD_LSB_PS = 16_000 / 256
+
+
+def mean(values):
+    return sum(values) / len(values) if values else None
+
+
+# Ordinary clock as slave
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def test_ipv6_slave_lock(dut):
+    """Lock accuracy with the master on UDP/IPv6, measured as for Layer 2."""
+    link = lock_link()
+    env = Env(dut, role="slave", seed=111, link=link, transport="udp6", epoch_fs=near_second(4))
+    master = env.far[0]
+    master.block_addresses = [address(0, "udp6")]
+    master.sync_seq = 0xFFC0
+    pcap = BUILD / "ipv6_slave_lock.pcap"
+    BUILD.mkdir(parents=True, exist_ok=True)
+    master.pcap = eth.PcapWriter(pcap)
+    await env.start()
+    env.dac_range = dict(main=(0x2000, 0xE000), helper=(0x2000, 0xE000))
+    await check_reset_addresses(env, 0)
+    await program_port(env)
+    await program_address(env, 0, address(0, "udp6"), addresses=False)
+    await env.regs.update("MAIN_DAC_RANGE", MIN=0x2000, MAX=0xE000)
+    await env.regs.update("HELPER_DAC_RANGE", MIN=0x2000, MAX=0xE000)
+    await env.commit()
+    bound = sum([await env.regs.read(name) for name in
+                 ("HELPER_TIMEOUT", "MAIN_TIMEOUT", "TIME_TIMEOUT")])
+    divider = env.connect(0)
+    results = await cold_lock(env, bound, divider, name="ipv6_slave_lock")
+    if PS_UNCALIBRATED not in results["states"]:
+        env.fail(f"port never reported UNCALIBRATED on the way to SLAVE: {results['states']}")
+
+    # 64 Sync intervals of accuracy, the stage polled once per interval
+    results["acquisition_events"] = [hex(r["code"]) for r in await drain_events(env)]
+    await env.regs.write("IRQ_STATUS", env.regs.map.compose("IRQ_STATUS", FAULT=1))
+    start_fs = now_fs()
+    stages_seen = []
+    for _ in range(64):
+        await env.wait_cycles(SYNC_CYCLES)
+        stages_seen.append((await env.status())["STAGE"])
+    unlocked = sum(stage != STAGE_LOCKED for stage in stages_seen)
+    if unlocked:
+        env.fail(f"not LOCKED at {unlocked} of 64 polls during the accuracy run")
+    errors = env.pps_errors_ps(since_fs=start_fs)
+    end_fs = now_fs()
+    pps_mean = mean(errors)
+    rms = math.sqrt(sum(e * e for e in errors) / len(errors))
+    std = math.sqrt(sum((e - pps_mean) ** 2 for e in errors) / len(errors))
+    delay_reg = await env.regs.read64("DELAY_LO", "DELAY_HI", 0)
+    true_delay = link.tx_peer + link.fiber_ms_subns + link.rx_local
+    fault = await env.regs.field("IRQ_STATUS", "FAULT")
+    results.update(pps_mean_ps=pps_mean, pps_rms_ps=rms, pps_std_ps=std, pps_edges=len(errors),
+                   unlocked_polls=unlocked, delay_ps=delay_reg * 1000 / FRAC,
+                   true_delay_ps=true_delay * 1000 / FRAC, fault_flag=fault)
+    dut._log.info(f"UDP/IPv6: PPS error mean {pps_mean:.1f} ps, RMS {rms:.1f} ps over "
+                  f"{len(errors)} edges")
+    if abs(pps_mean) > 150:
+        env.fail(f"PPS mean error {pps_mean:.1f} ps outside +/-150 ps")
+    if rms > 100:
+        env.fail(f"PPS RMS error {rms:.1f} ps over 100 ps")
+    if abs(delay_reg - true_delay) > 200 * FRAC // 1000:
+        env.fail(f"DELAY {delay_reg / FRAC:.4f} ns, link has {true_delay / FRAC:.4f} ns")
+    window = await drain_events(env)
+    results["run_events"] = [hex(r["code"]) for r in window]
+    if fault or fault_records(window):
+        env.fail(f"fault events logged while locked: {[hex(r['code']) for r in fault_records(window)]}")
+    results.update(check_sync_wrap(env, master, start_fs, end_fs))
+    results.update(check_second_crossed(env, master, start_fs, end_fs))
+    results["ip6_errors"] = await env.regs.read("CNT_RX_IP6_ERR", 0)
+    if results["ip6_errors"]:
+        env.fail(f"CNT_RX_IP6_ERR reads {results['ip6_errors']} for clean UDP/IPv6 traffic")
+    results["frames"] = check_frames(env, master, "Delay_Req to the master")
+    check_slave_traffic(env, master)
+    master.pcap.close()
+    master.pcap = None
+    results["packets"] = check_decode(env, master, pcap, "frames to the master")
+    results.update(cycles_per_second=env.cycles_per_second(),
+                   simulated_cycles=env.cycles() - env.sim_start)
+    write_results("ipv6_slave_lock", results)
+    assert not env.failures, "; ".join(env.failures[:8])
+
+
+# Ordinary clock as master
+
+async def master_start(dut, seed, config, name, least_responses=6, least_announces=2,
+                       limit=200_000):
+    """Program `config`, link up and run until the peer has the given service."""
+    env = Env(dut, role="master", seed=seed, link=lock_link(), transport=config.transport)
+    peer = env.far[0]
+    peer.block_addresses = [config]
+    path = BUILD / f"{name}.pcap"
+    BUILD.mkdir(parents=True, exist_ok=True)
+    peer.pcap = eth.PcapWriter(path)
+    await env.start()
+    await program_port(env)
+    await program_address(env, 0, config)
+    await env.commit()
+    await anchor_clock(env)
+    env.connect(0)
+    start = env.cycles()
+    while env.cycles() - start < limit:
+        await env.wait_cycles(2048)
+        await env.read_tod()
+        if len(peer.responses) >= least_responses and len(peer.announces) >= least_announces:
+            break
+    else:
+        raise AssertionError(f"{len(peer.responses)} Delay_Resp and {len(peer.announces)} "
+                             f"Announce within {limit} cycles of link-up")
+    return env, peer, path
+
+
+def back_to_back(env, far, first_kind, second_kind):
+    """Gaps in cycles from /T/ to /S/ of adjacent frames of the two kinds, in either order."""
+    clock = env.clock
+    spans = {span["sfd_fs"]: span for span in far.frame_spans}
+    frames = [(spans[t], kind, seq) for t, _, kind, seq, _ in far.frame_matches]
+    pairs = []
+    for (a, kind_a, seq_a), (b, kind_b, seq_b) in zip(frames, frames[1:]):
+        if {kind_a, kind_b} == {first_kind, second_kind}:
+            gap = clock.cycle_of(b["start_fs"]) - clock.cycle_of(a["end_fs"])
+            pairs.append(dict(first=(kind_a, seq_a), second=(kind_b, seq_b), gap_cycles=gap,
+                              first_bytes=a["length"], second_bytes=b["length"]))
+    return pairs
+
+
+def is_sync(frame, sequence_id):
+    message = eth.ptp_payload(frame)[1]
+    if message is None:
+        return False
+    msg = ptp.parse(message)
+    return msg.msg_type == ptp.SYNC and msg.sequence_id == sequence_id
+
+
+@cocotb.test(timeout_time=15, timeout_unit="ms")
+async def test_ipv6_master(dut):
+    """Every frame of a UDP/IPv6 master decoded by tshark, a Sync with a zero computed
+    checksum, and back-to-back Sync and Announce."""
+    log_sync = -14
+    zero_seq = 3
+    config, zero_frame = zero_checksum_address(address(0, "udp6", serial=7, scope=0x2),
+                                               zero_seq, log_sync)
+    env, peer, path = await master_start(dut, 121, config, "ipv6_master")
+    while not any(fu["msg"].sequence_id == zero_seq + 1 for fu in peer.follow_ups):
+        await env.wait_cycles(2048)
+    await env.wait_cycles(SYNC_CYCLES)
+    peer.pcap.close()
+    peer.pcap = None
+    results = dict(address=config.ip6.hex(), scope=config.scope, zero_checksum_seq=zero_seq)
+    if await env.port_state(0) != PS_MASTER:
+        env.fail("port not MASTER")
+    results["t4_worst_ps"] = check_master_messages(env, peer, "udp6")
+    check_free_running_tod(env)
+    results["frames"] = check_frames(env, peer, "frames to the peer", least=16)
+    results["packets"] = check_decode(env, peer, path, "frames to the peer")
+
+    # the Sync whose computed checksum is zero left with 0xFFFF and the peer took it
+    sent = [frame for _, frame in peer.frames_in if is_sync(frame, zero_seq)]
+    taken = zero_seq in peer.syncs and any(fu["msg"].sequence_id == zero_seq and fu["sync"]
+                                           for fu in peer.follow_ups)
+    results["zero_checksum"] = dict(sent=len(sent), field=sent[0][60:62].hex() if sent else None,
+                                    taken_by_peer=taken)
+    if len(sent) != 1:
+        env.fail(f"{len(sent)} Syncs with sequenceId {zero_seq} on the line")
+    elif sent[0] != zero_frame:
+        env.fail(f"Sync {zero_seq} is not the model's frame with checksum 0xFFFF: "
+                 f"{sent[0][54:70].hex()}, model {zero_frame[54:70].hex()}")
+    if not taken:
+        env.fail(f"the peer did not take Sync {zero_seq} with its Follow_Up")
+    if results["packets"]["checksum_ffff"] < 1:
+        env.fail("tshark saw no frame with checksum 0xFFFF")
+
+    # Sync and Announce fall due together, so they leave with the MAC's gap between them
+    pairs = back_to_back(env, peer, ptp.SYNC, ptp.ANNOUNCE)
+    results["sync_announce"] = pairs
+    if len(pairs) < len(peer.announces):
+        env.fail(f"{len(pairs)} Sync and Announce pairs back to back for {len(peer.announces)} "
+                 f"Announce messages")
+    wrong = [p for p in pairs if p["gap_cycles"] != MAC_GAP_CYCLES]
+    if wrong or not pairs:
+        env.fail(f"Sync and Announce not {MAC_GAP_CYCLES} cycles apart from /T/ to /S/: {wrong}")
+    results["ip6_errors"] = await env.regs.read("CNT_RX_IP6_ERR", 0)
+    if results["ip6_errors"]:
+        env.fail(f"CNT_RX_IP6_ERR reads {results['ip6_errors']} for the peer's clean Delay_Req")
+    results.update(follow_ups=len(peer.follow_ups), responses=len(peer.responses),
+                   announces=len(peer.announces), cycles_per_second=env.cycles_per_second())
+    write_results("ipv6_master", results)
+    assert not env.failures, "; ".join(env.failures[:8])
+
+
+# Commits while frames leave
+
+# Where each commit lands, in cycles after the /S/ of the aimed Delay_Resp. The builder
+# takes a frame some cycles before its /S/ reaches the line, and the IPv6 source
+# address leaves in words 11 to 18.
+AIMS = (-12, -8, -6, 4, 18, 40)
+
+
+async def commit_run(dut, seed, name, configs, aims):
+    """Start on configs[0], then commit each later one aimed at a frame on the line."""
+    env, peer, path = await master_start(dut, seed, configs[0], name, least_responses=3,
+                                         least_announces=1)
+    peer.block_addresses = list(configs)
+    ticks = []
+    for n, config in enumerate(configs[1:]):
+        old = configs[n]
+        changes_addresses = (old.mac, old.ip, old.ip6, old.scope) != \
+            (config.mac, config.ip, config.ip6, config.scope)
+
+        async def write(config=config, changes_addresses=changes_addresses):
+            await program_address(env, 0, config, addresses=changes_addresses)
+        transport = config.transport if config.transport != old.transport else None
+        ticks.append(await aimed_commit(env, peer, write, aims[n % len(aims)], transport))
+        await env.wait_cycles(SYNC_CYCLES)
+    await env.wait_cycles(SYNC_CYCLES)
+    peer.pcap.close()
+    peer.pcap = None
+    results = dict(configs=[(c.transport, c.mac.hex(), c.ip.hex(), c.ip6.hex(), c.scope)
+                            for c in configs], ticks=ticks)
+    results["frames"] = check_frames(env, peer, "frames to the peer", least=8 * len(configs))
+    phases = check_order(env, peer, ticks, "frames to the peer")
+    seen = sorted({phase for _, phase in phases})
+    results["configurations_seen"] = seen
+    if seen != list(range(len(configs))):
+        env.fail(f"frames seen from configurations {seen} of {len(configs)}")
+    results["landings"] = landings(env, peer, ticks)
+    inside = [land for land in results["landings"] if land is not None]
+    results["commits_inside_a_frame"] = len(inside)
+    if not inside:
+        env.fail(f"no commit landed while a frame was on the line: ticks {ticks}")
+    results["t4_worst_ps"] = check_master_messages(env, peer, configs[-1].transport)
+    results["packets"] = check_decode(env, peer, path, "frames to the peer")
+    results["cycles_per_second"] = env.cycles_per_second()
+    return env, results
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_ipv6_transport_change(dut):
+    """The transport changes at commits in mid-traffic: L2, UDP/IPv6, UDP/IPv4, UDP/IPv6, L2."""
+    base = address(0, "l2", serial=3, scope=0x5)
+    configs = [base.but(transport=t) for t in ("l2", "udp6", "udp", "udp6", "l2")]
+    env, results = await commit_run(dut, 131, "ipv6_transport_change", configs, AIMS[2:])
+    write_results("ipv6_transport_change", results)
+    assert not env.failures, "; ".join(env.failures[:8])
+
+
+@cocotb.test(timeout_time=30, timeout_unit="ms")
+async def test_ipv6_address_commits(dut):
+    """Source MAC, IPv4 and IPv6 address commits that land while frames leave, on each
+    transport."""
+    configs = []
+    serial = 10
+    for transport in ("l2", "udp", "udp6"):
+        for _ in range(3 if transport == "l2" else 4):
+            serial += 1
+            configs.append(address(0, transport, serial=serial,
+                                   scope=0x5 if serial % 2 else 0xE))
+    env, results = await commit_run(dut, 141, "ipv6_address_commits", configs, AIMS)
+    write_results("ipv6_address_commits", results)
+    assert not env.failures, "; ".join(env.failures[:8])
+
+
+# Boundary clock with port 0 on UDP/IPv6 and port 1 on Layer 2
+
+def announce_start_fs(far, after_fs=0):
+    """Line start of the last Announce the block sent to `far` after `after_fs`, or None."""
+    spans = {span["sfd_fs"]: span for span in far.frame_spans}
+    starts = [spans[t]["start_fs"] for t, msg in far.messages
+              if msg.msg_type == ptp.ANNOUNCE and t >= after_fs and t in spans]
+    return starts[-1] if starts else None
+
+
+async def aim_master_loss(env, master, served, period_fs, announce_cycles):
+    """Stop `master` after a last Sync timed so that the block declares it lost (2.5 Sync
+    intervals after that Sync) just after an Announce of the other port starts on the line.
+
+    Returns the aimed loss time and the Announce start it was aimed at.
+    """
+    last = announce_start_fs(served)
+    if last is None:
+        raise AssertionError("no Announce on the serving port to aim the master loss at")
+    sync_words = (len(eth.add_fcs(master.frame_of(master._header(ptp.SYNC, 0)))) + 8) // 2
+    timeout_fs = SYNC_CYCLES * 5 // 2 * period_fs
+    for _ in range(64):
+        now_word = master.next_word or 0
+        for k in range(1, 8):
+            target_fs = last + k * announce_cycles * period_fs
+            loss_fs = target_fs + 10 * period_fs
+            arrival_fs = loss_fs - timeout_fs
+            word = (arrival_fs - master.to_block_fs() - master.phase_fs) // (16 * FS_PER_NS) - sync_words
+            if now_word + 200 < word < now_word + SYNC_CYCLES + 200:
+                seq = master.sync_seq
+                master.next_sync = word
+                while seq not in master.sent_syncs:
+                    await env.wait_cycles(128)
+                master.running = False
+                return dict(loss_fs=loss_fs, announce_fs=target_fs, last_sync=seq)
+        await env.wait_cycles(1024)
+    raise AssertionError("found no Sync slot to aim the master loss at")
+
+
+def check_announce_datasets(env, far, port, datasets, what):
+    """Every Announce is wholly one of the datasets: (name, body, flags or None for any)."""
+    seen = {}
+    for t, msg in far.messages:
+        if msg.msg_type != ptp.ANNOUNCE:
+            continue
+        names = [name for name, body, flags in datasets
+                 if msg.announce == body and (flags is None or msg.flags == flags)]
+        if not names:
+            env.fail(f"{what}: Announce seq {msg.sequence_id} from port {port} is none of the "
+                     f"datasets wholly: {msg.announce}, flags {msg.flags:#06x}")
+            continue
+        seen[names[0]] = seen.get(names[0], 0) + 1
+    return seen
+
+
+@cocotb.test(timeout_time=80, timeout_unit="ms")
+async def test_ipv6_bc_failover(dut):
+    """Failover from port 0 on UDP/IPv6 to port 1 on Layer 2 and back, with a master of
+    another UTC offset on port 1 and the dataset changes aimed at Announce frames."""
+    env = make_env(dut, 151)
+    first, second = env.far
+    first.transport = "udp6"
+    second.clock_identity = 0x001122FFFE990001
+    second.announce_fields = dict(priority2=129)
+    second.utc_offset = 36
+    configs = [address(0, "udp6"), address(1, "l2")]
+    for far, config in zip(env.far, configs):
+        far.block_addresses = [config]
+    paths = [BUILD / f"ipv6_bc_port{port}.pcap" for port in range(2)]
+    BUILD.mkdir(parents=True, exist_ok=True)
+    for far, path in zip(env.far, paths):
+        far.pcap = eth.PcapWriter(path)
+    await env.start()
+    await program_address(env, 0, configs[0], addresses=False)
+    results, bound, divider = await bring_up(env, "ipv6_bc_failover")
+    await env.wait_cycles(4 * SYNC_CYCLES)
+    if await env.port_state(1) != PS_MASTER:
+        env.fail(f"port 1 in state {await env.port_state(1)} while port 0 recovers")
+    first_read = await anchor(env)
+    anchored = now_fs()
+    requests = len(second.delay_reqs)
+    since = await take_service(env, second)
+    results["service_port1_before"] = check_service(env, second, 1, parent_dataset(first),
+                                                    "port 1 before failover", since_fs=since)
+    if len(second.delay_reqs) > requests:
+        env.fail(f"port 1 sent {len(second.delay_reqs) - requests} Delay_Req to B while MASTER")
+
+    # phase before the loss, then A stops so that its loss lands on an Announce of port 1
+    edges = env.clock.edges
+    start = len(edges)
+    window_first = env.clock.base() + start
+    since = now_fs()
+    await env.wait_cycles(16 * SYNC_CYCLES)
+    before = env.edge_errors_ps(start, len(edges))
+    pps_before = env.pps_errors_ps(since)
+    period_fs = (edges[-1] - edges[-1025]) // 1024
+    announce_cycles = env.parameters["ANNOUNCE_INTERVAL_RESET"]
+    aim = await aim_master_loss(env, first, second, period_fs, announce_cycles)
+    stages = []
+    for _ in range(20):
+        await env.wait_cycles(2 * SYNC_CYCLES)
+        status = await env.status()
+        await env.read_tod()
+        stages.append(status["STAGE"])
+        if status["RECOVERY_PORT"] == 1 and status["STAGE"] == STAGE_LOCKED and \
+                await env.port_state(1) == PS_SLAVE:
+            break
+    else:
+        raise AssertionError(f"no failover to port 1: stages {[STAGES.get(s) for s in stages]}")
+    results["loss_aim"] = dict(aim, announce_started=announce_start_fs(second, aim["announce_fs"] - 200 * period_fs))
+    start = len(edges)
+    since = now_fs()
+    await env.wait_cycles(16 * SYNC_CYCLES)
+    after = env.edge_errors_ps(start, len(edges))
+    pps_after = env.pps_errors_ps(since)
+    if not pps_before or not pps_after:
+        raise AssertionError(f"no PPS edge to compare: {len(pps_before)} before, {len(pps_after)} after")
+    step = mean(after) - mean(before)
+    pps_step = mean(pps_after) - mean(pps_before)
+    await env.read_tod()
+    figures = error_changes(env, window_first, env.clock.base() + len(edges), first_read)
+    check_error_changes(env, figures, "failover")
+    results.update(step_ps=step, pps_step_ps=pps_step, failover_cycles=len(stages) * 2 * SYNC_CYCLES,
+                   failover_edges={k: v for k, v in figures.items() if k != "pps_errors_ps"})
+    if abs(step) > DDMTD_LSB_PS:
+        env.fail(f"failover moved the clk_ref phase by {step:.1f} ps, over one DDMTD LSB")
+    if abs(pps_step) > DDMTD_LSB_PS:
+        env.fail(f"failover moved the PPS by {pps_step:.1f} ps, over one DDMTD LSB")
+    if await parent_of(env, 1) != second.clock_identity:
+        env.fail("port 1 parent is not B after failover")
+
+    # port 0 serves A's link over UDP/IPv6 with B's dataset
+    served, trace = await wait_for(env, lambda s: s["ports"][0] == PS_MASTER and s["recovery"] == 1,
+                                   40)
+    results["port0_master_cycles"] = served
+    if served is None:
+        env.fail(f"port 0 not MASTER within 40 intervals after failover: {trace[-4:]}")
+    else:
+        requests = len(second.delay_reqs)
+        since = await take_service(env, first)
+        results["service_port0_after"] = check_service(env, first, 0, parent_dataset(second),
+                                                       "port 0 after failover", since_fs=since)
+        if count(second, ptp.SYNC, since):
+            env.fail("port 1 still sends Sync while it recovers from B")
+        if len(second.delay_reqs) <= requests:
+            env.fail("port 1 sends no Delay_Req to B after the failover")
+
+    # A comes back with its second Announce, which qualifies it, aimed at an Announce of port 0
+    start = len(edges)
+    return_first = env.clock.base() + start
+    last = announce_start_fs(first)
+    a_words = (len(eth.add_fcs(first.frame_of(first._header(ptp.ANNOUNCE, 0)))) + 8) // 2
+    now_word = first.next_word or 0
+    k = 1
+    while True:
+        target_fs = last + k * announce_cycles * period_fs + 10 * period_fs
+        word = (target_fs - first.to_block_fs() - first.phase_fs) // (16 * FS_PER_NS) - a_words \
+            - announce_cycles
+        if word > now_word + 200:
+            break
+        k += 1
+    first.running = True
+    first.next_announce = word
+    first.next_sync = word + 56
+    results["return_aim"] = dict(second_announce_end_fs=target_fs, port0_announce_fs=target_fs - 10 * period_fs)
+    limit = announce_cycles // SYNC_CYCLES * k + 40
+    back, trace = await wait_for(env, recovering_on(0), limit)
+    results.update(return_cycles=back, return_limit_intervals=limit)
+    if back is None:
+        env.fail(f"no lock on port 0 within {limit} intervals after A returned: {trace[-6:]}")
+    else:
+        master, trace = await wait_for(env, lambda s: s["ports"][1] == PS_MASTER, 16, step=1)
+        if master is None:
+            env.fail(f"port 1 not MASTER again after A returned: {trace[-4:]}")
+        else:
+            since = await take_service(env, second)
+            results["service_port1_return"] = check_service(
+                env, second, 1, parent_dataset(first), "port 1 after A returned", since_fs=since)
+    await env.read_tod()
+    figures = error_changes(env, return_first, env.clock.base() + len(edges), first_read)
+    check_error_changes(env, figures, "return to port 0")
+    results["return_edges"] = {k: v for k, v in figures.items() if k != "pps_errors_ps"}
+
+    # every message and frame of the whole run
+    results["service_whole_run"] = [
+        check_service(env, far, port, None, f"port {port} over the whole run", since_fs=anchored,
+                      steady=False) for port, far in enumerate(env.far)]
+    own = dict(priority1=128, priority2=128, clock_class=248, accuracy=0xFE, variance=0xFFFF,
+               gm_identity=BLOCK_CLOCK_ID, steps_removed=0, time_source=0xA0, utc_offset=37)
+    datasets = [("A", parent_dataset(first), MASTER_FLAGS), ("B", parent_dataset(second), MASTER_FLAGS),
+                ("own", own, None)]
+    results["announce_datasets"] = [check_announce_datasets(env, far, port, datasets, "whole run")
+                                    for port, far in enumerate(env.far)]
+    results["frames"] = [check_frames(env, far, f"port {port}") for port, far in enumerate(env.far)]
+    for far in env.far:
+        far.pcap.close()
+        far.pcap = None
+    results["packets"] = [check_decode(env, far, path, f"port {port}")
+                          for port, (far, path) in enumerate(zip(env.far, paths))]
+    results["ip6_errors"] = await env.regs.read("CNT_RX_IP6_ERR", 0)
+    if results["ip6_errors"]:
+        env.fail(f"CNT_RX_IP6_ERR of port 0 reads {results['ip6_errors']} for clean traffic")
+    results["cycles_per_second"] = env.cycles_per_second()
+    results["simulated_cycles"] = env.cycles() - env.sim_start
+    write_results("ipv6_bc_failover", results)
+    assert not env.failures, "; ".join(env.failures[:10])
