@@ -348,22 +348,27 @@ def check_announce_datasets(env, far, port, datasets, what):
 async def test_ipv6_bc_failover(dut):
     """Failover from port 0 on UDP/IPv6 to port 1 on Layer 2 and back, with a master of
     another UTC offset on port 1 and the dataset changes aimed at Announce frames."""
+    await bc_failover(dut, ("udp6", "l2"), "ipv6_bc_failover")
+
+
+async def bc_failover(dut, transports, name):
     env = make_env(dut, 151)
     first, second = env.far
-    first.transport = "udp6"
+    first.transport, second.transport = transports
     second.clock_identity = 0x001122FFFE990001
     second.announce_fields = dict(priority2=129)
     second.utc_offset = 36
-    configs = [address(0, "udp6"), address(1, "l2")]
+    configs = [address(port, transport) for port, transport in enumerate(transports)]
     for far, config in zip(env.far, configs):
         far.block_addresses = [config]
-    paths = [BUILD / f"ipv6_bc_port{port}.pcap" for port in range(2)]
+    paths = [BUILD / f"{name}_port{port}.pcap" for port in range(2)]
     BUILD.mkdir(parents=True, exist_ok=True)
     for far, path in zip(env.far, paths):
         far.pcap = eth.PcapWriter(path)
     await env.start()
-    await program_address(env, 0, configs[0], addresses=False)
-    results, bound, divider = await bring_up(env, "ipv6_bc_failover")
+    for port, config in enumerate(configs):
+        await program_address(env, port, config, addresses=False)
+    results, bound, divider = await bring_up(env, name)
     await env.wait_cycles(4 * SYNC_CYCLES)
     if await env.port_state(1) != PS_MASTER:
         env.fail(f"port 1 in state {await env.port_state(1)} while port 0 recovers")
@@ -398,7 +403,9 @@ async def test_ipv6_bc_failover(dut):
             break
     else:
         raise AssertionError(f"no failover to port 1: stages {[STAGES.get(s) for s in stages]}")
-    results["loss_aim"] = dict(aim, announce_started=announce_start_fs(second, aim["announce_fs"] - 200 * period_fs))
+    started = announce_start_fs(second, aim["announce_fs"] - 200 * period_fs)
+    results["loss_aim"] = dict(aim, loss_after_announce_start_cycles=None if started is None
+                               else (aim["loss_fs"] - started) / period_fs)
     start = len(edges)
     since = now_fs()
     await env.wait_cycles(16 * SYNC_CYCLES)
@@ -453,9 +460,12 @@ async def test_ipv6_bc_failover(dut):
     first.running = True
     first.next_announce = word
     first.next_sync = word + 56
-    results["return_aim"] = dict(second_announce_end_fs=target_fs, port0_announce_fs=target_fs - 10 * period_fs)
+    results["return_aim"] = dict(second_announce_end_fs=target_fs)
     limit = announce_cycles // SYNC_CYCLES * k + 40
     back, trace = await wait_for(env, recovering_on(0), limit)
+    started = [s for s in (announce_start_fs(first, target_fs - 300 * period_fs),) if s is not None]
+    results["return_aim"]["qualified_after_announce_start_cycles"] = \
+        (target_fs - started[0]) / period_fs if started else None
     results.update(return_cycles=back, return_limit_intervals=limit)
     if back is None:
         env.fail(f"no lock on port 0 within {limit} intervals after A returned: {trace[-6:]}")
@@ -493,5 +503,5 @@ async def test_ipv6_bc_failover(dut):
         env.fail(f"CNT_RX_IP6_ERR of port 0 reads {results['ip6_errors']} for clean traffic")
     results["cycles_per_second"] = env.cycles_per_second()
     results["simulated_cycles"] = env.cycles() - env.sim_start
-    write_results("ipv6_bc_failover", results)
+    write_results(name, results)
     assert not env.failures, "; ".join(env.failures[:10])
