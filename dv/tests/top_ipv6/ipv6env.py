@@ -30,10 +30,14 @@ def address(port, transport, serial=0, scope=None):
     return BlockAddress(transport, mac, ip, ip6, base.scope if scope is None else scope)
 
 
-async def program_address(env, port, config, addresses=True):
-    """Shadow writes of the transport and, with `addresses`, every source address field."""
+async def program_address(env, port, config, addresses=True, code=None):
+    """Shadow writes of the transport and, with `addresses`, every source address field.
+
+    `code` writes another TRANSPORT value for the same frames (3, which works as 0).
+    """
     regs = env.regs
-    await regs.update("PORT_CTRL", port, TRANSPORT=ptp.TRANSPORTS[config.transport])
+    code = ptp.TRANSPORTS[config.transport] if code is None else code
+    await regs.update("PORT_CTRL", port, TRANSPORT=code)
     if not addresses:
         return
     mac = int.from_bytes(config.mac, "big")

@@ -25,4 +25,5 @@ TESTS = [
     entry("top_ipv6_master", ["test_ipv6_master", "test_ipv6_transport_change",
                               "test_ipv6_address_commits"]),
     entry("top_ipv6_bc", ["test_ipv6_bc_failover"], num_ports=2),
+    entry("top_ipv6_bc_udp", ["test_ipv6_bc_failover_udp"], num_ports=2),
 ]

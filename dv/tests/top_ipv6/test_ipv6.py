@@ -225,8 +225,13 @@ async def test_ipv6_master(dut):
 AIMS = (-12, -8, -6, 4, 18, 40)
 
 
-async def commit_run(dut, seed, name, configs, aims):
-    """Start on configs[0], then commit each later one aimed at a frame on the line."""
+async def commit_run(dut, seed, name, configs, aims, codes=None):
+    """Start on configs[0], then commit each later one aimed at a frame on the line.
+
+    `codes` gives the TRANSPORT value written for each configuration, where it is not the
+    transport's own.
+    """
+    codes = codes or [None] * len(configs)
     env, peer, path = await master_start(dut, seed, configs[0], name, least_responses=3,
                                          least_announces=1)
     peer.block_addresses = list(configs)
@@ -236,8 +241,8 @@ async def commit_run(dut, seed, name, configs, aims):
         changes_addresses = (old.mac, old.ip, old.ip6, old.scope) != \
             (config.mac, config.ip, config.ip6, config.scope)
 
-        async def write(config=config, changes_addresses=changes_addresses):
-            await program_address(env, 0, config, addresses=changes_addresses)
+        async def write(config=config, changes_addresses=changes_addresses, code=codes[n + 1]):
+            await program_address(env, 0, config, addresses=changes_addresses, code=code)
         transport = config.transport if config.transport != old.transport else None
         ticks.append(await aimed_commit(env, peer, write, aims[n % len(aims)], transport))
         await env.wait_cycles(SYNC_CYCLES)
@@ -265,10 +270,17 @@ async def commit_run(dut, seed, name, configs, aims):
 
 @cocotb.test(timeout_time=20, timeout_unit="ms")
 async def test_ipv6_transport_change(dut):
-    """The transport changes at commits in mid-traffic: L2, UDP/IPv6, UDP/IPv4, UDP/IPv6, L2."""
+    """The transport changes at commits in mid-traffic: L2, UDP/IPv6, UDP/IPv4, the reserved
+    code 3 (sent as L2), UDP/IPv6 and L2."""
     base = address(0, "l2", serial=3, scope=0x5)
-    configs = [base.but(transport=t) for t in ("l2", "udp6", "udp", "udp6", "l2")]
-    env, results = await commit_run(dut, 131, "ipv6_transport_change", configs, AIMS[2:])
+    configs = [base.but(transport=t) for t in ("l2", "udp6", "udp", "l2", "udp6", "l2")]
+    codes = [None, None, None, 3, None, None]
+    env, results = await commit_run(dut, 131, "ipv6_transport_change", configs, AIMS[1:],
+                                    codes)
+    back = await env.regs.field("PORT_CTRL", "TRANSPORT", 0)
+    results["transport_read_back"] = back
+    if back != 0:
+        env.fail(f"PORT_CTRL.TRANSPORT reads {back} after the last commit wrote 0")
     write_results("ipv6_transport_change", results)
     assert not env.failures, "; ".join(env.failures[:8])
 
@@ -349,6 +361,12 @@ async def test_ipv6_bc_failover(dut):
     """Failover from port 0 on UDP/IPv6 to port 1 on Layer 2 and back, with a master of
     another UTC offset on port 1 and the dataset changes aimed at Announce frames."""
     await bc_failover(dut, ("udp6", "l2"), "ipv6_bc_failover")
+
+
+@cocotb.test(timeout_time=80, timeout_unit="ms")
+async def test_ipv6_bc_failover_udp(dut):
+    """The same with port 0 on UDP/IPv4 and port 1 on UDP/IPv6."""
+    await bc_failover(dut, ("udp", "udp6"), "ipv6_bc_failover_udp")
 
 
 async def bc_failover(dut, transports, name):
