@@ -488,6 +488,7 @@ async def bc_failover(dut, transports, name):
     if back is None:
         env.fail(f"no lock on port 0 within {limit} intervals after A returned: {trace[-6:]}")
     else:
+        results["return_intervals"] = back / SYNC_CYCLES
         master, trace = await wait_for(env, lambda s: s["ports"][1] == PS_MASTER, 16, step=1)
         if master is None:
             env.fail(f"port 1 not MASTER again after A returned: {trace[-4:]}")
