@@ -23,7 +23,7 @@ from bcenv import (MASTER_FLAGS, anchor, bring_up, check_error_changes,  # noqa:
 from test_bc import parent_of, recovering_on, wait_for  # noqa: E402
 from ipv6env import (MAC_GAP_CYCLES, address, aimed_commit, check_decode,  # noqa: E402
                      check_frames, check_order, check_reset_addresses, landings,
-                     program_address, zero_checksum_address)
+                     program_address, sync_message, zero_checksum_address)
 
 DDMTD_LSB_PS = 16_000 / 256
 
@@ -183,7 +183,15 @@ async def test_ipv6_master(dut):
     results["frames"] = check_frames(env, peer, "frames to the peer", least=16)
     results["packets"] = check_decode(env, peer, path, "frames to the peer")
 
-    # the Sync whose computed checksum is zero left with 0xFFFF and the peer took it
+    # every Sync is the model's whole frame, and the one whose computed checksum is zero
+    # left with 0xFFFF and the peer took it
+    syncs = [(seq, frame) for seq in range(16) for _, frame in peer.frames_in
+             if is_sync(frame, seq)]
+    wrong = [seq for seq, frame in syncs
+             if frame != config.frame(sync_message(seq, log_sync).pack(), True)]
+    results["syncs_checked"] = len(syncs)
+    if wrong or len(syncs) < zero_seq + 2:
+        env.fail(f"Syncs {wrong} of {len(syncs)} are not the model's frames")
     sent = [frame for _, frame in peer.frames_in if is_sync(frame, zero_seq)]
     taken = zero_seq in peer.syncs and any(fu["msg"].sequence_id == zero_seq and fu["sync"]
                                            for fu in peer.follow_ups)
