@@ -55,7 +55,9 @@ async def check_reset_addresses(env, port):
     want = BlockAddress.reset(port)
     got = ((await regs.read("MAC_HI", port)) << 32 | await regs.read("MAC_LO", port)).to_bytes(6, "big")
     got_ip = (await regs.read("IP_ADDR", port)).to_bytes(4, "big")
-    got_ip6 = b"".join((await regs.read(f"IP6_ADDR_{n}", port)).to_bytes(4, "big") for n in range(4))
+    got_ip6 = b""
+    for n in range(4):
+        got_ip6 += (await regs.read(f"IP6_ADDR_{n}", port)).to_bytes(4, "big")
     scope = await regs.read("IP6_SCOPE", port)
     wrong = {name: (a.hex(), b.hex()) for name, a, b in
              (("mac", got, want.mac), ("ip", got_ip, want.ip), ("ip6", got_ip6, want.ip6))
