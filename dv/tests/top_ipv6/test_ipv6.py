@@ -348,6 +348,23 @@ async def aim_master_loss(env, master, served, period_fs, announce_cycles):
     raise AssertionError("found no Sync slot to aim the master loss at")
 
 
+def service_windows(env, far, port, starts, what):
+    """check_service from each start to the next, for the windows in which the port sent
+    Sync. A window without Sync must hold no message of a master at all."""
+    found = []
+    for since, until in zip(starts, starts[1:] + [None]):
+        inside = [msg for t, msg in far.messages
+                  if t >= since and (until is None or t < until)
+                  and msg.msg_type in (ptp.SYNC, ptp.FOLLOW_UP, ptp.DELAY_RESP, ptp.ANNOUNCE)]
+        if any(msg.msg_type == ptp.SYNC for msg in inside):
+            found.append(check_service(env, far, port, None, what, since_fs=since,
+                                       until_fs=until, steady=False))
+        elif inside:
+            env.fail(f"{what}: {len(inside)} messages of a master without a Sync after "
+                     f"{since} fs")
+    return found
+
+
 def check_announce_datasets(env, far, port, datasets, what):
     """Every Announce is wholly one of the datasets: (name, body, flags or None for any)."""
     seen = {}
@@ -510,9 +527,13 @@ async def bc_failover(dut, transports, name):
     results["return_edges"] = {k: v for k, v in figures.items() if k != "pps_errors_ps"}
 
     # every message and frame of the whole run
+    # A port that leaves MASTER cancels the Follow_Up of a Sync already sent, so each
+    # port's run is checked in windows split where it left MASTER. The last Sync of a
+    # window may go without its Follow_Up.
+    splits = {1: [aim["loss_fs"]], 0: [target_fs]}
     results["service_whole_run"] = [
-        check_service(env, far, port, None, f"port {port} over the whole run", since_fs=anchored,
-                      steady=False) for port, far in enumerate(env.far)]
+        service_windows(env, far, port, [anchored] + splits[port], f"port {port} over the whole run")
+        for port, far in enumerate(env.far)]
     own = dict(priority1=128, priority2=128, clock_class=248, accuracy=0xFE, variance=0xFFFF,
                gm_identity=BLOCK_CLOCK_ID, steps_removed=0, time_source=0xA0, utc_offset=37)
     datasets = [("A", parent_dataset(first), MASTER_FLAGS), ("B", parent_dataset(second), MASTER_FLAGS),
