@@ -348,6 +348,31 @@ async def aim_master_loss(env, master, served, period_fs, announce_cycles):
     raise AssertionError("found no Sync slot to aim the master loss at")
 
 
+def dataset_landing(env, records, far, old, new, what):
+    """Cycle of the logged UTC offset change against the nearest Announce to `far`.
+
+    The record carries the time of day of the change, which the anchor turns into a
+    clk_ref cycle, since the time of day is never stepped in these runs.
+    """
+    change = (old << 16) | new
+    hits = [r for r in records if r["code"] == 0xB1 and r["data"] == change]
+    if not hits:
+        env.fail(f"{what}: no UTC offset change from {old} to {new} (0xB1, data {change:#x}) "
+                 f"logged: {[hex(r['code']) for r in records]}")
+        return None
+    clock = env.clock
+    cycle0, tod0 = clock.anchor
+    cycle = cycle0 + (hits[0]["time_ns"] - tod0) // 16
+    spans = {span["sfd_fs"]: span for span in far.frame_spans}
+    starts = [clock.cycle_of(spans[t]["start_fs"]) for t, msg in far.messages
+              if msg.msg_type == ptp.ANNOUNCE and t in spans]
+    if not starts:
+        return dict(event_cycle=cycle)
+    nearest = min(starts, key=lambda start: abs(cycle - start))
+    return dict(event_cycle=cycle, announce_start_cycle=nearest,
+                after_announce_start_cycles=cycle - nearest)
+
+
 def service_windows(env, far, port, starts, what):
     """check_service from each start to the next, for the windows in which the port sent
     Sync. A window without Sync must hold no message of a master at all."""
@@ -434,6 +459,7 @@ async def bc_failover(dut, transports, name):
     pps_before = env.pps_errors_ps(since)
     period_fs = (edges[-1] - edges[-1025]) // 1024
     announce_cycles = env.parameters["ANNOUNCE_INTERVAL_RESET"]
+    await drain_events(env)
     aim = await aim_master_loss(env, first, second, period_fs, announce_cycles)
     stages = []
     for _ in range(20):
@@ -449,6 +475,8 @@ async def bc_failover(dut, transports, name):
     started = announce_start_fs(second, aim["announce_fs"] - 200 * period_fs)
     results["loss_aim"] = dict(aim, loss_after_announce_start_cycles=None if started is None
                                else (aim["loss_fs"] - started) / period_fs)
+    results["loss_landing"] = dataset_landing(env, await drain_events(env), second,
+                                              first.utc_offset, second.utc_offset, "failover")
     start = len(edges)
     since = now_fs()
     await env.wait_cycles(16 * SYNC_CYCLES)
@@ -500,6 +528,7 @@ async def bc_failover(dut, transports, name):
         if word > now_word + 200:
             break
         k += 1
+    await drain_events(env)
     first.running = True
     first.next_announce = word
     first.next_sync = word + 56
@@ -510,6 +539,8 @@ async def bc_failover(dut, transports, name):
     results["return_aim"]["qualified_after_announce_start_cycles"] = \
         (target_fs - started[0]) / period_fs if started else None
     results.update(return_cycles=back, return_limit_intervals=limit)
+    results["return_landing"] = dataset_landing(env, await drain_events(env), first,
+                                                second.utc_offset, first.utc_offset, "return")
     if back is None:
         env.fail(f"no lock on port 0 within {limit} intervals after A returned: {trace[-6:]}")
     else:
