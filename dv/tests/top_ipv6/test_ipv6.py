@@ -311,6 +311,12 @@ async def test_ipv6_address_commits(dut):
 
 # Boundary clock with port 0 on UDP/IPv6 and port 1 on Layer 2
 
+# The UTC offset change is logged about 37 cycles after the loss or the qualifying Announce
+# in these runs, so an aim 15 cycles before an Announce starts puts the change well
+# inside even a Layer 2 Announce, which is 45 cycles on the line.
+LANDING_AIM_CYCLES = -15
+
+
 def announce_start_fs(far, after_fs=0):
     """Line start of the last Announce the block sent to `far` after `after_fs`, or None."""
     spans = {span["sfd_fs"]: span for span in far.frame_spans}
@@ -334,7 +340,7 @@ async def aim_master_loss(env, master, served, period_fs, announce_cycles):
         now_word = master.next_word or 0
         for k in range(1, 8):
             target_fs = last + k * announce_cycles * period_fs
-            loss_fs = target_fs + 10 * period_fs
+            loss_fs = target_fs + LANDING_AIM_CYCLES * period_fs
             arrival_fs = loss_fs - timeout_fs
             word = (arrival_fs - master.to_block_fs() - master.phase_fs) // (16 * FS_PER_NS) - sync_words
             if now_word + 200 < word < now_word + SYNC_CYCLES + 200:
@@ -522,7 +528,7 @@ async def bc_failover(dut, transports, name):
     now_word = first.next_word or 0
     k = 1
     while True:
-        target_fs = last + k * announce_cycles * period_fs + 10 * period_fs
+        target_fs = last + (k * announce_cycles + LANDING_AIM_CYCLES) * period_fs
         word = (target_fs - first.to_block_fs() - first.phase_fs) // (16 * FS_PER_NS) - a_words \
             - announce_cycles
         if word > now_word + 200:
