@@ -565,9 +565,11 @@ async def bc_failover(dut, transports, name):
 
     # every message and frame of the whole run
     # A port that leaves MASTER cancels the Follow_Up of a Sync already sent, so each
-    # port's run is checked in windows split where it left MASTER. The last Sync of a
-    # window may go without its Follow_Up.
-    splits = {1: [aim["loss_fs"]], 0: [target_fs]}
+    # port's run is checked in windows split where it left MASTER, half a Sync interval
+    # after the aimed loss or qualification. The last Sync of a window may go without its
+    # Follow_Up.
+    half = SYNC_CYCLES // 2 * period_fs
+    splits = {1: [aim["loss_fs"] + half], 0: [target_fs + half]}
     results["service_whole_run"] = [
         service_windows(env, far, port, [anchored] + splits[port], f"port {port} over the whole run")
         for port, far in enumerate(env.far)]
