@@ -383,7 +383,8 @@ following hold:
   and 320 for a general message.
 * the lengths nest as 8 + messageLength <= UDP length <= payload length <= the
   number of bytes that the frame holds after the 40-byte IPv6 header, FCS not
-  counted.
+  counted. A frame that ends before messageLength fails the first comparison,
+  because no messageLength can be read from the checked datagram.
 * messageLength is at least the length of the message type, which is 44 for
   Sync, Delay_Req and Follow_Up, 54 for Delay_Resp and 64 for Announce.
 * the UDP checksum field is not zero, and the checksum over the pseudo-header
@@ -401,14 +402,14 @@ two-octet trailer. A frame that fails any rule goes to the host.
 pass the first rule, have Ethertype 0x86DD, version 6, next header 17,
 destination port 319 or 320 and the whole UDP header (at least 62 bytes before
 the FCS), and then fail a length rule or the checksum. The length failures are
-a UDP length below 8 + messageLength, a payload length below the UDP length,
-fewer bytes after the IPv6 header than the payload length, and a messageLength
-below the length of its message type when that is one of the five above. A
-frame that ends before messageLength fails the first of them. The checksum
-fails when the field is zero or the sum is wrong. A frame counts once, whatever
-the number of rules it breaks. A frame that fails only on the IPv6 version, the
-next header, the destination port, versionPTP, the domain or the message type
-goes to the host without being counted.
+a UDP length below 8 + messageLength or no messageLength in the frame, a
+payload length below the UDP length, fewer bytes after the IPv6 header than the
+payload length, and a messageLength below the length of its message type when
+that is one of the five above. The checksum fails when the field is zero or the
+sum is wrong. A frame counts once, whatever the number of rules it breaks. A
+frame that fails only on the IPv6 version, the next header, the destination
+port, versionPTP, the domain or the message type goes to the host without being
+counted.
 
 Resets
 ------
