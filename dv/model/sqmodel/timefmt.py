@@ -8,9 +8,13 @@ RANGE_SEC = 140_000
 SEC_MASK = (1 << 48) - 1
 
 
+def signed(value, bits):
+    value &= (1 << bits) - 1
+    return value - (1 << bits) if value >> (bits - 1) else value
+
+
 def s64(value):
-    value &= (1 << 64) - 1
-    return value - (1 << 64) if value >> 63 else value
+    return signed(value, 64)
 
 
 def u32(value):

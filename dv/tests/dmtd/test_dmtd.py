@@ -1,14 +1,18 @@
-"""DDMTD detector tests against the model in dmtd_model.py."""
+"""DDMTD detector tests against the detector model of sqmodel."""
 
 import random
+import sys
+from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, RisingEdge, Timer
 from cocotb.utils import get_sim_time
 
-from dmtd_model import (REF_PERIOD_FS, EdgeClock, IdealClock, channel_tags,
-                        helper_period_fs, wrap_phase_error_fs)
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+
+from sqmodel.dmtd import (REF_PERIOD_FS, EdgeClock, IdealClock, channel_tags,  # noqa: E402
+                          helper_period_fs, wrap_phase_error_fs)
 
 LOG2N = 8
 N = 1 << LOG2N

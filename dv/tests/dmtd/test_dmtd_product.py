@@ -1,12 +1,16 @@
 """DDMTD detector at the product size (N = 2^14) with noisy recovered clocks."""
 
 import math
+import sys
+from pathlib import Path
 
 import cocotb
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
 from cocotb.utils import get_sim_time
 
-from dmtd_model import REF_PERIOD_FS, EdgeClock, deglitch
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+
+from sqmodel.dmtd import REF_PERIOD_FS, EdgeClock, deglitch  # noqa: E402
 
 LOG2N = 14
 N = 1 << LOG2N

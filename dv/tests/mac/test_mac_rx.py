@@ -2,13 +2,17 @@
 
 import collections
 import random
+import sys
+from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge, Timer
 from cocotb.utils import get_sim_time
 
-import mac_model as model
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+
+from sqmodel import mac as model  # noqa: E402
 
 REF_FS = 16_000_000
 # power-on reset of the crossing, released two cycles ahead of the domain resets

@@ -1,12 +1,16 @@
 """MAC TX tests, on sq_mac_tx alone or inside sq_mac with the rx side in reset."""
 
 import random
+import sys
+from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge
 
-import mac_model as model
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+
+from sqmodel import mac as model  # noqa: E402
 
 TAGS = 8
 

@@ -1,12 +1,16 @@
 """Dataset comparator against the 1588-2019 model over random datasets."""
 
 import random
+import sys
+from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge
 
-from bmca_model import RESULT_NAMES, Dataset, compare
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+
+from sqmodel.bmca import RESULT_NAMES, Dataset, compare  # noqa: E402
 
 LATENCY = 2
 

@@ -2,12 +2,16 @@
 
 import itertools
 import random
+import sys
+from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge
 
-from bmca_model import Dataset, compare, own_dataset, state_decision, a_wins
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+
+from sqmodel.bmca import Dataset, compare, own_dataset, state_decision, a_wins  # noqa: E402
 
 INITIALIZING, FAULTY, DISABLED, LISTENING, PRE_MASTER, MASTER, PASSIVE, UNCALIBRATED, SLAVE = range(1, 10)
 STATE_NAMES = {1: "INITIALIZING", 2: "FAULTY", 3: "DISABLED", 4: "LISTENING", 5: "PRE_MASTER",

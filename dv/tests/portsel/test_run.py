@@ -1,11 +1,15 @@
 """Table and default dataset changes that land while a comparison run is in progress."""
 
 import random
+import sys
+from pathlib import Path
 
 import cocotb
 from cocotb.triggers import FallingEdge
 
-from bmca_model import Dataset, a_wins, compare, own_dataset, state_decision
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+
+from sqmodel.bmca import Dataset, a_wins, compare, own_dataset, state_decision  # noqa: E402
 from test_portsel import (ANNOUNCE_INTERVAL, ANNOUNCE_TIMEOUT, MASTER, OWN_ID, PASSIVE, PRE_MASTER,
                           STATE_NAMES, UNCALIBRATED, Bench, Master, master_ds, unique_best)
 

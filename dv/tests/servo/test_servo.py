@@ -1,15 +1,17 @@
-"""Servo tests against the loop model in servo_model.py and an SPI DAC model."""
+"""Servo tests against the loop model of sqmodel and an SPI DAC model."""
 
 import os
 import random
+import sys
 from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 
-from servo_model import (CYCLE, DAC_CENTRE, MAIN, STAGE_LOCKED, ServoModel,
-                         signed)
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+
+from sqmodel.servo import CYCLE, DAC_CENTRE, MAIN, STAGE_LOCKED, ServoModel, signed  # noqa: E402
 
 LOG2N = 8
 N = 1 << LOG2N

@@ -1,12 +1,16 @@
 """sq_tod against the cycle model: every output compared in every cycle."""
 
 import random
+import sys
+from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge
 
-from tod_model import CYCLE, FRAC, NS_PER_SEC, SEC_LOW, Inputs, TodModel
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+
+from sqmodel.tod import CYCLE, FRAC, NS_PER_SEC, SEC_LOW, Inputs, TodModel  # noqa: E402
 
 SEED = cocotb.RANDOM_SEED
 

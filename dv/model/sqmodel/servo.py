@@ -1,5 +1,7 @@
 """Bit-exact model of the servo loops, one call per loop update."""
 
+from .timefmt import signed
+
 # Phases and offsets are in 2^-16 ns, gains signed Q8.24, DAC codes 16 bits.
 CYCLE = 1 << 20
 DAC_CENTRE = 32768
@@ -11,11 +13,6 @@ SAT_COUNT = 16
 # step limit while the sequencer is in TIME_ACQUIRE, 9 ns
 ACQUIRE_STEP_LIMIT = 9 << 16
 MARK_TOP = (1 << 32) - 1
-
-
-def signed(value, bits):
-    value &= (1 << bits) - 1
-    return value - (1 << bits) if value >> (bits - 1) else value
 
 
 def sat32(value):

@@ -9,9 +9,9 @@ import statistics
 import sys
 from pathlib import Path
 
-sys.path.insert(0, str(Path(__file__).resolve().parent))
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
-from servo_model import DAC_CENTRE, STAGE_LOCKED, ServoModel, signed  # noqa: E402
+from sqmodel.servo import DAC_CENTRE, STAGE_LOCKED, ServoModel, signed  # noqa: E402
 
 REF_PERIOD = 16e-9
 UNIT = 1e-9 / 65536

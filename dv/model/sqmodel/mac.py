@@ -1,11 +1,12 @@
 """Reference model of the MAC: frame images, CRC, status and timestamps."""
 
-import struct
-import zlib
 from fractions import Fraction
 
-SUBNS_PER_NS = 1 << 16
-NS_PER_SEC = 1_000_000_000
+from .eth import MIN_FRAME as MIN_DATA
+from .eth import add_fcs, fcs, fcs_ok
+from .timefmt import FRAC as SUBNS_PER_NS
+from .timefmt import NS_PER_SEC, Timestamp
+
 SUBNS_PER_SEC = NS_PER_SEC * SUBNS_PER_NS
 CYCLE_NS = 16
 CYCLE_SUBNS = CYCLE_NS * SUBNS_PER_NS
@@ -16,7 +17,6 @@ LANE_OFFSET_SUBNS = 8 * SUBNS_PER_NS
 
 PREAMBLE = 0x55
 SFD = 0xD5
-MIN_DATA = 60
 MIN_FRAME = 64
 
 STATUS_CRC = 1 << 0
@@ -25,21 +25,14 @@ STATUS_RUNT = 1 << 2
 STATUS_LONG = 1 << 3
 
 
-def fcs(data):
-    """FCS octets in wire order."""
-    return struct.pack("<I", zlib.crc32(bytes(data)) & 0xFFFFFFFF)
-
-
 def crc_good(octets):
     """True when the last four octets are the FCS of the ones before."""
-    octets = bytes(octets)
-    return len(octets) >= 4 and fcs(octets[:-4]) == octets[-4:]
+    return fcs_ok(bytes(octets))
 
 
 def tx_image(payload):
     """Octets after the SFD that MAC TX must send for a payload."""
-    data = bytes(payload) + bytes(max(0, MIN_DATA - len(payload)))
-    return data + fcs(data)
+    return add_fcs(bytes(payload))
 
 
 def slide_subns(slide):
@@ -49,17 +42,13 @@ def slide_subns(slide):
 
 def ts_pack(total):
     """Time in 2^-16 ns since the epoch of the counter -> 94-bit timestamp."""
-    sec, rest = divmod(total, SUBNS_PER_SEC)
-    ns, frac = divmod(rest, SUBNS_PER_NS)
-    return (sec << 46) | (ns << 16) | frac
+    return Timestamp.from_subns(total).pack()
 
 
 def ts_unpack(value):
-    sec = value >> 46
     ns = (value >> 16) & ((1 << 30) - 1)
-    frac = value & 0xFFFF
     assert ns < NS_PER_SEC, f"ns field {ns} out of range"
-    return sec * SUBNS_PER_SEC + ns * SUBNS_PER_NS + frac
+    return Timestamp.unpack(value).to_subns()
 
 
 def ts_text(value):

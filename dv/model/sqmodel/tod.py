@@ -1,7 +1,7 @@
 """Cycle model of the time of day, written from its unit description."""
 
-NS_PER_SEC = 10**9
-FRAC = 1 << 16
+from .timefmt import FRAC, NS_PER_SEC, signed
+
 SEC_LOW = NS_PER_SEC * FRAC          # one second in 2^-16 ns
 CYCLE = 16 * FRAC
 SEC_MOD = 1 << 48
@@ -9,11 +9,6 @@ TRIM_MAX = (1 << 19) - 1
 TRIM_MIN = -(1 << 19)
 ALIGN_TRIM = 4096
 DIVIDE_CYCLES = 30
-
-
-def signed(value, bits):
-    value &= (1 << bits) - 1
-    return value - (1 << bits) if value >> (bits - 1) else value
 
 
 def reduce_steps(period_ns):
