@@ -53,8 +53,11 @@ class Timestamp:
 
 
 def difference(a, b):
-    """a - b as (in_range, interval in 2^-16 ns). Out of range gives interval None."""
-    dsec = a.sec - b.sec
+    """a - b as (in_range, interval in 2^-16 ns). Out of range gives interval None.
+
+    The seconds difference is taken modulo 2^48, as the engine does it.
+    """
+    dsec = signed(a.sec - b.sec, 48)
     if not -RANGE_SEC <= dsec <= RANGE_SEC:
         return False, None
     return True, s64((dsec * NS_PER_SEC + (a.ns - b.ns)) * FRAC + (a.frac - b.frac))

@@ -1,13 +1,17 @@
 """sq_delay_engine against the reference model, record by record."""
 
 import random
+import sys
+from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge
 
-from delay_model import (FRAC, NS_PER_SEC, ONE_MS, SEC_LOW, DelayModel, Record, Timestamp,
-                         factor, wrap)
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+
+from sqmodel.delay import ONE_MS, SEC_LOW, DelayEngine, Record, asymmetry_factor  # noqa: E402
+from sqmodel.timefmt import FRAC, NS_PER_SEC, SEC_MASK, Timestamp, signed  # noqa: E402
 
 EVENTS = ["order_error", "rt_outlier", "off_outlier", "range_fault", "forward_set"]
 CYCLE = 16 * FRAC
@@ -15,14 +19,14 @@ CYCLE = 16 * FRAC
 
 def stamp(total, with_frac=True):
     sec, low = divmod(total, SEC_LOW)
-    return Timestamp(sec, low // FRAC, low % FRAC if with_frac else 0)
+    return Timestamp(sec & SEC_MASK, low // FRAC, low % FRAC if with_frac else 0)
 
 
 class Bench:
     def __init__(self, dut, seed=1):
         self.dut = dut
         self.ports = int(dut.NUM_PORTS.value)
-        self.model = DelayModel(self.ports)
+        self.model = DelayEngine(self.ports)
         self.rng = random.Random(seed)
         self.tod = 0
         self.tod_prev = 0
@@ -85,7 +89,7 @@ class Bench:
             self.cycle += 1
             if int(d.off_valid.value):
                 self.outputs.append(("off", int(d.off_port.value),
-                                     wrap(int(d.off_value.value), 64),
+                                     signed(int(d.off_value.value), 64),
                                      int(d.off_outlier.value), int(d.off_epoch.value)))
             for name in EVENTS:
                 if int(getattr(d, "evt_" + name).value):
@@ -180,11 +184,11 @@ class Bench:
             valid = (int(d.delay_valid.value) >> n) & 1
             assert valid == int(p.delay is not None), f"port {n} delay_valid {valid}"
             if p.delay is not None:
-                got = wrap(int(d.delay_ms.value) >> (64 * n), 64)
+                got = signed(int(d.delay_ms.value) >> (64 * n), 64)
                 assert got == p.delay, f"port {n} delay {got} model {p.delay}"
-            rt = wrap(int(d.round_trip.value) >> (64 * n), 64)
+            rt = signed(int(d.round_trip.value) >> (64 * n), 64)
             assert rt == p.round_trip, f"port {n} round trip {rt} model {p.round_trip}"
-            off = wrap(int(d.sts_offset.value) >> (64 * n), 64)
+            off = signed(int(d.sts_offset.value) >> (64 * n), 64)
             assert off == p.offset, f"port {n} offset {off} model {p.offset}"
         for name, value in self.model.cnt.items():
             got = int(getattr(d, "cnt_" + name).value)
@@ -247,7 +251,7 @@ async def test_factor(dut):
     for i in range(0, len(values), b.ports):
         chunk = values[i:i + b.ports] + [0] * (b.ports - len(values[i:i + b.ports]))
         await b.commit(asymmetry=[v & 0xFFFFFFFF for v in chunk])
-    assert factor(0) == 1 << 31
+    assert asymmetry_factor(0) == 1 << 31
 
 
 @cocotb.test()
@@ -475,7 +479,7 @@ async def test_lower_median_and_negative_fiber(dut):
     delay = 1_000 * FRAC + 77            # round trip below the sum of the fixed delays
     await b.exchange(b.sync(0, 0, delay))
     await b.exchange(b.delay_pair(0, 0, delay))
-    assert wrap(int(dut.delay_ms.value) & ((1 << 64) - 1), 64) == b.model.ports[0].delay
+    assert signed(int(dut.delay_ms.value) & ((1 << 64) - 1), 64) == b.model.ports[0].delay
     assert b.model.ports[0].delay < 1_000 * FRAC
     base = b.model.ports[0].delay
     flags = []
@@ -501,7 +505,7 @@ async def test_reset_mid_record(dut):
     dut.rst.value = 1
     await b.cycles(2)
     cfg = dict(b.model.cfg)
-    b.model = DelayModel(b.ports)
+    b.model = DelayEngine(b.ports)
     b.model.cfg = cfg
     b.model.commit()
     dut.rst.value = 0

@@ -326,10 +326,42 @@ def test_coarse_and_forward_set():
     kinds = [port.sync_pair(Timestamp(i, 0), Timestamp(1_800_000_000 + i, 0), 0, 0, True)[0].detail
              for i in range(4)]
     assert kinds == ["range backward"] * 4
-    port.forward_votes = []
+    port.forward_run = 0
     kinds = [port.sync_pair(Timestamp(1_800_000_000 + i, 2_000_000 * (i == 1)), Timestamp(i, 0), 0, 0,
                             True)[0].detail for i in range(3)]
     assert kinds == ["range forward"] * 3
+
+
+def test_delay_engine_rules():
+    assert delay.asymmetry_factor(-(1 << 31)) == 0
+    assert delay.asymmetry_factor(-(1 << 30)) == 0
+    config = delay.PortConfig(rt_threshold=100 * FRAC)
+    port = delay.DelayPort(config)
+    t1 = Timestamp(1000, 0)
+    t2 = Timestamp(1000, 500)
+
+    # the round trip follows used samples only
+    port.sync_pair(t1, t2, 0, 0, True)
+    for rt_ns in (1000, 1002, 1001, 9000):
+        port.delay_pair(Timestamp(1000, 600), Timestamp(1000, rt_ns + 100), 0, 0)
+    assert port.round_trip == 1001 * FRAC
+
+    # a round trip at or below zero is an order error, t4 - t3 out of range a range fault
+    result = port.delay_pair(Timestamp(1000, 600), Timestamp(1000, 50), 0, 0)[0]
+    assert (result.detail, result.code) == ("order round trip", delay.ORDER_ROUND_TRIP)
+    far = Timestamp(200_000, 0)
+    result = port.delay_pair(Timestamp(1000, 600), far, 0, 0, time_valid=True)[0]
+    assert (result.kind, result.code) == ("fault", delay.RANGE_DELAY)
+    assert port.delay_pair(Timestamp(1000, 600), far, 0, 0, time_valid=False)[0].kind == "discard"
+
+    # a clear drops the Sync pair with the delay
+    port.clear()
+    assert port.delay_pair(Timestamp(1000, 600), Timestamp(1000, 1100), 0, 0)[0].detail == "no sync"
+
+    # each forward jump is compared with the one before, so a slow drift still sets
+    kinds = [port.sync_pair(Timestamp(1_800_000_000, 900_000 * i), Timestamp(5, 0), 0, 0, True)[0].detail
+             for i in range(3)]
+    assert kinds == ["range forward", "range forward", "forward"]
 
 
 def test_ptp_messages():
