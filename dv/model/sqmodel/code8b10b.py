@@ -81,11 +81,52 @@ def _build():
 ENCODE, DECODE = _build()
 
 
+def int_to_code(value):
+    """Lane value to the string in transmission order, 'abcdeifghj'."""
+    return "".join("1" if (value >> i) & 1 else "0" for i in range(10))
+
+
+def code_to_int(code):
+    return _to_int(code)
+
+
+def disparity(code):
+    return code.count("1") * 2 - len(code)
+
+
+def encode(octet, k, rd):
+    """(lane value, running disparity after) of one group."""
+    return ENCODE[(k, octet, rd)]
+
+
+def rd_after(value, rd):
+    """Running disparity after a received group, valid or not, by the sub-block rules."""
+    code = int_to_code(value)
+    return _end_rd(code[6:], _end_rd(code[:6], rd))
+
+
+def classify(value, rd):
+    """("ok" | "disp" | "code", octet, k) of a received group under disparity rd."""
+    entry = DECODE.get(value, {})
+    if rd in entry:
+        return "ok", entry[rd][0], entry[rd][1]
+    if entry:
+        octet, k, _ = next(iter(entry.values()))
+        return "disp", octet, k
+    return "code", None, None
+
+
+# the tables keyed as the unit benches read them, codes as transmission-order strings
+TABLE = {(octet, k, rd): (int_to_code(value), end) for (k, octet, rd), (value, end) in ENCODE.items()}
+DECODE_CODES = {(int_to_code(value), rd): (octet, k)
+                for value, entry in DECODE.items() for rd, (octet, k, _) in entry.items()}
+
+
 class Encoder:
     """Running-disparity encoder, starting at RD- as after reset."""
 
-    def __init__(self):
-        self.rd = NEG
+    def __init__(self, rd=NEG):
+        self.rd = rd
 
     def code(self, octet, k=False):
         value, self.rd = ENCODE[(k, octet, self.rd)]
@@ -101,11 +142,8 @@ class Decoder:
     def code(self, value):
         entry = DECODE.get(value)
         if entry is None:
-            ones = bin(value).count("1")
-            if ones > 5:
-                self.rd = POS
-            elif ones < 5:
-                self.rd = NEG
+            if self.rd is not None:
+                self.rd = rd_after(value, self.rd)
             return 0, False, True, False
         if self.rd in entry:
             octet, k, self.rd = entry[self.rd]

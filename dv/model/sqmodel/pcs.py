@@ -257,30 +257,51 @@ class SerdesRx:
     `divider` bits late on that grid (new at every link-up), and a bit that
     would sit at position j sits at j + slips. The slip count survives a loss
     of signal and a link-up, and only the receiver reset (rst_rx) clears it.
+
+    The 16 words after a slip can be wrong. By default they are a burst of
+    random words of random length, after which the new boundary holds. With
+    late_boundary the old boundary holds for a random number of words
+    instead, and the words up to two after the change are random half of the
+    time. Slips closer than min_slip_gap cycles are recorded as violations,
+    across a receiver reset too.
+
+    Unit benches feed the partner's code groups as a bit stream (restart,
+    push_groups, next_word); the link model calls word() with its own words.
     """
 
-    def __init__(self, rng, garbage_cycles=16, min_slip_gap=32):
+    def __init__(self, rng, garbage_cycles=16, min_slip_gap=32, late_boundary=False):
         self.rng = rng
         self.garbage_cycles = garbage_cycles
         self.min_slip_gap = min_slip_gap
+        self.late_boundary = late_boundary
         self.divider = 0
         self.slips = 0
+        self.applied = 0
         self.garbage_left = 0
+        self.settle_left = 0
+        self.apply_at = 0
         self.last_slip = None
         self.violations = []
         self.total_slips = 0
         self.resets = []
+        self.bits = []
+        self.bits_base = 0
+        self.next_index = 0
+        self.cycle = 0
 
     def link_up(self, divider=None):
         self.divider = self.rng.randrange(20) if divider is None else divider
         self.garbage_left = 0
+        self.settle_left = 0
+        self.applied = self.slips
         return self.divider
 
     def reset(self, cycle):
         """rst_rx sampled high at edge `cycle`: the count restarts at no slip."""
         self.slips = 0
+        self.applied = 0
         self.garbage_left = 0
-        self.last_slip = None
+        self.settle_left = 0
         self.resets.append(cycle)
 
     def slip(self, cycle, committed=0):
@@ -290,17 +311,76 @@ class SerdesRx:
         self.last_slip = cycle
         self.slips = (self.slips + 1) % 20
         self.total_slips += 1
-        self.garbage_left = self.rng.randint(0, max(0, self.garbage_cycles - committed))
+        if self.late_boundary:
+            self.settle_left = self.garbage_cycles
+            self.apply_at = self.rng.randrange(1, self.garbage_cycles)
+        else:
+            self.applied = self.slips
+            self.garbage_left = self.rng.randint(0, max(0, self.garbage_cycles - committed))
 
     def word(self, index, words):
         """Word sampled at grid edge `index`; words(m) gives partner word m."""
-        if self.garbage_left:
+        garbage = False
+        if self.late_boundary and self.settle_left:
+            elapsed = self.garbage_cycles - self.settle_left
+            if elapsed == self.apply_at:
+                self.applied = self.slips
+            garbage = elapsed < self.apply_at + 2 and self.rng.random() < 0.5
+            self.settle_left -= 1
+        elif self.garbage_left:
             self.garbage_left -= 1
             return self.rng.getrandbits(20)
-        offset = 20 * index + self.divider - self.slips
+        offset = 20 * index + self.divider - self.applied
         m, shift = divmod(offset, 20)
         pair = words(m) | (words(m + 1) << 20)
+        if garbage:
+            return self.rng.getrandbits(20)
         return (pair >> shift) & 0xFFFFF
+
+    # bit-stream front end
+    def restart(self, offset):
+        """A new stream after link-up, its first word starting `offset` bits in; slips are kept."""
+        self.bits = []
+        self.bits_base = 0
+        self.next_index = 0
+        self.link_up(offset + self.slips)
+
+    def push_groups(self, groups):
+        for group in groups:
+            self.bits.extend((group >> i) & 1 for i in range(10))
+
+    def push_word(self, word):
+        self.bits.extend((word >> i) & 1 for i in range(20))
+
+    def _position(self):
+        return 20 * self.next_index + self.divider - self.applied
+
+    def available(self):
+        return self.bits_base + len(self.bits) - self._position()
+
+    def _stream_word(self, m):
+        first = 20 * m - self.bits_base
+        value = 0
+        for i in range(20):
+            if 0 <= first + i < len(self.bits):
+                value |= self.bits[first + i] << i
+        return value
+
+    def pulse(self):
+        self.slip(self.cycle)
+
+    def next_word(self):
+        """The word driven after this clk_rx edge."""
+        self.cycle += 1
+        word = self.word(self.next_index, self._stream_word)
+        self.next_index += 1
+
+        # drop consumed bits from time to time
+        keep_from = 20 * (self.next_index - 3)
+        if keep_from - self.bits_base > 4000:
+            del self.bits[:keep_from - self.bits_base]
+            self.bits_base = keep_from
+        return word
 
 
 class Aligner:
@@ -328,3 +408,271 @@ class Aligner:
                 self.wait = self.gap
                 return True
         return False
+
+
+def expected_slide(comma_pos):
+    """Slips needed to bring a comma at stream position comma_pos to bit 0."""
+    return (20 - comma_pos) % 20
+
+
+class SyncModel:
+    """Clause 36 synchronization state machine (Figure 36-9), signal_detect
+    taken as OK. step() takes one code group with the running disparity in
+    force before it and returns True while sync_status is OK."""
+
+    def __init__(self, acquired=False):
+        # an acquired link starts just before an even group
+        self.state = "SYNC_ACQUIRED" if acquired else "LOSS_OF_SYNC"
+        self.level = 1
+        self.alternate = False
+        self.good_cgs = 0
+        self.rx_even = False
+
+    def ok(self):
+        return self.state == "SYNC_ACQUIRED"
+
+    def step(self, code, rd):
+        status, _, is_k = cg.classify(code, rd)
+        comma = cg.is_comma(code)
+        cgbad = status != "ok" or (comma and self.rx_even)
+        data = status == "ok" and not is_k
+        state = self.state
+
+        if state == "LOSS_OF_SYNC":
+            if comma:
+                self.state = "COMMA_DETECT_1"
+        elif state.startswith("COMMA_DETECT_"):
+            index = int(state[-1])
+            if not data:
+                self.state = "LOSS_OF_SYNC"
+            elif index == 3:
+                self.state, self.level, self.alternate = "SYNC_ACQUIRED", 1, False
+            else:
+                self.state = f"ACQUIRE_SYNC_{index}"
+        elif state.startswith("ACQUIRE_SYNC_"):
+            index = int(state[-1])
+            if cgbad:
+                self.state = "LOSS_OF_SYNC"
+            elif comma and not self.rx_even:
+                self.state = f"COMMA_DETECT_{index + 1}"
+        elif cgbad:
+            # SYNC_ACQUIRED_n, one level down
+            if self.level == 4:
+                self.state = "LOSS_OF_SYNC"
+            self.level = min(self.level + 1, 4)
+            self.alternate, self.good_cgs = False, 0
+        elif self.level > 1:
+            # SYNC_ACQUIRED_nA, four good groups in a row go one level up
+            if not self.alternate:
+                self.alternate, self.good_cgs = True, 1
+            elif self.good_cgs == 3:
+                self.level, self.alternate, self.good_cgs = self.level - 1, False, 0
+            else:
+                self.good_cgs += 1
+
+        if self.state.startswith("COMMA_DETECT_"):
+            self.rx_even = True
+        else:
+            self.rx_even = not self.rx_even
+        return self.ok()
+
+
+class ReceiveModel:
+    """Clause 36 receive state machine (Figures 36-7a and 36-7b), one code
+    group at a time.
+
+    A group is a tuple (octet, is_k, status) with status 'ok', 'disp' or
+    'code'. The end-of-packet checks look at the group and the two after it
+    by identity only, so a group with a disparity error still counts there.
+    Outputs (rx_dv, rx_er, rxd) per group come out once its two successors
+    are known. RUDI indications are collected in `rudi`.
+    """
+
+    def __init__(self):
+        self.state = "LINK_FAILED"
+        self.dv = 0
+        self.er = 0
+        self.rxd = 0
+        self.receiving = False
+        self.queue = []
+        self.out = []
+        self.rudi = []
+        self.lo = 0
+
+    # PUDI(/x/): a valid group in the right column
+    @staticmethod
+    def k(g, octet):
+        return g[2] == "ok" and g[1] and g[0] == octet
+
+    @staticmethod
+    def d(g, octet=None):
+        return g[2] == "ok" and not g[1] and (octet is None or g[0] == octet)
+
+    # identity for check_end
+    @staticmethod
+    def ik(g, octet):
+        return g[2] != "code" and g[1] and g[0] == octet
+
+    @staticmethod
+    def idd(g, octet=None):
+        return g[2] != "code" and not g[1] and (octet is None or g[0] == octet)
+
+    def feed(self, group, even, sync_ok=True, xmit="DATA", carrier=True):
+        self.queue.append((group, even, sync_ok, xmit, carrier))
+        while len(self.queue) >= 3:
+            g, even, sync_ok, xmit, carrier = self.queue[0]
+            self._step(g, even, sync_ok, xmit, carrier, self.queue[1][0], self.queue[2][0])
+            self.queue.pop(0)
+
+    def _clear(self):
+        self.receiving, self.dv, self.er = False, 0, 0
+
+    def _enter_invalid(self, xmit):
+        if xmit == "CONFIG":
+            self.rudi.append("INVALID")
+        if xmit == "DATA":
+            self.receiving = True
+        self.state = "RX_INVALID"
+
+    def _enter_idle(self):
+        self._clear()
+        self.rudi.append("I")
+        self.state = "IDLE_D"
+
+    def _enter_sop(self):
+        self.receiving, self.dv, self.er, self.rxd = True, 1, 0, 0x55
+        self.state = "FRAME"
+
+    def _step(self, g, even, sync_ok, xmit, carrier, n1, n2):
+        k, d, ik, idd = self.k, self.d, self.ik, self.idd
+        if not sync_ok:
+            if xmit != "DATA":
+                self.rudi.append("INVALID")
+            if self.receiving:
+                self.receiving = False
+                self.er = 1
+            else:
+                self.dv, self.er = 0, 0
+            self.state = "LINK_FAILED"
+            self.out.append((self.dv, self.er, self.rxd))
+            return
+        s = self.state
+        if s == "LINK_FAILED":
+            self._clear()
+            self.state = "WAIT_FOR_K"
+        elif s == "WAIT_FOR_K":
+            self._clear()
+            if k(g, cg.K28_5) and even:
+                self.state = "RX_K"
+        elif s == "RX_K":
+            if d(g, cg.D21_5) or d(g, cg.D2_2):
+                self._clear()
+                self.state = "RX_CB"
+            elif xmit == "DATA" or d(g):
+                self._enter_idle()
+            else:
+                self._enter_invalid(xmit)
+        elif s == "RX_CB":
+            if d(g):
+                self.lo = g[0]
+                self.state = "RX_CC"
+            else:
+                self._enter_invalid(xmit)
+        elif s == "RX_CC":
+            if d(g):
+                self.rudi.append(("C", self.lo | (g[0] << 8)))
+                self.state = "RX_CD"
+            else:
+                self._enter_invalid(xmit)
+        elif s in ("RX_CD", "RX_INVALID"):
+            if k(g, cg.K28_5) and even:
+                self._clear()
+                self.state = "RX_K"
+            elif s == "RX_CD":
+                self._enter_invalid(xmit)
+            elif even:
+                self._clear()
+                self.state = "WAIT_FOR_K"
+        elif s == "IDLE_D":
+            if k(g, cg.K28_5):
+                self._clear()
+                self.state = "RX_K"
+            elif xmit != "DATA":
+                self._enter_invalid(xmit)
+            elif not carrier:
+                self._clear()
+                self.state = "RX_K"
+            elif k(g, cg.K27_7):
+                self._enter_sop()
+            else:
+                self.receiving, self.er, self.rxd = True, 1, 0x0E
+                self.state = "FALSE_CARRIER"
+        elif s == "FALSE_CARRIER":
+            if k(g, cg.K28_5) and even:
+                self._clear()
+                self.state = "RX_K"
+        elif s == "FRAME":
+            self._receive(g, even, n1, n2)
+        elif s == "EARLY_END":
+            if d(g, cg.D21_5) or d(g, cg.D2_2):
+                self._clear()
+                self.state = "RX_CB"
+            else:
+                self._enter_idle()
+        elif s == "TRI_RRI":
+            if k(g, cg.K28_5):
+                self._clear()
+                self.state = "RX_K"
+        elif s == "TRR_EXTEND":
+            if ik(g, cg.K23_7):
+                self._epd2(g, n1, n2)
+        elif s == "EARLY_END_EXT":
+            self._epd2(g, n1, n2)
+        elif s == "PACKET_BURST_RRS":
+            if k(g, cg.K27_7):
+                self._enter_sop()
+        elif s == "EXTEND_ERR":
+            if k(g, cg.K27_7):
+                self._enter_sop()
+            elif k(g, cg.K28_5) and even:
+                self._clear()
+                self.state = "RX_K"
+            elif even:
+                self._epd2(g, n1, n2)
+        self.out.append((self.dv, self.er, self.rxd))
+
+    def _receive(self, g, even, n1, n2):
+        ik, idd = self.ik, self.idd
+        early_idle = ik(g, cg.K28_5) and idd(n1) and ik(n2, cg.K28_5)
+        early_config = ik(g, cg.K28_5) and (idd(n1, cg.D21_5) or idd(n1, cg.D2_2)) and idd(n2, 0x00)
+        if even and (early_idle or early_config):
+            self.er = 1
+            self.state = "EARLY_END"
+        elif ik(g, cg.K29_7) and ik(n1, cg.K23_7) and ik(n2, cg.K28_5):
+            self._clear()
+            self.state = "TRI_RRI"
+        elif ik(g, cg.K29_7) and ik(n1, cg.K23_7) and ik(n2, cg.K23_7):
+            self.dv, self.er, self.rxd = 0, 1, 0x0F
+            self.state = "TRR_EXTEND"
+        elif ik(g, cg.K23_7) and ik(n1, cg.K23_7) and ik(n2, cg.K23_7):
+            self.er = 1
+            self.state = "EARLY_END_EXT"
+        elif self.d(g):
+            self.er, self.rxd = 0, g[0]
+        else:
+            self.er = 1
+
+    def _epd2(self, g, n1, n2):
+        ik = self.ik
+        if ik(g, cg.K23_7) and ik(n1, cg.K23_7) and ik(n2, cg.K23_7):
+            self.dv, self.er, self.rxd = 0, 1, 0x0F
+            self.state = "TRR_EXTEND"
+        elif ik(g, cg.K23_7) and ik(n1, cg.K23_7) and ik(n2, cg.K28_5):
+            self._clear()
+            self.state = "TRI_RRI"
+        elif ik(g, cg.K23_7) and ik(n1, cg.K23_7) and ik(n2, cg.K27_7):
+            self.dv, self.rxd = 0, 0x0F
+            self.state = "PACKET_BURST_RRS"
+        else:
+            self.dv, self.rxd = 0, 0x1F
+            self.state = "EXTEND_ERR"

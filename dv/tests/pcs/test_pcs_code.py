@@ -5,11 +5,15 @@ decoder every 10-bit pattern.
 """
 
 import itertools
+import sys
+from pathlib import Path
 
 import cocotb
 from cocotb.triggers import Timer
 
-import pcs_model as m
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+
+from sqmodel import code8b10b as m  # noqa: E402
 
 # full code groups typed from Tables 36-1 and 36-2, independent of the
 # sub-block construction in the model
@@ -92,12 +96,12 @@ async def decoder_all_codes(dut):
         await Timer(1, "ns")
         code = m.int_to_code(value)
         for rd, name in ((0, "valid_neg"), (1, "valid_pos")):
-            want = (code, rd) in m.DECODE
+            want = (code, rd) in m.DECODE_CODES
             got = int(getattr(dut, "dec_" + name).value)
             assert got == int(want), f"{code} {name}: got {got}"
             if want:
                 valid_count[rd] += 1
-                octet, is_k = m.DECODE[(code, rd)]
+                octet, is_k = m.DECODE_CODES[(code, rd)]
                 assert int(dut.dec_octet.value) == octet, f"{code}: octet"
                 assert int(dut.dec_is_k.value) == int(is_k), f"{code}: is_k"
         # running disparity after the group, from either starting value
@@ -105,8 +109,8 @@ async def decoder_all_codes(dut):
         value_out = int(dut.dec_rd_forced_value.value)
         for rd in (0, 1):
             got = value_out if forced else rd
-            assert got == m.rd_of_code(value, rd), f"{code}: rd from {rd}"
-        assert int(dut.dec_comma.value) == int(m.has_comma(value)), f"{code}: comma"
+            assert got == m.rd_after(value, rd), f"{code}: rd from {rd}"
+        assert int(dut.dec_comma.value) == int(m.is_comma(value)), f"{code}: comma"
         for form, name in zip(K28_5_FORMS, ("near_k28_5_neg", "near_k28_5_pos")):
             near = bin(value ^ form).count("1") <= 1
             assert int(getattr(dut, "dec_" + name).value) == int(near), f"{code}: {name}"

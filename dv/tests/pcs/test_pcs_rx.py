@@ -1,12 +1,17 @@
 """Receive path: comma alignment by bit-slip, synchronization, decoding and framing."""
 
 import random
+import sys
+from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge
 
-import pcs_model as m
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+
+from sqmodel import code8b10b as m  # noqa: E402
+from sqmodel.pcs import ReceiveModel, SerdesRx, SyncModel, expected_slide  # noqa: E402
 
 RX_LATENCY = 3  # SQ_PCS_RX_LATENCY
 BAD_GROUP = m.code_to_int("1111100000")
@@ -21,7 +26,7 @@ class Source:
         self.config = None
 
     def group(self, octet, is_k=False, corrupt=0):
-        code = self.enc.group(octet, is_k) ^ corrupt
+        code = self.enc.code(octet, is_k) ^ corrupt
         self.groups.append((code, octet, is_k))
 
     def bad(self, count=1):
@@ -29,7 +34,7 @@ class Source:
         sub-block rules, as the receiver's does."""
         for _ in range(count):
             self.groups.append((BAD_GROUP, None, None))
-            self.enc.rd = m.rd_of_code(BAD_GROUP, self.enc.rd)
+            self.enc.rd = m.rd_after(BAD_GROUP, self.enc.rd)
 
     def idle(self, count=1):
         for _ in range(count):
@@ -49,41 +54,41 @@ class Source:
     def frame(self, payload, ending="normal", errors=(), corrupt=(), odd_start=False):
         """/S/, six more preamble octets, SFD and payload, then the ending."""
         assert len(self.groups) % 2 == int(odd_start)
-        self.group(m.K_S, True)
+        self.group(m.K27_7, True)
         for i, octet in enumerate([0x55] * 6 + [0xD5] + list(payload)):
             if i in errors:
-                self.group(m.K_V, True)
+                self.group(m.K30_7, True)
             else:
                 self.group(octet, False, corrupt=0x3FF if i in corrupt else 0)
         if ending == "normal":
-            self.group(m.K_T, True)
-            self.group(m.K_R, True)
+            self.group(m.K29_7, True)
+            self.group(m.K23_7, True)
             if len(self.groups) % 2:
-                self.group(m.K_R, True)
+                self.group(m.K23_7, True)
         elif ending == "extend":
-            self.group(m.K_T, True)
+            self.group(m.K29_7, True)
             for _ in range(5):
-                self.group(m.K_R, True)
+                self.group(m.K23_7, True)
             if len(self.groups) % 2:
-                self.group(m.K_R, True)
+                self.group(m.K23_7, True)
         elif ending == "early":
             if len(self.groups) % 2:
                 self.group(0x00)
         elif ending == "burst":
-            self.group(m.K_T, True)
-            self.group(m.K_R, True)
+            self.group(m.K29_7, True)
+            self.group(m.K23_7, True)
             if len(self.groups) % 2:
-                self.group(m.K_R, True)
+                self.group(m.K23_7, True)
             # /R/ /R/ /S/ starts the next frame at once
-            self.group(m.K_R, True)
-            self.group(m.K_R, True)
+            self.group(m.K23_7, True)
+            self.group(m.K23_7, True)
         elif ending == "burst_odd":
             # as above, with the next /S/ in lane 1
-            self.group(m.K_T, True)
-            self.group(m.K_R, True)
-            self.group(m.K_R, True)
+            self.group(m.K29_7, True)
+            self.group(m.K23_7, True)
+            self.group(m.K23_7, True)
             if len(self.groups) % 2 == 0:
-                self.group(m.K_R, True)
+                self.group(m.K23_7, True)
 
 
 class Link:
@@ -92,7 +97,8 @@ class Link:
     def __init__(self, dut, rng, offset):
         self.dut = dut
         self.rng = rng
-        self.serdes = m.SerdesRx(rng, offset)
+        self.serdes = SerdesRx(rng, late_boundary=True)
+        self.serdes.restart(offset)
         self.source = Source()
         self.pushed = 0
         self.cycle = 0
@@ -173,7 +179,7 @@ def model_outputs(groups, xmit="DATA", sync=None):
     """Run the receive model over code groups from an idle, even point. With a
     SyncModel the receive model also sees its sync_status, otherwise sync is
     taken as OK throughout."""
-    model = m.ReceiveModel()
+    model = ReceiveModel()
     rd = 0
     for i, (code, _, _) in enumerate(groups):
         status, octet, is_k = m.classify(code, rd)
@@ -181,7 +187,7 @@ def model_outputs(groups, xmit="DATA", sync=None):
         # carrier_detect: an even group two or more bits away from /K28.5/
         carrier = even and bin(code ^ m.encode(m.K28_5, True, rd)[0]).count("1") >= 2
         sync_ok = True if sync is None else sync.step(code, rd)
-        rd = m.rd_of_code(code, rd)
+        rd = m.rd_after(code, rd)
         model.feed((octet, is_k, status), even, sync_ok, xmit, carrier)
     return model
 
@@ -220,7 +226,7 @@ async def rx_align_all_positions(dut):
         assert not link.serdes.violations, f"bit-slip spacing violated at {link.serdes.violations}"
         slide = link.out[-1][4]
         assert slide == link.serdes.slips, f"offset {offset}: slide {slide}, pulses {link.serdes.slips}"
-        assert slide == m.expected_slide((20 - offset) % 20), f"offset {offset}: slide {slide}"
+        assert slide == expected_slide((20 - offset) % 20), f"offset {offset}: slide {slide}"
         # idle on the GMII side once aligned
         assert all(o[0] == 0 and o[1] == 0 for o in link.out[-10:])
         dut._log.info("offset %d: slide %d after %d cycles", offset, slide, link.cycle)
@@ -241,7 +247,7 @@ async def rx_relink_new_phase(dut):
         link.pushed = 0
         link.source = Source()
         assert await link.down(300), "sync not lost while the link is down"
-        link.serdes.link_up(new_offset)
+        link.serdes.restart(new_offset)
         assert await link.cycles(2000, until=lambda: link.out[-1][3] == 1), "no re-sync"
         await link.cycles(4)
         total = (total + new_offset) % 20
@@ -347,7 +353,7 @@ async def rx_sync_lost_while_receiving(dut):
     await link.cycles(300)
 
     # the filler idles added while running are left out
-    model = model_outputs(src.groups[first:last], sync=m.SyncModel(acquired=True))
+    model = model_outputs(src.groups[first:last], sync=SyncModel(acquired=True))
     want = model.out
     reached = compare_lanes(want, lanes(link.out))
     assert reached == len(want), f"compared up to group {reached} of {len(want)}"
@@ -420,7 +426,7 @@ async def rx_latency(dut):
     link.source.idle(2)
     link.source.frame([0x12] * 50)
     link.source.idle(4)
-    s_codes = (m.encode(m.K_S, True, 0)[0], m.encode(m.K_S, True, 1)[0])
+    s_codes = (m.encode(m.K27_7, True, 0)[0], m.encode(m.K27_7, True, 1)[0])
     await link.cycles(120)
     # word driven in cycle n is sampled at edge n + 1 and read back in cycle
     # n + 1 + latency, so out[n + 1 + latency] shows /S/ as 0x55

@@ -1,12 +1,17 @@
 """Whole PCS: auto-negotiation against a link partner, loopback, counters and resets."""
 
 import random
+import sys
+from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, Timer
 
-import pcs_model as m
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+
+from sqmodel import code8b10b as m  # noqa: E402
+from sqmodel.pcs import SerdesRx  # noqa: E402
 
 LINK_TIMER = 1024
 ACK = 0x4000
@@ -48,7 +53,7 @@ class Partner:
             status, octet, is_k = m.classify(lane, self.rx_rd)
             if status != "ok":
                 self.errors.append((status, lane))
-            self.rx_rd = m.rd_of_code(lane, self.rx_rd)
+            self.rx_rd = m.rd_after(lane, self.rx_rd)
             groups.append((octet, is_k))
         (o0, k0), (o1, k1) = groups
         if self.rx_half is not None:
@@ -63,7 +68,7 @@ class Partner:
             self.idle_count += 1
             return
         for octet, is_k in groups:
-            if is_k and octet == m.K_S:
+            if is_k and octet == m.K27_7:
                 self.frame = [0x55]
             elif self.frame is not None:
                 if is_k:
@@ -124,10 +129,10 @@ class Partner:
                                 (word & 0xFF, False, 0), (word >> 8, False, 0)]
             elif s == "LINK_OK" and self.tx_frames:
                 payload = self.tx_frames.pop(0)
-                body = [(m.K_S, True, 0)] + [(o, False, 0) for o in [0x55] * 6 + [0xD5] + payload]
-                body += [(m.K_T, True, 0), (m.K_R, True, 0)]
+                body = [(m.K27_7, True, 0)] + [(o, False, 0) for o in [0x55] * 6 + [0xD5] + payload]
+                body += [(m.K29_7, True, 0), (m.K23_7, True, 0)]
                 if len(body) % 2:
-                    body.append((m.K_R, True, 0))
+                    body.append((m.K23_7, True, 0))
                 self.pending = body
             elif self.inject:
                 kind = self.inject.pop(0)
@@ -141,12 +146,12 @@ class Partner:
         for octet, is_k, fault in self.pending[:2]:
             if fault == "code":
                 code = m.code_to_int("1111100000")
-                self.enc.rd = m.rd_of_code(code, self.enc.rd)
+                self.enc.rd = m.rd_after(code, self.enc.rd)
             elif fault == "disp":
                 code = m.encode(octet, is_k, 1 - self.enc.rd)[0]
-                self.enc.rd = m.rd_of_code(code, self.enc.rd)
+                self.enc.rd = m.rd_after(code, self.enc.rd)
             else:
-                code = self.enc.group(octet, is_k)
+                code = self.enc.code(octet, is_k)
             out.append(code)
         self.pending = self.pending[2:]
         return out
@@ -213,7 +218,7 @@ class WordPartner:
             status, octet, is_k = m.classify(lane, self.rx_rd)
             if status != "ok":
                 self.errors.append((status, lane))
-            self.rx_rd = m.rd_of_code(lane, self.rx_rd)
+            self.rx_rd = m.rd_after(lane, self.rx_rd)
             groups.append((octet, is_k))
         (o0, k0), (o1, k1) = groups
         if self.rx_half:
@@ -295,7 +300,7 @@ class WordPartner:
         else:
             pair = idle
         self.configuring = config is not None
-        return [self.enc.group(octet, is_k) for octet, is_k in pair]
+        return [self.enc.code(octet, is_k) for octet, is_k in pair]
 
 
 class Bench:
@@ -303,7 +308,8 @@ class Bench:
         self.dut = dut
         self.rx_phase_ps = rx_phase_ps
         self.rng = random.Random(seed)
-        self.serdes = m.SerdesRx(self.rng, offset)
+        self.serdes = SerdesRx(self.rng, late_boundary=True)
+        self.serdes.restart(offset)
         self.partner = partner
         self.loopback = partner is None
         self.rx_frames = []
@@ -386,7 +392,7 @@ class Bench:
         while True:
             await FallingEdge(dut.clk_rx)
             if int(dut.rst_rx.value):
-                self.serdes.reset_slips()
+                self.serdes.reset(self.serdes.cycle)
             elif int(dut.serdes_rx_bitslip.value):
                 self.serdes.pulse()
             self._collect()
@@ -691,7 +697,7 @@ async def top_relink_slide_change(dut):
     assert bench.slide_change_data == [(0 << 8) | 13]
 
     bench.link_down_words = 300
-    bench.serdes.link_up(4)
+    bench.serdes.restart(4)
     assert await bench.ref_cycles_wait(400, lambda: not bench.link_up()), "link kept"
     assert await bench.ref_cycles_wait(12000, bench.link_up), "link not back"
     # slips accumulate across the link drop, modulo 20

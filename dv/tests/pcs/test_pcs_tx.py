@@ -1,12 +1,16 @@
 """Transmit path: ordered sets, encoding, fixed latency, and idle in and after reset."""
 
 import random
+import sys
+from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge
 
-import pcs_model as m
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+
+from sqmodel import code8b10b as m  # noqa: E402
 
 LATENCY = 4  # SQ_PCS_TX_LATENCY: driven in cycle c, sampled by the SerDes at edge c + 4
 
@@ -32,20 +36,20 @@ class TxModel:
         s = self.state
         if s == "PACKET":
             if en:
-                return (m.K_V, True) if er else (d, False)
+                return (m.K30_7, True) if er else (d, False)
             if not er:
                 self.state = "NEED_R"
-                return (m.K_T, True)
+                return (m.K29_7, True)
             self.state = "EXTEND"
-            return (m.K_T if d == 0x0F else m.K_V, True)
+            return (m.K29_7 if d == 0x0F else m.K30_7, True)
         if s == "EXTEND":
             if en:
-                return (m.K_V, True)
+                return (m.K30_7, True)
             if er:
-                return (m.K_R if d == 0x0F else m.K_V, True)
+                return (m.K23_7 if d == 0x0F else m.K30_7, True)
         # end of packet delimiter, with one more /R/ when the first is even
         self.state = "XMIT" if odd else "NEED_R2"
-        return (m.K_R, True)
+        return (m.K23_7, True)
 
     def word(self, en, er, d, xmit, cfg):
         groups = []
@@ -63,11 +67,11 @@ class TxModel:
         elif self.state in ("IDLE", "XMIT"):
             if en[0]:
                 self.state = "PACKET"
-                second = (m.K_V, True) if er[0] else self._lane(en[1], er[1], d[1], True)
-                groups = [(m.K_S, True), second]
+                second = (m.K30_7, True) if er[0] else self._lane(en[1], er[1], d[1], True)
+                groups = [(m.K27_7, True), second]
             elif en[1]:
                 self.state = "PACKET"
-                groups = [(m.K_V, True), (m.K_V, True)]
+                groups = [(m.K30_7, True), (m.K30_7, True)]
             else:
                 self.state = "XMIT"
                 groups = None
@@ -76,7 +80,7 @@ class TxModel:
             groups = [first, self._lane(en[1], er[1], d[1], True)]
         if groups is None:
             groups = self._idle()
-        codes = [self.enc.group(o, k) for o, k in groups]
+        codes = [self.enc.code(o, k) for o, k in groups]
         return codes[0] | (codes[1] << 10), groups
 
 
@@ -161,7 +165,7 @@ def decode_stream(words, rd=0):
         for lane in (w & 0x3FF, w >> 10):
             status, octet, is_k = m.classify(lane, rd)
             assert status == "ok", f"group {lane:03x} is {status} at rd {rd}"
-            rd = m.rd_of_code(lane, rd)
+            rd = m.rd_after(lane, rd)
             groups.append((octet, is_k))
     return groups
 
@@ -183,16 +187,16 @@ async def tx_frames_and_latency(dut):
 
     # the first frame met IDLE (its tx_en was up when DATA arrived) and is not sent
     groups = decode_stream(outputs[1:])
-    starts = [i for i, g in enumerate(groups) if g == (m.K_S, True)]
+    starts = [i for i, g in enumerate(groups) if g == (m.K27_7, True)]
     assert len(starts) == len(frames) - 1, f"{len(starts)} frames sent"
     for s, payload in zip(starts, frames[1:]):
         assert s % 2 == 0
         body = [g[0] for g in groups[s + 1:s + 8 + len(payload)]]
         assert body == [0x55] * 6 + [0xD5] + payload
         end = s + 8 + len(payload)
-        assert groups[end] == (m.K_T, True) and groups[end + 1] == (m.K_R, True)
+        assert groups[end] == (m.K29_7, True) and groups[end + 1] == (m.K23_7, True)
         if end % 2:
-            assert groups[end + 2] == (m.K_R, True)
+            assert groups[end + 2] == (m.K23_7, True)
         nxt = end + 2 + (end % 2)
         assert nxt % 2 == 0 and groups[nxt] == (m.K28_5, True)
 
@@ -204,7 +208,7 @@ async def tx_frames_and_latency(dut):
             status, octet, is_k = m.classify(lane, rd)
             if not is_k:
                 seen.add((octet, rd))
-            rd = m.rd_of_code(lane, rd)
+            rd = m.rd_after(lane, rd)
     assert len(seen) == 512, f"only {len(seen)} of 512 data groups seen"
 
 
@@ -216,7 +220,7 @@ async def tx_latency_exact(dut):
     c = 10
     outputs, _ = await run(dut, stim)
     s_word = [i for i, w in enumerate(outputs) if (w & 0x3FF) in
-              (m.encode(m.K_S, True, 0)[0], m.encode(m.K_S, True, 1)[0])]
+              (m.encode(m.K27_7, True, 0)[0], m.encode(m.K27_7, True, 1)[0])]
     assert s_word, "no /S/ sent"
     assert s_word[0] + 2 == c + LATENCY, f"/S/ sampled at edge {s_word[0] + 2}, want {c + LATENCY}"
 
@@ -256,7 +260,7 @@ async def tx_errors_and_extension(dut):
     outputs, stim = await run(dut, stim)
     check_stream(outputs, expected(stim))
     groups = decode_stream(outputs[1:])
-    assert (m.K_V, True) in groups
+    assert (m.K30_7, True) in groups
 
 
 def idle_words(rd, count):
@@ -266,7 +270,7 @@ def idle_words(rd, count):
     words = []
     for _ in range(count):
         second = m.D5_6 if enc.rd == 1 else m.D16_2
-        words.append(enc.group(m.K28_5, True) | (enc.group(second) << 10))
+        words.append(enc.code(m.K28_5, True) | (enc.code(second) << 10))
     return words
 
 
@@ -278,7 +282,7 @@ def decode_from(words, rd):
         for lane in (w & 0x3FF, w >> 10):
             status, octet, is_k = m.classify(lane, rd)
             assert status == "ok", f"group {len(groups)} ({lane:03x}) is {status} at rd {rd}"
-            rd = m.rd_of_code(lane, rd)
+            rd = m.rd_after(lane, rd)
             groups.append((octet, is_k))
     return groups, rd
 
@@ -322,7 +326,7 @@ async def tx_idle_in_reset(dut):
     outputs, stim = await run(dut, stim)
     check_stream(outputs, expected(stim))
     after, _ = decode_from(outputs, rd)
-    assert (m.K_S, True) in after
+    assert (m.K27_7, True) in after
 
 
 @cocotb.test()
@@ -341,7 +345,7 @@ async def tx_reset_mid_frame(dut):
         outputs, stim = await run(dut, stim, tail=0)
         check_stream(outputs, expected(stim)[:len(outputs)])
         before, rd = decode_from(outputs, rd)
-        assert (m.K_S, True) in before and (m.K_T, True) not in before
+        assert (m.K27_7, True) in before and (m.K29_7, True) not in before
 
         in_reset = await hold_reset(dut, rng.randrange(2, 9))
         assert in_reset == idle_words(rd, len(in_reset)), f"cut {cut}: {in_reset}"
@@ -361,12 +365,12 @@ async def tx_reset_mid_frame(dut):
 
     # as the partner sees it: every cut frame ends in /K28.5/, the last one in /T/ /R/
     groups, _ = decode_from(stream, 0)
-    starts = [i for i, g in enumerate(groups) if g == (m.K_S, True)]
+    starts = [i for i, g in enumerate(groups) if g == (m.K27_7, True)]
     assert len(starts) == 9
     for n, s in enumerate(starts):
         end = next(i for i in range(s + 1, len(groups)) if groups[i][1])
         if n < 8:
             assert groups[end] == (m.K28_5, True), f"frame {n} ends in {groups[end]}"
         else:
-            assert groups[end] == (m.K_T, True) and groups[end + 1] == (m.K_R, True)
+            assert groups[end] == (m.K29_7, True) and groups[end + 1] == (m.K23_7, True)
             assert [g[0] for g in groups[s + 1:end]] == [0x55] * 6 + [0xD5] + payload
