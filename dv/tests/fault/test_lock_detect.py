@@ -1,15 +1,16 @@
 """Lock detector on its own: the window |err| < thr and the consecutive count."""
 
 import random
+import sys
+from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge
 
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 
-def signed(value, width):
-    value &= (1 << width) - 1
-    return value - (1 << width) if value >> (width - 1) else value
+from sqmodel.timefmt import signed  # noqa: E402
 
 
 @cocotb.test()

@@ -11,7 +11,7 @@ from cocotb.triggers import FallingEdge
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 
-from sqmodel.bmca import Dataset, compare, own_dataset, state_decision, a_wins  # noqa: E402
+from sqmodel.bmca import Dataset, best, own_dataset, state_decision  # noqa: E402
 
 INITIALIZING, FAULTY, DISABLED, LISTENING, PRE_MASTER, MASTER, PASSIVE, UNCALIBRATED, SLAVE = range(1, 10)
 STATE_NAMES = {1: "INITIALIZING", 2: "FAULTY", 3: "DISABLED", 4: "LISTENING", 5: "PRE_MASTER",
@@ -243,11 +243,7 @@ def unique_best(entries):
     """None when the best entry depends on the order of comparison."""
     winners = set()
     for order in itertools.permutations(entries):
-        winner = None
-        for c in order:
-            if winner is None or not a_wins(compare(winner, c)):
-                winner = c
-        winners.add(winner.sender)
+        winners.add(best(order).sender)
     return len(winners) == 1
 
 
@@ -281,12 +277,7 @@ async def state_decisions(dut):
             masters[1] = masters[1][-4:]
         if not all(unique_best([m.ds for m in port_masters]) for port_masters in masters if port_masters):
             continue
-        erbest = []
-        for p in range(ports):
-            erbest.append(None)
-            for m in masters[p]:
-                if erbest[p] is None or not a_wins(compare(erbest[p], m.ds)):
-                    erbest[p] = m.ds
+        erbest = [best([m.ds for m in masters[p]]) for p in range(ports)]
         if ports > 1 and erbest[0] and erbest[1] and not unique_best(erbest):
             continue
         decisions, ebest, ebest_port = state_decision(own, erbest)

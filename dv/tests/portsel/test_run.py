@@ -9,7 +9,7 @@ from cocotb.triggers import FallingEdge
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 
-from sqmodel.bmca import Dataset, a_wins, compare, own_dataset, state_decision  # noqa: E402
+from sqmodel.bmca import Dataset, best, own_dataset, state_decision  # noqa: E402
 from test_portsel import (ANNOUNCE_INTERVAL, ANNOUNCE_TIMEOUT, MASTER, OWN_ID, PASSIVE, PRE_MASTER,
                           STATE_NAMES, UNCALIBRATED, Bench, Master, master_ds, unique_best)
 
@@ -17,16 +17,8 @@ from test_portsel import (ANNOUNCE_INTERVAL, ANNOUNCE_TIMEOUT, MASTER, OWN_ID, P
 SPACING = 20
 
 
-def best_of(datasets):
-    winner = None
-    for ds in datasets:
-        if winner is None or not a_wins(compare(winner, ds)):
-            winner = ds
-    return winner
-
-
 def erbest_of(masters):
-    return [best_of([m.ds for m in port_masters]) for port_masters in masters]
+    return [best([m.ds for m in port_masters]) for port_masters in masters]
 
 
 def decidable(masters):
