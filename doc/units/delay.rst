@@ -286,7 +286,7 @@ factors are ready.
 Verification
 ------------
 
-``dv/tests/delay`` runs one and two ports against ``delay_model.py``, which
+``dv/tests/delay`` runs one and two ports against ``sqmodel/delay.py``, which
 applies the rules above with exact integer arithmetic. Offsets,
 events and set requests are compared record by record, and the delay, round
 trip, offset and counters of every port after each record. The bound checker

@@ -258,7 +258,7 @@ Python, so it knows every edge exactly, and it inserts runts by inverting a
 recovered clock for 350 ps around a helper sample.
 
 Both builds predict every tag and glitch flag from the edge times with
-``dmtd_model.py``, which samples the clocks at each helper edge and applies
+``sqmodel/dmtd.py``, which samples the clocks at each helper edge and applies
 the rules above. The only constant taken from the design is the counter
 origin, read from the first ``clk_ref`` tag of a check. Every tag of every
 channel must then match, and no tag may be missing. Edges are kept off the

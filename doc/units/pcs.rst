@@ -414,11 +414,13 @@ supported.
 Verification
 ------------
 
-The testbench is in ``dv/tests/pcs``. Its reference model (``pcs_model.py``)
-holds the 8b/10b table typed in column by column from Clause 36, checked
-against full code groups from the standard's tables and against the
-properties every 8b/10b code has. It also holds a SerDes model with bit-slip
-and its timing rules, and a per-group model of the receive state machine. The
+The testbench is in ``dv/tests/pcs`` and takes its expected values from the
+reference model in ``dv/model/sqmodel``. The 8b/10b table there
+(``code8b10b.py``) is built from the sub-block tables of Clause 36 and checked
+against full code groups typed from the standard's tables and against the
+properties every 8b/10b code has. ``pcs.py`` holds the SerDes model with
+bit-slip and its timing rules, and per-group models of the synchronization
+and receive state machines. The
 transmit test has its own per-group model of the transmit state machine, and
 the wrapper test has two Clause 37 link partners. The first counts its link
 timer in reference cycles and buffers a few words. The second counts it in

@@ -365,7 +365,7 @@ Verification
 ------------
 
 The tests are in ``dv/tests/portsel`` and run with
-``python3 dv/run_tests.py -k portsel_``. The model in ``bmca_model.py`` is
+``python3 dv/run_tests.py -k portsel_``. The model in ``sqmodel/bmca.py`` is
 written from 9.3.3 and 9.3.4 of the standard. Intervals are shortened
 (announce interval 256 cycles, Sync interval 128 cycles, timeout 3).
 

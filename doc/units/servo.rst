@@ -355,7 +355,7 @@ main loop.
      - 16
      - 512
 
-The values were checked with ``dv/tests/servo/loop_sim.py``, a closed-loop
+The values were checked with ``dv/model/sqmodel/loop.py``, a closed-loop
 simulation of the three loops with the bit-exact model. Both oscillators are
 modelled with their own offsets (VCXO +/-2 ppm, helper -/+1.5 ppm) and move
 with every DAC code after the SPI latency. In the test build every helper
@@ -436,8 +436,8 @@ after 10 intervals.
 These are simulation results of the loops alone and not a measurement of the
 block. The block's own lock and re-lock figures with these gains come from
 the top-level tests and are given in the verification (Results). Run
-``python3 dv/tests/servo/loop_sim.py`` for the test build (about
-30 s) and ``python3 dv/tests/servo/loop_sim.py --product --sigma 20
+``python3 dv/model/sqmodel/loop.py`` for the test build (about
+30 s) and ``python3 dv/model/sqmodel/loop.py --product --sigma 20
 --seeds 2`` for the product (several minutes). The script exits with an
 error when a run misses the accuracy, range or re-lock targets.
 
@@ -595,7 +595,7 @@ Verification
 ------------
 
 ``dv/tests/servo`` drives ``sq_servo`` (two ports, N = 2^8) directly and
-checks every loop update against ``servo_model.py``, a bit-exact model of
+checks every loop update against ``sqmodel/servo.py``, a bit-exact model of
 the rules above. A DAC model decodes both SPI outputs every cycle and checks
 the frame rules of the interface, and the codes against the range in force.
 Every model-checked update also compares ``helper_sat``, ``main_sat`` and

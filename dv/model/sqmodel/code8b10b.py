@@ -144,6 +144,9 @@ class Decoder:
         if entry is None:
             if self.rd is not None:
                 self.rd = rd_after(value, self.rd)
+            elif bin(value).count("1") != 5:
+                # a receiver that has just started takes the disparity of an unbalanced group
+                self.rd = POS if bin(value).count("1") > 5 else NEG
             return 0, False, True, False
         if self.rd in entry:
             octet, k, self.rd = entry[self.rd]

@@ -11,77 +11,9 @@ from cocotb.triggers import FallingEdge, RisingEdge
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 
 from sqmodel import code8b10b as m  # noqa: E402
+from sqmodel.pcs import TxModel  # noqa: E402
 
 LATENCY = 4  # SQ_PCS_TX_LATENCY: driven in cycle c, sampled by the SerDes at edge c + 4
-
-
-class TxModel:
-    """Clause 36 transmit process, one code group at a time.
-
-    Ordered sets of more than one group start at even positions (lane 0).
-    The /C/ word is the tx_config value seen when the set starts.
-    """
-
-    def __init__(self):
-        self.enc = m.Encoder(0)
-        self.state = "IDLE"
-        self.c2 = False
-        self.pending = []
-
-    def _idle(self):
-        positive = self.enc.rd == 1
-        return [(m.K28_5, True), (m.D5_6 if positive else m.D16_2, False)]
-
-    def _lane(self, en, er, d, odd):
-        s = self.state
-        if s == "PACKET":
-            if en:
-                return (m.K30_7, True) if er else (d, False)
-            if not er:
-                self.state = "NEED_R"
-                return (m.K29_7, True)
-            self.state = "EXTEND"
-            return (m.K29_7 if d == 0x0F else m.K30_7, True)
-        if s == "EXTEND":
-            if en:
-                return (m.K30_7, True)
-            if er:
-                return (m.K23_7 if d == 0x0F else m.K30_7, True)
-        # end of packet delimiter, with one more /R/ when the first is even
-        self.state = "XMIT" if odd else "NEED_R2"
-        return (m.K23_7, True)
-
-    def word(self, en, er, d, xmit, cfg):
-        groups = []
-        if self.pending:
-            groups = self.pending
-            self.pending = []
-        elif xmit == "CONFIG":
-            groups = [(m.K28_5, True), (m.D2_2 if self.c2 else m.D21_5, False)]
-            self.pending = [(cfg & 0xFF, False), (cfg >> 8, False)]
-            self.c2 = not self.c2
-            self.state = "IDLE"
-        elif xmit == "IDLE" or (self.state == "IDLE" and (any(en) or any(er))):
-            self.state = "IDLE"
-            groups = None
-        elif self.state in ("IDLE", "XMIT"):
-            if en[0]:
-                self.state = "PACKET"
-                second = (m.K30_7, True) if er[0] else self._lane(en[1], er[1], d[1], True)
-                groups = [(m.K27_7, True), second]
-            elif en[1]:
-                self.state = "PACKET"
-                groups = [(m.K30_7, True), (m.K30_7, True)]
-            else:
-                self.state = "XMIT"
-                groups = None
-        else:
-            first = self._lane(en[0], er[0], d[0], False)
-            groups = [first, self._lane(en[1], er[1], d[1], True)]
-        if groups is None:
-            groups = self._idle()
-        codes = [self.enc.code(o, k) for o, k in groups]
-        return codes[0] | (codes[1] << 10), groups
 
 
 def idle_stim(xmit="DATA", cfg=0):
