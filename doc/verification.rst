@@ -7,6 +7,43 @@ end of every link (a PTP master or a PTP slave peer), the fiber, the SerDes and
 the oscillators. Unit tests of the individual blocks are described with each
 unit and are not repeated here.
 
+Reference model
+---------------
+
+The reference model is the Python package ``dv/model/sqmodel``. Each function
+of the block is modelled there once, and the unit tests of the PCS, MAC, delay
+engine, time of day, DDMTD detector, servos, port selection and fault manager
+take their expected values from the same code as the top-level tests. The
+frame engine's unit tests still use a message model of their own.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - content
+   * - ``code8b10b``
+     - Clause 36 code groups, running disparity, code and disparity errors
+   * - ``pcs``
+     - Clause 36 transmit, synchronization and receive state machines, the
+       link partner's transmitter, receiver and Clause 37 negotiation, and the
+       SerDes receiver with bit-slip
+   * - ``eth``, ``mac``
+     - framing, FCS and padding, the MAC's frame images, status and timestamps
+   * - ``timefmt``
+     - split-second timestamps and 64-bit intervals
+   * - ``delay``
+     - the delay engine, per port and with its events and counters
+   * - ``tod``, ``dmtd``, ``servo``
+     - time-of-day counter, DDMTD deglitcher and tags, and the servo loops
+   * - ``bmca``
+     - the IEEE 1588 dataset comparison and state decision
+   * - ``fault``
+     - the event log of the fault manager
+   * - ``ptp``, ``link``
+     - PTP messages and the far ends of the links
+   * - ``loop``
+     - closed-loop simulation of the servos on the oscillators
+
 Testbench
 ---------
 
@@ -652,7 +689,7 @@ pytest.
    * - SerDes
      - comma alignment by bit-slip from six random divider phases and delays, then again after a re-link with another phase, and the RX timestamp rule (edge + 8 ns - 800 ps per slide) equals the true arrival of the Sync SFD exactly both times. The slip count survives a re-link (9 slips, then 7 more for a divider of 16) and a receiver reset returns it to no slip
    * - arithmetic
-     - the 140,000 s range limit, carries and borrows across 10^9, the restoring divider for q against floating point, the delay and offset of 200 random exchanges with asymmetry against the link's true values, every order and range check, the median window and the forward-set vote
+     - the 140,000 s range limit, carries and borrows across 10^9, the restoring divider for q against floating point, the delay and offset of 200 random exchanges with asymmetry against the link's true values, every order and range check with its event code, the median window and the run of forward Syncs
    * - frames
      - every message type through pack and parse, and tshark decoding the model's own frames over L2 and UDP/IPv4
    * - checkers
