@@ -52,6 +52,11 @@ def test_8b10b_running_disparity():
         errors += code_err or disp_err
         dec.rd = enc.rd
     assert errors > 100
+    # after an invalid group the disparity follows its sub-blocks: 111110 is
+    # positive and 0000 negative, although the group holds five ones
+    dec.rd = cg.POS
+    assert dec.code(cg.code_to_int("1111100000"))[2]
+    assert dec.rd == cg.NEG
 
 
 def test_crc_and_ipv4():
