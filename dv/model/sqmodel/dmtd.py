@@ -37,8 +37,8 @@ def helper_period_fs(log2n):
     return period // n
 
 
-def deglitch(samples, thr):
-    """Edge tags of one channel from its samples [(helper_index, value)].
+class Deglitcher:
+    """The tag rule of one channel, one helper sample at a time.
 
     A level is accepted once it holds for limit = max(thr, 2) samples. A
     transition starts at the first sample that leaves the accepted level and
@@ -46,42 +46,62 @@ def deglitch(samples, thr):
     the old level does. The tag is the index of the first high sample of a
     rising transition plus the low samples among its first limit samples.
     Any old-level sample limit or more samples into a transition is a glitch,
-    reported with the next tag. Returns [(emit_index, raw_tag, glitch)], where
-    raw_tag still lacks the counter origin and the modulo.
+    reported with the next tag. A channel starts with no accepted level
+    unless state says otherwise.
     """
-    limit = max(thr, 2)
-    out = []
-    state = "start"
-    run = 0
-    previous = 0
-    first = age = zeros = 0
-    pending = False
-    for k, s in samples:
-        if state == "start":
-            run = 0 if s else run + 1
-            if run >= limit:
-                state = "low"
-        elif state in ("low", "high"):
-            if s != (state == "high"):
-                state = "rise" if s else "fall"
-                first, age, zeros, run = k, 0, 0, 1
+
+    def __init__(self, thr, state="start"):
+        self.limit = max(thr, 2)
+        self.state = state
+        self.run = 0
+        self.previous = 0
+        self.first = self.age = self.zeros = 0
+        self.pending = False
+
+    def push(self, k, s):
+        """Sample s at helper index k. Returns (raw_tag, glitch) when a rising edge settles."""
+        limit = self.limit
+        tag = None
+        if self.state == "start":
+            self.run = 0 if s else self.run + 1
+            if self.run >= limit:
+                self.state = "low"
+        elif self.state in ("low", "high"):
+            if s != (self.state == "high"):
+                self.state = "rise" if s else "fall"
+                self.first, self.age, self.zeros, self.run = k, 0, 0, 1
         else:
-            rising = state == "rise"
-            age += 1
-            run = run + 1 if s == previous else 1
+            rising = self.state == "rise"
+            self.age += 1
+            self.run = self.run + 1 if s == self.previous else 1
             if s != rising:
-                if age < limit:
-                    zeros += 1
+                if self.age < limit:
+                    self.zeros += 1
                 else:
-                    pending = True
-            if run >= limit and s == rising:
+                    self.pending = True
+            if self.run >= limit and s == rising:
                 if rising:
-                    out.append((k, first + zeros, pending))
-                    pending = False
-                state = "high" if rising else "low"
-            elif run >= limit:
-                state = "low" if rising else "high"
-        previous = s
+                    tag = (self.first + self.zeros, self.pending)
+                    self.pending = False
+                self.state = "high" if rising else "low"
+            elif self.run >= limit:
+                self.state = "low" if rising else "high"
+        self.previous = s
+        return tag
+
+
+def deglitch(samples, thr):
+    """Edge tags of one channel from its samples [(helper_index, value)].
+
+    Returns [(emit_index, raw_tag, glitch)], where raw_tag still lacks the
+    counter origin and the modulo.
+    """
+    deglitcher = Deglitcher(thr)
+    out = []
+    for k, s in samples:
+        tag = deglitcher.push(k, s)
+        if tag is not None:
+            out.append((k,) + tag)
     return out
 
 

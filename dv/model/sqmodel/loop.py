@@ -11,6 +11,7 @@ from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
+from sqmodel.dmtd import Deglitcher  # noqa: E402
 from sqmodel.servo import DAC_CENTRE, STAGE_LOCKED, ServoModel, signed  # noqa: E402
 
 REF_PERIOD = 16e-9
@@ -128,28 +129,16 @@ class Channel:
         k = k_star - 12
         while self.sample(k):
             k -= 4
-        # STATE_LOW until the first high sample
-        while not self.sample(k):
-            k += 1
-        edge, run, age, previous = k, 1, 0, True
-        k += 1
+
+        # the detector's tag rule from a low sample on
+        deglitcher = Deglitcher(limit, state="low")
         while True:
-            level = self.sample(k)
-            run = run + 1 if level == previous else 1
-            age = min(age + 1, limit)
-            if not level and age < limit:
-                edge += 1
-            if run >= limit:
-                if level:
-                    break
-                # fell back, start again from the low level
-                while not self.sample(k):
-                    k += 1
-                edge, run, age, level = k, 1, 0, True
-            previous = level
+            tag = deglitcher.push(k, self.sample(k))
+            if tag is not None:
+                break
             k += 1
         self.next_k = k + self.plant.n // 2
-        return edge, k
+        return tag[0], k
 
 
 class Plant:
