@@ -215,6 +215,31 @@ def test_slip_count_kept_until_receiver_reset():
     assert serdes.violations == []
 
 
+def test_serdes_stream_late_boundary():
+    rng = random.Random(8)
+    encoder = cg.Encoder()
+    for offset in (0, 7, 19):
+        serdes = SerdesRx(rng, late_boundary=True)
+        serdes.restart(offset)
+        aligner = Aligner()
+        for cycle in range(1500):
+            while serdes.available() < 80:
+                serdes.push_groups([encoder.code(cg.K28_5, True), encoder.code(cg.D16_2)])
+            if aligner.step(serdes.next_word()):
+                serdes.pulse()
+        # the first word starts offset bits in, so offset slips align it
+        assert aligner.aligned and serdes.slips == offset
+        assert serdes.violations == []
+
+    # pulses 10 cycles apart violate the rule, also across a receiver reset
+    serdes.pulse()
+    serdes.cycle += 5
+    serdes.reset(serdes.cycle)
+    serdes.cycle += 5
+    serdes.pulse()
+    assert serdes.violations == [(serdes.cycle, 10)] and serdes.slips == 1
+
+
 def test_time_difference_and_range():
     a = Timestamp(1_800_000_000, 5, 7)
     assert difference(a, Timestamp(1_800_000_000 - 140_000, 999_999_999, 0))[0]
