@@ -1,4 +1,4 @@
-"""1000BASE-X PCS of the link partner: transmit, aligned receive, Clause 37 and the SerDes."""
+"""1000BASE-X PCS: the link partner, the SerDes and the Clause 36 processes of the block."""
 
 from collections import deque
 
@@ -85,7 +85,7 @@ class PcsTx:
 
 
 class TxModel:
-    """Clause 36 transmit process, one code group at a time.
+    """The block's Clause 36 transmit process, one code group at a time.
 
     Ordered sets of more than one group start at even positions (lane 0).
     The /C/ word is the tx_config value seen when the set starts.
