@@ -2,8 +2,7 @@
 
 from fractions import Fraction
 
-from .eth import MIN_FRAME as MIN_DATA
-from .eth import add_fcs, fcs, fcs_ok
+from .eth import add_fcs, fcs, fcs_ok  # noqa: F401
 from .timefmt import FRAC as SUBNS_PER_NS
 from .timefmt import NS_PER_SEC, Timestamp
 
