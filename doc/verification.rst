@@ -11,10 +11,10 @@ Reference model
 ---------------
 
 The reference model is the Python package ``dv/model/sqmodel``. Each function
-of the block is modelled there once, and the unit tests of the PCS, MAC, delay
-engine, time of day, DDMTD detector, servos, port selection and fault manager
-take their expected values from the same code as the top-level tests. The
-frame engine's unit tests still use a message model of their own.
+of the block is modelled there once, and the unit tests of the PCS, MAC, frame
+engine, delay engine, time of day, DDMTD detector, servos, port selection and
+fault manager take their expected values from the same code as the top-level
+tests.
 
 .. list-table::
    :header-rows: 1
@@ -39,8 +39,8 @@ frame engine's unit tests still use a message model of their own.
      - the IEEE 1588 dataset comparison and state decision
    * - ``fault``
      - the event log of the fault manager
-   * - ``ptp``, ``link``
-     - PTP messages and the far ends of the links
+   * - ``ptp``, ``tshark``, ``link``
+     - PTP messages, their decoding by tshark, and the far ends of the links
    * - ``loop``
      - closed-loop simulation of the servos on the oscillators
 
