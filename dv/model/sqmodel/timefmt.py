@@ -8,9 +8,13 @@ RANGE_SEC = 140_000
 SEC_MASK = (1 << 48) - 1
 
 
+def signed(value, bits):
+    value &= (1 << bits) - 1
+    return value - (1 << bits) if value >> (bits - 1) else value
+
+
 def s64(value):
-    value &= (1 << 64) - 1
-    return value - (1 << 64) if value >> 63 else value
+    return signed(value, 64)
 
 
 def u32(value):
@@ -49,8 +53,11 @@ class Timestamp:
 
 
 def difference(a, b):
-    """a - b as (in_range, interval in 2^-16 ns). Out of range gives interval None."""
-    dsec = a.sec - b.sec
+    """a - b as (in_range, interval in 2^-16 ns). Out of range gives interval None.
+
+    The seconds difference is taken modulo 2^48, as the engine does it.
+    """
+    dsec = signed(a.sec - b.sec, 48)
     if not -RANGE_SEC <= dsec <= RANGE_SEC:
         return False, None
     return True, s64((dsec * NS_PER_SEC + (a.ns - b.ns)) * FRAC + (a.frac - b.frac))
