@@ -644,11 +644,14 @@ Verification
 ------------
 
 The tests live in the ``ptp`` group and run with
-``python3 dv/run_tests.py -k ptp_``. Expected values come from a Python model
-of the 1588 message formats (``ptp_model.py``), which builds and classifies
-frames independently of the RTL, and from tshark, which decodes every frame
-the engine builds from a pcap file. A missing tshark fails the test. The
-bound checkers for the parser, the builder and the engine run in both test builds.
+``python3 dv/run_tests.py -k ptp_``. Expected values come from the block's
+reference model (``dv/model/sqmodel``, modules ``ptp``, ``eth`` and
+``tshark``), which builds, parses and classifies frames of all three
+transports independently of the RTL, and from tshark, which decodes every
+frame the engine builds from a pcap file with IP and UDP checksum validation
+on. A frame that tshark flags fails the test, and a missing tshark fails it
+too. The bound checkers for the parser, the builder and the engine run in
+every test.
 
 .. list-table::
    :header-rows: 1
@@ -692,6 +695,41 @@ bound checkers for the parser, the builder and the engine run in both test build
    * - ``ptp_engine::reset_in_traffic``
      - reset in the middle of a TX frame and with a Sync pending, then a full
        exchange right after reset
+
+   * - ``ptp_rx_ipv6::parser_rules``
+     - every UDP/IPv6 acceptance rule against the model's verdict, with clean
+       and bad MAC status: bad and zero checksum, an extension header, IP
+       version, wrong port for the class, odd UDP length, bytes past the UDP
+       length, with and without the trailer, UDP length below
+       8 + messageLength, payload length below the UDP length, a frame
+       shorter than the payload length, messageLength below the fixed length,
+       and frames of 62 to 65 bytes that end before messageLength. The host
+       decision, the record and ``ip6_error`` are compared
+   * - ``ptp_rx_ipv6::other_transports_never_count``
+     - the same frames on Layer 2, UDP/IPv4 and transport 3 ports never
+       pulse ``ip6_error``
+   * - ``ptp_rx_ipv6::random_line_rate``
+     - 400 random frames, mostly back-to-back, against the model
+   * - ``ptp_engine_ipv6::master_and_slave_frames``
+     - every message the engine sends over UDP/IPv6, byte for byte against the
+       model frame and clean in tshark
+   * - ``ptp_engine_ipv6::sync_with_zero_checksum``
+     - a Sync whose checksum computes to zero leaves with 0xFFFF
+   * - ``ptp_engine_ipv6::back_to_back_spacing``
+     - back-to-back requests leave with one idle cycle on every transport
+   * - ``ptp_engine_ipv6::error_counter``
+     - ``cnt_rx_ip6_err`` counts the counted frames and clears
+   * - ``ptp_engine_ipv6::receive_rules``
+     - an IPv6 slave exchange with an accepted Delay_Resp and Announces (odd
+       UDP length, bytes past the UDP length and past the payload), and
+       rejected frames (IP version 4, short messageLength), each decision and
+       the counter against the model
+   * - ``ptp_engine_snapshot::snapshot_l2``, ``snapshot_ipv4``,
+       ``snapshot_ipv6``
+     - 120 configuration and dataset changes one cycle before, at and one
+       cycle after request acceptance and in the middle of the address words.
+       Every frame equals the model frame built wholly from the old or wholly
+       from the new values
 
 All of these pass. The engine also runs in every top-level test, where the
 master and slave sides are checked against the model master and peer and
