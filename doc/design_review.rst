@@ -300,3 +300,87 @@ named ``group::test`` (the group is the name given to ``dv/run_tests.py
        ``pcs_top::top_ref_reset_idle`` and the bound assertion in
        ``sq_pcs_tx_checker``. Top level: ``top_power::test_por_while_locked``
        and ``top_power::test_por_release_orders`` (no far-end error in reset)
+   * - F-8
+     - A register commit at a PPS tick landed while a Sync was leaving. The
+       builder read the MAC and IPv4 addresses live, so the frame carried the
+       old destination words and half of the new source address, and its IPv4
+       header checksum no longer matched. A failover that changed the UTC
+       offset in the middle of an Announce mixed two datasets the same way
+     - medium
+     - the builder copies every message, configuration and dataset field into
+       a snapshot in the cycle it accepts a request, and the word table and
+       both checksums read only the snapshot, on every transport
+     - ``ptp_engine_snapshot::snapshot_l2``, ``::snapshot_ipv4``,
+       ``::snapshot_ipv6``. Top level:
+       ``top_ipv6_master::test_ipv6_address_commits``,
+       ``top_ipv6_master::test_ipv6_transport_change``,
+       ``top_ipv6_bc::test_ipv6_bc_failover`` (UTC offset change inside an
+       Announce)
+
+UDP/IPv6
+--------
+
+The plan for PTP over UDP/IPv6 was reviewed in the same way, against normal
+operation, limits, mode changes and budgets, before its RTL was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 26 26
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - V6-1
+     - A Follow_Up with messageLength 44 arrives with a UDP and payload length
+       of 42 and a checksum that is correct over those 42 bytes. The payload
+       covers the UDP length and the checksum passes, so
+       preciseOriginTimestamp would be read from bytes outside the checked
+       datagram and a wrong t1 would complete an exchange
+     - high
+     - a frame is accepted only when 8 + messageLength <= UDP length <=
+       payload length <= the bytes after the IPv6 header and messageLength is
+       at least the fixed length of its type. Any other frame goes to the host
+       and is counted in ``CNT_RX_IP6_ERR``
+     - ``ptp_rx_ipv6::parser_rules`` (UDP length below 8 + messageLength,
+       payload length below the UDP length, frame shorter than the payload,
+       short messageLength), ``ptp_engine_ipv6::receive_rules``,
+       ``ptp_engine_ipv6::error_counter``
+   * - V6-2
+     - Consecutive two-step Syncs differ only in sequenceId, so once in 65,535
+       Syncs the ones' complement sum is 0xFFFF and the checksum computes to
+       0x0000, which an IPv6 receiver must reject. The peer would log a
+       sequence gap
+     - medium
+     - a computed zero is sent as 0xFFFF, in the RTL and in the model
+     - ``ptp_engine_ipv6::sync_with_zero_checksum``. Top level:
+       ``top_ipv6_master::test_ipv6_master`` (a source address chosen so that
+       the third Sync computes to zero, decoded by tshark and accepted by the
+       model slave)
+   * - V6-3
+     - The checksum is frame word 30. An accumulator at one word a cycle needs
+       53 cycles for an Announce and 44 for a Sync, so the builder would pause
+       between words or hold word 0 for 10 to 23 cycles, and a pause inside a
+       frame underruns MAC TX
+     - medium
+     - a pipelined adder tree over the snapshot registers the checksum six
+       cycles after acceptance. No pause between the first and last word, and
+       one idle cycle between back-to-back frames as on the other transports
+     - ``sq_ptp_tx_checker`` (``a_no_gap_in_frame``),
+       ``ptp_engine_ipv6::back_to_back_spacing``. Top level:
+       ``top_ipv6_master::test_ipv6_master`` (Sync and Announce due in the
+       same cycle)
+   * - V6-4
+     - A register commit at a PPS tick lands while a Sync leaves, and words 11
+       to 18 carry half the old and half the new source address while the
+       checksum covers the old one. A failover that changes the UTC offset
+       does the same to an Announce
+     - medium
+     - the snapshot of F-8, for every transport
+     - as F-8
+   * - V6-5
+     - The plan cited the wrong annex of IEEE 1588-2019 for UDP/IPv6
+     - low
+     - the annex on transport of PTP over UDP over IPv6 is cited by its title
+     - none needed

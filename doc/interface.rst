@@ -287,7 +287,8 @@ the host RX stream.
      - UDP over IPv4 (Annex C), UDP checksum 0
      - 224.0.1.129, MAC 01-00-5E-00-01-81
    * - 2
-     - UDP over IPv6 (Annex D)
+     - UDP over IPv6 (IEEE 1588-2019, the annex on transport of PTP over UDP
+       over IPv6)
      - FF0X::181 with X from ``IP6_SCOPE``, MAC 33-33-00-00-01-81
    * - 3
      - reserved. The field reads back 3 and the port works as with 0
