@@ -203,9 +203,6 @@ A slave port sends completed half-exchanges as one record:
        A master puts the sub-nanosecond part of t1 into the Follow_Up
        correctionField and subtracts the sub-nanosecond part of t4 from the
        Delay_Resp correctionField, so the latter can be negative
-   * - ``xr_seq_id``
-     - 16
-     - sequenceId
 
 A Sync pair is only sent when the Sync's RX timestamp was bound
 (``ts_valid``). A delay pair is only sent when the Delay_Req's completion
