@@ -548,10 +548,10 @@ Results
      - 70 s
    * - ``sq_mac_rx_ts``, ``DMTD_LOG2N`` 4
      - ``bmc``
-     - abc bmc3
+     - abc bmc3 after scorr and dc2
      - 40
      - pass
-     - 3.2 min
+     - 44 s CPU
    * - ``sq_mac_rx_ts``
      - ``late``
      - abc bmc3 after scorr and dc2
@@ -566,10 +566,10 @@ Results
      - 24 s
    * - ``sq_mac_rx_ts``
      - ``edges``
-     - abc bmc3
+     - abc bmc3 after scorr and dc2
      - 64 half cycles
      - pass
-     - 3.8 min
+     - 56 s CPU
    * - ``sq_mac_rx_ts``
      - ``edges_cover``
      - smtbmc yices
@@ -588,18 +588,21 @@ bounded. The RX times were measured one task at a time, with at most one
 other solver or simulation running. The RX tasks have a timeout of 2,400 s
 to leave room on a loaded machine.
 
-The ``late`` task simplifies the model before the bounded check. ABC's
+The three bounded tasks simplify the model before the check. ABC's
 ``scorr`` merges registers and gates that are equal in every reachable state,
 which it proves by induction from the initial state, and ``dc2`` rewrites
 the logic that is left. The simplified model therefore fails at exactly the
-steps where the full one fails, so the task shows what it showed before, to
-the same depth and with the same properties and rules. It has 263 registers
-and about 1,400 gates where the full model has 551 and 13,000, and bmc3 needs
-622 variables per step instead of 5,718. The task then took 290 s of CPU
-time to depth 40 (9 minutes wall clock at a load of about 20 on the shared
-8-core machine). Plain bmc3 on the full model had used 647 s of CPU time and
-was still at depth 36 when we stopped it after 27 minutes at a similar load.
-The earlier runs of plain bmc3 took 564 s to 1,442 s wall clock. A failing
+steps where the full one fails, so each task shows what it showed before, to
+the same depth and with the same properties and rules. For ``late`` it has
+263 registers and about 1,400 gates where the full model has 551 and 13,000,
+and bmc3 needs 622 variables per step instead of 5,718. ``late`` then took
+290 s of CPU time to depth 40 (9 minutes wall clock at a load of about 20 on
+the shared 8-core machine). Plain bmc3 on the full model had used 647 s of
+CPU time and was still at depth 36 when we stopped it after 27 minutes at a
+similar load. The earlier runs of plain bmc3 took 564 s to 1,442 s wall
+clock. In a ``make formal`` with one job at the same load, plain bmc3 took
+274 s wall clock for ``bmc`` and 514 s for ``edges``, which need 44 s and
+56 s of CPU time after the simplification. A failing
 run still ends with a trace of the full model, because the simplification
 keeps the inputs. With the lookup fault of
 the table below, the task fails at step 35 with the epoch assertion and its

@@ -35,13 +35,22 @@ Failing or incomplete checks
        ``make mutants`` fails on any other row that is not killed or could
        not run
    * - CI time
-     - ``.ci/run`` (``make lint test coverage elab formal mutants``) took
-       2,019 s (34 min) on a clean clone of an 8-core machine with an empty
-       HOME, while layout runs used six of the cores, and 2,401 s (40 min)
-       on the final revision with three layout runs and a synthesis beside
-       it. Both are over the half-hour aim. The boundary clock tests (up to 14 minutes each under
-       that load), the RX binding proof ``late`` (564 s) and the mutant rows
-       set most of it
+     - no whole ``.ci/run`` has been timed since the tests share their
+       builds, so the half-hour aim and a CPU budget of 150 minutes are not
+       shown yet. The parts were measured as CPU time (user plus system) on
+       revision 3315044, on the shared 8-core machine at a load of 17 to 30
+       (five layout runs and other builds beside them). ``top_bc_utc`` with
+       its own build, as every top-level entry had before, took 816 s. The
+       five boundary clock groups now take 1,364 s together on one build of
+       602 s. The one-port build takes 236 s and serves all six one-port
+       entries, whose runs took 29 s to 178 s each. ``top_oc_master`` and
+       ``top_power`` failed there, because the register map of that revision
+       has ``PORT_CTRL.TRANSPORT`` at bits 6:5 and the IPv6 registers, which
+       the RTL does not have yet, so their figures are short.
+       The proof ``late`` took 290 s to depth 40, where plain bmc3 had used
+       more than 647 s and was stopped at depth 36. ``make formal`` with one
+       job ran ``edges`` for 514 s and ``bmc`` for 274 s of wall clock.
+       ``make test`` and ``make mutants`` as a whole were not run
    * - stale-delay re-link test
      - the case of ``top_oc_relink::test_oc_relink_stale_delay`` (a Sync
        reaches the port in UNCALIBRATED or SLAVE before the first new delay

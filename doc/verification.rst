@@ -841,8 +841,42 @@ Verilator's ``-Os``. The construction code keeps Verilator's unoptimized
 default, because its symbol table for the cocotb access is a single file of
 about 2 MB that takes most of a build. The X settings (``--x-assign unique``
 and ``--x-initial unique``) are unchanged, because the power-up tests depend
-on random start values. ``SQ_SIM_OPT=0`` gives Verilator's
-own settings, for comparison.
+on random start values. ``SQ_SIM_OPT=0`` gives Verilator's own settings,
+for comparison.
+
+The figures below are CPU time (user plus system), which depends much less
+on the load than wall clock. They were measured on the shared 8-core machine
+at a load of 17 to 30, with ``python3 dv/run_tests.py -j 1`` and coverage on,
+as in CI. "Before" is the tree without shared builds, where every entry made
+its own build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - CPU time
+   * - ``top_bc_utc`` with its own build, before
+     - 816 s
+   * - two-port build, Verilator defaults (``SQ_SIM_OPT=0``)
+     - 597 s
+   * - two-port build, optimized
+     - 602 s
+   * - ``top_bc_utc`` on the build, Verilator defaults
+     - 97 s
+   * - ``top_bc_utc`` on the build, optimized
+     - 90 s
+   * - the five boundary clock groups on one optimized build, build included
+     - 1,364 s (runs of 90 s to 214 s)
+   * - one-port build, optimized
+     - 236 s
+
+The optimized code runs ``top_bc_utc`` about 8 % faster for the same build
+time. The gain is small, which points to the Python model and cocotb as the
+larger part of a top-level run. Sharing saves far more, because a two-port
+build costs as much CPU time as three boundary clock runs. The run before
+shared builds was made at the highest load of the series (about 30), which
+costs CPU time too, so its 816 s are best compared with the 694 s of the same
+settings on the shared build.
 
 Coverage
 --------

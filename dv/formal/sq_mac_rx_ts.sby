@@ -20,9 +20,9 @@ edges_cover: depth 48
 half: multiclock on
 
 [engines]
-bmc: abc bmc3
+bmc: abc scorr; dc2; bmc3
 late: abc scorr; dc2; bmc3
-edges: abc bmc3
+edges: abc scorr; dc2; bmc3
 cover: smtbmc yices
 edges_cover: smtbmc yices
 
