@@ -30,11 +30,12 @@ the run. Each task keeps its timeout from its ``.sby`` file (600 s to
 it anyway.
 Logs and work directories go to ``build/formal``.
 
-``make formal`` took 778 s wall clock for all 22 tasks with 4 jobs
-(``FORMAL_JOBS=4``) on a loaded 8-core machine. The MAC RX task ``late``
-alone took 773 s and sets the total. The 15 tasks of the common library and
-the event log finish in about 3 minutes, a time set by the async FIFO
-cover.
+With one job (``FORMAL_JOBS=1``) on the shared 8-core machine at a load of
+about 20, all 22 tasks passed in 1,425 s wall clock and 1,353 s of CPU time.
+That run still had plain bmc3 in ``bmc`` (274 s) and ``edges`` (514 s), and
+the simplified ``late`` took 230 s. The 15 tasks of the common library and
+the event log took 233 s together, most of it the async FIFO cover (98 s)
+and the power-up proof of the handshake (78 s).
 
 Method
 ------
