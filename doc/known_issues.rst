@@ -49,8 +49,11 @@ Failing or incomplete checks
        the RTL does not have yet, so their figures are short.
        The proof ``late`` took 290 s to depth 40, where plain bmc3 had used
        more than 647 s and was stopped at depth 36. ``make formal`` with one
-       job ran ``edges`` for 514 s and ``bmc`` for 274 s of wall clock.
-       ``make test`` and ``make mutants`` as a whole were not run
+       job took 1,353 s with plain bmc3 still in ``bmc`` (274 s wall clock)
+       and ``edges`` (514 s), which need 44 s and 56 s after the same
+       simplification. The mutant rows M01 and M04 took 86 s and 179 s,
+       against 142 s and 326 s before, at loads that differed. ``make test``
+       and ``make mutants`` as a whole were not run
    * - stale-delay re-link test
      - the case of ``top_oc_relink::test_oc_relink_stale_delay`` (a Sync
        reaches the port in UNCALIBRATED or SLAVE before the first new delay

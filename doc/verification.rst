@@ -835,14 +835,18 @@ plus that of its longest test. A build or test that has no record yet counts
 two top-level builds start first. Every line of the run reports wall clock
 and CPU seconds, and the closing line the CPU minutes of the whole run.
 
-The models are compiled with Verilator ``-O3`` and the generated model code
+The top-level builds are compiled with Verilator ``-O3`` and their model code
 and run-time library at ``-O2`` (``OPT_FAST`` and ``OPT_GLOBAL``) instead of
-Verilator's ``-Os``. The construction code keeps Verilator's unoptimized
+Verilator's ``-Os``. The top-level runners ask for it with ``-O3`` in their
+build arguments. The construction code keeps Verilator's unoptimized
 default, because its symbol table for the cocotb access is a single file of
-about 2 MB that takes most of a build. The X settings (``--x-assign unique``
+about 2 MB that takes most of a build. The unit tests keep Verilator's
+defaults, because their runs last seconds and the options only make their
+builds longer (``portsel_compare`` took 28 s and 37 s of CPU time to build
+optimized, 21 s and 27 s without). The X settings (``--x-assign unique``
 and ``--x-initial unique``) are unchanged, because the power-up tests depend
-on random start values. ``SQ_SIM_OPT=0`` gives Verilator's own settings,
-for comparison.
+on random start values. ``SQ_SIM_OPT=0`` turns the optimization off, for
+comparison.
 
 The figures below are CPU time (user plus system), which depends much less
 on the load than wall clock. They were measured on the shared 8-core machine
@@ -869,6 +873,14 @@ its own build.
      - 1,364 s (runs of 90 s to 214 s)
    * - one-port build, optimized
      - 236 s
+   * - mutant row M01 (``pcs``, five tests), before
+     - 142 s
+   * - mutant row M01, shared builds
+     - 86 s
+   * - mutant row M04 (``portsel`` and ``fault``, ten tests), before
+     - 326 s
+   * - mutant row M04, shared builds
+     - 179 s
 
 The optimized code runs ``top_bc_utc`` about 8 % faster for the same build
 time. The gain is small, which points to the Python model and cocotb as the
@@ -876,7 +888,9 @@ larger part of a top-level run. Sharing saves far more, because a two-port
 build costs as much CPU time as three boundary clock runs. The run before
 shared builds was made at the highest load of the series (about 30), which
 costs CPU time too, so its 816 s are best compared with the 694 s of the same
-settings on the shared build.
+settings on the shared build. The mutant rows share two of their ten builds
+(M04) or one of five (M01), which does not explain all of their gain, so part
+of it is the load, which differed between the runs.
 
 Coverage
 --------
