@@ -38,9 +38,10 @@ Failing or incomplete checks
      - no whole ``.ci/run`` has been timed since the tests share their
        builds, so the half-hour aim and a CPU budget of 150 minutes are not
        shown yet. The parts were measured as CPU time (user plus system) on
-       revision 3315044, on the shared 8-core machine at a load of 17 to 30
-       (five layout runs and other builds beside them). ``top_bc_utc`` with
-       its own build, as every top-level entry had before, took 816 s. The
+       revision 3315044 (the mutant rows on 2859460, the runs before on
+       24baed0), on the shared 8-core machine at a load of 17 to 30 (five
+       layout runs and other builds beside them). ``top_bc_utc`` with its
+       own build, as every top-level entry had before, took 816 s. The
        five boundary clock groups now take 1,364 s together on one build of
        602 s. The one-port build takes 236 s and serves all six one-port
        entries, whose runs took 29 s to 178 s each. ``top_oc_master`` and
