@@ -837,8 +837,9 @@ and CPU seconds, and the closing line the CPU minutes of the whole run.
 
 The top-level builds are compiled with Verilator ``-O3`` and their model code
 and run-time library at ``-O2`` (``OPT_FAST`` and ``OPT_GLOBAL``) instead of
-Verilator's ``-Os``. The top-level runners ask for it with ``-O3`` in their
-build arguments. The construction code keeps Verilator's unoptimized
+Verilator's ``-Os``. ``dv/sim.py`` chooses this by the toplevel
+(``sq_tb_top``), so a new top-level runner needs nothing for it. The
+construction code keeps Verilator's unoptimized
 default, because its symbol table for the cocotb access is a single file of
 about 2 MB that takes most of a build. The unit tests keep Verilator's
 defaults, because their runs last seconds and the options only make their

@@ -32,13 +32,14 @@ VERILATOR_ARGS = [
 COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
 COVER_LIST = "rtl/sva/cover.f"
 
-# A build that asks for Verilator -O3 also gets its model and run-time library
-# at -O2 instead of Verilator's -Os. That pays only for long runs, so the
-# top-level runners ask for it and the unit tests, which are mostly build time,
-# do not. The options go in as make variables, because -CFLAGS would also reach
-# the run-once construction code, whose symbol table alone is megabytes and
-# compiles unoptimized in a fraction of the time. SQ_SIM_OPT=0 drops both.
-OPT_FLAG = "-O3"
+# The top-level harness gets Verilator -O3 and its model and run-time library at
+# -O2 instead of Verilator's -Os, because its runs last minutes. Unit tests are
+# mostly build time and keep the defaults. The C++ options go in as make
+# variables, because -CFLAGS would also reach the run-once construction code,
+# whose symbol table alone is megabytes and compiles unoptimized in a fraction
+# of the time. SQ_SIM_OPT=0 turns this off.
+OPTIMIZED_TOPLEVELS = {"sq_tb_top"}
+OPT_ARGS = ["-O3"]
 OPT_MAKE = ["OPT_FAST=-O2", "OPT_GLOBAL=-O2"]
 
 # Simulations of one toplevel, source set, parameter set and build arguments
@@ -75,22 +76,18 @@ def read_filelist(path):
     return sources, params, incdirs
 
 
-def build_args(extra_args):
-    """The entry's build arguments, and whether the build is optimized."""
-    args = [str(a) for a in extra_args]
-    if os.environ.get("SQ_SIM_OPT", "1") == "0":
-        return [a for a in args if a != OPT_FLAG], False
-    return args, OPT_FLAG in args
+def optimized(toplevel):
+    return toplevel in OPTIMIZED_TOPLEVELS and os.environ.get("SQ_SIM_OPT", "1") != "0"
 
 
 def build_spec(toplevel, sources=(), parameters=None, filelists=(), extra_args=(),
                timescale=("1ns", "1fs"), **_run_only):
     """Everything a build depends on, and the folder of that build."""
-    args, optimized = build_args(extra_args)
     spec = dict(toplevel=toplevel, sources=[str(s) for s in sources],
                 parameters={k: str(v) for k, v in (parameters or {}).items()},
-                filelists=[str(f) for f in filelists], extra_args=args,
-                timescale=list(timescale), coverage=coverage_enabled(), optimized=optimized)
+                filelists=[str(f) for f in filelists], extra_args=[str(a) for a in extra_args],
+                timescale=list(timescale), coverage=coverage_enabled(),
+                optimized=optimized(toplevel))
     digest = hashlib.sha1(json.dumps(spec, sort_keys=True).encode()).hexdigest()[:12]
     return spec, SHARED / f"{toplevel}_{digest}"
 
@@ -115,6 +112,8 @@ def build(toplevel, sources=(), parameters=None, filelists=(), extra_args=(),
             seen.add(s)
             ordered.append(s)
     args = VERILATOR_ARGS + (COVERAGE_ARGS if spec["coverage"] else []) + spec["extra_args"]
+    if spec["optimized"]:
+        args += OPT_ARGS
     jobs = os.environ.get("SQ_BUILD_JOBS")
     if jobs:
         cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = int(jobs)

@@ -6,8 +6,6 @@ ROOT = Path(__file__).resolve().parents[3]
 TB = ["dv/tb/sq_tb_spi_dac.sv", "dv/tb/sq_tb_plant.sv", "dv/tb/sq_tb_serdes.sv",
       "dv/tb/sq_tb_loop.sv", "dv/tb/sq_tb_top.sv"]
 ARGS = ["--timing", "-Wno-ZERODLY", "-Wno-BLKSEQ"]
-# the long runs pay for an optimized model (dv/sim.py)
-OPTIMIZE = ["-O3"]
 
 
 def checker_lists(build_list):
@@ -33,7 +31,7 @@ def checker_lists(build_list):
 def entry(name, testcase, num_ports=1, module="test_top"):
     build_list = "rtl/sq_ptp_test.f"
     return dict(name=name, toplevel="sq_tb_top", sources=TB, test_module=module,
-                filelists=[build_list] + checker_lists(build_list), extra_args=ARGS + OPTIMIZE,
+                filelists=[build_list] + checker_lists(build_list), extra_args=ARGS,
                 parameters={"NUM_PORTS": num_ports}, testcase=testcase, seed=20261,
                 extra_env={"SQ_BUILD_DIR": str(ROOT / "build" / name),
                            "SQ_BUILD_LIST": build_list})

@@ -14,7 +14,7 @@ _spec.loader.exec_module(_top)
 
 def entry(name, testcase):
     return dict(name=name, toplevel="sq_tb_top", sources=_top.TB, test_module="test_bc",
-                filelists=[BUILD_LIST] + _top.checker_lists(BUILD_LIST), extra_args=_top.ARGS + _top.OPTIMIZE,
+                filelists=[BUILD_LIST] + _top.checker_lists(BUILD_LIST), extra_args=_top.ARGS,
                 parameters={"NUM_PORTS": 2}, testcase=testcase, seed=20261,
                 extra_env={"SQ_BUILD_DIR": str(ROOT / "build" / name),
                            "SQ_BUILD_LIST": BUILD_LIST})

@@ -5,7 +5,7 @@ from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "top"))
 
-from runner import ROOT, TB, ARGS, OPTIMIZE, checker_lists  # noqa: E402
+from runner import ROOT, TB, ARGS, checker_lists  # noqa: E402
 
 BUILD_LIST = "rtl/sq_ptp_test.f"
 HERE = Path(__file__).resolve().parent
@@ -21,7 +21,7 @@ def run(label, testcase, seed):
 
 TESTS = [
     dict(name="top_power", toplevel="sq_tb_top", sources=TB, test_module="test_power",
-         filelists=[BUILD_LIST] + checker_lists(BUILD_LIST), extra_args=ARGS + OPTIMIZE,
+         filelists=[BUILD_LIST] + checker_lists(BUILD_LIST), extra_args=ARGS,
          parameters={"NUM_PORTS": 1}, test_dir=str(HERE),
          extra_env={"SQ_BUILD_DIR": str(ROOT / "build" / "top_power"),
                     "SQ_BUILD_LIST": BUILD_LIST},
