@@ -43,7 +43,7 @@ Failing or incomplete checks
        layout runs and other builds beside them). ``top_bc_utc`` with its
        own build, as every top-level entry had before, took 816 s. The
        five boundary clock groups now take 1,364 s together on one build of
-       602 s. The one-port build takes 236 s and serves all six one-port
+       602 s. The one-port build takes 236 s and served the six one-port
        entries, whose runs took 29 s to 178 s each. ``top_oc_master`` and
        ``top_power`` failed there, because the register map of that revision
        has ``PORT_CTRL.TRANSPORT`` at bits 6:5 and the IPv6 registers, which

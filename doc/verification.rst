@@ -856,8 +856,8 @@ Builds and run order
 ``dv/run_tests.py`` builds each Verilator model once and runs every test that
 needs it on that build. Two entries of the runners share a build when their
 toplevel, sources, file lists, parameters, build arguments and time scale are
-the same, so the eleven top-level entries need two builds (one port and two
-ports) and the 49 entries of the suite 36. A build goes to
+the same, so the sixteen top-level entries need two builds (one port and two
+ports) and the 57 entries of the suite 36. A build goes to
 ``build/sim/<toplevel>_<hash>`` and is made, with its own ``build.log``,
 before the first test that uses it starts. Each test keeps its results,
 ``coverage.dat``, ``results.json`` and ``run.log`` in ``build/<test>``, and
