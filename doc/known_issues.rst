@@ -45,9 +45,9 @@ Failing or incomplete checks
        five boundary clock groups now take 1,364 s together on one build of
        602 s. The one-port build takes 236 s and served the six one-port
        entries, whose runs took 29 s to 178 s each. ``top_oc_master`` and
-       ``top_power`` failed there, because the register map of that revision
-       has ``PORT_CTRL.TRANSPORT`` at bits 6:5 and the IPv6 registers, which
-       the RTL does not have yet, so their figures are short.
+       ``top_power`` failed on that revision, whose register map was ahead
+       of its RTL, and passed on 6ec4c06 with the IPv6 RTL in 86 s and 164 s
+       on a one-port build that now takes 358 s.
        The proof ``late`` took 290 s to depth 40, where plain bmc3 had used
        more than 647 s and was stopped at depth 36. ``make formal`` with one
        job took 1,353 s with plain bmc3 still in ``bmc`` (274 s wall clock)
