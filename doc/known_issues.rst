@@ -35,13 +35,26 @@ Failing or incomplete checks
        ``make mutants`` fails on any other row that is not killed or could
        not run
    * - CI time
-     - ``.ci/run`` (``make lint test coverage elab formal mutants``) took
-       2,019 s (34 min) on a clean clone of an 8-core machine with an empty
-       HOME, while layout runs used six of the cores, and 2,401 s (40 min)
-       on the final revision with three layout runs and a synthesis beside
-       it. Both are over the half-hour aim. The boundary clock tests (up to 14 minutes each under
-       that load), the RX binding proof ``late`` (564 s) and the mutant rows
-       set most of it
+     - no whole ``.ci/run`` has been timed since the tests share their
+       builds, so the half-hour aim and a CPU budget of 150 minutes are not
+       shown yet. The parts were measured as CPU time (user plus system) on
+       revision 3315044 (the mutant rows on 2859460, the runs before on
+       24baed0), on the shared 8-core machine at a load of 17 to 30 (five
+       layout runs and other builds beside them). ``top_bc_utc`` with its
+       own build, as every top-level entry had before, took 816 s. The
+       five boundary clock groups now take 1,364 s together on one build of
+       602 s. The one-port build takes 236 s and served the six one-port
+       entries, whose runs took 29 s to 178 s each. ``top_oc_master`` and
+       ``top_power`` failed on that revision, whose register map was ahead
+       of its RTL, and passed on 6ec4c06 with the IPv6 RTL in 86 s and 164 s
+       on a one-port build that now takes 358 s.
+       The proof ``late`` took 290 s to depth 40, where plain bmc3 had used
+       more than 647 s and was stopped at depth 36. ``make formal`` with one
+       job took 1,353 s with plain bmc3 still in ``bmc`` (274 s wall clock)
+       and ``edges`` (514 s), which need 44 s and 56 s after the same
+       simplification. The mutant rows M01 and M04 took 86 s and 179 s,
+       against 142 s and 326 s before, at loads that differed. ``make test``
+       and ``make mutants`` as a whole were not run
    * - stale-delay re-link test
      - the case of ``top_oc_relink::test_oc_relink_stale_delay`` (a Sync
        reaches the port in UNCALIBRATED or SLAVE before the first new delay

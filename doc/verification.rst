@@ -856,8 +856,8 @@ Builds and run order
 ``dv/run_tests.py`` builds each Verilator model once and runs every test that
 needs it on that build. Two entries of the runners share a build when their
 toplevel, sources, file lists, parameters, build arguments and time scale are
-the same, so the eleven top-level entries need two builds (one port and two
-ports) and the 49 entries of the suite 36. A build goes to
+the same, so the sixteen top-level entries need two builds (one port and two
+ports) and the 57 entries of the suite 36. A build goes to
 ``build/sim/<toplevel>_<hash>`` and is made, with its own ``build.log``,
 before the first test that uses it starts. Each test keeps its results,
 ``coverage.dat``, ``results.json`` and ``run.log`` in ``build/<test>``, and
@@ -872,14 +872,63 @@ plus that of its longest test. A build or test that has no record yet counts
 two top-level builds start first. Every line of the run reports wall clock
 and CPU seconds, and the closing line the CPU minutes of the whole run.
 
-The models are compiled with Verilator ``-O3`` and the generated model code
+The top-level builds are compiled with Verilator ``-O3`` and their model code
 and run-time library at ``-O2`` (``OPT_FAST`` and ``OPT_GLOBAL``) instead of
-Verilator's ``-Os``. The construction code keeps Verilator's unoptimized
+Verilator's ``-Os``. ``dv/sim.py`` chooses this by the toplevel
+(``sq_tb_top``), so a new top-level runner needs nothing for it. The
+construction code keeps Verilator's unoptimized
 default, because its symbol table for the cocotb access is a single file of
-about 2 MB that takes most of a build. The X settings (``--x-assign unique``
+about 2 MB that takes most of a build. The unit tests keep Verilator's
+defaults, because their runs last seconds and the options only make their
+builds longer (``portsel_compare`` took 28 s and 37 s of CPU time to build
+optimized, 21 s and 27 s without). The X settings (``--x-assign unique``
 and ``--x-initial unique``) are unchanged, because the power-up tests depend
-on random start values. ``SQ_SIM_OPT=0`` gives Verilator's
-own settings, for comparison.
+on random start values. ``SQ_SIM_OPT=0`` turns the optimization off, for
+comparison.
+
+The figures below are CPU time (user plus system), which depends much less
+on the load than wall clock. They were measured on the shared 8-core machine
+at a load of 17 to 30, with ``python3 dv/run_tests.py -j 1`` and coverage on,
+as in CI. "Before" is the tree without shared builds, where every entry made
+its own build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - CPU time
+   * - ``top_bc_utc`` with its own build, before
+     - 816 s
+   * - two-port build, Verilator defaults (``SQ_SIM_OPT=0``)
+     - 597 s
+   * - two-port build, optimized
+     - 602 s
+   * - ``top_bc_utc`` on the build, Verilator defaults
+     - 97 s
+   * - ``top_bc_utc`` on the build, optimized
+     - 90 s
+   * - the five boundary clock groups on one optimized build, build included
+     - 1,364 s (runs of 90 s to 214 s)
+   * - one-port build, optimized
+     - 236 s
+   * - mutant row M01 (``pcs``, five tests), before
+     - 142 s
+   * - mutant row M01, shared builds
+     - 86 s
+   * - mutant row M04 (``portsel`` and ``fault``, ten tests), before
+     - 326 s
+   * - mutant row M04, shared builds
+     - 179 s
+
+The optimized code runs ``top_bc_utc`` about 8 % faster for the same build
+time. The gain is small, which points to the Python model and cocotb as the
+larger part of a top-level run. Sharing saves far more, because a two-port
+build costs as much CPU time as three boundary clock runs. The run before
+shared builds was made at the highest load of the series (about 30), which
+costs CPU time too, so its 816 s are best compared with the 694 s of the same
+settings on the shared build. The mutant rows share two of their ten builds
+(M04) or one of five (M01), which does not explain all of their gain, so part
+of it is the load, which differed between the runs.
 
 Coverage
 --------

@@ -32,10 +32,13 @@ VERILATOR_ARGS = [
 COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
 COVER_LIST = "rtl/sva/cover.f"
 
-# Model and run-time library at -O2 instead of Verilator's -Os. They go in as make
+# The top-level harness gets Verilator -O3 and its model and run-time library at
+# -O2 instead of Verilator's -Os, because its runs last minutes. Unit tests are
+# mostly build time and keep the defaults. The C++ options go in as make
 # variables, because -CFLAGS would also reach the run-once construction code,
 # whose symbol table alone is megabytes and compiles unoptimized in a fraction
-# of the time. SQ_SIM_OPT=0 gives Verilator's defaults.
+# of the time. SQ_SIM_OPT=0 turns this off.
+OPTIMIZED_TOPLEVELS = {"sq_tb_top"}
 OPT_ARGS = ["-O3"]
 OPT_MAKE = ["OPT_FAST=-O2", "OPT_GLOBAL=-O2"]
 
@@ -73,8 +76,8 @@ def read_filelist(path):
     return sources, params, incdirs
 
 
-def optimized():
-    return os.environ.get("SQ_SIM_OPT", "1") != "0"
+def optimized(toplevel):
+    return toplevel in OPTIMIZED_TOPLEVELS and os.environ.get("SQ_SIM_OPT", "1") != "0"
 
 
 def build_spec(toplevel, sources=(), parameters=None, filelists=(), extra_args=(),
@@ -83,7 +86,8 @@ def build_spec(toplevel, sources=(), parameters=None, filelists=(), extra_args=(
     spec = dict(toplevel=toplevel, sources=[str(s) for s in sources],
                 parameters={k: str(v) for k, v in (parameters or {}).items()},
                 filelists=[str(f) for f in filelists], extra_args=[str(a) for a in extra_args],
-                timescale=list(timescale), coverage=coverage_enabled(), optimized=optimized())
+                timescale=list(timescale), coverage=coverage_enabled(),
+                optimized=optimized(toplevel))
     digest = hashlib.sha1(json.dumps(spec, sort_keys=True).encode()).hexdigest()[:12]
     return spec, SHARED / f"{toplevel}_{digest}"
 
@@ -107,7 +111,7 @@ def build(toplevel, sources=(), parameters=None, filelists=(), extra_args=(),
         if s not in seen:
             seen.add(s)
             ordered.append(s)
-    args = VERILATOR_ARGS + (COVERAGE_ARGS if spec["coverage"] else []) + list(extra_args)
+    args = VERILATOR_ARGS + (COVERAGE_ARGS if spec["coverage"] else []) + spec["extra_args"]
     if spec["optimized"]:
         args += OPT_ARGS
     jobs = os.environ.get("SQ_BUILD_JOBS")
