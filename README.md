@@ -1,4 +1,4 @@
-# Shangqiu-PTP, release 1.0
+# Shangqiu-PTP
 
 Shangqiu-PTP is a time-transfer and servo subsystem for one or two 1000BASE-X
 ports, written in Verilog-2005. It runs the IEEE 1588-2019 protocol in
@@ -7,7 +7,8 @@ difference (DDMTD) detector, and steers a VCXO through SPI DACs so that the
 reference clock, the time of day and the PPS output follow the link master.
 The ordinary clock (one port) and the boundary clock (two ports) are built
 from one source. The `ID` register reads 0x53510100, which is block
-identifier 0x5351 and release 1.0.
+identifier 0x5351 and release 1.0. Since that release the frame engine has
+gained PTP over UDP/IPv6, the first item of the later work.
 
 The hierarchy, with the instance name, the module and the top-level ports
 of each unit:
@@ -95,7 +96,13 @@ Each item is done by the RTL and checked by a test of `make test`.
   DDMTD phase and the bit-slide for sub-cycle precision and are bound to
   their frames by an SFD event number.
 - PTP frame engine per port: Sync, Follow_Up, Delay_Req, Delay_Resp and
-  Announce over Ethernet and UDP/IPv4, two-step, master and slave sides.
+  Announce over Ethernet, UDP/IPv4 and UDP/IPv6, two-step, master and slave
+  sides. Over IPv6 every frame carries a UDP checksum, received frames are
+  checked against the checksum and the length rules of the interface
+  specification, and failures are counted. Every frame is built from one
+  snapshot of its message, configuration and dataset fields, so a register
+  commit or a failover in the middle of a frame never mixes old and new
+  values.
 - Time of day with 48-bit seconds, 30-bit nanoseconds and a 16-bit fraction,
   rate trim, whole-cycle steps and sets, PPS output and external event
   capture.
