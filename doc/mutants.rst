@@ -10,7 +10,10 @@ from datapath lines, and took each fault from a fixed list of operators.
 Constant loads, which are mostly reset values, and loop headers are not
 drawn.
 
-The table holds 30 rows, 15 of them in control logic. Where a file holds
+The first draw gave 30 rows, 15 of them in control logic. A later feature
+adds rows by a draw over the units it changed, so the UDP/IPv6 transport
+added M32 to M35 (``draw.py --units ptp regs --count 4``), two of them in
+control logic, and the table now holds 34 rows. Where a file holds
 several identical copies of a row's line, the first one is mutated. A row
 leaves the table only if its copy does not build or its line is gone, and a
 new draw only adds rows, numbered after the highest row ever drawn. M14 (the
