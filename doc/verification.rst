@@ -278,6 +278,9 @@ service checks catch each of these faults.
    * - ``test_bc_domain_resets`` (``top_bc_resets``)
      - with port 0 locked and port 1 serving, each domain is reset alone in mid-traffic, followed by an APB access in the first ``clk_ref`` cycle after the reset. ``rst_rx[1]`` for 16 cycles cuts a Delay_Req from the peer: ``LINK_UP`` must read 0, ``CNT_LOSS_OF_SYNC`` must count, the ref-side statistics must be kept, the cut Delay_Req must not be answered, no timestamp may go unbound, the recovery on port 0 must stay LOCKED with the time of day on its count, and port 1 must serve again with ``BITSLIDE`` on the divider phase. ``rst_rx[0]`` cuts a Sync from A: master loss by link down (0x70, cause 3) must be logged and the block LOCKED again within 32 intervals with the same ``BITSLIDE``. ``rst_dmtd`` must log every DDMTD channel lost (0x51 for channels 0, 1 and 2) and a lost reference (cause bit 5 or 6), then lock again. ``rst_ref`` for 20 cycles with a host frame for port 1 in flight: ``s_axis_tready``, ``m_axis_tvalid`` and ``s_apb_pready`` must stay low, ``ID`` must read its reset value in the first cycle after, and time, stage, configuration, counters and port states must be back at reset. After programming, the block must lock again and port 1 serve cleanly. Covers DR-3
      - port 1 MASTER again 86,489 cycles after its reset, ``BITSLIDE`` 3 and 3. Re-lock after ``rst_rx[0]`` 12.1 intervals (``BITSLIDE`` 4 and 4), after ``rst_dmtd`` 5.1 intervals. No answer to the cut Delay_Req, no timestamp mismatch. Worst t4 89.6 ps
+   * - ``test_bc_failover_behind_before_lock`` (``top_bc_behind``)
+     - a change of recovery port before the first lock. The block acquires from A on port 0 while B, 20 ns behind A, qualifies on port 1. Port 0 is dropped in TIME_ACQUIRE once time is valid and the block is within 4 ns of A, so the time already set is ahead of B. The time of day must never decrease, and the block must reach LOCKED or HOLDOVER within the sequencer bound of the fault manager (stage timeouts, three cycles and the slewing time, counted here at one slew pulse per Sync interval from the loss)
+     - 3.98 ns ahead of A at the drop (23.98 ns ahead of B), no backward step, LOCKED on port 1 after 488,497 cycles (119.3 intervals) against a bound of 798,915 cycles. The bound of the fault manager description at its widest pulse spacing, 61,251,779 cycles, is in the results file. PPS mean -83.7 ps against B after the lock
 
 A run writes the figures of each test to ``build/<build>/results.json``.
 
@@ -386,6 +389,41 @@ simulation time at which the testbench drove it.
        PPS mean error over 16 intervals must be within +/-150 ps and ``DELAY``
        within 200 ps of the new link
      - R2-1
+
+UDP/IPv6 tests
+--------------
+
+The tests in ``dv/tests/top_ipv6`` run the OC and BC test builds with one or
+both ports on UDP/IPv6. The model ends build and parse IPv6 frames with their
+own source address and scope, every frame the block sends is compared byte
+for byte with the model's frame for the configuration in force, and tshark
+decodes it with IP and UDP checksum validation on. A frame that tshark flags
+fails the test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test (build)
+     - what it checks
+     - measured
+   * - ``test_ipv6_slave_lock`` (``top_ipv6_slave``)
+     - the checks of ``test_oc_slave_lock`` over UDP/IPv6, with the master's sequenceId wrap and a second rollover inside the 64-interval accuracy run. Every Delay_Req must equal the model frame and ``CNT_RX_IP6_ERR`` must stay 0
+     - PPS mean 17.5 ps, RMS 27.8 ps over 65 edges, LOCKED at cycle 90,737, ``DELAY`` 533.238 ns against 533.249 ns, 77 Delay_Req frames exact
+   * - ``test_ipv6_master`` (``top_ipv6_master``)
+     - the block as master over UDP/IPv6. The source address and scope are chosen through the model so that the checksum of the third Sync computes to zero, and that Sync must leave with 0xFFFF and be paired with its Follow_Up by the model slave. Sync and Announce fall due in the same cycle, and the idle time between them on the line is measured
+     - 23 frames exact and clean in tshark, the zero-checksum Sync sent as 0xFFFF, 6 cycles from /T/ to /S/ between the Sync and the Announce (the MAC's 12 idle octets, as on Layer 2). Worst t4 90 ps
+   * - ``test_ipv6_transport_change`` (``top_ipv6_master``)
+     - the transport is changed at commits in mid-traffic, from Layer 2 to UDP/IPv6, UDP/IPv4, the reserved code 3 (sent as Layer 2), UDP/IPv6 and Layer 2. Every frame must match one configuration wholly and never one older than the last it matched
+     - 64 frames, all six configurations seen, four of five commits landed on a frame in flight (-7 to +32 cycles from its /S/)
+   * - ``test_ipv6_address_commits`` (``top_ipv6_master``)
+     - ten commits of the MAC, IPv4 and IPv6 source address and the scope, aimed at frames on the line, two on Layer 2, four on UDP/IPv4 and four on UDP/IPv6. No frame may mix old and new values
+     - 114 frames, none mixed, nine commits landed on a frame in flight (-11 to +54 cycles from its /S/)
+   * - ``test_ipv6_bc_failover`` (``top_ipv6_bc``)
+     - port 0 on UDP/IPv6 and port 1 on Layer 2, with the checks of ``test_bc_failover``. Master B has currentUtcOffset 36, so the dataset of the serving port changes at each failover, and the change is aimed at an Announce on the line. Every Announce must carry one dataset wholly
+     - phase step -32.7 ps, PPS step -32.0 ps, largest change 0.024 ps between ``clk_ref`` edges, no step, return in 10.0 intervals. The UTC offset change landed 26 cycles into an Announce of port 1 and 22 cycles into one of port 0, 4 and 16 Announces of the two datasets, 119 and 220 frames exact and clean in tshark
+   * - ``test_ipv6_bc_failover_udp`` (``top_ipv6_bc_udp``)
+     - the same with port 0 on UDP/IPv4 and port 1 on UDP/IPv6
+     - phase step -38.7 ps, the dataset changes landed 26 and 22 cycles into an Announce, every frame whole
 
 Power-up tests
 --------------
@@ -703,8 +741,8 @@ Results
 -------
 
 These figures come from the last run of each top-level and model build with
-``make test`` (``python3 dv/run_tests.py``, run as ``-k top_o``, ``-k top_bc``
-and ``-k model_``), one run of each test on its fixed seed. Every top-level
+``make test`` (``python3 dv/run_tests.py``, run as ``-k top_o``, ``-k top_bc``,
+``-k top_ipv6`` and ``-k model_``), one run of each test on its fixed seed. Every top-level
 and model test passed, and the list of top-level failure cases has no open
 case. A run of a build writes its figures to ``build/<build>/results.json``.
 
@@ -719,6 +757,11 @@ case. A run of a build writes its figures to ``build/<build>/results.json``.
      - mean within +/-150 ps, RMS at most 100 ps
      - 10.5 ps mean, 29.6 ps RMS (65 edges), across a second of the master
      - ``test_oc_slave_lock`` (``top_oc_slave``)
+   * - PPS time error over 64 Sync intervals after lock, over UDP/IPv6
+     - mean within +/-150 ps, RMS at most 100 ps
+     - 17.5 ps mean, 27.8 ps RMS (65 edges), with the master's sequenceId
+       wrap and a second rollover inside the run
+     - ``test_ipv6_slave_lock`` (``top_ipv6_slave``)
    * - Sync sequenceId wrap and seconds rollover of the master
      - both inside the accuracy run
      - rollover at 4.000 ms and Sync 0 at 4.316 ms, in a run from about
@@ -776,6 +819,17 @@ case. A run of a build writes its figures to ``build/<build>/results.json``.
      - slewed, never stepped, LOCKED within the slew time plus 39 intervals (135 intervals)
      - no step, LOCKED after 104.3 intervals, PPS mean 86.9 ps against the new master
      - ``test_bc_failover_ahead`` (``top_bc_ahead``)
+   * - boundary clock change of recovery port before the first lock, to a
+       master 24 ns behind the time already set
+     - time never decreasing, LOCKED or HOLDOVER within the sequencer bound
+     - no backward step, LOCKED after 488,497 cycles (119.3 intervals)
+       against 798,915
+     - ``test_bc_failover_behind_before_lock`` (``top_bc_behind``)
+   * - boundary clock failover with port 0 on UDP/IPv6, ``clk_ref`` phase
+       step and PPS step
+     - at most one DDMTD LSB (62.5 ps)
+     - -32.7 ps and -32.0 ps
+     - ``test_ipv6_bc_failover`` (``top_ipv6_bc``)
    * - boundary clock master switch with a UTC offset of 36
      - LOCKED within 48 intervals, 0xB1 logged, no step
      - 10.0 intervals, 0xB1 logged, no step
