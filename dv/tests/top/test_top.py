@@ -197,13 +197,20 @@ def near_second(ms_before):
     return ((1_800_000_000 + 1) * NS_PER_SEC - ms_before * 1_000_000 + 123) * FS_PER_NS + 317_000
 
 
-async def slave_setup(dut, seed, epoch_fs=EPOCH_FS):
+async def slave_setup(dut, seed, epoch_fs=EPOCH_FS, transport="l2", prepare=None,
+                      program=program_port):
+    """Port 0 as slave with narrowed DAC ranges, its link up.
+
+    `prepare(env)` runs before the start and `program(env)` programs the port.
+    """
     link = lock_link()
-    env = Env(dut, role="slave", seed=seed, link=link, vcxo_ppm=2.0, helper_ppm=-1.5,
-              epoch_fs=epoch_fs)
+    env = Env(dut, role="slave", seed=seed, link=link, transport=transport, vcxo_ppm=2.0,
+              helper_ppm=-1.5, epoch_fs=epoch_fs)
+    if prepare:
+        prepare(env)
     await env.start()
     env.dac_range = dict(main=(0x2000, 0xE000), helper=(0x2000, 0xE000))
-    await program_port(env)
+    await program(env)
     await env.regs.update("MAIN_DAC_RANGE", MIN=0x2000, MAX=0xE000)
     await env.regs.update("HELPER_DAC_RANGE", MIN=0x2000, MAX=0xE000)
     await env.commit()
@@ -227,7 +234,32 @@ async def test_oc_slave_lock(dut):
     if PS_UNCALIBRATED not in states:
         env.fail(f"port never reported UNCALIBRATED on the way to SLAVE: {states}")
 
-    # lock accuracy over 64 Sync intervals, with the stage polled once per interval
+    start_fs, end_fs = await accuracy_run(env, link, results, "Layer 2", offset=True)
+    period_fs = env.parameters["PPS_PERIOD_NS"] * FS_PER_NS
+    edges = [t for t in env.pps_times if start_fs <= t <= end_fs]
+    for a, b in zip(edges, edges[1:]):
+        if abs((b - a) - period_fs) > period_fs // 10000:
+            env.fail(f"PPS edges {(b - a) / FS_PER_NS:.3f} ns apart while locked")
+            break
+    results.update(cycles_per_second=env.cycles_per_second(),
+                   simulated_cycles=env.cycles() - env.sim_start)
+    await check_run_faults(env, results)
+    gaps = await env.regs.read("CNT_SEQ_GAP", 0)
+    results.update(seq_gaps=gaps, last_sync_seq=master.sync_seq)
+    results.update(check_sync_wrap(env, master, start_fs, end_fs))
+    results.update(check_second_crossed(env, master, start_fs, end_fs))
+    if gaps:
+        env.fail(f"CNT_SEQ_GAP reads {gaps} after a clean sequenceId wrap")
+    check_slave_traffic(env, master)
+    write_results("oc_slave_lock", results)
+    assert not env.failures, "; ".join(env.failures[:8])
+
+
+async def accuracy_run(env, link, results, what, offset=False):
+    """Lock accuracy over 64 Sync intervals, with the stage polled once per interval.
+
+    Returns the start and end of the run, which the master's Syncs are checked against.
+    """
     results["acquisition_events"] = [hex(r["code"]) for r in await drain_events(env)]
     await env.regs.write("IRQ_STATUS", env.regs.map.compose("IRQ_STATUS", FAULT=1))
     start_fs = now_fs()
@@ -241,47 +273,39 @@ async def test_oc_slave_lock(dut):
         env.fail(f"not LOCKED at {unlocked} of 64 polls during the accuracy run: "
                  f"{sorted(set(STAGES.get(s, s) for s in stages_seen))}")
     errors = env.pps_errors_ps(since_fs=start_fs)
-    period_fs = env.parameters["PPS_PERIOD_NS"] * FS_PER_NS
-    edges = [t for t in env.pps_times if t >= start_fs]
-    for a, b in zip(edges, edges[1:]):
-        if abs((b - a) - period_fs) > period_fs // 10000:
-            env.fail(f"PPS edges {(b - a) / FS_PER_NS:.3f} ns apart while locked")
-            break
+    end_fs = now_fs()
+
+    # figures of the run
     mean = sum(errors) / len(errors)
     rms = math.sqrt(sum(e * e for e in errors) / len(errors))
     std = math.sqrt(sum((e - mean) ** 2 for e in errors) / len(errors))
-    offset = await env.regs.read64("OFFSET_LO", "OFFSET_HI", 0)
+    if offset:
+        results["offset_ps"] = await env.regs.read64("OFFSET_LO", "OFFSET_HI", 0) * 1000 / FRAC
     delay_reg = await env.regs.read64("DELAY_LO", "DELAY_HI", 0)
     true_delay = link.tx_peer + link.fiber_ms_subns + link.rx_local
-    irq = await env.regs.read("IRQ_STATUS")
-    fault = env.regs.map.extract("IRQ_STATUS", "FAULT", irq)
+    fault = await env.regs.field("IRQ_STATUS", "FAULT")
     results.update(pps_mean_ps=mean, pps_rms_ps=rms, pps_std_ps=std, pps_edges=len(errors),
-                   offset_ps=offset * 1000 / FRAC, delay_ps=delay_reg * 1000 / FRAC,
-                   true_delay_ps=true_delay * 1000 / FRAC, fault_flag=fault,
-                   cycles_per_second=env.cycles_per_second(),
-                   simulated_cycles=env.cycles() - env.sim_start)
-    end_fs = now_fs()
-    dut._log.info(f"PPS error mean {mean:.1f} ps, RMS {rms:.1f} ps over {len(errors)} edges; "
-                  f"{results['cycles_per_second']:.0f} cycles/s")
+                   delay_ps=delay_reg * 1000 / FRAC, true_delay_ps=true_delay * 1000 / FRAC,
+                   fault_flag=fault)
+    env.dut._log.info(f"{what}: PPS error mean {mean:.1f} ps, RMS {rms:.1f} ps over "
+                      f"{len(errors)} edges")
+
+    # bounds
     if abs(mean) > 150:
         env.fail(f"PPS mean error {mean:.1f} ps outside +/-150 ps")
     if rms > 100:
         env.fail(f"PPS RMS error {rms:.1f} ps over 100 ps")
     if abs(delay_reg - true_delay) > 200 * FRAC // 1000:
         env.fail(f"DELAY {delay_reg / FRAC:.4f} ns, link has {true_delay / FRAC:.4f} ns")
+    return start_fs, end_fs
+
+
+async def check_run_faults(env, results):
+    """No fault flag and no fault event over the accuracy run."""
     window = await drain_events(env)
     results["run_events"] = [hex(r["code"]) for r in window]
-    gaps = await env.regs.read("CNT_SEQ_GAP", 0)
-    results.update(seq_gaps=gaps, last_sync_seq=master.sync_seq)
-    results.update(check_sync_wrap(env, master, start_fs, end_fs))
-    results.update(check_second_crossed(env, master, start_fs, end_fs))
-    if gaps:
-        env.fail(f"CNT_SEQ_GAP reads {gaps} after a clean sequenceId wrap")
-    if fault or fault_records(window):
+    if results["fault_flag"] or fault_records(window):
         env.fail(f"fault events logged while locked: {[hex(r['code']) for r in fault_records(window)]}")
-    check_slave_traffic(env, master)
-    write_results("oc_slave_lock", results)
-    assert not env.failures, "; ".join(env.failures[:8])
 
 
 def check_sync_wrap(env, master, start_fs, end_fs):

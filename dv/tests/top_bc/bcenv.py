@@ -315,3 +315,187 @@ async def state_of(env):
     return dict(stage=status["STAGE"], recovery=status["RECOVERY_PORT"],
                 recovery_valid=status["RECOVERY_VALID"],
                 ports=[await env.port_state(p) for p in range(2)])
+
+
+# failover between two masters
+
+DDMTD_LSB_PS = 16_000 / 256
+
+
+def mean(values):
+    return sum(values) / len(values) if values else None
+
+
+async def wait_for(env, done, limit, step=2):
+    """Poll every `step` Sync intervals, reading the time of day, until done(state) holds."""
+    start = env.cycles()
+    trace = []
+    while env.cycles() - start < limit * SYNC_CYCLES:
+        await env.wait_cycles(step * SYNC_CYCLES)
+        await env.read_tod()
+        state = await state_of(env)
+        trace.append((STAGES.get(state["stage"]), state["recovery"], state["ports"]))
+        if done(state):
+            return env.cycles() - start, trace
+    return None, trace
+
+
+def recovering_on(port):
+    return lambda s: s["recovery_valid"] and s["recovery"] == port and \
+        s["stage"] == STAGE_LOCKED and s["ports"][port] == PS_SLAVE
+
+
+async def parent_of(env, port):
+    return await env.regs.read("PARENT_ID_LO", port) | (await env.regs.read("PARENT_ID_HI", port) << 32)
+
+
+async def check_pps_after(env, results, what):
+    """Mean PPS error over the next 8 Sync intervals, against the master recovered from."""
+    since = now_fs()
+    await env.wait_cycles(8 * SYNC_CYCLES)
+    errors = env.pps_errors_ps(since)
+    results["pps_mean_after_ps"] = mean(errors)
+    if not errors or abs(mean(errors)) > 150:
+        env.fail(f"PPS mean error {mean(errors)} ps against B after the {what}")
+
+
+def failover_env(dut, seed):
+    """Master A on port 0 and master B on port 1, B losing to A on priority2 and beating
+    the block's own default dataset."""
+    env = make_env(dut, seed)
+    first, second = env.far
+    second.clock_identity = 0x001122FFFE990001
+    second.announce_fields = dict(priority2=129)
+    return env, first, second
+
+
+async def serve_before_failover(env, results):
+    """Port 1 is MASTER and serves B while port 0 recovers from A.
+
+    Returns the state of port 1, the first time of day read and the time of the anchor.
+    """
+    first, second = env.far
+    await env.wait_cycles(4 * SYNC_CYCLES)
+    state = await env.port_state(1)
+    if state != PS_MASTER:
+        env.fail(f"port 1 in state {state} while port 0 recovers, expected MASTER")
+    first_read = await anchor(env)
+    anchored = now_fs()
+    requests = len(second.delay_reqs)
+    since = await take_service(env, second)
+    results["service_port1_before"] = check_service(env, second, 1, parent_dataset(first),
+                                                    "port 1 before failover", since_fs=since)
+    if len(second.delay_reqs) > requests:
+        env.fail(f"port 1 sent {len(second.delay_reqs) - requests} Delay_Req to B while MASTER")
+    return state, first_read, anchored
+
+
+async def failover(env, first_read, lose, polls, landed=None):
+    """Lose A with `lose()` and wait for the lock on port 1, polled every two Sync intervals
+    at most `polls` times. The clk_ref phase and the PPS of the 16 intervals before and after
+    must not move by more than one DDMTD LSB.
+
+    `landed()` runs once port 1 is locked, before the window after. Returns the figures.
+    """
+    first, second = env.far
+    edges = env.clock.edges
+    start = len(edges)
+    window_first = env.clock.base() + start
+    since = now_fs()
+    await env.wait_cycles(16 * SYNC_CYCLES)
+    before = env.edge_errors_ps(start, len(edges))
+    pps_before = env.pps_errors_ps(since)
+    await lose()
+    stages = []
+    for _ in range(polls):
+        await env.wait_cycles(2 * SYNC_CYCLES)
+        status = await env.status()
+        await env.read_tod()
+        stages.append(status["STAGE"])
+        if status["RECOVERY_PORT"] == 1 and status["STAGE"] == STAGE_LOCKED and \
+                await env.port_state(1) == PS_SLAVE:
+            break
+    else:
+        raise AssertionError(f"no failover to port 1: stages {[STAGES.get(s) for s in stages]}")
+    if landed:
+        await landed()
+
+    # phase and PPS after, then every edge from the start of the window before
+    start = len(edges)
+    since = now_fs()
+    await env.wait_cycles(16 * SYNC_CYCLES)
+    after = env.edge_errors_ps(start, len(edges))
+    # a whole-cycle step of the time of day hides in the clock phase, not in the PPS
+    pps_after = env.pps_errors_ps(since)
+    if not pps_before or not pps_after:
+        raise AssertionError(f"no PPS edge to compare: {len(pps_before)} before, {len(pps_after)} after")
+    step = mean(after) - mean(before)
+    pps_step = mean(pps_after) - mean(pps_before)
+    await env.read_tod()
+    figures = error_changes(env, window_first, env.clock.base() + len(edges), first_read)
+    check_error_changes(env, figures, "failover")
+    env.dut._log.info(f"clk_ref phase {mean(before):.1f} ps before, {mean(after):.1f} ps after "
+                      f"failover; largest change {figures['edge_worst_ps']:.3f} ps per edge, "
+                      f"{figures['pps_worst_ps']:.1f} ps per PPS edge over {figures['edges']} edges")
+    if abs(step) > DDMTD_LSB_PS:
+        env.fail(f"failover moved the clk_ref phase by {step:.1f} ps, over one DDMTD LSB")
+    if abs(pps_step) > DDMTD_LSB_PS:
+        env.fail(f"failover moved the PPS by {pps_step:.1f} ps, over one DDMTD LSB")
+    parent = await parent_of(env, 1)
+    if parent != second.clock_identity:
+        env.fail(f"port 1 parent {parent:#x} after failover, expected B {second.clock_identity:#x}")
+    return dict(before_ps=mean(before), after_ps=mean(after), step_ps=step, pps_step_ps=pps_step,
+                pps_edges=[len(pps_before), len(pps_after)],
+                failover_stages=[STAGES.get(s) for s in stages],
+                failover_cycles=len(stages) * 2 * SYNC_CYCLES, failover_edges=figures)
+
+
+async def serve_after_failover(env, results):
+    """Port 0 serves A's link with B's dataset once it has no master there, and port 1
+    recovers from B."""
+    first, second = env.far
+    served, trace = await wait_for(env, lambda s: s["ports"][0] == PS_MASTER and s["recovery"] == 1,
+                                   40)
+    results["port0_master_cycles"] = served
+    if served is None:
+        env.fail(f"port 0 not MASTER within 40 intervals after failover: {trace[-4:]}")
+    else:
+        requests = len(second.delay_reqs)
+        since = await take_service(env, first)
+        results["service_port0_after"] = check_service(env, first, 0, parent_dataset(second),
+                                                       "port 0 after failover", since_fs=since)
+        if count(second, ptp.SYNC, since):
+            env.fail("port 1 still sends Sync while it recovers from B")
+        if len(second.delay_reqs) <= requests:
+            env.fail("port 1 sends no Delay_Req to B after the failover")
+
+
+async def return_to_first(env, results, first_read, come_back, landed=None):
+    """A comes back with `come_back()`, which returns the limit in Sync intervals. The
+    recovery must return to port 0 within it and port 1 serve A's dataset again.
+
+    `landed(back)` runs once the recovery is back or the limit has passed. Returns the
+    error figures from A's return on.
+    """
+    first, second = env.far
+    return_first = env.clock.base() + len(env.clock.edges)
+    limit = await come_back()
+    back, trace = await wait_for(env, recovering_on(0), limit)
+    if landed:
+        await landed(back)
+    results.update(return_cycles=back, return_limit_intervals=limit)
+    if back is None:
+        env.fail(f"no lock on port 0 within {limit} intervals after A returned: {trace[-6:]}")
+    else:
+        results["return_intervals"] = back / SYNC_CYCLES
+        master, trace = await wait_for(env, lambda s: s["ports"][1] == PS_MASTER, 16, step=1)
+        if master is None:
+            env.fail(f"port 1 not MASTER again after A returned: {trace[-4:]}")
+        else:
+            since = await take_service(env, second)
+            results["service_port1_return"] = check_service(
+                env, second, 1, parent_dataset(first), "port 1 after A returned", since_fs=since)
+    await env.read_tod()
+    figures = error_changes(env, return_first, env.clock.base() + len(env.clock.edges), first_read)
+    check_error_changes(env, figures, "return to port 0")
+    return figures

@@ -11,164 +11,37 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 from bcenv import (CYCLE_FS, FRAC, FS_PER_NS, NS_PER_SEC, PS_MASTER, PS_SLAVE,  # noqa: E402
                    PS_UNCALIBRATED, STAGES, STAGE_LOCKED, SYNC_CYCLES, anchor, bring_up,
-                   check_error_changes, check_service, close_and_decode, cold_lock, count,
-                   drain_events, error_changes, make_env, open_pcap, parent_dataset,
-                   program_port, ptp, state_of, take_service, write_results)
+                   check_pps_after, check_service, close_and_decode, cold_lock, drain_events,
+                   error_changes, failover, failover_env, make_env, mean, open_pcap,
+                   parent_dataset, parent_of, program_port, ptp, recovering_on,
+                   return_to_first, serve_after_failover, serve_before_failover, state_of,
+                   take_service, wait_for, write_results)
 from env import STAGE_HOLDOVER, now_fs  # noqa: E402
 from hoststreams import HostStreams  # noqa: E402
-
-DDMTD_LSB_PS = 16_000 / 256
-
-
-def mean(values):
-    return sum(values) / len(values) if values else None
-
-
-async def wait_for(env, done, limit, step=2):
-    """Poll every `step` Sync intervals, reading the time of day, until done(state) holds."""
-    start = env.cycles()
-    trace = []
-    while env.cycles() - start < limit * SYNC_CYCLES:
-        await env.wait_cycles(step * SYNC_CYCLES)
-        await env.read_tod()
-        state = await state_of(env)
-        trace.append((STAGES.get(state["stage"]), state["recovery"], state["ports"]))
-        if done(state):
-            return env.cycles() - start, trace
-    return None, trace
-
-
-def recovering_on(port):
-    return lambda s: s["recovery_valid"] and s["recovery"] == port and \
-        s["stage"] == STAGE_LOCKED and s["ports"][port] == PS_SLAVE
-
-
-async def parent_of(env, port):
-    return await env.regs.read("PARENT_ID_LO", port) | (await env.regs.read("PARENT_ID_HI", port) << 32)
 
 
 @cocotb.test(timeout_time=60, timeout_unit="ms")
 async def test_bc_failover(dut):
-    env = make_env(dut, 51)
-    first, second = env.far
-    second.clock_identity = 0x001122FFFE990001
-    # B loses to A on priority2 and beats the block's own default dataset
-    second.announce_fields = dict(priority2=129)
+    env, first, second = failover_env(dut, 51)
     pcaps = [open_pcap(far, f"bc_failover_port{port}") for port, far in enumerate(env.far)]
     await env.start()
     results, bound, divider = await bring_up(env, "bc_failover")
-    await env.wait_cycles(4 * SYNC_CYCLES)
-    state1 = await env.port_state(1)
+    state1, first_read, anchored = await serve_before_failover(env, results)
     results["port1_state"] = state1
-    if state1 != PS_MASTER:
-        env.fail(f"port 1 in state {state1} while port 0 recovers, expected MASTER")
-    first_read = await anchor(env)
-    anchored = now_fs()
 
-    # port 1 serves B while we recover from A
-    requests = len(second.delay_reqs)
-    since = await take_service(env, second)
-    results["service_port1_before"] = check_service(env, second, 1, parent_dataset(first),
-                                                    "port 1 before failover", since_fs=since)
-    if len(second.delay_reqs) > requests:
-        env.fail(f"port 1 sent {len(second.delay_reqs) - requests} Delay_Req to B while MASTER")
-
-    # phase and PPS before the loss of the first master
-    start = len(env.clock.edges)
-    window_first = env.clock.base() + start
-    since = now_fs()
-    await env.wait_cycles(16 * SYNC_CYCLES)
-    before = env.edge_errors_ps(start, len(env.clock.edges))
-    before_mean = sum(before) / len(before)
-    pps_before = env.pps_errors_ps(since)
-
-    first.running = False
-    stages = []
-    # master loss takes 2.5 intervals, then the re-lock budget of 32
-    for _ in range(18):
-        await env.wait_cycles(2 * SYNC_CYCLES)
-        status = await env.status()
-        await env.read_tod()
-        stages.append(status["STAGE"])
-        if status["RECOVERY_PORT"] == 1 and status["STAGE"] == STAGE_LOCKED and \
-                await env.port_state(1) == PS_SLAVE:
-            break
-    else:
-        raise AssertionError(f"no failover to port 1: stages {[STAGES.get(s) for s in stages]}")
-    failover_cycles = len(stages) * 2 * SYNC_CYCLES
-    start = len(env.clock.edges)
-    since = now_fs()
-    await env.wait_cycles(16 * SYNC_CYCLES)
-    after = env.edge_errors_ps(start, len(env.clock.edges))
-    after_mean = sum(after) / len(after)
-    step = after_mean - before_mean
-
-    # a whole-cycle step of the time of day hides in the clock phase, not in the PPS
-    pps_after = env.pps_errors_ps(since)
-    if not pps_before or not pps_after:
-        raise AssertionError(f"no PPS edge to compare: {len(pps_before)} before, {len(pps_after)} after")
-    pps_step = sum(pps_after) / len(pps_after) - sum(pps_before) / len(pps_before)
-
-    # every edge through the failover, from the start of the window before to the end of the one after
-    await env.read_tod()
-    window_last = env.clock.base() + len(env.clock.edges)
-    figures = error_changes(env, window_first, window_last, first_read)
-    check_error_changes(env, figures, "failover")
-    results.update(before_ps=before_mean, after_ps=after_mean, step_ps=step,
-                   pps_step_ps=pps_step, pps_edges=[len(pps_before), len(pps_after)],
-                   failover_stages=[STAGES.get(s) for s in stages],
-                   failover_cycles=failover_cycles, failover_edges=figures)
-    dut._log.info(f"clk_ref phase {before_mean:.1f} ps before, {after_mean:.1f} ps after failover; "
-                  f"largest change {figures['edge_worst_ps']:.3f} ps per edge, "
-                  f"{figures['pps_worst_ps']:.1f} ps per PPS edge over {figures['edges']} edges")
-    if abs(step) > DDMTD_LSB_PS:
-        env.fail(f"failover moved the clk_ref phase by {step:.1f} ps, over one DDMTD LSB")
-    if abs(pps_step) > DDMTD_LSB_PS:
-        env.fail(f"failover moved the PPS by {pps_step:.1f} ps, over one DDMTD LSB")
-    parent = await parent_of(env, 1)
-    if parent != second.clock_identity:
-        env.fail(f"port 1 parent {parent:#x} after failover, expected B {second.clock_identity:#x}")
-
-    # port 0 serves A's link once it has no master there
-    served, trace = await wait_for(env, lambda s: s["ports"][0] == PS_MASTER and s["recovery"] == 1,
-                                   40)
-    results["port0_master_cycles"] = served
-    if served is None:
-        env.fail(f"port 0 not MASTER within 40 intervals after failover: {trace[-4:]}")
-    else:
-        requests = len(second.delay_reqs)
-        since = await take_service(env, first)
-        results["service_port0_after"] = check_service(env, first, 0, parent_dataset(second),
-                                                       "port 0 after failover", since_fs=since)
-        if count(second, ptp.SYNC, since):
-            env.fail("port 1 still sends Sync while it recovers from B")
-        if len(second.delay_reqs) <= requests:
-            env.fail("port 1 sends no Delay_Req to B after the failover")
+    # A stops, then its loss takes 2.5 intervals and the re-lock budget is 32
+    async def lose():
+        first.running = False
+    results.update(await failover(env, first_read, lose, 18))
+    await serve_after_failover(env, results)
 
     # A comes back and wins again, so the recovery returns to port 0
-    start = len(env.clock.edges)
-    return_first = env.clock.base() + start
-    first.running = True
-    first.next_announce = None
-    # qualification needs A's second Announce, one announce interval after the first
-    limit = env.parameters["ANNOUNCE_INTERVAL_RESET"] // SYNC_CYCLES + 32
-    back, trace = await wait_for(env, recovering_on(0), limit)
-    results.update(return_cycles=back, return_limit_intervals=limit)
-    if back is None:
-        env.fail(f"no lock on port 0 within {limit} intervals after A returned: {trace[-6:]}")
-    else:
-        results["return_intervals"] = back / SYNC_CYCLES
-        master, trace = await wait_for(env, lambda s: s["ports"][1] == PS_MASTER, 16, step=1)
-        if master is None:
-            env.fail(f"port 1 not MASTER again after A returned: {trace[-4:]}")
-        else:
-            since = await take_service(env, second)
-            results["service_port1_return"] = check_service(
-                env, second, 1, parent_dataset(first), "port 1 after A returned", since_fs=since)
-    await env.read_tod()
-    figures = error_changes(env, return_first, env.clock.base() + len(env.clock.edges), first_read)
-    check_error_changes(env, figures, "return to port 0")
-    results["return_edges"] = figures
+    async def come_back():
+        first.running = True
+        first.next_announce = None
+        # qualification needs A's second Announce, one announce interval after the first
+        return env.parameters["ANNOUNCE_INTERVAL_RESET"] // SYNC_CYCLES + 32
+    results["return_edges"] = await return_to_first(env, results, first_read, come_back)
 
     # every message either port sent as master, through both changes of the recovery port
     results["service_whole_run"] = [
@@ -533,10 +406,7 @@ async def bring_up_again(env):
 
 @cocotb.test(timeout_time=60, timeout_unit="ms")
 async def test_bc_failover_ahead(dut):
-    env = make_env(dut, 91)
-    first, second = env.far
-    second.clock_identity = 0x001122FFFE990001
-    second.announce_fields = dict(priority2=129)
+    env, first, second = failover_env(dut, 91)
     ahead_ns = 20
     second.epoch_fs = env.master_epoch_fs + ahead_ns * FS_PER_NS
     # B starts after the lock on A. A B that qualifies first would be recovered from first,
@@ -591,12 +461,7 @@ async def test_bc_failover_ahead(dut):
 
     # on B's time once locked
     env.master_epoch_fs = second.epoch_fs
-    since = now_fs()
-    await env.wait_cycles(8 * SYNC_CYCLES)
-    errors = env.pps_errors_ps(since)
-    results["pps_mean_after_ps"] = mean(errors)
-    if not errors or abs(mean(errors)) > 150:
-        env.fail(f"PPS mean error {mean(errors)} ps against B after the failover")
+    await check_pps_after(env, results, "failover")
     results["cycles_per_second"] = env.cycles_per_second()
     results["simulated_cycles"] = env.cycles() - env.sim_start
     write_results("bc_failover_ahead", results)
@@ -606,10 +471,7 @@ async def test_bc_failover_ahead(dut):
 @cocotb.test(timeout_time=60, timeout_unit="ms")
 async def test_bc_failover_behind_before_lock(dut):
     """Port 0 is lost in TIME_ACQUIRE, with time valid and near A, and B runs 20 ns behind A."""
-    env = make_env(dut, 95)
-    first, second = env.far
-    second.clock_identity = 0x001122FFFE990001
-    second.announce_fields = dict(priority2=129)
+    env, first, second = failover_env(dut, 95)
     behind_ns = 20
     first.epoch_fs = env.master_epoch_fs + behind_ns * FS_PER_NS
     env.master_epoch_fs = first.epoch_fs
@@ -711,12 +573,7 @@ async def test_bc_failover_behind_before_lock(dut):
                  f"({timeout_sum} of stage timeouts and {slew_intervals} intervals of slew "
                  f"for {ahead_of_b_ns:.1f} ns): {stages[-6:]}")
     elif stages[-1][1] == "LOCKED":
-        since = now_fs()
-        await env.wait_cycles(8 * SYNC_CYCLES)
-        errors = env.pps_errors_ps(since)
-        results["pps_mean_after_ps"] = mean(errors)
-        if not errors or abs(mean(errors)) > 150:
-            env.fail(f"PPS mean error {mean(errors)} ps against B after the lock")
+        await check_pps_after(env, results, "lock")
     dut._log.info(f"LOCKED or HOLDOVER {reached} cycles after the loss, bound {bound}")
     results["cycles_per_second"] = env.cycles_per_second()
     results["simulated_cycles"] = env.cycles() - env.sim_start

@@ -1,6 +1,5 @@
 """PTP over UDP/IPv6 at the top level, against the model master, slave peer and tshark."""
 
-import math
 import sys
 from pathlib import Path
 
@@ -10,26 +9,20 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "top"))
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "top_bc"))
 
-from env import Env, PS_MASTER, PS_SLAVE, PS_UNCALIBRATED, STAGES, STAGE_LOCKED, now_fs  # noqa: E402
+from env import Env, PS_MASTER, PS_UNCALIBRATED  # noqa: E402
 from sqmodel import eth, ptp  # noqa: E402
 from sqmodel.link import FS_PER_NS  # noqa: E402
-from sqmodel.timefmt import FRAC  # noqa: E402
-from test_top import (BLOCK_CLOCK_ID, BUILD, SYNC_CYCLES, anchor_clock,  # noqa: E402
-                      check_free_running_tod, check_master_messages, check_second_crossed,
-                      check_slave_traffic, check_sync_wrap, cold_lock, drain_events,
-                      fault_records, lock_link, near_second, program_port, write_results)
-from bcenv import (MASTER_FLAGS, anchor, bring_up, check_error_changes,  # noqa: E402
-                   check_service, count, error_changes, make_env, parent_dataset, take_service)
-from test_bc import parent_of, recovering_on, wait_for  # noqa: E402
+from test_top import (BLOCK_CLOCK_ID, BUILD, SYNC_CYCLES, accuracy_run,  # noqa: E402
+                      anchor_clock, check_free_running_tod, check_master_messages,
+                      check_run_faults, check_second_crossed, check_slave_traffic,
+                      check_sync_wrap, cold_lock, drain_events, lock_link, near_second,
+                      program_port, slave_setup, write_results)
+from bcenv import (MASTER_FLAGS, bring_up, check_service, failover,  # noqa: E402
+                   failover_env, parent_dataset, return_to_first, serve_after_failover,
+                   serve_before_failover)
 from ipv6env import (MAC_GAP_CYCLES, address, aimed_commit, check_decode,  # noqa: E402
                      check_frames, check_order, check_reset_addresses, landings,
                      program_address, sync_message, zero_checksum_address)
-
-DDMTD_LSB_PS = 16_000 / 256
-
-
-def mean(values):
-    return sum(values) / len(values) if values else None
 
 
 # Ordinary clock as slave
@@ -37,63 +30,28 @@ def mean(values):
 @cocotb.test(timeout_time=40, timeout_unit="ms")
 async def test_ipv6_slave_lock(dut):
     """Lock accuracy with the master on UDP/IPv6, measured as for Layer 2."""
-    link = lock_link()
-    env = Env(dut, role="slave", seed=111, link=link, transport="udp6", epoch_fs=near_second(4))
-    master = env.far[0]
-    master.block_addresses = [address(0, "udp6")]
-    master.sync_seq = 0xFFC0
     pcap = BUILD / "ipv6_slave_lock.pcap"
-    BUILD.mkdir(parents=True, exist_ok=True)
-    master.pcap = eth.PcapWriter(pcap)
-    await env.start()
-    env.dac_range = dict(main=(0x2000, 0xE000), helper=(0x2000, 0xE000))
-    await check_reset_addresses(env, 0)
-    await program_port(env)
-    await program_address(env, 0, address(0, "udp6"), addresses=False)
-    await env.regs.update("MAIN_DAC_RANGE", MIN=0x2000, MAX=0xE000)
-    await env.regs.update("HELPER_DAC_RANGE", MIN=0x2000, MAX=0xE000)
-    await env.commit()
-    bound = sum([await env.regs.read(name) for name in
-                 ("HELPER_TIMEOUT", "MAIN_TIMEOUT", "TIME_TIMEOUT")])
-    divider = env.connect(0)
+
+    def prepare(env):
+        master = env.far[0]
+        master.block_addresses = [address(0, "udp6")]
+        master.sync_seq = 0xFFC0
+        BUILD.mkdir(parents=True, exist_ok=True)
+        master.pcap = eth.PcapWriter(pcap)
+
+    async def program(env):
+        await check_reset_addresses(env, 0)
+        await program_port(env)
+        await program_address(env, 0, address(0, "udp6"), addresses=False)
+    env, link, bound, divider = await slave_setup(dut, 111, near_second(4), "udp6", prepare,
+                                                  program)
+    master = env.far[0]
     results = await cold_lock(env, bound, divider, name="ipv6_slave_lock")
     if PS_UNCALIBRATED not in results["states"]:
         env.fail(f"port never reported UNCALIBRATED on the way to SLAVE: {results['states']}")
 
-    # 64 Sync intervals of accuracy, the stage polled once per interval
-    results["acquisition_events"] = [hex(r["code"]) for r in await drain_events(env)]
-    await env.regs.write("IRQ_STATUS", env.regs.map.compose("IRQ_STATUS", FAULT=1))
-    start_fs = now_fs()
-    stages_seen = []
-    for _ in range(64):
-        await env.wait_cycles(SYNC_CYCLES)
-        stages_seen.append((await env.status())["STAGE"])
-    unlocked = sum(stage != STAGE_LOCKED for stage in stages_seen)
-    if unlocked:
-        env.fail(f"not LOCKED at {unlocked} of 64 polls during the accuracy run")
-    errors = env.pps_errors_ps(since_fs=start_fs)
-    end_fs = now_fs()
-    pps_mean = mean(errors)
-    rms = math.sqrt(sum(e * e for e in errors) / len(errors))
-    std = math.sqrt(sum((e - pps_mean) ** 2 for e in errors) / len(errors))
-    delay_reg = await env.regs.read64("DELAY_LO", "DELAY_HI", 0)
-    true_delay = link.tx_peer + link.fiber_ms_subns + link.rx_local
-    fault = await env.regs.field("IRQ_STATUS", "FAULT")
-    results.update(pps_mean_ps=pps_mean, pps_rms_ps=rms, pps_std_ps=std, pps_edges=len(errors),
-                   unlocked_polls=unlocked, delay_ps=delay_reg * 1000 / FRAC,
-                   true_delay_ps=true_delay * 1000 / FRAC, fault_flag=fault)
-    dut._log.info(f"UDP/IPv6: PPS error mean {pps_mean:.1f} ps, RMS {rms:.1f} ps over "
-                  f"{len(errors)} edges")
-    if abs(pps_mean) > 150:
-        env.fail(f"PPS mean error {pps_mean:.1f} ps outside +/-150 ps")
-    if rms > 100:
-        env.fail(f"PPS RMS error {rms:.1f} ps over 100 ps")
-    if abs(delay_reg - true_delay) > 200 * FRAC // 1000:
-        env.fail(f"DELAY {delay_reg / FRAC:.4f} ns, link has {true_delay / FRAC:.4f} ns")
-    window = await drain_events(env)
-    results["run_events"] = [hex(r["code"]) for r in window]
-    if fault or fault_records(window):
-        env.fail(f"fault events logged while locked: {[hex(r['code']) for r in fault_records(window)]}")
+    start_fs, end_fs = await accuracy_run(env, link, results, "UDP/IPv6")
+    await check_run_faults(env, results)
     results.update(check_sync_wrap(env, master, start_fs, end_fs))
     results.update(check_second_crossed(env, master, start_fs, end_fs))
     results["ip6_errors"] = await env.regs.read("CNT_RX_IP6_ERR", 0)
@@ -379,6 +337,10 @@ def dataset_landing(env, records, far, old, new, what):
                 after_announce_start_cycles=cycle - nearest)
 
 
+def without_pps_errors(figures):
+    return {k: v for k, v in figures.items() if k != "pps_errors_ps"}
+
+
 def service_windows(env, far, port, starts, what):
     """check_service from each start to the next, for the windows in which the port sent
     Sync. A window without Sync must hold no message of a master at all."""
@@ -426,11 +388,8 @@ async def test_ipv6_bc_failover_udp(dut):
 
 
 async def bc_failover(dut, transports, name):
-    env = make_env(dut, 151)
-    first, second = env.far
+    env, first, second = failover_env(dut, 151)
     first.transport, second.transport = transports
-    second.clock_identity = 0x001122FFFE990001
-    second.announce_fields = dict(priority2=129)
     second.utc_offset = 36
     configs = [address(port, transport) for port, transport in enumerate(transports)]
     for far, config in zip(env.far, configs):
@@ -443,125 +402,65 @@ async def bc_failover(dut, transports, name):
     for port, config in enumerate(configs):
         await program_address(env, port, config, addresses=False)
     results, bound, divider = await bring_up(env, name)
-    await env.wait_cycles(4 * SYNC_CYCLES)
-    if await env.port_state(1) != PS_MASTER:
-        env.fail(f"port 1 in state {await env.port_state(1)} while port 0 recovers")
-    first_read = await anchor(env)
-    anchored = now_fs()
-    requests = len(second.delay_reqs)
-    since = await take_service(env, second)
-    results["service_port1_before"] = check_service(env, second, 1, parent_dataset(first),
-                                                    "port 1 before failover", since_fs=since)
-    if len(second.delay_reqs) > requests:
-        env.fail(f"port 1 sent {len(second.delay_reqs) - requests} Delay_Req to B while MASTER")
+    _, first_read, anchored = await serve_before_failover(env, results)
 
-    # phase before the loss, then A stops so that its loss lands on an Announce of port 1
+    # A stops so that its loss lands on an Announce of port 1
     edges = env.clock.edges
-    start = len(edges)
-    window_first = env.clock.base() + start
-    since = now_fs()
-    await env.wait_cycles(16 * SYNC_CYCLES)
-    before = env.edge_errors_ps(start, len(edges))
-    pps_before = env.pps_errors_ps(since)
-    period_fs = (edges[-1] - edges[-1025]) // 1024
     announce_cycles = env.parameters["ANNOUNCE_INTERVAL_RESET"]
-    await drain_events(env)
-    aim = await aim_master_loss(env, first, second, period_fs, announce_cycles)
-    stages = []
-    for _ in range(20):
-        await env.wait_cycles(2 * SYNC_CYCLES)
-        status = await env.status()
-        await env.read_tod()
-        stages.append(status["STAGE"])
-        if status["RECOVERY_PORT"] == 1 and status["STAGE"] == STAGE_LOCKED and \
-                await env.port_state(1) == PS_SLAVE:
-            break
-    else:
-        raise AssertionError(f"no failover to port 1: stages {[STAGES.get(s) for s in stages]}")
-    started = announce_start_fs(second, aim["announce_fs"] - 200 * period_fs)
-    results["loss_aim"] = dict(aim, loss_after_announce_start_cycles=None if started is None
-                               else (aim["loss_fs"] - started) / period_fs)
-    results["loss_landing"] = dataset_landing(env, await drain_events(env), second,
-                                              first.utc_offset, second.utc_offset, "failover")
-    start = len(edges)
-    since = now_fs()
-    await env.wait_cycles(16 * SYNC_CYCLES)
-    after = env.edge_errors_ps(start, len(edges))
-    pps_after = env.pps_errors_ps(since)
-    if not pps_before or not pps_after:
-        raise AssertionError(f"no PPS edge to compare: {len(pps_before)} before, {len(pps_after)} after")
-    step = mean(after) - mean(before)
-    pps_step = mean(pps_after) - mean(pps_before)
-    await env.read_tod()
-    figures = error_changes(env, window_first, env.clock.base() + len(edges), first_read)
-    check_error_changes(env, figures, "failover")
-    results.update(step_ps=step, pps_step_ps=pps_step, failover_cycles=len(stages) * 2 * SYNC_CYCLES,
-                   failover_edges={k: v for k, v in figures.items() if k != "pps_errors_ps"})
-    if abs(step) > DDMTD_LSB_PS:
-        env.fail(f"failover moved the clk_ref phase by {step:.1f} ps, over one DDMTD LSB")
-    if abs(pps_step) > DDMTD_LSB_PS:
-        env.fail(f"failover moved the PPS by {pps_step:.1f} ps, over one DDMTD LSB")
-    if await parent_of(env, 1) != second.clock_identity:
-        env.fail("port 1 parent is not B after failover")
+    aimed = {}
 
-    # port 0 serves A's link over UDP/IPv6 with B's dataset
-    served, trace = await wait_for(env, lambda s: s["ports"][0] == PS_MASTER and s["recovery"] == 1,
-                                   40)
-    results["port0_master_cycles"] = served
-    if served is None:
-        env.fail(f"port 0 not MASTER within 40 intervals after failover: {trace[-4:]}")
-    else:
-        requests = len(second.delay_reqs)
-        since = await take_service(env, first)
-        results["service_port0_after"] = check_service(env, first, 0, parent_dataset(second),
-                                                       "port 0 after failover", since_fs=since)
-        if count(second, ptp.SYNC, since):
-            env.fail("port 1 still sends Sync while it recovers from B")
-        if len(second.delay_reqs) <= requests:
-            env.fail("port 1 sends no Delay_Req to B after the failover")
+    async def lose():
+        aimed["period_fs"] = (edges[-1] - edges[-1025]) // 1024
+        await drain_events(env)
+        aimed["loss"] = await aim_master_loss(env, first, second, aimed["period_fs"],
+                                              announce_cycles)
+
+    async def lost():
+        aim, period_fs = aimed["loss"], aimed["period_fs"]
+        started = announce_start_fs(second, aim["announce_fs"] - 200 * period_fs)
+        results["loss_aim"] = dict(aim, loss_after_announce_start_cycles=None if started is None
+                                   else (aim["loss_fs"] - started) / period_fs)
+        results["loss_landing"] = dataset_landing(env, await drain_events(env), second,
+                                                  first.utc_offset, second.utc_offset, "failover")
+    figures = await failover(env, first_read, lose, 20, lost)
+    results.update(step_ps=figures["step_ps"], pps_step_ps=figures["pps_step_ps"],
+                   failover_cycles=figures["failover_cycles"],
+                   failover_edges=without_pps_errors(figures["failover_edges"]))
+    aim, period_fs = aimed["loss"], aimed["period_fs"]
+    await serve_after_failover(env, results)
 
     # A comes back with its second Announce, which qualifies it, aimed at an Announce of port 0
-    start = len(edges)
-    return_first = env.clock.base() + start
-    last = announce_start_fs(first)
-    a_words = (len(eth.add_fcs(first.frame_of(first._header(ptp.ANNOUNCE, 0)))) + 8) // 2
-    now_word = first.next_word or 0
-    k = 1
-    while True:
-        target_fs = last + (k * announce_cycles + LANDING_AIM_CYCLES) * period_fs
-        word = (target_fs - first.to_block_fs() - first.phase_fs) // (16 * FS_PER_NS) - a_words \
-            - announce_cycles
-        if word > now_word + 200:
-            break
-        k += 1
-    await drain_events(env)
-    first.running = True
-    first.next_announce = word
-    first.next_sync = word + 56
-    results["return_aim"] = dict(second_announce_end_fs=target_fs)
-    limit = announce_cycles // SYNC_CYCLES * k + 40
-    back, trace = await wait_for(env, recovering_on(0), limit)
-    started = [s for s in (announce_start_fs(first, target_fs - 300 * period_fs),) if s is not None]
-    results["return_aim"]["qualified_after_announce_start_cycles"] = \
-        (target_fs - started[0]) / period_fs if started else None
-    results.update(return_cycles=back, return_limit_intervals=limit)
-    results["return_landing"] = dataset_landing(env, await drain_events(env), first,
-                                                second.utc_offset, first.utc_offset, "return")
-    if back is None:
-        env.fail(f"no lock on port 0 within {limit} intervals after A returned: {trace[-6:]}")
-    else:
-        results["return_intervals"] = back / SYNC_CYCLES
-        master, trace = await wait_for(env, lambda s: s["ports"][1] == PS_MASTER, 16, step=1)
-        if master is None:
-            env.fail(f"port 1 not MASTER again after A returned: {trace[-4:]}")
-        else:
-            since = await take_service(env, second)
-            results["service_port1_return"] = check_service(
-                env, second, 1, parent_dataset(first), "port 1 after A returned", since_fs=since)
-    await env.read_tod()
-    figures = error_changes(env, return_first, env.clock.base() + len(edges), first_read)
-    check_error_changes(env, figures, "return to port 0")
-    results["return_edges"] = {k: v for k, v in figures.items() if k != "pps_errors_ps"}
+    async def come_back():
+        last = announce_start_fs(first)
+        a_words = (len(eth.add_fcs(first.frame_of(first._header(ptp.ANNOUNCE, 0)))) + 8) // 2
+        now_word = first.next_word or 0
+        k = 1
+        while True:
+            target_fs = last + (k * announce_cycles + LANDING_AIM_CYCLES) * period_fs
+            word = (target_fs - first.to_block_fs() - first.phase_fs) // (16 * FS_PER_NS) \
+                - a_words - announce_cycles
+            if word > now_word + 200:
+                break
+            k += 1
+        await drain_events(env)
+        first.running = True
+        first.next_announce = word
+        first.next_sync = word + 56
+        aimed["return_fs"] = target_fs
+        results["return_aim"] = dict(second_announce_end_fs=target_fs)
+        return announce_cycles // SYNC_CYCLES * k + 40
+
+    async def returned(back):
+        target_fs = aimed["return_fs"]
+        started = [s for s in (announce_start_fs(first, target_fs - 300 * period_fs),)
+                   if s is not None]
+        results["return_aim"]["qualified_after_announce_start_cycles"] = \
+            (target_fs - started[0]) / period_fs if started else None
+        results["return_landing"] = dataset_landing(env, await drain_events(env), first,
+                                                    second.utc_offset, first.utc_offset, "return")
+    figures = await return_to_first(env, results, first_read, come_back, returned)
+    results["return_edges"] = without_pps_errors(figures)
+    target_fs = aimed["return_fs"]
 
     # every message and frame of the whole run
     # A port that leaves MASTER cancels the Follow_Up of a Sync already sent, so each
