@@ -55,6 +55,13 @@ Failing or incomplete checks
        simplification. The mutant rows M01 and M04 took 86 s and 179 s,
        against 142 s and 326 s before, at loads that differed. ``make test``
        and ``make mutants`` as a whole were not run
+   * - boundary clock failover test
+     - ``test_bc_failover`` checks that every Sync a port sent as master has
+       its Follow_Up over the whole run. A failover that lands between a Sync
+       and its Follow_Up cancels that Follow_Up, as the frame engine
+       description says, and the test would then fail although the block is
+       right. The UDP/IPv6 failover tests split the check where a port leaves
+       MASTER. In its fixed-seed run the failover does not land there
    * - stale-delay re-link test
      - the case of ``top_oc_relink::test_oc_relink_stale_delay`` (a Sync
        reaches the port in UNCALIBRATED or SLAVE before the first new delay
@@ -138,6 +145,11 @@ Limitations of the units
        supported. Six comma sightings at one position are needed before each
        slip, so a full alignment from the worst phase takes about 700 cycles
    * - PCS
+     - the interface specification does not say whether a /C/ sequence starts
+       again at /C1/ when configuration is entered again. The model's link
+       partner starts again, as Clause 36 does, and the model of the block's
+       own transmitter continues the alternation
+   * - PCS
      - the transmit mode reaches the receive side 2 to 3 ``clk_rx`` cycles
        late, so a broken /C/ in the first cycles of IDLE_DETECT restarts
        auto-negotiation
@@ -164,8 +176,10 @@ Limitations of the units
        only the last Sync of the parent is kept, and a Delay_Req without a
        bound RX timestamp is not answered
    * - PTP frame engine
-     - the MAC address, IP address and clock identity are read live, so they
-       must only change through a register commit
+     - over UDP/IPv6 the parser checks the UDP checksum and the length rules
+       but not the destination address, as over UDP/IPv4, and an IPv6 frame
+       with any extension header goes to the host. Neighbour discovery and
+       multicast listener reports are left to the host
    * - time of day
      - rate trim saturates at 2^19 units (8 ns) per cycle in either direction
    * - delay engine
@@ -187,9 +201,10 @@ Limitations of the units
      - a change of recovery port before the first lock, to a master behind
        the time already set from the first master, is slewed in the same way,
        because steps are forbidden after a change of recovery port while time
-       is valid. No top-level test runs this case. A 20 ns case run before the
-       time timeout restarted on slew progress did not lock within 400,000
-       cycles
+       is valid. With the time set 24 ns ahead of the new master the block
+       was LOCKED after 488,497 cycles (119.3 Sync intervals), within the
+       sequencer bound for that slew and above the 400,000 cycles of an
+       earlier run (``make test``, ``top_bc_behind``)
    * - port selection
      - a full foreign-master table drops a new master's Announce until an
        entry ages out. The flags sent as grandmaster come from the
