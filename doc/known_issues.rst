@@ -35,13 +35,33 @@ Failing or incomplete checks
        ``make mutants`` fails on any other row that is not killed or could
        not run
    * - CI time
-     - ``.ci/run`` (``make lint test coverage elab formal mutants``) took
-       2,019 s (34 min) on a clean clone of an 8-core machine with an empty
-       HOME, while layout runs used six of the cores, and 2,401 s (40 min)
-       on the final revision with three layout runs and a synthesis beside
-       it. Both are over the half-hour aim. The boundary clock tests (up to 14 minutes each under
-       that load), the RX binding proof ``late`` (564 s) and the mutant rows
-       set most of it
+     - no whole ``.ci/run`` has been timed since the tests share their
+       builds, so the half-hour aim and a CPU budget of 150 minutes are not
+       shown yet. The parts were measured as CPU time (user plus system) on
+       revision 3315044 (the mutant rows on 2859460, the runs before on
+       24baed0), on the shared 8-core machine at a load of 17 to 30 (five
+       layout runs and other builds beside them). ``top_bc_utc`` with its
+       own build, as every top-level entry had before, took 816 s. The
+       five boundary clock groups now take 1,364 s together on one build of
+       602 s. The one-port build takes 236 s and served the six one-port
+       entries, whose runs took 29 s to 178 s each. ``top_oc_master`` and
+       ``top_power`` failed on that revision, whose register map was ahead
+       of its RTL, and passed on 6ec4c06 with the IPv6 RTL in 86 s and 164 s
+       on a one-port build that now takes 358 s.
+       The proof ``late`` took 290 s to depth 40, where plain bmc3 had used
+       more than 647 s and was stopped at depth 36. ``make formal`` with one
+       job took 1,353 s with plain bmc3 still in ``bmc`` (274 s wall clock)
+       and ``edges`` (514 s), which need 44 s and 56 s after the same
+       simplification. The mutant rows M01 and M04 took 86 s and 179 s,
+       against 142 s and 326 s before, at loads that differed. ``make test``
+       and ``make mutants`` as a whole were not run
+   * - boundary clock failover test
+     - ``test_bc_failover`` checks that every Sync a port sent as master has
+       its Follow_Up over the whole run. A failover that lands between a Sync
+       and its Follow_Up cancels that Follow_Up, as the frame engine
+       description says, and the test would then fail although the block is
+       right. The UDP/IPv6 failover tests split the check where a port leaves
+       MASTER. In its fixed-seed run the failover does not land there
    * - stale-delay re-link test
      - the case of ``top_oc_relink::test_oc_relink_stale_delay`` (a Sync
        reaches the port in UNCALIBRATED or SLAVE before the first new delay
@@ -127,6 +147,11 @@ Limitations of the units
        supported. Six comma sightings at one position are needed before each
        slip, so a full alignment from the worst phase takes about 700 cycles
    * - PCS
+     - the interface specification does not say whether a /C/ sequence starts
+       again at /C1/ when configuration is entered again. The model's link
+       partner starts again, as Clause 36 does, and the model of the block's
+       own transmitter continues the alternation
+   * - PCS
      - the transmit mode reaches the receive side 2 to 3 ``clk_rx`` cycles
        late, so a broken /C/ in the first cycles of IDLE_DETECT restarts
        auto-negotiation
@@ -153,8 +178,10 @@ Limitations of the units
        only the last Sync of the parent is kept, and a Delay_Req without a
        bound RX timestamp is not answered
    * - PTP frame engine
-     - the MAC address, IP address and clock identity are read live, so they
-       must only change through a register commit
+     - over UDP/IPv6 the parser checks the UDP checksum and the length rules
+       but not the destination address, as over UDP/IPv4, and an IPv6 frame
+       with any extension header goes to the host. Neighbour discovery and
+       multicast listener reports are left to the host
    * - time of day
      - rate trim saturates at 2^19 units (8 ns) per cycle in either direction
    * - delay engine
@@ -176,9 +203,10 @@ Limitations of the units
      - a change of recovery port before the first lock, to a master behind
        the time already set from the first master, is slewed in the same way,
        because steps are forbidden after a change of recovery port while time
-       is valid. No top-level test runs this case. A 20 ns case run before the
-       time timeout restarted on slew progress did not lock within 400,000
-       cycles
+       is valid. With the time set 24 ns ahead of the new master the block
+       was LOCKED after 488,497 cycles (119.3 Sync intervals), within the
+       sequencer bound for that slew and above the 400,000 cycles of an
+       earlier run (``make test``, ``top_bc_behind``)
    * - port selection
      - a full foreign-master table drops a new master's Announce until an
        entry ages out. The flags sent as grandmaster come from the
