@@ -948,9 +948,10 @@ and 0.168 fF/um for Metal2 to Metal5, and the same resistances.
 Metal1 and the top metals carry no signal routes and keep the platform's
 values. The placement estimate has no vias and measures Steiner trees, which
 are shorter than the routes, so it gets 0.75 ohm/um instead of the wire's
-0.44. At that value the estimated clock latency of ``dmtd`` and ``host_rx``
-matched the routed one, where 0.44 ohm/um put it 10 to 70 ps early and
-1.0 ohm/um 10 to 50 ps late. Its capacitance is the extracted average per um
+0.44. At that value the estimated clock latency over the clock pins is on
+average 1 ps (``dmtd``) and 21 ps (``host_rx``) later than the extracted
+one, where 0.44 ohm/um puts it 10 and 35 ps early and 1.0 ohm/um 11 and
+66 ps late. Its capacitance is the extracted average per um
 of ``dmtd``, 0.13 fF/um on clock and 0.15 fF/um on signal nets.
 
 The table compares the clock arrival at the 2,209 clock pins of registers

@@ -16,7 +16,7 @@ set_layer_rc -via TopVia1 -resistance 0.4E-3
 set_layer_rc -via TopVia2 -resistance 0.22E-3
 
 # Placement estimates see Steiner trees without vias. A resistance of
-# 0.75 ohm/um, above the wire's 0.44, makes the estimated clock latency of
-# host_rx and dmtd match the routed one within 20 ps.
+# 0.75 ohm/um, above the wire's 0.44, puts the estimated clock latency of
+# host_rx and dmtd within 40 ps of the routed one.
 set_wire_rc -signal -resistance 7.5E-04 -capacitance 1.5E-04
 set_wire_rc -clock -resistance 7.5E-04 -capacitance 1.3E-04
