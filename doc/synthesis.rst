@@ -933,7 +933,7 @@ per um that gives its total capacitance. Over the 5,153 routed nets of
      -
      -
 
-The resistance of 99 % of the nets is within 1.3 % of these figures,
+The resistance of 99 % of the nets is within 1.4 % of these figures,
 because OpenRCX takes one resistance per um for each layer and the cut
 resistance of the tech LEF. The platform has the wires 1.4 to 5.8 times too
 resistive and the vias 10 times too little. A short net with many vias comes

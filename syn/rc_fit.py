@@ -91,6 +91,9 @@ for results in sys.argv[1:]:
             continue
         lengths = wire_lengths(net, units)
         rows[kind].append([lengths[key] for key in ROUTING + CUTS] + parasitics[name])
+    count = len(rows["clock"]) + len(rows["signal"])
+    if count == 0:
+        sys.exit(f"rc_fit.py: no routed net of {results} found in its SPEF")
     print(f"{results}: {len(rows['clock'])} clock and {len(rows['signal'])} signal nets")
 
 layers = len(ROUTING)
@@ -108,6 +111,14 @@ for index, name in enumerate(ROUTING):
           f" {c_fit[index]:11.4e} {PLATFORM_C[index]:11.4e}")
 for index, name in enumerate(CUTS):
     print(f"{name:8} {cuts[:, index].sum():12.0f} {r_fit[layers + index]:11.4e} {PLATFORM_VIA[index]:11.4e}")
+
+# error of the fit per net, capacitance on nets longer than 200 um
+r_error = numpy.abs(numpy.hstack([wire, cuts]) @ r_fit - res) / res
+long_nets = wire.sum(axis=1) > 200
+c_error = numpy.abs(wire[long_nets] @ c_fit - cap[long_nets]) / cap[long_nets]
+print(f"resistance error per net: median {numpy.median(r_error):.4f}, 99th percentile"
+      f" {numpy.percentile(r_error, 99):.4f}")
+print(f"capacitance error on {long_nets.sum()} nets over 200 um: median {numpy.median(c_error):.3f}")
 
 # totals of each net class: extraction, platform estimate, fitted estimate
 for kind in ("clock", "signal"):
