@@ -718,11 +718,10 @@ shared definitions that none of them uses, so their rows from those
 revisions stand for 78c6925. The other rows are older and come from release
 1.0. ``pcs`` and ``mac`` were laid out before the power-on reset of the
 crossing toggles (6d3b3a1), ``host_tx`` on the platform's routing tracks
-before 1d230e6, ``tod`` from a revision that was not recorded, and ``servo``
-and ``ptp`` before e2ce465, which is also before the UDP/IPv6 logic of
-``ptp``. They all ran before ``pnr.sh`` had its output hold guard. The runs
-of this revision for ``servo``, ``ptp`` and the units without any finished
-layout are in the second table.
+before 1d230e6, ``tod`` from a revision that was not recorded, and ``ptp``
+before e2ce465, which is also before its UDP/IPv6 logic. They all ran before
+``pnr.sh`` had its output hold guard. The runs on the current RTL that had
+not finished are in the second table.
 
 .. list-table::
    :header-rows: 1
@@ -791,14 +790,14 @@ layout are in the second table.
      - 0.279 / 0.000
      - 40
    * - ``servo``
-     - before e2ce465, platform
-     - 17,667
-     - 861 x 861
-     - 19,871 of 19,871
+     - d12835d, fitted
+     - 18,008
+     - 865 x 865
+     - 20,497 of 20,497
      - 0
-     - 3.839 / 8.200
-     - 0.354 / -0.014
-     - 50
+     - 4.588 / 8.530
+     - 0.241 / 0.190
+     - 80
    * - ``ptp``
      - before e2ce465, platform
      - 16,375
@@ -809,18 +808,22 @@ layout are in the second table.
      - 0.462 / 0.027
      - 53
 
-``host_rx`` passes every check with the fitted wire RC. With the platform's
-values it failed hold at the data inputs of its SRAM macros (-0.260 ns slow
-and -0.035 ns fast in release 1.0), and now its worst hold path still ends at
-such an input, from ``g_port[1].queue.low_reg[2]`` at the fast corner, with
-0.170 ns to spare. ``dmtd``, with the output hold guard and the platform's
-values, has its worst fast-corner hold path inside the threshold crossing
-(0.192 ns), no longer at an output port. In the older rows the fast-corner
-hold margins are thin, all of them at output ports. The worst hold path of
-``mac`` runs from ``tx.tx_cpl_epoch[2]`` to its output port and meets the
-0.5 ns output hold with less than a picosecond to spare. The worst setup path
-of each unit is a crossing inside the 8 ns bound, or starts at an input port
-or at the read data of an SRAM macro.
+``host_rx`` and ``servo`` pass every check with the fitted wire RC. With the
+platform's values ``host_rx`` failed hold at the data inputs of its SRAM
+macros (-0.260 ns slow and -0.035 ns fast in release 1.0). Its worst hold
+path still ends at such an input, from ``g_port[1].queue.low_reg[2]`` at the
+fast corner, now with 0.170 ns to spare. ``servo`` failed fast-corner hold by
+14 ps at the output port ``sts_setpoint[29]`` in release 1.0, and its worst
+fast-corner hold path now runs between two registers
+(``ramp.beats_left_reg[4]`` to ``ramp.divisor_reg[4]``, 0.190 ns). ``dmtd``,
+with the output hold guard and the platform's values, also has its worst
+fast-corner hold path inside the unit, in the threshold crossing (0.192 ns).
+In the older rows the fast-corner hold margins are thin, all of them at
+output ports. The worst hold path of ``mac`` runs from
+``tx.tx_cpl_epoch[2]`` to its output port and meets the 0.5 ns output hold
+with less than a picosecond to spare. The worst setup path of each unit is a
+crossing inside the 8 ns bound, or starts at an input port or at the read
+data of an SRAM macro.
 
 The ``host_tx`` row is the earlier run with the platform's tracks, which was
 not repeated. The flow's macro placer put its two SRAM macros in the fixed
@@ -830,20 +833,16 @@ antenna repair (eight diodes). Its final database has ``VDD!`` and
 ``VDDARRAY!`` on ``VDD`` and ``VSS!`` on ``VSS``, with the Metal5 straps in
 place.
 
-These runs had not finished when this table was written, and the stage each
-had reached is given instead:
+These runs had not finished when this document was written, and the stage
+each had reached is given instead:
 
 .. list-table::
    :header-rows: 1
 
    * - unit
      - RTL, wire RC
-     - started
-     - stage at 02:45 UTC
-   * - ``servo``
-     - d12835d, fitted
-     - 01:33
-     - detailed routing, pass 4, 2,748 violations at its start
+     - time run, h:min
+     - stage reached
    * - ``ptp``
      - 78c6925, fitted
      - 01:46
@@ -864,12 +863,15 @@ had reached is given instead:
      - b5eaef6, platform
      - 00:20
      - detailed routing, pass 1
+   * - ``pcs``
+     - 78c6925, fitted
+     - 
+     - just started
 
-The start times are UTC on the day of the runs. The three runs with the
-platform's values were started on b5eaef6 before the wire RC was fitted.
-Detailed routing was the slow step of every run. With six layouts and other
-jobs on the eight cores, the first pass of ``delay`` and ``port_sel`` took
-well over an hour.
+The three runs with the platform's values were started on b5eaef6 before
+the wire RC was fitted. Detailed routing was the slow step of every run.
+With six layouts and other jobs on the eight cores, its first pass took well
+over an hour for ``delay`` and ``port_sel``.
 
 Hold after routing
 ~~~~~~~~~~~~~~~~~~
@@ -994,9 +996,10 @@ extraction, in ns.
      - 0.430
      - 0.009 / 0.021
 
-In ``dmtd``, with a die of 478 um, the platform's global-route estimate had
-the clock 85 ps late on average (106 ps at most) at the slow corner, and the
-fitted values 10 ps (18 ps at most).
+At the slow corner the platform's global-route estimate also had the clock
+late in ``servo`` (865 um die), by 226 ps on average and 260 ps at most, and
+in ``dmtd`` (468 um die) by 85 ps and 106 ps. With the fitted values the
+errors are 30 ps and 48 ps in ``servo`` and 10 ps and 18 ps in ``dmtd``.
 
 The failing ``host_rx`` layout shows what the error did. Clock tree synthesis
 gives the clock pins of the SRAM macros their own branch of delay buffers,
@@ -1151,15 +1154,14 @@ What was not run
 
 Layout was run for the units in the tables of layout results only, and
 both whole tops were not laid out. Of the runs on the current RTL, only
-``host_rx`` and ``dmtd`` finished. ``servo``, ``ptp``, ``regs``,
-``fault_mgr``, ``port_sel`` and ``delay`` were still routing, and ``pcs``
-and ``mac`` were not laid out again for lack of time on the shared
-machine. ``regs``, ``fault_mgr``, ``port_sel`` and ``delay`` have
+``host_rx``, ``servo`` and ``dmtd`` finished. ``ptp``, ``regs``,
+``fault_mgr``, ``port_sel``, ``delay`` and ``pcs`` were still running, and
+``mac`` was not laid out again for lack of time on the shared machine. ``regs``, ``fault_mgr``, ``port_sel`` and ``delay`` have
 no finished layout at all. ``make pnr`` has not been run over its whole list
 in one go, and the release does not pass layout.
 
-The fitted wire RC was measured on ``dmtd`` and checked on ``host_rx`` only.
-Every other finished row ran with the platform's values.
+The fitted wire RC was measured on ``dmtd`` and checked on ``host_rx`` and
+``servo`` only. Every other finished row ran with the platform's values.
 
 Only two top-level tests run on a netlist, and only on the OC test build.
 The netlist is simulated without delays and in two states, with every flop
