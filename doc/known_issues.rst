@@ -89,12 +89,12 @@ Targets not yet met or not yet measured
      - status
    * - layout of every unit (``make pnr``)
      - not passed, so the release does not pass layout. In the third attempt
-       ``host_rx`` and ``servo`` pass with the fitted wire RC and ``dmtd``
-       passes, all three on the current RTL, at both corners, with every net
-       routed and no router violation. ``pcs``, ``mac``, ``host_tx``,
-       ``tod`` and ``ptp`` pass only in older runs (``pcs`` and ``mac``
-       before the power-on reset, ``host_tx`` on the platform's tracks,
-       ``ptp`` before UDP/IPv6). ``regs``, ``fault_mgr``, ``port_sel`` and
+       ``host_rx``, ``servo`` and ``pcs`` pass with the fitted wire RC and
+       ``dmtd`` passes, all four on the current RTL, at both corners, with
+       every net routed and no router violation. ``mac``, ``host_tx``,
+       ``tod`` and ``ptp`` pass only in older runs (``mac`` before the
+       power-on reset, ``host_tx`` on the platform's tracks, ``ptp`` before
+       UDP/IPv6). ``regs``, ``fault_mgr``, ``port_sel`` and
        ``delay`` have no finished layout, because their runs were still in
        detailed routing (layout results per unit), and no whole top is laid
        out
@@ -108,8 +108,8 @@ Targets not yet met or not yet measured
        from ``dmtd`` and is lower than that of ``host_rx``, so the hold at
        the ``host_rx`` SRAM inputs is 50 ps less after routing than in the
        estimate (0.139 ns against 0.189 ns). The flow still does not repair
-       after detailed routing. Only ``host_rx`` and ``servo`` have been laid
-       out with the fitted values so far
+       after detailed routing. Only ``host_rx``, ``servo`` and ``pcs`` have
+       been laid out with the fitted values so far
    * - layout run time
      - with the routing tracks on the pitches of the tech LEF, 14 to 28
        minutes for 5,000 cells, about 46 for 10,000 and 50 to 53 for 16,000

@@ -716,8 +716,8 @@ The UDP/IPv6 revision, 78c6925, changes the RTL of ``ptp`` and ``regs`` only.
 The other units have the same RTL in b5eaef6, d12835d and 78c6925, apart from
 shared definitions that none of them uses, so their rows from those
 revisions stand for 78c6925. The other rows are older and come from release
-1.0. ``pcs`` and ``mac`` were laid out before the power-on reset of the
-crossing toggles (6d3b3a1), ``host_tx`` on the platform's routing tracks
+1.0. ``mac`` was laid out before the power-on reset of the crossing toggles
+(6d3b3a1), ``host_tx`` on the platform's routing tracks
 before 1d230e6, ``tod`` from a revision that was not recorded, and ``ptp``
 before e2ce465, which is also before its UDP/IPv6 logic. They all ran before
 ``pnr.sh`` had its output hold guard. The runs on the current RTL that had
@@ -745,14 +745,14 @@ not finished are in the second table.
      - 0.287 / 0.192
      - 19
    * - ``pcs``
-     - before 6d3b3a1, platform
-     - 4,927
-     - 493 x 493
-     - 5,993 of 5,993
+     - 78c6925, fitted
+     - 5,102
+     - 499 x 499
+     - 6,323 of 6,323
      - 0
-     - 2.744 / 3.025
-     - 0.334 / 0.130
-     - 28
+     - 2.741 / 3.024
+     - 0.299 / 0.191
+     - 18
    * - ``host_tx``
      - before 1d230e6, platform
      - 6,801
@@ -808,16 +808,17 @@ not finished are in the second table.
      - 0.462 / 0.027
      - 53
 
-``host_rx`` and ``servo`` pass every check with the fitted wire RC. With the
+``host_rx``, ``servo`` and ``pcs`` pass every check with the fitted wire RC. With the
 platform's values ``host_rx`` failed hold at the data inputs of its SRAM
 macros (-0.260 ns slow and -0.035 ns fast in release 1.0). Its worst hold
 path still ends at such an input, from ``g_port[1].queue.low_reg[2]`` at the
 fast corner, now with 0.170 ns to spare. ``servo`` failed fast-corner hold by
 14 ps at the output port ``sts_setpoint[29]`` in release 1.0, and its worst
 fast-corner hold path now runs between two registers
-(``ramp.beats_left_reg[4]`` to ``ramp.divisor_reg[4]``, 0.190 ns). ``dmtd``,
-with the output hold guard and the platform's values, also has its worst
-fast-corner hold path inside the unit, in the threshold crossing (0.192 ns).
+(``ramp.beats_left_reg[4]`` to ``ramp.divisor_reg[4]``, 0.190 ns). ``pcs``
+and ``dmtd`` (the latter with the platform's values and the output hold
+guard) also have their worst fast-corner hold path between two registers
+inside the unit (0.191 ns and 0.192 ns).
 In the older rows the fast-corner hold margins are thin, all of them at
 output ports. The worst hold path of ``mac`` runs from
 ``tx.tx_cpl_epoch[2]`` to its output port and meets the 0.5 ns output hold
@@ -845,28 +846,28 @@ each had reached is given instead:
      - stage reached
    * - ``ptp``
      - 78c6925, fitted
-     - 01:46
-     - detailed routing, pass 1
+     - 1:29
+     - detailed routing, pass 3, which started at 5,872 violations
    * - ``regs``
      - 78c6925, fitted
-     - 01:46
-     - detailed routing, pass 1
+     - 1:29
+     - detailed routing, pass 1, 70 % done
    * - ``fault_mgr``
      - b5eaef6, platform
-     - 00:20
-     - detailed routing, pass 2, 10,341 violations at its start
+     - 2:55
+     - detailed routing, pass 2, which started at 10,341 violations, 90 % done
    * - ``port_sel``
      - b5eaef6, platform
-     - 00:20
-     - detailed routing, pass 1
+     - 2:55
+     - detailed routing, pass 1, 30 % done
    * - ``delay``
      - b5eaef6, platform
-     - 00:20
-     - detailed routing, pass 1
-   * - ``pcs``
+     - 2:55
+     - detailed routing, pass 1, 70 % done
+   * - ``mac``
      - 78c6925, fitted
-     - 
-     - just started
+     - 0:04
+     - synthesis
 
 The three runs with the platform's values were started on b5eaef6 before
 the wire RC was fitted. Detailed routing was the slow step of every run.
@@ -1154,14 +1155,16 @@ What was not run
 
 Layout was run for the units in the tables of layout results only, and
 both whole tops were not laid out. Of the runs on the current RTL, only
-``host_rx``, ``servo`` and ``dmtd`` finished. ``ptp``, ``regs``,
-``fault_mgr``, ``port_sel``, ``delay`` and ``pcs`` were still running, and
-``mac`` was not laid out again for lack of time on the shared machine. ``regs``, ``fault_mgr``, ``port_sel`` and ``delay`` have
+``host_rx``, ``servo``, ``pcs`` and ``dmtd`` finished. ``ptp``, ``regs``,
+``fault_mgr``, ``port_sel``, ``delay`` and ``mac`` were still running, and
+``host_tx`` and ``tod`` were not laid out again for lack of time on the
+shared machine. ``regs``, ``fault_mgr``, ``port_sel`` and ``delay`` have
 no finished layout at all. ``make pnr`` has not been run over its whole list
 in one go, and the release does not pass layout.
 
 The fitted wire RC was measured on ``dmtd`` and checked on ``host_rx`` and
-``servo`` only. Every other finished row ran with the platform's values.
+``servo`` only. ``dmtd`` and the rows from release 1.0 ran with the
+platform's values.
 
 Only two top-level tests run on a netlist, and only on the OC test build.
 The netlist is simulated without delays and in two states, with every flop
