@@ -101,7 +101,7 @@ Targets not yet met or not yet measured
    * - hold after layout
      - the flow's estimates used the platform's wire RC, which has Metal2 and
        Metal3 at 5.8 and 3.5 times the resistance OpenRCX extracts and vias
-       at a tenth. Long clock nets were estimated up to 0.5 ns late, and the
+       at a tenth. The clock of ``host_rx`` was estimated up to 0.42 ns late, and the
        hold repair counted on skew that routing removed. ``syn/layer_rc.tcl``
        now holds values fitted to OpenRCX, and the clock latency estimate of
        ``host_rx`` is within 37 ps of the extraction. Its capacitance comes

@@ -1002,7 +1002,7 @@ late in ``servo`` (865 um die), by 226 ps on average and 260 ps at most, and
 in ``dmtd`` (468 um die) by 85 ps and 106 ps. With the fitted values the
 errors are 30 ps and 48 ps in ``servo`` and 10 ps and 18 ps in ``dmtd``.
 
-The failing ``host_rx`` layout shows what the error did. Clock tree synthesis
+The failing ``host_rx`` layout of release 1.0 shows what the error did. Clock tree synthesis
 gives the clock pins of the SRAM macros their own branch of delay buffers,
 balanced against the register tree on the estimate. The macro needs its
 ``A_DIN`` inputs held for about 0.96 ns after the clock at the slow corner.

@@ -114,13 +114,13 @@ export ADDITIONAL_FAST_LIBS += $(SQ_SRAM_DIR)/lib/$(SQ_SRAM)_fast_1p32V_m55C.lib
 # timing corners and layout
 export CORNERS = slow fast
 export HOLD_SLACK_MARGIN = 0.2
+export PLACE_DENSITY = 0.60
 
 # The platform's wire RC puts Metal2 and Metal3 at 2.5 and 1.5 ohm/um and a
 # via at 2 ohm, where OpenRCX extracts 0.44 ohm/um and 20 ohm. Clock tree
-# synthesis and hold repair then see long clock nets up to 0.5 ns later than
+# synthesis and hold repair then see long clock nets up to 0.42 ns later than
 # the routed design has them, so we give the flow RC fitted to OpenRCX.
 export LAYER_PARASITICS_FILE = $(SQ_ROOT)/syn/layer_rc.tcl
-export PLACE_DENSITY = 0.60
 
 # The power ring needs 20 um between core and die.
 export CORE_MARGIN = 20
