@@ -1146,8 +1146,8 @@ Results
 ~~~~~~~
 
 The line and branch figures come from the ``make test`` and ``make coverage``
-of one ``.ci/run`` on a clean clone, over all 49 builds of the suite, every
-one of which passed. No line or branch is excluded.
+of one ``.ci/run`` on a clean clone of revision 051a5c1, over all 57 tests
+of the suite on their 36 builds, every one of which passed. No line or branch is excluded.
 
 Coverage costs build time rather than simulation time. Built from scratch
 side by side under the same load, ``top_oc_master`` took 286 s with coverage
@@ -1199,12 +1199,12 @@ noise of the shared machine.
      - 188 of 196
      - 95.9 %
    * - ``rtl/ptp``
-     - 437 of 437
+     - 560 of 560
      - 100.0 %
-     - 150 of 150
+     - 206 of 206
      - 100.0 %
    * - ``rtl/regs``
-     - 295 of 296
+     - 304 of 305
      - 99.7 %
      - 33 of 34
      - 97.1 %
@@ -1219,17 +1219,17 @@ noise of the shared machine.
      - 90 of 92
      - 97.8 %
    * - ``rtl/top``
-     - 30 of 30
+     - 28 of 28
      - 100.0 %
      - 6 of 6
      - 100.0 %
    * - **total**
-     - 4466 of 4535
+     - 4596 of 4665
      - 98.5 %
-     - 1285 of 1328
-     - 96.8 %
+     - 1341 of 1384
+     - 96.9 %
 
-All 121 cover point bins are hit, so ``dv/coverage_known_misses.txt`` is
+All 149 cover point bins are hit, so ``dv/coverage_known_misses.txt`` is
 empty.
 
 Diagnostic switch
