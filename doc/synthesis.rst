@@ -424,7 +424,9 @@ Whole tops
 ~~~~~~~~~~
 
 Both tops were synthesized and timed with ``make synth`` (``syn/synth.sh
-oc`` and ``syn/synth.sh bc``) with the product parameters, on the RTL of
+oc`` and ``syn/synth.sh bc``) with the product parameters. The OC column
+and the OC timing come from the RTL with UDP/IPv6 (revision c6a3d1b, whose
+RTL is that of this revision), the BC column and BC timing from the RTL of
 release 1.0. Cells are counted per kept unit, as listed in ``units.txt``.
 The port wrapper ``sq_ptp_port`` and the top level itself are flattened and
 hold only the few cells outside any unit (the power-on reset synchronizers
@@ -440,7 +442,7 @@ earlier RTL.
      - in the BC top
    * - ``pcs``, per port
      - 5,065
-     - 4,817
+     - 4,825
      - 4,870 and 4,811
    * - ``mac``, per port
      - 12,927
@@ -448,11 +450,11 @@ earlier RTL.
      - 12,941 and 13,071
    * - ``ptp``, per port
      - 16,375
-     - 16,238
+     - 23,507
      - 16,256 and 16,602
    * - ``tod``
      - 9,950
-     - 10,061
+     - 10,115
      - 9,771
    * - ``dmtd``
      - 4,573
@@ -460,7 +462,7 @@ earlier RTL.
      - 4,452
    * - ``delay``
      - 38,805
-     - 32,424
+     - 31,776
      - 38,489
    * - ``servo``
      - 15,464
@@ -468,19 +470,19 @@ earlier RTL.
      - 17,662
    * - ``regs``
      - 17,505
-     - 14,615
+     - 15,927
      - 17,471
    * - ``host_tx``
      - 6,801
-     - 4,032
+     - 3,753
      - 6,080
    * - ``host_rx``
      - 8,562
-     - 4,299
+     - 4,293
      - 8,569
    * - ``fault_mgr``
      - 20,630
-     - 18,523
+     - 18,613
      - 20,515
    * - ``port_sel``
      - 31,483
@@ -488,12 +490,17 @@ earlier RTL.
      - 35,237
    * - ``sq_xr_arbiter`` (top level)
      - not synthesized alone
-     - 3,652
+     - 3,428
      - 6,493
    * - whole top
      - 188,140 (sum of the units alone)
-     - 160,430 and 2 macros
+     - 168,006 and 2 macros
      - 233,312 and 4 macros
+
+The frame engine of the OC top grew from 16,238 cells in release 1.0 to
+23,507 with UDP/IPv6. Most of the growth is the snapshot of the frame's
+fields (about 500 flops) and the checksum adder tree, which sums 48 words of
+the snapshot in three stages.
 
 The units alone are built with two ports and three DDMTD channels, so the
 OC top, with one port and two channels, comes out smaller than their sum.
@@ -526,14 +533,14 @@ Worst setup slack at the slow corner in ns, from ``make synth``:
      - worst path (logic depth)
    * - OC
      - ``clk_ref``
-     - 1.26
+     - 1.25
      - 4.27
      - ``rst_ref`` to the falling-edge flop of the MAC's SFD toggle sampler
        (9)
    * -
      - ``clk_rx0``
      - 7.46
-     - 10.48
+     - 10.09
      - ``rst_rx`` to ``u_mac/rx.sfd_num_reg[0]`` (23)
    * -
      - ``clk_dmtd``
