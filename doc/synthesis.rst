@@ -498,9 +498,10 @@ earlier RTL.
      - 233,312 and 4 macros
 
 The frame engine of the OC top grew from 16,238 cells in release 1.0 to
-23,507 with UDP/IPv6. Most of the growth is the snapshot of the frame's
-fields (about 500 flops) and the checksum adder tree, which sums 48 words of
-the snapshot in three stages.
+23,507 with UDP/IPv6. Counted from the RTL, the builder now holds about 300
+more flops for the configuration fields of its snapshot, and the UDP checksum
+adder tree, which sums 48 words of the snapshot in three stages, adds about
+330 flops of stage registers and its adders.
 
 The units alone are built with two ports and three DDMTD channels, so the
 OC top, with one port and two channels, comes out smaller than their sum.
