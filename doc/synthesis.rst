@@ -842,8 +842,9 @@ antenna repair (eight diodes). Its final database has ``VDD!`` and
 ``VDDARRAY!`` on ``VDD`` and ``VSS!`` on ``VSS``, with the Metal5 straps in
 place.
 
-These runs had not finished when this document was written, and the stage
-each had reached is given instead:
+These runs were stopped at 03:29 UTC, unfinished, to give the machine to
+the final CI run, and the stage each had reached is given instead. None of
+them was close to the end of detailed routing:
 
 .. list-table::
    :header-rows: 1
@@ -855,7 +856,8 @@ each had reached is given instead:
    * - ``ptp``
      - 78c6925, fitted
      - 1:29
-     - detailed routing, pass 3, which started at 5,872 violations
+     - detailed routing, optimization pass 2 (the third pass), 20 % done at
+       5,872 violations
    * - ``regs``
      - 78c6925, fitted
      - 1:29
@@ -1164,7 +1166,7 @@ What was not run
 Layout was run for the units in the tables of layout results only, and
 both whole tops were not laid out. Of the runs on the current RTL, only
 ``host_rx``, ``servo``, ``pcs`` and ``dmtd`` finished. ``ptp``, ``regs``,
-``fault_mgr``, ``port_sel``, ``delay`` and ``mac`` were still running, and
+``fault_mgr``, ``port_sel``, ``delay`` and ``mac`` were stopped unfinished, and
 ``host_tx`` and ``tod`` were not laid out again for lack of time on the
 shared machine. ``regs``, ``fault_mgr``, ``port_sel`` and ``delay`` have
 no finished layout at all. ``make pnr`` has not been run over its whole list
