@@ -851,32 +851,32 @@ them was close to the end of detailed routing:
 
    * - unit
      - RTL, wire RC
-     - time run, h:min
+     - run time when stopped, h:min
      - stage reached
    * - ``ptp``
      - 78c6925, fitted
-     - 1:29
+     - 1:43
      - detailed routing, optimization pass 2 (the third pass), 20 % done at
        5,872 violations
    * - ``regs``
      - 78c6925, fitted
-     - 1:29
+     - 1:43
      - detailed routing, pass 1, 70 % done
    * - ``fault_mgr``
      - b5eaef6, platform
-     - 2:55
+     - 3:09
      - detailed routing, pass 2, which started at 10,341 violations, 90 % done
    * - ``port_sel``
      - b5eaef6, platform
-     - 2:55
+     - 3:09
      - detailed routing, pass 1, 30 % done
    * - ``delay``
      - b5eaef6, platform
-     - 2:55
+     - 3:09
      - detailed routing, pass 1, 70 % done
    * - ``mac``
      - 78c6925, fitted
-     - 0:04
+     - 0:18
      - synthesis
 
 The three runs with the platform's values were started on b5eaef6 before
