@@ -95,9 +95,9 @@ Targets not yet met or not yet measured
        ``tod`` and ``ptp`` pass only in older runs (``mac`` before the
        power-on reset, ``host_tx`` on the platform's tracks, ``ptp`` before
        UDP/IPv6). ``regs``, ``fault_mgr``, ``port_sel`` and
-       ``delay`` have no finished layout, because their runs were still in
-       detailed routing (layout results per unit), and no whole top is laid
-       out
+       ``delay`` have no finished layout, because their runs were stopped in
+       detailed routing, far from its end, to free the machine for the final
+       CI run (layout results per unit), and no whole top is laid out
    * - hold after layout
      - the flow's estimates used the platform's wire RC, which has Metal2 and
        Metal3 at 5.8 and 3.5 times the resistance OpenRCX extracts and vias
