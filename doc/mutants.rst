@@ -45,14 +45,17 @@ Results
    * - rows
      - result
      - measured by
-   * - 28
+   * - 31
      - killed by their unit tests
      - ``make mutants``
-   * - M11, M27
+   * - M11, M27, M34
      - survive, proved equivalent with eqy
-     - ``dv/mutants/equivalence/run_eqy.sh M11``, ``run_eqy.sh M27``
+     - ``dv/mutants/equivalence/run_eqy.sh M11``, ``run_eqy.sh M27``,
+       ``run_eqy.sh M34``
 
 M27 widens a sign replication that is then cut back to the same 32 bits.
+M34 adds the port block offset where the original subtracts it, which gives
+the same three-bit port index.
 M11 is proved equivalent at ``NUM_PORTS`` 2, and at ``NUM_PORTS`` 1 with
 out-of-range bits read as zero, as Verilator reads them. At ``NUM_PORTS`` 1
 slang rejects the mutated file, so ``make lint`` would also catch it.

@@ -186,7 +186,7 @@ top-level tests of `make test`, from one run of each test on fixed seeds.
 | gate-level reset from X | the netlist, started from X in Icarus, leaves reset with every control output known | passes on the release 1.0 RTL: every control output known for 256 cycles after the power-up sequence, and the registers read back. Not repeated on this revision | `make gate-reset` |
 | gate-level test | the netlist passes one top-level test | OC test-build netlist with UDP/IPv6 (revision 78c6925): `test_oc_slave_lock` and `test_oc_master_l2` pass, LOCKED at cycle 86,483, PPS 12.2 ps mean and 31.3 ps RMS over 65 edges with the seconds rollover and sequenceId wrap inside the run, worst t4 error 28.8 ps, 41 minutes with synthesis | `make gate-sim` |
 | coverage | 90 % of lines and branches, and the test plan's cover points | 98.5 % of lines, 96.9 % of branches, 149 of 149 cover point bins | `make coverage` |
-| mutants | 30 mutants killed or proved equivalent, at most two waived | 28 killed, M11 and M27 proved equivalent with eqy | `make mutants` |
+| mutants | 30 mutants killed or proved equivalent, at most two waived | 34 rows (30 of the first draw, 4 of the UDP/IPv6 draw): 31 killed, M11, M27 and M34 proved equivalent with eqy, none waived | `make mutants` |
 | proofs | ordering, nothing lost or duplicated, progress, each bounded proof with its depth | 22 tasks pass: 11 unbounded proofs, 3 bounded checks of the MAC RX timestamp binding (40 cycles, 64 half cycles, and 40 cycles for a late frame) and 8 covers | `make formal` |
 | simulation speed | several thousand cycles per second | 2,200 to 11,800 cycles/s with one port, 5,000 to 5,400 with two | `make test` (top-level tests) |
 
