@@ -30,8 +30,9 @@ Failing or incomplete checks
      - not part of the test command, because together they take several
        hours
    * - mutants
-     - 28 of the 30 rows are killed by their tests. M11 and M27 survive and
-       are proved equivalent with eqy (``dv/mutants/known_survivors.txt``).
+     - 31 of the 34 rows are killed by their tests. M11, M27 and M34
+       survive and are proved equivalent with eqy
+       (``dv/mutants/known_survivors.txt``).
        ``make mutants`` fails on any other row that is not killed or could
        not run
    * - CI time
