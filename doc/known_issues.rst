@@ -117,8 +117,8 @@ Targets not yet met or not yet measured
        to 18,000, with ``NUM_CORES=2`` on a shared machine
    * - 62.5 MHz on the whole tops
      - both tops meet 16 ns on a pre-placement netlist estimate at the slow
-       corner (worst setup slack 1.25 ns OC with UDP/IPv6, 1.08 ns BC on the
-       release 1.0 RTL, ``make synth``).
+       corner (worst setup slack 1.25 ns OC and 1.42 ns BC, both with UDP/IPv6,
+       ``make synth``).
        The tops are laid out only unit by unit, so no figure includes the
        wires between units
    * - gate-level test

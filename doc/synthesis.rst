@@ -425,9 +425,8 @@ Whole tops
 
 Both tops were synthesized and timed with ``make synth`` (``syn/synth.sh
 oc`` and ``syn/synth.sh bc``) with the product parameters. The OC column
-and the OC timing come from the RTL with UDP/IPv6 (revision c6a3d1b, whose
-RTL is that of this revision), the BC column and BC timing from the RTL of
-release 1.0. Cells are counted per kept unit, as listed in ``units.txt``.
+and the BC column and the timing of both tops come from the RTL with
+UDP/IPv6 (revision c6a3d1b, whose RTL is that of this revision). Cells are counted per kept unit, as listed in ``units.txt``.
 The port wrapper ``sq_ptp_port`` and the top level itself are flattened and
 hold only the few cells outside any unit (the power-on reset synchronizers
 among them). The column of the units alone repeats the table above, from an
@@ -443,27 +442,27 @@ earlier RTL.
    * - ``pcs``, per port
      - 5,065
      - 4,825
-     - 4,870 and 4,811
+     - 4,814 and 4,872
    * - ``mac``, per port
      - 12,927
      - 13,181
-     - 12,941 and 13,071
+     - 13,060 and 13,121
    * - ``ptp``, per port
      - 16,375
      - 23,507
-     - 16,256 and 16,602
+     - 23,559 and 23,273
    * - ``tod``
      - 9,950
      - 10,115
-     - 9,771
+     - 10,060
    * - ``dmtd``
      - 4,573
      - 3,052
-     - 4,452
+     - 4,560
    * - ``delay``
      - 38,805
      - 31,776
-     - 38,489
+     - 38,691
    * - ``servo``
      - 15,464
      - 17,968
@@ -471,7 +470,7 @@ earlier RTL.
    * - ``regs``
      - 17,505
      - 15,927
-     - 17,471
+     - 19,619
    * - ``host_tx``
      - 6,801
      - 3,753
@@ -479,23 +478,23 @@ earlier RTL.
    * - ``host_rx``
      - 8,562
      - 4,293
-     - 8,569
+     - 8,503
    * - ``fault_mgr``
      - 20,630
      - 18,613
-     - 20,515
+     - 20,695
    * - ``port_sel``
      - 31,483
      - 17,556
-     - 35,237
+     - 32,064
    * - ``sq_xr_arbiter`` (top level)
      - not synthesized alone
      - 3,428
-     - 6,493
+     - 6,094
    * - whole top
      - 188,140 (sum of the units alone)
      - 168,006 and 2 macros
-     - 233,312 and 4 macros
+     - 246,749 and 4 macros
 
 The frame engine of the OC top grew from 16,238 cells in release 1.0 to
 23,507 with UDP/IPv6. Counted from the RTL, the builder now holds about 300
@@ -506,12 +505,11 @@ adder tree, which sums 48 words of the snapshot in three stages, adds about
 The units alone are built with two ports and three DDMTD channels, so the
 OC top, with one port and two channels, comes out smaller than their sum.
 The per-port tables of port selection, the host queues, the registers, the
-delay engine and the DDMTD all shrink. The BC top is within about 5 % of the
-two-port units in every unit but two. The servo is larger in both tops than
+delay engine and the DDMTD all shrink. The column of the units alone is
+older than UDP/IPv6, so the frame engine and the register file stand above
+it in both tops. Of the other units, the servo is larger in both tops than
 alone by about 2,300 cells, because it gets product parameters there that
 differ from its defaults (which of them costs the cells was not traced).
-Port selection is 12 % larger in the BC top than alone, and the cause was
-not traced either.
 
 A flat synthesis of the OC top (``SYNTH_HIERARCHICAL=0``) on an earlier RTL
 gave 301,121 cells, against 168,334 for the hierarchical run of the same
@@ -555,37 +553,35 @@ Worst setup slack at the slow corner in ns, from ``make synth``:
      - ``rst_dmtd`` to the DDMTD reset synchronizer in ``clk_ref`` (4)
    * - BC
      - ``clk_ref``
-     - 1.08
-     - 3.80
-     - ``rst_ref`` to the falling-edge flop of the port 1 SFD toggle sampler
-       (10)
+     - 1.42
+     - 4.01
+     - ``rst_ref`` to the falling-edge sampler of the port 0 SFD toggle (8)
    * -
      - ``clk_rx0``
-     - 7.33
-     - 9.96
-     - ``rst_rx[0]`` to the SFD toggle of port 0 MAC RX (24)
+     - 7.92
+     - 10.12
+     - ``rst_rx[0]`` to the SFD event number of port 0 MAC RX (22)
    * -
      - ``clk_rx1``
-     - 8.07
-     - 10.19
-     - ``rst_rx[1]`` to the RX FIFO storage of port 1 (18)
+     - 7.88
+     - 10.52
+     - ``rst_rx[1]`` to the frame information of port 1 MAC RX (20)
    * -
      - ``clk_dmtd``
-     - 8.88
-     - 10.65
-     - ``rst_dmtd`` to a deglitcher run counter (12)
+     - 8.96
+     - 10.81
+     - ``rst_dmtd`` to a deglitcher run counter (11)
    * -
      - crossing
-     - 2.36
+     - 2.24
      -
-     - ``rst_dmtd`` to the DDMTD reset synchronizer in ``clk_ref`` (5)
+     - ``rst_dmtd`` to the DDMTD reset synchronizer in ``clk_ref`` (6)
 
 Both tops meet 62.5 MHz in every domain with this estimate, and no path
 needed an RTL change. The tightest path in both is the half-cycle path from
 ``rst_ref`` to the falling-edge sampler of the MAC, as in the MAC alone. The
-worst internal path of the OC top runs from the host TX SRAM read data into
-the MAC FCS register, and that of the BC top from the sequencer stage
-through the time of day to ``pps_out`` (56 levels, 3.80 ns slack). The internal paths of the rx domains run from the PCS receive
+worst internal path of both tops runs from the host TX SRAM read data into
+the MAC FCS register. The internal paths of the rx domains run from the PCS receive
 pipeline into the auto-negotiation word. ``timing_domains.txt`` of both tops
 lists only reset synchronizers, and ``check_setup`` finds nothing.
 
