@@ -36,26 +36,19 @@ Failing or incomplete checks
        ``make mutants`` fails on any other row that is not killed or could
        not run
    * - CI time
-     - no whole ``.ci/run`` has been timed since the tests share their
-       builds, so the half-hour aim and a CPU budget of 150 minutes are not
-       shown yet. The parts were measured as CPU time (user plus system) on
-       revision 3315044 (the mutant rows on 2859460, the runs before on
-       24baed0), on the shared 8-core machine at a load of 17 to 30 (five
-       layout runs and other builds beside them). ``top_bc_utc`` with its
-       own build, as every top-level entry had before, took 816 s. The
-       five boundary clock groups now take 1,364 s together on one build of
-       602 s. The one-port build takes 236 s and served the six one-port
-       entries, whose runs took 29 s to 178 s each. ``top_oc_master`` and
-       ``top_power`` failed on that revision, whose register map was ahead
-       of its RTL, and passed on 6ec4c06 with the IPv6 RTL in 86 s and 164 s
-       on a one-port build that now takes 358 s.
-       The proof ``late`` took 290 s to depth 40, where plain bmc3 had used
-       more than 647 s and was stopped at depth 36. ``make formal`` with one
-       job took 1,353 s with plain bmc3 still in ``bmc`` (274 s wall clock)
-       and ``edges`` (514 s), which need 44 s and 56 s after the same
-       simplification. The mutant rows M01 and M04 took 86 s and 179 s,
-       against 142 s and 326 s before, at loads that differed. ``make test``
-       and ``make mutants`` as a whole were not run
+     - ``.ci/run`` on a clean clone of cf15c09 with an empty HOME passed in
+       23 min 52 s on the 8-core machine with only a synthesis beside it, so
+       the half-hour aim is met, but it used 9,339 s of user and 505 s of
+       system CPU time, 164 minutes in all, over the budget of 150 minutes.
+       On two cores that is at least 82 minutes, inside the two hours. The
+       same run on 051a5c1 with six layout runs beside it took 46 min 53 s
+       and 152 CPU minutes, and two proof tasks (``sq_async_fifo:cover`` and
+       ``sq_sync_handshake:powerup``) ran past their 600 s time-outs and
+       failed it. In the passing run they took 349 s and 256 s with eight
+       jobs, so on two cores, where the proofs share the cores with the
+       simulations, they may come near their time-outs. The simulations took
+       76 CPU minutes on 36 builds (the top-level tests share one build per
+       port count), the mutant rows and the proofs most of the rest
    * - boundary clock failover test
      - ``test_bc_failover`` checks that every Sync a port sent as master has
        its Follow_Up over the whole run. A failover that lands between a Sync
