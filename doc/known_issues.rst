@@ -48,7 +48,8 @@ Failing or incomplete checks
        jobs, so on two cores, where the proofs share the cores with the
        simulations, they may come near their time-outs. The simulations took
        76 CPU minutes on 36 builds (the top-level tests share one build per
-       port count), the mutant rows and the proofs most of the rest
+       port count). The rest went to lint, elaboration, the mutant rows and the
+       proofs, which were not timed one by one
    * - boundary clock failover test
      - ``test_bc_failover`` checks that every Sync a port sent as master has
        its Follow_Up over the whole run. A failover that lands between a Sync
