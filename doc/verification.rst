@@ -1146,7 +1146,7 @@ Results
 ~~~~~~~
 
 The line and branch figures come from the ``make test`` and ``make coverage``
-of one ``.ci/run`` on a clean clone of revision 051a5c1, over all 57 tests
+of one ``.ci/run`` on a clean clone of revision cf15c09, over all 57 tests
 of the suite on their 36 builds, every one of which passed. No line or branch is excluded.
 
 Coverage costs build time rather than simulation time. Built from scratch
