@@ -243,8 +243,8 @@ Requests, all whole cycles with zero fraction:
      - ``servo_step_valid``, ``servo_step_ns[63:0]`` signed multiple of 16
      - forward always, backward only while time is not valid (else refused
        and ``servo_step_refused`` pulses)
-   * - servo set
-     - ``servo_set_valid``, ``servo_set_sec``, ``servo_set_ns``
+   * - coarse set (delay engine)
+     - ``coarse_set_valid``, ``coarse_set_sec``, ``coarse_set_ns``
      - while time is not valid, or forward while it is valid. Sets
        ``time_valid``
    * - host step and set
@@ -253,7 +253,7 @@ Requests, all whole cycles with zero fraction:
        refused
    * - same cycle
      -
-     - a host request wins, and a servo request in that cycle is dropped and
+     - a host request wins, and a servo step or coarse set in that cycle is dropped and
        ``servo_step_dropped`` pulses
 
 Every applied step or set advances ``tod_epoch`` in the cycle the new time

@@ -49,12 +49,13 @@ Steps and sets
 --------------
 
 Four requesters share one jump sequencer. In a cycle with several requests
-the order is host set, host step, servo set, servo step. The winner is taken
-and every other request of that cycle is dropped (servo, ``servo_step_dropped``)
+the order is host set, host step, coarse set, servo step. The winner is taken
+and every other request of that cycle is dropped (coarse set and servo step,
+``servo_step_dropped``)
 or refused (host, ``host_refused``). While ``sts_busy`` is high every new
 request is dropped or refused the same way. ``host_refused`` sets
-IRQ_STATUS.TIME_REFUSED in the fault manager. The two servo pulses also cover
-``servo_set``.
+IRQ_STATUS.TIME_REFUSED in the fault manager. The coarse set comes from the
+delay engine, and the two servo pulses also cover it.
 
 .. list-table::
    :header-rows: 1
@@ -152,10 +153,10 @@ Ports
      - in
      - 1, 64
      - servo step
-   * - ``servo_set_valid``, ``servo_set_sec``, ``servo_set_ns``
+   * - ``coarse_set_valid``, ``coarse_set_sec``, ``coarse_set_ns``
      - in
      - 1, 48, 30
-     - servo or delay-engine set
+     - coarse set from the delay engine
    * - ``host_step_*``, ``host_set_*``, ``host_invalidate``
      - in
      - as above

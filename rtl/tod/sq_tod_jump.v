@@ -18,9 +18,9 @@ module sq_tod_jump #(
 
     input wire                 servo_step_valid,
     input wire [         63:0] servo_step_ns,
-    input wire                 servo_set_valid,
-    input wire [`SQ_SEC_W-1:0] servo_set_sec,
-    input wire [ `SQ_NS_W-1:0] servo_set_ns,
+    input wire                 coarse_set_valid,
+    input wire [`SQ_SEC_W-1:0] coarse_set_sec,
+    input wire [ `SQ_NS_W-1:0] coarse_set_ns,
 
     input wire                 host_step_valid,
     input wire [         63:0] host_step_ns,
@@ -92,7 +92,7 @@ module sq_tod_jump #(
   wire                host_any;
   wire                take_host_set;
   wire                take_host_step;
-  wire                take_servo_set;
+  wire                take_coarse_set;
   wire                take_servo_step;
   wire                take_step;
   wire                take_set;
@@ -138,10 +138,10 @@ module sq_tod_jump #(
   assign host_any = host_set_valid || host_step_valid;
   assign take_host_set = idle && host_set_valid;
   assign take_host_step = idle && host_step_valid && !host_set_valid;
-  assign take_servo_set = idle && !host_any && servo_set_valid;
-  assign take_servo_step = idle && !host_any && !servo_set_valid && servo_step_valid;
+  assign take_coarse_set = idle && !host_any && coarse_set_valid;
+  assign take_servo_step = idle && !host_any && !coarse_set_valid && servo_step_valid;
   assign take_step = take_host_step || take_servo_step;
-  assign take_set = take_host_set || take_servo_set;
+  assign take_set = take_host_set || take_coarse_set;
   assign take_host = take_host_set || take_host_step;
 
   assign step_value = take_host_step ? host_step_ns : servo_step_ns;
@@ -149,8 +149,8 @@ module sq_tod_jump #(
   assign step_backward = step_value[63];
   assign step_magnitude = step_backward ? (~step_units + 60'd1) : step_units;
 
-  assign set_sec_value = take_host_set ? host_set_sec : servo_set_sec;
-  assign set_ns_value = take_host_set ? host_set_ns : servo_set_ns;
+  assign set_sec_value = take_host_set ? host_set_sec : coarse_set_sec;
+  assign set_ns_value = take_host_set ? host_set_ns : coarse_set_ns;
   assign set_ns_bad = (set_ns_value >= SQ_NS_PER_SEC);
 
   assign reject_step = take_step && step_backward && time_valid;
@@ -202,11 +202,11 @@ module sq_tod_jump #(
 
       // requests that lose arbitration or arrive while busy
       if (!idle) begin
-        servo_dropped_reg <= servo_step_valid || servo_set_valid;
+        servo_dropped_reg <= servo_step_valid || coarse_set_valid;
         host_refused_reg  <= host_any;
       end else begin
-        servo_dropped_reg <= (host_any && (servo_step_valid || servo_set_valid)) ||
-            (servo_set_valid && servo_step_valid);
+        servo_dropped_reg <= (host_any && (servo_step_valid || coarse_set_valid)) ||
+            (coarse_set_valid && servo_step_valid);
         if (host_set_valid && host_step_valid) begin
           host_refused_reg <= 1'b1;
         end

@@ -215,9 +215,9 @@ module sq_ptp_top #(
   wire [                 NUM_PORTS-1:0] delay_valid;
   wire [              NUM_PORTS*64-1:0] delay_ms;
   wire [              NUM_PORTS*64-1:0] sts_offset;
-  wire                                  set_valid;
-  wire [                  SQ_SEC_W-1:0] set_sec;
-  wire [                   SQ_NS_W-1:0] set_ns;
+  wire                                  coarse_set_valid;
+  wire [                  SQ_SEC_W-1:0] coarse_set_sec;
+  wire [                   SQ_NS_W-1:0] coarse_set_ns;
   wire [                          31:0] cnt_epoch_discard;
   wire [                          31:0] cnt_outlier;
   wire [                          31:0] cnt_order_error;
@@ -578,9 +578,9 @@ module sq_ptp_top #(
       .align_req         (align_req),
       .servo_step_valid  (servo_step_valid),
       .servo_step_ns     (servo_step_ns),
-      .servo_set_valid   (set_valid),
-      .servo_set_sec     (set_sec),
-      .servo_set_ns      (set_ns),
+      .coarse_set_valid  (coarse_set_valid),
+      .coarse_set_sec    (coarse_set_sec),
+      .coarse_set_ns     (coarse_set_ns),
       .host_step_valid   (host_step_valid),
       .host_step_ns      (host_step_ns),
       .host_set_valid    (host_set_valid),
@@ -683,9 +683,9 @@ module sq_ptp_top #(
       // nothing waits on the delay pipeline
       .sts_busy            (),
       /* verilator lint_on PINCONNECTEMPTY */
-      .set_valid           (set_valid),
-      .set_sec             (set_sec),
-      .set_ns              (set_ns),
+      .set_valid           (coarse_set_valid),
+      .set_sec             (coarse_set_sec),
+      .set_ns              (coarse_set_ns),
       .evt_order_error     (evt_order_error),
       .evt_order_error_data(evt_order_error_data),
       .evt_rt_outlier      (evt_rt_outlier),

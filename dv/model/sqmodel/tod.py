@@ -28,7 +28,7 @@ class Inputs:
         self.main_engaged = 0
         self.align_req = 0
         self.servo_step = None      # signed ns
-        self.servo_set = None       # (sec, ns)
+        self.coarse_set = None      # (sec, ns), from the delay engine
         self.host_step = None
         self.host_set = None
         self.host_invalidate = 0
@@ -90,7 +90,7 @@ class TodModel:
 
         # arbitration
         host_any = inp.host_set is not None or inp.host_step is not None
-        servo_any = inp.servo_set is not None or inp.servo_step is not None
+        servo_any = inp.coarse_set is not None or inp.servo_step is not None
         taken = None
         if self.pending is not None:
             host_refused |= host_any
@@ -101,8 +101,8 @@ class TodModel:
                 host_refused |= inp.host_step is not None
             elif inp.host_step is not None:
                 taken = ("step", inp.host_step, True)
-            elif inp.servo_set is not None:
-                taken = ("set", inp.servo_set, False)
+            elif inp.coarse_set is not None:
+                taken = ("set", inp.coarse_set, False)
                 servo_dropped |= inp.servo_step is not None
             elif inp.servo_step is not None:
                 taken = ("step", inp.servo_step, False)

@@ -59,9 +59,9 @@ class Bench:
         d.align_req.value = inp.align_req
         d.servo_step_valid.value = int(inp.servo_step is not None)
         d.servo_step_ns.value = (inp.servo_step or 0) & ((1 << 64) - 1)
-        d.servo_set_valid.value = int(inp.servo_set is not None)
-        d.servo_set_sec.value = (inp.servo_set or (0, 0))[0]
-        d.servo_set_ns.value = (inp.servo_set or (0, 0))[1]
+        d.coarse_set_valid.value = int(inp.coarse_set is not None)
+        d.coarse_set_sec.value = (inp.coarse_set or (0, 0))[0]
+        d.coarse_set_ns.value = (inp.coarse_set or (0, 0))[1]
         d.host_step_valid.value = int(inp.host_step is not None)
         d.host_step_ns.value = (inp.host_step or 0) & ((1 << 64) - 1)
         d.host_set_valid.value = int(inp.host_set is not None)
@@ -160,7 +160,7 @@ async def test_steps_across_second(dut):
     bench.at(base + 260, servo_step=-16)                          # refused while valid
     bench.at(base + 262, host_step=-NS_PER_SEC)                 # refused while valid
     bench.at(base + 264, host_set=(7, 0))                       # backward set refused
-    bench.at(base + 270, servo_set=(9, 999_999_984))              # forward set accepted
+    bench.at(base + 270, coarse_set=(9, 999_999_984))              # forward set accepted
     bench.at(base + 300, host_step=3 * NS_PER_SEC + 1_000_000_000 - 16)
     bench.at(base + 360, host_invalidate=1)
     bench.at(base + 370, servo_step=-7_000_000_000)               # accepted again
@@ -257,9 +257,9 @@ async def test_same_cycle_requests(dut):
     bench = await setup(dut)
     bench.at(5, host_set=(3, 0))
     bench.at(40, host_step=1600, servo_step=32)
-    bench.at(45, servo_step=64, servo_set=(9, 0))       # busy: both dropped
+    bench.at(45, servo_step=64, coarse_set=(9, 0))       # busy: both dropped
     bench.at(46, host_step=16)                      # busy: refused
-    bench.at(100, servo_set=(4, 0), servo_step=48)      # set wins, step dropped
+    bench.at(100, coarse_set=(4, 0), servo_step=48)      # set wins, step dropped
     bench.at(130, host_set=(5, 0), host_step=16, servo_step=16)
     await bench.run(200)
     kinds = [(k, a) for _, k, a in bench.model.applied]
@@ -299,7 +299,7 @@ async def test_grid_alignment(dut):
     bench.at(40, base=dict(align_req=1))
     bench.at(600, base=dict(main_engaged=1, align_req=0, cfg_trim=777))
     bench.at(650, servo_step=1024)
-    bench.at(700, servo_set=(20, 480))
+    bench.at(700, coarse_set=(20, 480))
     await bench.run(800)
     aligned = [c for c in range(40, 600) if bench.tods[c] % CYCLE == 0]
     assert aligned, "never reached the grid"
@@ -368,7 +368,7 @@ async def test_random(dut):
         elif choice == 2:
             bench.at(cycle, host_set=(rng.randrange(1 << 46), rng.randrange(NS_PER_SEC + 100)))
         elif choice == 3:
-            bench.at(cycle, servo_set=(rng.randrange(1 << 31), rng.randrange(NS_PER_SEC)))
+            bench.at(cycle, coarse_set=(rng.randrange(1 << 31), rng.randrange(NS_PER_SEC)))
         elif choice == 4:
             bench.at(cycle, host_invalidate=1)
         elif choice == 5:
@@ -392,7 +392,7 @@ async def test_reset_midway(dut):
     bench.at(55, rst=1, ext=1)
     bench.at(56, rst=1)
     bench.at(57, host_step=160, ext=0)      # first cycle out of reset
-    bench.at(120, servo_set=(2, 64))
+    bench.at(120, coarse_set=(2, 64))
     await bench.run(200)
     assert [k for _, k, _ in bench.model.applied] == ["step", "set"], bench.model.applied
     assert bench.model.valid == 1
