@@ -67,6 +67,7 @@ localparam [SQ_PS_W-1:0] SQ_PS_SLAVE = 4'd9;
 
 // re-lock sequencer stages
 localparam integer SQ_STAGE_W = `SQ_STAGE_W;
+localparam integer SQ_IRQ_W = `SQ_IRQ_W;
 localparam [SQ_STAGE_W-1:0] SQ_STAGE_FREE_RUN = 3'd0;
 localparam [SQ_STAGE_W-1:0] SQ_STAGE_HELPER_ACQUIRE = 3'd1;
 localparam [SQ_STAGE_W-1:0] SQ_STAGE_MAIN_ACQUIRE = 3'd2;
@@ -80,6 +81,17 @@ localparam [3:0] SQ_MSG_DELAY_REQ = 4'h1;
 localparam [3:0] SQ_MSG_FOLLOW_UP = 4'h8;
 localparam [3:0] SQ_MSG_DELAY_RESP = 4'h9;
 localparam [3:0] SQ_MSG_ANNOUNCE = 4'hB;
+
+// ESMC SSM codes of ITU-T G.781 option I, and the enhanced codes we originate
+localparam integer SQ_QL_W = `SQ_QL_W;
+localparam [SQ_QL_W-1:0] SQ_QL_PRC = 4'h2;
+localparam [SQ_QL_W-1:0] SQ_QL_SSU_A = 4'h4;
+localparam [SQ_QL_W-1:0] SQ_QL_SSU_B = 4'h8;
+localparam [SQ_QL_W-1:0] SQ_QL_SEC = 4'hB;
+localparam [SQ_QL_W-1:0] SQ_QL_DNU = 4'hF;
+localparam integer SQ_ESSM_W = `SQ_ESSM_W;
+localparam [SQ_ESSM_W-1:0] SQ_ESSM_EEEC = 8'h22;
+localparam [SQ_ESSM_W-1:0] SQ_ESSM_NONE = 8'hFF;
 
 // Announce record, most significant field first
 localparam integer SQ_ANN_W = `SQ_ANN_W;

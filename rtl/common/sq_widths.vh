@@ -29,12 +29,16 @@
 // re-lock sequencer stage, delay engine sequencer state, interrupt bits
 `define SQ_STAGE_W 3
 `define SQ_DELAY_STATE_W 6
-`define SQ_IRQ_W 7
+`define SQ_IRQ_W 8
 
 // event log records and codes, 32 records deep
 `define SQ_EVT_CODE_W 8
 `define SQ_EVT_RECORD_W 128
 `define SQ_EVT_LOG_ADDR_W 5
+
+// ESMC quality level and extended QL TLV fields
+`define SQ_QL_W 4
+`define SQ_ESSM_W 8
 
 // register slots and counter indices
 `define SQ_REG_SLOT_W 7

@@ -107,10 +107,10 @@ module sq_ptp_top #(
   wire                                  host_step_valid;
   wire [                          63:0] host_step_ns;
   wire [                 NUM_PORTS-1:0] an_restart;
-  wire [                           6:0] sts_irq_status;
-  wire [                           6:0] irq_w1c_value;
+  wire [                  SQ_IRQ_W-1:0] sts_irq_status;
+  wire [                  SQ_IRQ_W-1:0] irq_w1c_value;
   wire                                  irq_w1c_strobe;
-  wire [                           6:0] cfg_irq_mask;
+  wire [                  SQ_IRQ_W-1:0] cfg_irq_mask;
 
   wire [                          31:0] cfg_trim;
   wire                                  cfg_pps_enable;

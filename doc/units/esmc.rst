@@ -1,0 +1,466 @@
+ESMC
+====
+
+Each port carries the Ethernet synchronization messaging channel of ITU-T
+G.8264 (Distribution of timing information through packet networks, the
+clause on the ESMC), with the quality levels (QL) of ITU-T G.781 option I. A
+port sends the QL of the frequency that the block puts on its line and
+receives the QL of the frequency that its link partner puts on it. The timing
+path is the same as without ESMC, with one exception: a port whose received QL
+is not acceptable never becomes the recovery port.
+
+``sq_esmc`` sits in ``sq_ptp_port`` beside the frame engine, one per port, in
+the ``clk_ref`` domain. It holds the PDU builder, the PDU parser, the received
+QL state with its timeout and wait-to-restore timer, the information timer and
+the rate limit. The fault manager computes the block QL and logs the ESMC
+events, and port selection takes one eligibility bit per port. With every
+ESMC enable at its reset value (off) the block behaves as it did before ESMC:
+no PDU is sent, every slow-protocol frame goes to the host and every port is
+eligible.
+
+Quality levels
+--------------
+
+The SSM code is 4 bits wide (``SQ_QL_W``). The rank orders the codes, and a
+lower rank is better.
+
+.. list-table::
+   :header-rows: 1
+
+   * - QL (option I)
+     - SSM code
+     - rank
+   * - QL-PRC
+     - 0x2
+     - 0
+   * - QL-SSU-A
+     - 0x4
+     - 1
+   * - QL-SSU-B
+     - 0x8
+     - 2
+   * - QL-SEC (QL-EEC1)
+     - 0xB
+     - 3
+   * - QL-DNU
+     - 0xF
+     - 4
+   * - any other code
+     - received as it is
+     - 4
+
+A received QL is acceptable when it is valid (not FAILED), its rank is below
+4 and its rank is not above the rank of ``ESMC_QL.MIN_QL``. A minimum of
+QL-DNU or of an unlisted code therefore accepts every listed code except
+QL-DNU, and never accepts QL-DNU.
+
+PDU format
+----------
+
+Every PDU is 60 bytes before the FCS, 30 words on the frame bus, all with
+``keep`` 2'b11. Bytes are numbered from the first byte of the destination
+address.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bytes
+     - field
+     - value sent
+   * - 0 to 5
+     - destination
+     - 01-80-C2-00-00-02 (slow protocols)
+   * - 6 to 11
+     - source
+     - the port's MAC address (``MAC_HI``, ``MAC_LO``)
+   * - 12, 13
+     - Ethertype
+     - 0x8809
+   * - 14
+     - slow protocol subtype
+     - 0x0A
+   * - 15 to 17
+     - ITU-OUI
+     - 00-19-A7
+   * - 18, 19
+     - ITU subtype
+     - 0x0001
+   * - 20
+     - version and flags
+     - version 1 in bits 7:4, event flag in bit 3, bits 2:0 zero
+   * - 21 to 23
+     - reserved
+     - zero
+   * - 24
+     - QL TLV type
+     - 0x01
+   * - 25, 26
+     - QL TLV length
+     - 0x0004
+   * - 27
+     - SSM code
+     - zero in bits 7:4, the transmit QL in bits 3:0
+   * - 28
+     - extended QL TLV type
+     - 0x02, when ``ESMC_CTRL.EXT_TLV`` is set
+   * - 29, 30
+     - extended QL TLV length
+     - 0x0014
+   * - 31
+     - enhanced SSM code
+     - see extended QL TLV below
+   * - 32 to 39
+     - SyncE clock identity of the originator
+     - see below
+   * - 40
+     - flags
+     - bit 0 mixed EEC/eEEC, bit 1 partial chain, other bits zero
+   * - 41
+     - number of cascaded eEECs
+     - see below
+   * - 42
+     - number of cascaded EECs
+     - see below
+   * - 43 to 47
+     - reserved
+     - zero
+   * - 48 to 59
+     - padding
+     - zero (from byte 28 on when the extended TLV is off)
+
+Multi-byte fields are sent most significant byte first. The builder takes a
+snapshot of every field in the cycle it accepts a request (the transmit QL,
+the event flag, the MAC address, the extended TLV enable and every field of
+the extended TLV), so a PDU is never a mix of values from two cycles.
+
+Transmit
+--------
+
+The transmit QL of a port is QL-DNU while the port is the recovery port
+(``recovery_valid`` high and ``recovery_port`` equal to the port, which is the
+case exactly while the port is UNCALIBRATED or SLAVE). Otherwise it is the
+block QL from the fault manager:
+
+.. list-table::
+   :header-rows: 1
+
+   * - sequencer stage
+     - block QL
+   * - LOCKED
+     - the received QL of the recovery port when that port receives ESMC
+       (``RX_ENABLE`` set and its QL valid), otherwise ``ESMC_QL.LOCKED_QL``
+   * - HOLDOVER, or an acquiring stage with the frequency memory valid
+     - ``ESMC_QL.HOLDOVER_QL``
+   * - FREE_RUN, or an acquiring stage without a valid frequency memory
+     - ``ESMC_QL.FREE_RUN_QL``
+
+The block QL is registered in the fault manager and the transmit QL in
+``sq_esmc``, so a change reaches the transmit QL two cycles after the stage,
+the frequency memory flag or the recovery port changes.
+
+A port with ``ESMC_CTRL.TX_ENABLE`` set sends:
+
+* the first PDU as soon as the link is up (or ``TX_ENABLE`` becomes set while
+  it is up), an information PDU,
+* an information PDU when ``ESMC_TIMERS.INTERVAL`` PPS ticks have passed since
+  the last PDU was accepted (an interval of 0 is taken as 1),
+* an event PDU (event flag set) as soon as the transmit QL differs from the
+  QL of the last PDU accepted, which also restarts the information timer.
+
+Nothing is sent while the link is down, and a request waiting when the link
+drops is cancelled. A PDU is counted and the rate limit charged when the MAC
+accepts its first word. No port sends more than 10 PDUs between two PPS
+ticks. The first nine may carry anything, and the tenth only an event PDU
+whose transmit QL is QL-DNU, so a port that becomes the recovery port always
+announces QL-DNU at once. A request that the limit holds back waits for the
+next PPS tick and then leaves with the transmit QL current at that moment, so
+the last PDU always carries the current QL.
+
+MAC TX takes the PDUs on a third frame-bus input, ``s_esmc_*``, without a tag,
+and chooses at frame boundaries only: PTP first, then ESMC, then the host. A
+PTP event frame waits at most for one frame already on the line, as before,
+and keeps its SFD timestamp.
+
+Extended QL TLV
+---------------
+
+When ``EXT_TLV`` is set every PDU of the port carries the extended QL TLV.
+While the sequencer is LOCKED and the recovery port's last accepted PDU
+carried a valid extended TLV (and its QL is still valid), the block forwards
+that TLV, counting itself as one more eEEC:
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - forwarded
+     - originated
+   * - enhanced SSM code
+     - as received
+     - 0x22 (QL-eEEC) when the transmit QL is QL-SEC (0xB), otherwise 0xFF
+   * - clock identity
+     - as received
+     - ``CLOCK_ID_HI``, ``CLOCK_ID_LO``
+   * - flags
+     - as received
+     - 0
+   * - cascaded eEECs
+     - received count plus 1, held at 255
+     - 1
+   * - cascaded EECs
+     - as received
+     - 0
+
+A port that sends QL-DNU always sends the originated TLV, with enhanced
+code 0xFF.
+
+Receive
+-------
+
+The parser watches the port's RX frame bus beside the PTP parser. With
+``ESMC_CTRL.RX_ENABLE`` clear it does nothing, and every slow-protocol frame
+goes to the host as before. With it set, a frame is an accepted PDU when all
+of these hold:
+
+* the MAC status is clean,
+* the destination is 01-80-C2-00-00-02,
+* the Ethertype is 0x8809 and the subtype 0x0A,
+* the OUI is 00-19-A7 and the ITU subtype 0x0001,
+* the version (byte 20, bits 7:4) is 1,
+* bytes 24 to 26 are a QL TLV of type 0x01 and length 4, and the frame holds
+  byte 27.
+
+Byte 27 bits 3:0 are the received QL. When bytes 28 to 30 are type 0x02 and
+length 20 and the frame holds byte 47, the extended TLV is read. A TLV of any
+other type or length after the QL TLV is ignored and the PDU is still
+accepted, without an extended TLV. The event flag and the reserved bits are
+not checked.
+
+A frame whose bytes 12 to 14 are 0x88, 0x09, 0x0A but which is not an accepted
+PDU is a format error. It goes to the host and is counted in
+``CNT_ESMC_FORMAT_ERR``. This includes a bad CRC and a runt that still hold
+byte 14. Frames of other slow protocols go to the host and are not counted.
+
+An accepted PDU is consumed. ``sq_esmc`` raises ``rx_accept`` for one cycle
+exactly two cycles after the frame's last word, in the cycle of the frame
+engine's ``host_fwd_valid``, and the port drives ``host_fwd`` low for that
+frame. Every frame still gets exactly one host decision.
+
+Received QL state
+-----------------
+
+The received QL is FAILED after reset, while ``RX_ENABLE`` is clear, while the
+link is down or the PCS is out of sync, and after a receive timeout. It
+becomes valid with the code of the first accepted PDU and follows every
+accepted PDU after that. The receive timer counts PPS ticks since the last
+accepted PDU and restarts at each one. When it reaches ``ESMC_TIMERS.TIMEOUT``
+(0 is taken as 1) the QL fails. With the reset value of 5 the QL fails
+between 4 and 5 PPS periods after the last PDU.
+
+Eligibility
+-----------
+
+With ``ESMC_CTRL.QUALIFY`` clear a port is always eligible. With it set, the
+port is eligible when its received QL is acceptable and has been acceptable
+for ``ESMC_TIMERS.WAIT_TO_RESTORE`` PPS ticks. The wait-to-restore counter
+counts PPS ticks while the QL is acceptable, whether or not qualification is
+on, and restarts at 0 whenever it is not, so a wait of N ticks ends between
+N - 1 and N PPS periods after the QL became acceptable. Eligibility falls in
+the cycle after the received QL stops being acceptable.
+
+Port selection leaves the foreign masters of an ineligible port out of Ebest.
+Where the state decision would give an ineligible port UNCALIBRATED or SLAVE,
+it takes PASSIVE, so it neither recovers from that master nor sends it Sync
+and Announce. Every change of a port's eligibility starts a new state
+decision at once. When the recovery port loses eligibility, the fault
+manager treats it as a loss of reference in the same cycle, and the block
+fails over to the best eligible port or goes to holdover, as for a master
+loss. A nonzero wait-to-restore adds its length to a re-lock.
+
+Events and interrupt
+--------------------
+
+Three changes are faults in the event log, with the port in the record:
+
+.. list-table::
+   :header-rows: 1
+
+   * - code
+     - name
+     - when
+   * - 0x24
+     - ESMC_TIMEOUT
+     - the receive timer fails a valid QL
+   * - 0x25
+     - ESMC_QL_FALL
+     - with ``QUALIFY`` set, an accepted PDU turns an acceptable QL into one
+       that is not acceptable (QL-DNU or below the minimum)
+   * - 0x26
+     - ESMC_INELIGIBLE
+     - the recovery port loses eligibility, for any reason
+
+The data word of all three is the same: bits 3:0 the new received QL, bit 4
+set when the new QL is valid, bits 11:8 the old received QL, bit 12 set when
+the old QL was valid, bit 16 the new eligibility and bit 17 the old. Every
+other change of a port's received QL, of its validity or of its eligibility
+sets ``IRQ_STATUS.QL_CHANGE``, and so do the three faults. The first PDU after
+link up, a change between acceptable codes and any change on a port without
+qualification therefore never write the log.
+
+Counters
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - counter
+     - counts
+   * - ``CNT_ESMC_TX_INFO``
+     - information PDUs accepted by the MAC
+   * - ``CNT_ESMC_TX_EVENT``
+     - event PDUs accepted by the MAC
+   * - ``CNT_ESMC_RX``
+     - accepted PDUs
+   * - ``CNT_ESMC_FORMAT_ERR``
+     - format errors
+   * - ``CNT_ESMC_TIMEOUT``
+     - receive timeouts
+
+Unit ports
+----------
+
+``sq_esmc`` runs on ``clk_ref`` with ``rst_ref``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``cfg_tx_enable``, ``cfg_rx_enable``, ``cfg_qualify``,
+       ``cfg_ext_enable``
+     - in
+     - 1 each
+     - the port's ``ESMC_CTRL`` in force
+   * - ``cfg_mac_addr``
+     - in
+     - 48
+     - source address
+   * - ``cfg_clock_identity``
+     - in
+     - 64
+     - originator identity of the extended TLV
+   * - ``cfg_interval``, ``cfg_timeout``
+     - in
+     - 8 each
+     - ``ESMC_TIMERS`` in force
+   * - ``cfg_wait_to_restore``
+     - in
+     - 16
+     - ``ESMC_TIMERS.WAIT_TO_RESTORE`` in force
+   * - ``cfg_min_ql``
+     - in
+     - 4
+     - ``ESMC_QL.MIN_QL`` in force
+   * - ``pps_tick``
+     - in
+     - 1
+     - internal PPS tick
+   * - ``link_up``, ``rx_sync``
+     - in
+     - 1 each
+     - PCS status of the port
+   * - ``is_recovery``
+     - in
+     - 1
+     - the port is the recovery port
+   * - ``block_ql``
+     - in
+     - 4
+     - from the fault manager
+   * - ``fwd_valid``, ``fwd_essm``, ``fwd_identity``, ``fwd_flags``,
+       ``fwd_eeec``, ``fwd_eec``
+     - in
+     - 1, 8, 64, 8, 8, 8
+     - extended TLV to forward, from the recovery port
+   * - ``s_rx_*``
+     - in
+     - frame bus
+     - the port's RX bus from the MAC (``valid``, ``first``, ``last``,
+       ``data``, ``keep``, ``status``)
+   * - ``rx_accept``
+     - out
+     - 1
+     - the frame that ended two cycles ago is an accepted PDU
+   * - ``m_tx_*``
+     - out
+     - frame bus
+     - PDUs to MAC TX (``valid``, ``ready``, ``data``, ``first``, ``last``,
+       ``keep``)
+   * - ``sts_rx_ql``, ``sts_rx_valid``
+     - out
+     - 4, 1
+     - received QL and its validity
+   * - ``sts_eligible``
+     - out
+     - 1
+     - eligibility
+   * - ``sts_tx_ql``
+     - out
+     - 4
+     - transmit QL
+   * - ``sts_rx_ext_valid``, ``sts_rx_essm``, ``sts_rx_identity``,
+       ``sts_rx_flags``, ``sts_rx_eeec``, ``sts_rx_eec``
+     - out
+     - 1, 8, 64, 8, 8, 8
+     - extended TLV of the last accepted PDU. ``sts_rx_ext_valid`` is low
+       when that PDU had none or the QL is not valid
+   * - ``ql_change``
+     - out
+     - 1
+     - pulse on every change of ``sts_rx_ql``, ``sts_rx_valid`` or
+       ``sts_eligible``
+   * - ``evt_timeout``, ``evt_ql_fall``, ``evt_ineligible``,
+       ``evt_data``
+     - out
+     - 1, 1, 1, 32
+     - fault pulses and their common data word
+   * - ``cnt_clear``, ``cnt_tx_info``, ``cnt_tx_event``, ``cnt_rx``,
+       ``cnt_format_err``, ``cnt_timeout``
+     - in, out
+     - 1, 32 each
+     - counters, saturating
+
+Changes to the other units
+--------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - change
+   * - ``sq_mac``
+     - third TX input ``s_esmc_*`` (``valid``, ``ready``, ``data``,
+       ``first``, ``last``, ``keep``), chosen after ``s_ptp_*`` and before
+       ``s_host_*``, accepted and discarded while the link is down like the
+       others
+   * - ``sq_ptp_port``
+     - places ``sq_esmc``, drives ``host_fwd`` low when ``rx_accept`` is high,
+       and passes the ESMC configuration, status, events and its five
+       counters (after ``CNT_RX_IP6_ERR`` in the port register order)
+   * - ``sq_port_sel``
+     - input ``eligible[NUM_PORTS-1:0]``, used as described under
+       eligibility
+   * - ``sq_fault_mgr``
+     - inputs ``cfg_locked_ql``, ``cfg_holdover_ql``, ``cfg_free_run_ql``,
+       per port ``esmc_rx_ql``, ``esmc_rx_valid`` (valid and ``RX_ENABLE``
+       set), ``esmc_ql_change``, ``evt_esmc_timeout``, ``evt_esmc_ql_fall``,
+       ``evt_esmc_ineligible`` and ``evt_esmc_data``, and output
+       ``block_ql``. ``evt_esmc_ineligible`` of the recovery port also enters
+       the sequencer as a master loss of that port
+   * - ``sq_regs``
+     - the ESMC registers of the register tables, and ``IRQ_STATUS.QL_CHANGE``
+   * - ``sq_ptp_top``
+     - ``is_recovery`` per port, and the forwarded extended TLV taken from the
+       recovery port's ``sts_rx_*`` while ``locked`` is high
