@@ -317,6 +317,23 @@ async def state_of(env):
                 ports=[await env.port_state(p) for p in range(2)])
 
 
+def service_windows(env, far, port, starts, what):
+    """check_service from each start to the next, for the windows in which the port sent
+    Sync. A window without Sync must hold no message of a master at all."""
+    found = []
+    for since, until in zip(starts, starts[1:] + [None]):
+        inside = [msg for t, msg in far.messages
+                  if t >= since and (until is None or t < until)
+                  and msg.msg_type in (ptp.SYNC, ptp.FOLLOW_UP, ptp.DELAY_RESP, ptp.ANNOUNCE)]
+        if any(msg.msg_type == ptp.SYNC for msg in inside):
+            found.append(check_service(env, far, port, None, what, since_fs=since,
+                                       until_fs=until, steady=False))
+        elif inside:
+            env.fail(f"{what}: {len(inside)} messages of a master without a Sync after "
+                     f"{since} fs")
+    return found
+
+
 # failover between two masters
 
 DDMTD_LSB_PS = 16_000 / 256

@@ -17,9 +17,9 @@ from test_top import (BLOCK_CLOCK_ID, BUILD, SYNC_CYCLES, accuracy_run,  # noqa:
                       check_run_faults, check_second_crossed, check_slave_traffic,
                       check_sync_wrap, cold_lock, drain_events, lock_link, near_second,
                       program_port, slave_setup, write_results)
-from bcenv import (MASTER_FLAGS, bring_up, check_service, failover,  # noqa: E402
-                   failover_env, parent_dataset, return_to_first, serve_after_failover,
-                   serve_before_failover)
+from bcenv import (MASTER_FLAGS, bring_up, failover, failover_env,  # noqa: E402
+                   parent_dataset, return_to_first, serve_after_failover,
+                   serve_before_failover, service_windows)
 from ipv6env import (MAC_GAP_CYCLES, address, aimed_commit, check_decode,  # noqa: E402
                      check_frames, check_order, check_reset_addresses, landings,
                      program_address, sync_message, zero_checksum_address)
@@ -339,23 +339,6 @@ def dataset_landing(env, records, far, old, new, what):
 
 def without_pps_errors(figures):
     return {k: v for k, v in figures.items() if k != "pps_errors_ps"}
-
-
-def service_windows(env, far, port, starts, what):
-    """check_service from each start to the next, for the windows in which the port sent
-    Sync. A window without Sync must hold no message of a master at all."""
-    found = []
-    for since, until in zip(starts, starts[1:] + [None]):
-        inside = [msg for t, msg in far.messages
-                  if t >= since and (until is None or t < until)
-                  and msg.msg_type in (ptp.SYNC, ptp.FOLLOW_UP, ptp.DELAY_RESP, ptp.ANNOUNCE)]
-        if any(msg.msg_type == ptp.SYNC for msg in inside):
-            found.append(check_service(env, far, port, None, what, since_fs=since,
-                                       until_fs=until, steady=False))
-        elif inside:
-            env.fail(f"{what}: {len(inside)} messages of a master without a Sync after "
-                     f"{since} fs")
-    return found
 
 
 def check_announce_datasets(env, far, port, datasets, what):
