@@ -51,7 +51,7 @@ named ``group::test`` (the group is the name given to ``dv/run_tests.py
        ``::async_fifo_traffic_and_resets``, ``mac::rx_sfd_guard_after_flush``,
        ``mac::rx_reset_rx_domain``, ``mac::rx_reset_ref_domain``,
        ``pcs_top::top_resets``. Top level: ``top_oc_master::test_oc_domain_resets``,
-       ``top_bc_resets::test_bc_domain_resets``
+       ``top_bc_service::test_bc_domain_resets``
    * - DR-4
      - After reset the time of day is 0 s and the master is at 1.8 x 10^9 s.
        The difference is outside the interval range, so no offset is formed
@@ -170,7 +170,7 @@ named ``group::test`` (the group is the name given to ``dv/run_tests.py
      - ``fault_mgr_bc::recovery_port_change``, ``servo_unit::failover_no_step``.
        Top level: ``top_bc_failover::test_bc_failover`` checks every
        ``clk_ref`` and PPS edge and the time of day through the failover, and
-       ``top_bc_ahead::test_bc_failover_ahead`` fails over to a master 20 ns
+       ``top_bc_failover::test_bc_failover_ahead`` fails over to a master 20 ns
        ahead
    * - R2-4
      - A master boots near 0 s, the slave locks, then the master jumps to
@@ -240,7 +240,7 @@ named ``group::test`` (the group is the name given to ``dv/run_tests.py
        ``sq_sync_pulse:overlap``; ``common_reset_orders`` (random resets in
        every order against a scoreboard), ``common_wrappers::sync_handshake_resets``.
        Top level: ``top_oc_master::test_oc_domain_resets``,
-       ``top_bc_resets::test_bc_domain_resets``
+       ``top_bc_service::test_bc_domain_resets``
    * - F-4
      - A write reset of the async FIFO while the read side is still finishing
        the previous flush. The write side took the old acknowledge for its
@@ -283,7 +283,7 @@ named ``group::test`` (the group is the name given to ``dv/run_tests.py
        ``common_wrappers``, ``common_reset_orders``. Top level:
        ``top_power`` (three power-ups from random contents, every release
        order), ``top_oc_master::test_oc_domain_resets``,
-       ``top_bc_resets::test_bc_domain_resets``
+       ``top_bc_service::test_bc_domain_resets``
    * - F-7
      - A reset of the ref domain drove all-zero 20-bit words on
        ``serdes_tx_data[p]``. They are not valid code groups, so the link

@@ -220,8 +220,19 @@ Boundary clock tests
 --------------------
 
 The boundary clock tests are in ``dv/tests/top_bc`` and use the BC test build
-(``rtl/sq_ptp_test.f`` with ``NUM_PORTS`` 2). Each test has its own build, so the five run in
-parallel (``python3 dv/run_tests.py -k top_bc``). Port 0 has the lock link and
+(``rtl/sq_ptp_test.f`` with ``NUM_PORTS`` 2). A cold lock takes about 188,000
+cycles, so the scenarios that start from a locked block share one lock and run
+one after the other in one simulation. ``top_bc_failover`` locks on master A
+and runs ``test_bc_failover`` and ``test_bc_failover_ahead``.
+``top_bc_service`` locks with a pure slave on port 1 and runs
+``test_bc_utc_switch``, ``test_bc_relink`` and ``test_bc_domain_resets``.
+Before each scenario but the first, the block must be LOCKED on port 0 with
+port 1 MASTER within 16 Sync intervals. Every failure is reported with the
+name of its scenario, and a scenario that stops on an exception or finds the
+block in another state fails the ones after it unrun.
+``test_bc_failover_behind_before_lock`` (``top_bc_behind``) needs the block
+before its first lock and has a simulation of its own. The three entries share
+one build and run in parallel (``python3 dv/run_tests.py -k top_bc``). Port 0 has the lock link and
 port 1 a second link with own TX 18.25 ns, own RX 29.5 ns, far TX 14.5 ns, far
 RX 15.75 ns, fiber 301.9 ns slave to master, asymmetry coefficient -0.003 and
 20 ps RMS of noise.
@@ -266,16 +277,16 @@ service checks catch each of these faults.
    * - ``test_bc_failover`` (``top_bc_failover``)
      - the block recovers from master A on port 0 and port 1 must be MASTER, serving neighbour B, which also announces with priority2 129 (B loses to A and beats the block's own dataset). When A stops, port 1 must become the recovery port and the sequencer LOCKED on it within 36 Sync intervals (master loss and the re-lock budget). From 16 intervals before the loss to 16 intervals after the lock, every edge must meet the time error bound above, and the mean ``clk_ref`` phase and mean PPS error before and after must not differ by more than 62.5 ps. Port 0 must then serve A's link as MASTER with B's dataset and port 1 must send Delay_Req to B and no Sync. When A returns, port 0 must be LOCKED again within one announce interval plus 32 Sync intervals under the same time error bound, and port 1 must serve with A's dataset. Every message either port sent as master over the whole run, through both changes, must pass the service checks. Covers DR-1
      - failover in 8 intervals, mean phase step -6.7 ps, PPS step -5.4 ps, largest change 0.029 ps between ``clk_ref`` edges (163,920 edges) and 57.3 ps between PPS edges (41 edges), no snapshot off the count. Return to port 0 in 10.0 intervals, largest changes 0.023 ps and 30.5 ps. Worst t4 70.1 ps, 112 and 230 frames decoded by tshark
-   * - ``test_bc_failover_ahead`` (``top_bc_ahead``)
-     - the block locks on A, then B starts on port 1 with its time 20 ns ahead of A and qualifies while port 1 stays MASTER. ``STEP_THRESHOLD`` is set to 16 ns, so only the ban on steps after a change of recovery port keeps the 20 ns from being stepped. When A stops, the block must be LOCKED on port 1 within the slew time down to ``TIME_LOCK_THR`` plus ``TIME_LOCK_COUNT`` plus 35 intervals (135 intervals with 13,107 per update). Up to that lock no snapshot may leave the anchored count, and the time error may change between two PPS edges by at most ``SLEW_LIMIT`` plus one LSB and the noise allowance (347.3 ps). The PPS mean error against B over the next 8 intervals must be within +/-150 ps. Covers R2-3
+   * - ``test_bc_failover_ahead`` (``top_bc_failover``)
+     - B falls silent for five announce intervals, so that its entry ages out, and comes back on port 1 with its time 20 ns ahead of A. It must qualify while port 1 stays MASTER and the block stays LOCKED on A. ``STEP_THRESHOLD`` is set to 16 ns, so only the ban on steps after a change of recovery port keeps the 20 ns from being stepped. When A stops, the block must be LOCKED on port 1 within the slew time down to ``TIME_LOCK_THR`` plus ``TIME_LOCK_COUNT`` plus 35 intervals (135 intervals with 13,107 per update). Up to that lock no snapshot may leave the anchored count, and the time error may change between two PPS edges by at most ``SLEW_LIMIT`` plus one LSB and the noise allowance (347.3 ps). The PPS mean error against B over the next 8 intervals must be within +/-150 ps. Covers R2-3
      - LOCKED on port 1 after 104.3 intervals, no step over 427,200 edges, largest change 248.4 ps between PPS edges (106 edges), PPS mean 86.9 ps against B
-   * - ``test_bc_utc_switch`` (``top_bc_utc``)
+   * - ``test_bc_utc_switch`` (``top_bc_service``)
      - port 1 serves a pure slave while port 0 recovers from A. A stops for four intervals and a master with another clockIdentity and currentUtcOffset 36 takes over the link. Port 0 must follow it and be LOCKED within 48 Sync intervals, the time of day must stay within 1 us of the master at every poll, and 0xB1 (data 37 to 36) and 0xB0 (the new identity) must be logged. Port 1 must then announce the new dataset with UTC offset 36, and every snapshot and PPS edge from the stop to the end must sit on the anchored count, so the time of day was never stepped
      - LOCKED on the new master after 10.0 intervals, 0xB1 with data 0x00250024, no step over 72,032 edges, 165 frames decoded
-   * - ``test_bc_relink`` (``top_bc_relink``)
+   * - ``test_bc_relink`` (``top_bc_service``)
      - the link of the recovery port drops for 2,000 cycles and returns with the word divider 7 bits later. The block must be LOCKED and SLAVE again within 32 Sync intervals, within the sequencer bound, with ``BITSLIDE`` on the new divider phase and time never decreasing, and the PPS mean error over the next 16 intervals must stay within +/-150 ps. Port 1 must still be MASTER and serve with exact t1
      - LOCKED after 14.0 intervals, ``BITSLIDE`` 8 then 15, PPS mean -1.0 ps (17 edges)
-   * - ``test_bc_domain_resets`` (``top_bc_resets``)
+   * - ``test_bc_domain_resets`` (``top_bc_service``)
      - with port 0 locked and port 1 serving, each domain is reset alone in mid-traffic, followed by an APB access in the first ``clk_ref`` cycle after the reset. ``rst_rx[1]`` for 16 cycles cuts a Delay_Req from the peer: ``LINK_UP`` must read 0, ``CNT_LOSS_OF_SYNC`` must count, the ref-side statistics must be kept, the cut Delay_Req must not be answered, no timestamp may go unbound, the recovery on port 0 must stay LOCKED with the time of day on its count, and port 1 must serve again with ``BITSLIDE`` on the divider phase. ``rst_rx[0]`` cuts a Sync from A: master loss by link down (0x70, cause 3) must be logged and the block LOCKED again within 32 intervals with the same ``BITSLIDE``. ``rst_dmtd`` must log every DDMTD channel lost (0x51 for channels 0, 1 and 2) and a lost reference (cause bit 5 or 6), then lock again. ``rst_ref`` for 20 cycles with a host frame for port 1 in flight: ``s_axis_tready``, ``m_axis_tvalid`` and ``s_apb_pready`` must stay low, ``ID`` must read its reset value in the first cycle after, and time, stage, configuration, counters and port states must be back at reset. After programming, the block must lock again and port 1 serve cleanly. Covers DR-3
      - port 1 MASTER again 86,489 cycles after its reset, ``BITSLIDE`` 3 and 3. Re-lock after ``rst_rx[0]`` 12.1 intervals (``BITSLIDE`` 4 and 4), after ``rst_dmtd`` 5.1 intervals. No answer to the cut Delay_Req, no timestamp mismatch. Worst t4 89.6 ps
    * - ``test_bc_failover_behind_before_lock`` (``top_bc_behind``)
@@ -636,14 +647,14 @@ broken.
      - the block follows the new master (``PARENT_ID``), is LOCKED within 48
        Sync intervals, logs 0xB1 and stays within 1 us of the master
    * - corner case: a master switch with a different UTC offset (BC)
-     - ``test_bc_utc_switch`` (``top_bc_utc``)
+     - ``test_bc_utc_switch`` (``top_bc_service``)
      - port 0 follows the new master and is LOCKED within 48 Sync intervals,
        0xB1 (37 to 36) and 0xB0 are logged, port 1 announces UTC offset 36
        with the new grandmaster, and every snapshot and PPS edge stays on the
        anchored count, so the time of day is never stepped
    * - boundary clock failover
-     - ``test_bc_failover`` (``top_bc_failover``),
-       ``test_bc_failover_ahead`` (``top_bc_ahead``)
+     - ``test_bc_failover`` and ``test_bc_failover_ahead``
+       (``top_bc_failover``)
      - the change of time error between consecutive ``clk_ref`` edges and
        between consecutive PPS edges stays within one detector LSB plus the
        modelled link noise, every ``TOD_NS`` snapshot lies on the anchored
@@ -818,7 +829,7 @@ case. A run of a build writes its figures to ``build/<build>/results.json``.
    * - boundary clock failover to a master 20 ns ahead
      - slewed, never stepped, LOCKED within the slew time plus 39 intervals (135 intervals)
      - no step, LOCKED after 104.3 intervals, PPS mean 86.9 ps against the new master
-     - ``test_bc_failover_ahead`` (``top_bc_ahead``)
+     - ``test_bc_failover_ahead`` (``top_bc_failover``)
    * - boundary clock change of recovery port before the first lock, to a
        master 24 ns behind the time already set
      - time never decreasing, LOCKED or HOLDOVER within the sequencer bound
@@ -833,11 +844,11 @@ case. A run of a build writes its figures to ``build/<build>/results.json``.
    * - boundary clock master switch with a UTC offset of 36
      - LOCKED within 48 intervals, 0xB1 logged, no step
      - 10.0 intervals, 0xB1 logged, no step
-     - ``test_bc_utc_switch`` (``top_bc_utc``)
+     - ``test_bc_utc_switch`` (``top_bc_service``)
    * - boundary clock re-link, bit-slide 8 to 15
      - 32 Sync intervals, time never decreasing
      - 14.0 intervals, ``BITSLIDE`` 15, PPS mean -1.0 ps over the next 16 intervals
-     - ``test_bc_relink`` (``top_bc_relink``)
+     - ``test_bc_relink`` (``top_bc_service``)
    * - external event stamps against the sampling edge (15 events, one lost)
      - exact, nanoseconds below 10^9
      - all exact, from 1,700,000,123.999999952 s to 1,700,000,124.000000048 s

@@ -334,6 +334,54 @@ def service_windows(env, far, port, starts, what):
     return found
 
 
+# scenarios on one lock
+
+async def run_scenarios(env, scenarios, ready=None):
+    """Run (name, scenario) pairs in order on one simulation.
+
+    Every failure a scenario records is prefixed with its name. Before every scenario
+    but the first, `ready()` must confirm the state the scenarios start from. A scenario
+    that raises, or a state not confirmed, leaves the block in no known state, so the
+    scenarios after it are not run and fail.
+    """
+    log = env.dut._log
+    outcome = {}
+    stopped = None
+    for index, (name, scenario) in enumerate(scenarios):
+        if stopped:
+            env.failures.append(f"{name}: not run, because {stopped}")
+            outcome[name] = "NOT RUN"
+            continue
+        first = len(env.failures)
+        log.info(f"scenario {name} starts at cycle {env.cycles()}")
+        try:
+            if index and ready is not None:
+                await ready()
+            if len(env.failures) == first:
+                await scenario()
+            else:
+                stopped = f"the block was not ready for {name}"
+        except Exception as exc:  # the scenarios after it must still be reported
+            log.exception(f"scenario {name} stopped")
+            env.fail(f"{type(exc).__name__}: {exc}")
+            stopped = f"{name} stopped"
+        own = env.failures[first:]
+        env.failures[first:] = [f"{name}: {text}" for text in own]
+        outcome[name] = "FAIL" if own else "PASS"
+        log.info(f"scenario {name} {outcome[name]} at cycle {env.cycles()}")
+    for name, state in outcome.items():
+        log.info(f"{state:8s} {name}")
+    assert not env.failures, "; ".join(env.failures[:10])
+
+
+async def locked_and_serving(env, limit=16):
+    """Recovery on port 0 LOCKED and port 1 MASTER, waited for up to `limit` Sync intervals."""
+    ready, trace = await wait_for(
+        env, lambda s: recovering_on(0)(s) and s["ports"][1] == PS_MASTER, limit, step=1)
+    if ready is None:
+        env.fail(f"not LOCKED on port 0 with port 1 MASTER within {limit} intervals: {trace[-4:]}")
+
+
 # failover between two masters
 
 DDMTD_LSB_PS = 16_000 / 256

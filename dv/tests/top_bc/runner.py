@@ -1,4 +1,4 @@
-"""Top-level tests of the boundary clock build, one simulation per entry."""
+"""Top-level tests of the boundary clock build, one simulation per entry, scenarios sharing its lock."""
 
 import importlib.util
 from pathlib import Path
@@ -21,10 +21,7 @@ def entry(name, testcase):
 
 
 TESTS = [
-    entry("top_bc_failover", ["test_bc_failover"]),
-    entry("top_bc_utc", ["test_bc_utc_switch"]),
-    entry("top_bc_relink", ["test_bc_relink"]),
-    entry("top_bc_resets", ["test_bc_domain_resets"]),
-    entry("top_bc_ahead", ["test_bc_failover_ahead"]),
+    entry("top_bc_failover", ["test_bc_failover_group"]),
+    entry("top_bc_service", ["test_bc_service_group"]),
     entry("top_bc_behind", ["test_bc_failover_behind_before_lock"]),
 ]

@@ -9,23 +9,33 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
-from bcenv import (CYCLE_FS, FRAC, FS_PER_NS, NS_PER_SEC, PS_MASTER, PS_SLAVE,  # noqa: E402
-                   PS_UNCALIBRATED, STAGES, STAGE_LOCKED, SYNC_CYCLES, anchor, bring_up,
-                   check_pps_after, check_service, close_and_decode, cold_lock, drain_events,
-                   error_changes, failover, failover_env, make_env, mean, open_pcap,
-                   parent_dataset, parent_of, program_port, ptp, recovering_on,
-                   return_to_first, serve_after_failover, serve_before_failover, state_of,
-                   take_service, wait_for, write_results)
+from bcenv import (CYCLE_FS, FRAC, FS_PER_NS, NS_PER_SEC, PS_MASTER,  # noqa: E402
+                   PS_SLAVE, PS_UNCALIBRATED, STAGES, STAGE_LOCKED, SYNC_CYCLES, anchor,
+                   bring_up, check_pps_after, check_service, close_and_decode, cold_lock,
+                   drain_events, error_changes, failover, failover_env, locked_and_serving,
+                   make_env, mean, open_pcap, parent_dataset, parent_of, program_port, ptp,
+                   recovering_on, return_to_first, run_scenarios, serve_after_failover,
+                   serve_before_failover, state_of, take_service, wait_for, write_results)
 from env import STAGE_HOLDOVER, now_fs  # noqa: E402
 from hoststreams import HostStreams  # noqa: E402
 
 
-@cocotb.test(timeout_time=60, timeout_unit="ms")
-async def test_bc_failover(dut):
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def test_bc_failover_group(dut):
+    """Failover scenarios between master A on port 0 and master B on port 1, on one lock."""
     env, first, second = failover_env(dut, 51)
     pcaps = [open_pcap(far, f"bc_failover_port{port}") for port, far in enumerate(env.far)]
     await env.start()
     results, bound, divider = await bring_up(env, "bc_failover")
+    await run_scenarios(env, [
+        ("test_bc_failover", lambda: failover_and_return(env, results, pcaps)),
+        ("test_bc_failover_ahead", lambda: failover_ahead(env)),
+    ], ready=lambda: locked_and_serving(env))
+
+
+async def failover_and_return(env, results, pcaps):
+    first, second = env.far
+    start = env.cycles()
     state1, first_read, anchored = await serve_before_failover(env, results)
     results["port1_state"] = state1
 
@@ -49,9 +59,8 @@ async def test_bc_failover(dut):
                       steady=False) for port, far in enumerate(env.far)]
     results["packets"] = [close_and_decode(env, far, path) for far, path in zip(env.far, pcaps)]
     results["cycles_per_second"] = env.cycles_per_second()
-    results["simulated_cycles"] = env.cycles() - env.sim_start
+    results["simulated_cycles"] = env.cycles() - start
     write_results("bc_failover", results)
-    assert not env.failures, "; ".join(env.failures[:10])
 
 
 def has_event(records, code, port=None, data=None):
@@ -59,13 +68,25 @@ def has_event(records, code, port=None, data=None):
                (data is None or r["data"] == data) for r in records)
 
 
-@cocotb.test(timeout_time=40, timeout_unit="ms")
-async def test_bc_utc_switch(dut):
+@cocotb.test(timeout_time=140, timeout_unit="ms")
+async def test_bc_service_group(dut):
+    """Port 1 serves a pure slave while port 0 recovers from A: a master switch, a re-link
+    and domain resets, on one lock."""
     env = make_env(dut, 61, masters=(True, False))
     first, peer = env.far
     pcap = open_pcap(peer, "bc_utc_port1")
     await env.start()
     results, bound, divider = await bring_up(env, "bc_utc_switch")
+    await run_scenarios(env, [
+        ("test_bc_utc_switch", lambda: utc_switch(env, results, pcap)),
+        ("test_bc_relink", lambda: relink(env, bound)),
+        ("test_bc_domain_resets", lambda: domain_resets(env, bound)),
+    ], ready=lambda: locked_and_serving(env))
+
+
+async def utc_switch(env, results, pcap):
+    first, peer = env.far
+    start = env.cycles()
     await env.wait_cycles(4 * SYNC_CYCLES)
     first_read = await anchor(env)
     since = await take_service(env, peer)
@@ -120,17 +141,20 @@ async def test_bc_utc_switch(dut):
     if figures["pps_off_count"]:
         env.fail(f"PPS edges at cycles {figures['pps_off_count']} off the counted time of day")
     results["packets"] = close_and_decode(env, peer, pcap)
+    # the link of port 0 from the block, from power-up on
+    for when, error in first.errors[:5]:
+        env.fail(f"port 0 link from the block: {error}")
+    first.errors.clear()
     results["cycles_per_second"] = env.cycles_per_second()
+    results["simulated_cycles"] = env.cycles() - start
     write_results("bc_utc_switch", results)
-    assert not env.failures, "; ".join(env.failures[:10])
 
 
-@cocotb.test(timeout_time=30, timeout_unit="ms")
-async def test_bc_relink(dut):
-    env = make_env(dut, 71, masters=(True, False))
+async def relink(env, bound):
     first, peer = env.far
-    await env.start()
-    results, bound, divider = await bring_up(env, "bc_relink")
+    start = env.cycles()
+    results = {}
+    divider = first.serdes.divider
     await env.wait_cycles(4 * SYNC_CYCLES)
     await anchor(env)
     since = await take_service(env, peer)
@@ -164,8 +188,8 @@ async def test_bc_relink(dut):
     results["service_after"] = check_service(env, peer, 1, parent_dataset(first),
                                              "port 1 after the re-link", since_fs=since)
     results["cycles_per_second"] = env.cycles_per_second()
+    results["simulated_cycles"] = env.cycles() - start
     write_results("bc_relink", results)
-    assert not env.failures, "; ".join(env.failures[:10])
 
 
 async def cold_lock_bc(env, bound, divider, intervals=32):
@@ -247,12 +271,13 @@ async def reset_rx(env, port, results):
     return mismatches
 
 
-@cocotb.test(timeout_time=50, timeout_unit="ms")
-async def test_bc_domain_resets(dut):
-    env = make_env(dut, 81, masters=(True, False))
+async def domain_resets(env, bound):
+    dut = env.dut
     first, peer = env.far
-    await env.start()
-    results, bound, divider = await bring_up(env, "bc_domain_resets")
+    start = env.cycles()
+    start_fs = now_fs()
+    results = {}
+    divider = first.serdes.divider
     await env.wait_cycles(4 * SYNC_CYCLES)
     first_read = await anchor(env)
     since = await take_service(env, peer)
@@ -384,12 +409,12 @@ async def test_bc_domain_resets(dut):
     since = await take_service(env, peer)
     phases["ref"]["service"] = check_service(env, peer, 1, parent_dataset(first),
                                              "port 1 after the ref reset", since_fs=since, steady=False)
-    for when, error in first.errors[:5]:
+    # errors from the re-link before this scenario are not the resets' own
+    for when, error in [(t, e) for t, e in first.errors if t >= start_fs][:5]:
         env.fail(f"port 0 link from the block: {error}")
     results.update(phases=phases, cycles_per_second=env.cycles_per_second(),
-                   simulated_cycles=env.cycles() - env.sim_start)
+                   simulated_cycles=env.cycles() - start)
     write_results("bc_domain_resets", results)
-    assert not env.failures, "; ".join(env.failures[:10])
 
 
 async def bring_up_again(env):
@@ -404,16 +429,20 @@ async def bring_up_again(env):
     return results, bound, divider
 
 
-@cocotb.test(timeout_time=60, timeout_unit="ms")
-async def test_bc_failover_ahead(dut):
-    env, first, second = failover_env(dut, 91)
+async def failover_ahead(env):
+    first, second = env.far
+    start = env.cycles()
+    results = {}
     ahead_ns = 20
-    second.epoch_fs = env.master_epoch_fs + ahead_ns * FS_PER_NS
-    # B starts after the lock on A. A B that qualifies first would be recovered from first,
-    # and the change to A would then have to slew the 20 ns as well.
+    # B falls silent until its entry has aged out, so that it comes back 20 ns ahead and
+    # qualifies afresh while we recover from A
     second.running = False
-    await env.start()
-    results, bound, divider = await bring_up(env, "bc_failover_ahead")
+    silent = (env.parameters["ANNOUNCE_TIMEOUT_RESET"] + 2) * \
+        env.parameters["ANNOUNCE_INTERVAL_RESET"] // SYNC_CYCLES
+    _, trace = await wait_for(env, lambda s: False, silent)
+    if {t[0] for t in trace} != {"LOCKED"} or any(t[2] != [PS_SLAVE, PS_MASTER] for t in trace):
+        env.fail(f"lock on A or service of port 1 lost while B was silent: {trace}")
+    second.epoch_fs = env.master_epoch_fs + ahead_ns * FS_PER_NS
 
     # One cycle of step threshold, so the 20 ns to B would be stepped if steps were allowed.
     await env.regs.write("STEP_THRESHOLD", 16)
@@ -463,9 +492,8 @@ async def test_bc_failover_ahead(dut):
     env.master_epoch_fs = second.epoch_fs
     await check_pps_after(env, results, "failover")
     results["cycles_per_second"] = env.cycles_per_second()
-    results["simulated_cycles"] = env.cycles() - env.sim_start
+    results["simulated_cycles"] = env.cycles() - start
     write_results("bc_failover_ahead", results)
-    assert not env.failures, "; ".join(env.failures[:10])
 
 
 @cocotb.test(timeout_time=60, timeout_unit="ms")
