@@ -50,13 +50,6 @@ Failing or incomplete checks
        76 CPU minutes on 36 builds (the top-level tests share one build per
        port count). The rest went to lint, elaboration, the mutant rows and the
        proofs, which were not timed one by one
-   * - boundary clock failover test
-     - ``test_bc_failover`` checks that every Sync a port sent as master has
-       its Follow_Up over the whole run. A failover that lands between a Sync
-       and its Follow_Up cancels that Follow_Up, as the frame engine
-       description says, and the test would then fail although the block is
-       right. The UDP/IPv6 failover tests split the check where a port leaves
-       MASTER. In its fixed-seed run the failover does not land there
    * - stale-delay re-link test
      - the case of ``top_oc_relink::test_oc_relink_stale_delay`` (a Sync
        reaches the port in UNCALIBRATED or SLAVE before the first new delay

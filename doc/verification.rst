@@ -223,13 +223,13 @@ The boundary clock tests are in ``dv/tests/top_bc`` and use the BC test build
 (``rtl/sq_ptp_test.f`` with ``NUM_PORTS`` 2). A cold lock takes about 188,000
 cycles, so the scenarios that start from a locked block share one lock and run
 one after the other in one simulation. ``top_bc_failover`` locks on master A
-and runs ``test_bc_failover`` and ``test_bc_failover_ahead``.
-``top_bc_service`` locks with a pure slave on port 1 and runs
-``test_bc_utc_switch``, ``test_bc_relink`` and ``test_bc_domain_resets``.
-Before each scenario but the first, the block must be LOCKED on port 0 with
-port 1 MASTER within 16 Sync intervals. Every failure is reported with the
-name of its scenario, and a scenario that stops on an exception or finds the
-block in another state fails the ones after it unrun.
+and runs ``test_bc_failover``, ``test_bc_failover_window`` and
+``test_bc_failover_ahead``. ``top_bc_service`` locks with a pure slave on port 1
+and runs ``test_bc_utc_switch``, ``test_bc_relink`` and
+``test_bc_domain_resets``. Before each scenario but the first, the block must
+be LOCKED on port 0 with port 1 MASTER within 16 Sync intervals. Every failure
+is reported with the name of its scenario, and a scenario that stops on an
+exception or finds the block in another state fails the ones after it unrun.
 ``test_bc_failover_behind_before_lock`` (``top_bc_behind``) needs the block
 before its first lock and has a simulation of its own. The three entries share
 one build and run in parallel (``python3 dv/run_tests.py -k top_bc``). Port 0 has the lock link and
@@ -246,7 +246,17 @@ run on the same timescale, so a change of master should never move the time.
 The service of a port is checked message by message with the rules of the OC
 master tests: t1 exact against the counted time of day, t4 within 1 ns of the
 Delay_Req's arrival, consecutive sequenceIds, Syncs exactly 4,096 cycles apart
-while the port stays MASTER, and every Sync followed by its Follow_Up. On top
+while the port stays MASTER, and every Sync followed by its Follow_Up. A port
+that leaves MASTER cancels a pending Follow_Up (see the frame engine
+description), so where a port leaves MASTER the run is checked in windows split
+at that point. The last Sync before the split must then have its Follow_Up on
+the line before the port left, or none at all, and it may go without one only
+if the port may have left before the Follow_Up was due. We take the Follow_Up
+as due ten cycles after the last FCS word of its Sync (the six idle cycles, the
+cycle in which MAC TX sees the frame and three for the request and the
+builder). The point of leaving comes from the master change record (0xB0),
+which is written at most 52 cycles after the change, or from ``PORT_STATUS``
+polls three cycles apart. On top
 of that the sourcePortIdentity must be the block's clockIdentity with
 portNumber p + 1, originTimestamp must be zero in Sync and Announce, and the
 Announce body must be the parent's dataset with stepsRemoved one higher, with
@@ -275,8 +285,11 @@ service checks catch each of these faults.
      - what it checks
      - measured
    * - ``test_bc_failover`` (``top_bc_failover``)
-     - the block recovers from master A on port 0 and port 1 must be MASTER, serving neighbour B, which also announces with priority2 129 (B loses to A and beats the block's own dataset). When A stops, port 1 must become the recovery port and the sequencer LOCKED on it within 36 Sync intervals (master loss and the re-lock budget). From 16 intervals before the loss to 16 intervals after the lock, every edge must meet the time error bound above, and the mean ``clk_ref`` phase and mean PPS error before and after must not differ by more than 62.5 ps. Port 0 must then serve A's link as MASTER with B's dataset and port 1 must send Delay_Req to B and no Sync. When A returns, port 0 must be LOCKED again within one announce interval plus 32 Sync intervals under the same time error bound, and port 1 must serve with A's dataset. Every message either port sent as master over the whole run, through both changes, must pass the service checks. Covers DR-1
+     - the block recovers from master A on port 0 and port 1 must be MASTER, serving neighbour B, which also announces with priority2 129 (B loses to A and beats the block's own dataset). When A stops, port 1 must become the recovery port and the sequencer LOCKED on it within 36 Sync intervals (master loss and the re-lock budget). From 16 intervals before the loss to 16 intervals after the lock, every edge must meet the time error bound above, and the mean ``clk_ref`` phase and mean PPS error before and after must not differ by more than 62.5 ps. Port 0 must then serve A's link as MASTER with B's dataset and port 1 must send Delay_Req to B and no Sync. When A returns, port 0 must be LOCKED again within one announce interval plus 32 Sync intervals under the same time error bound, and port 1 must serve with A's dataset. Every message either port sent as master over the whole run, through both changes, must pass the service checks, split where each port left MASTER, and the Sync sequenceIds of each port must run on across the changes. Covers DR-1
      - failover in 8 intervals, mean phase step -6.7 ps, PPS step -5.4 ps, largest change 0.029 ps between ``clk_ref`` edges (163,920 edges) and 57.3 ps between PPS edges (41 edges), no snapshot off the count. Return to port 0 in 10.0 intervals, largest changes 0.023 ps and 30.5 ps. Worst t4 70.1 ps, 112 and 230 frames decoded by tshark
+   * - ``test_bc_failover_window`` (``top_bc_failover``)
+     - the failover of ``test_bc_failover``, made by a link drop of port 0 and timed so that port 1 leaves MASTER while one of its Syncs is on the line. The Syncs of a MASTER port are exactly one interval apart, so the target is the last Sync seen plus whole intervals, and the drop comes 46 cycles before the middle of the span from the first word of that Sync to the last cycle before its Follow_Up could start. The 46 cycles are the harness's word lead, the loss of sync, the crossing to ``clk_ref``, the move to FAULTY and a port selection run, as the unit descriptions give them. ``PORT_STATUS`` of port 1 is polled from the drop on, and the port must have left MASTER inside that span, or the case did not happen and the test fails. That Sync must never get a Follow_Up. Master loss by link down (0x70, cause 3) must be logged, and the master change record of port 1 must agree with the polls. The failover must meet the bounds of ``test_bc_failover``, and port 0 must be LOCKED on A again within one announce interval plus 34 Sync intervals of its link returning. Over the whole scenario every message is checked as above, no snapshot may leave the anchored count, the time error may change by at most 147.4 ps between two edges, and tshark must decode every frame of both ports
+     - port 1 left MASTER 45 cycles after the drop, 17 to 19 cycles after Sync seq 85 began on the line and at least 23 cycles before its Follow_Up could have started. No Follow_Up for that Sync, and tshark flags that Sync alone for it. Failover in 6 intervals, mean phase step 5.1 ps, PPS step 4.0 ps, largest change 0.025 ps between ``clk_ref`` edges and 24.2 ps between PPS edges over the scenario (245,480 edges), no snapshot off the count. Return to port 0 in 14.0 intervals, 38 and 128 frames decoded by tshark
    * - ``test_bc_failover_ahead`` (``top_bc_failover``)
      - B falls silent for five announce intervals, so that its entry ages out, and comes back on port 1 with its time 20 ns ahead of A. It must qualify while port 1 stays MASTER and the block stays LOCKED on A. ``STEP_THRESHOLD`` is set to 16 ns, so only the ban on steps after a change of recovery port keeps the 20 ns from being stepped. When A stops, the block must be LOCKED on port 1 within the slew time down to ``TIME_LOCK_THR`` plus ``TIME_LOCK_COUNT`` plus 35 intervals (135 intervals with 13,107 per update). Up to that lock no snapshot may leave the anchored count, and the time error may change between two PPS edges by at most ``SLEW_LIMIT`` plus one LSB and the noise allowance (347.3 ps). The PPS mean error against B over the next 8 intervals must be within +/-150 ps. Covers R2-3
      - LOCKED on port 1 after 104.3 intervals, no step over 427,200 edges, largest change 248.4 ps between PPS edges (106 edges), PPS mean 86.9 ps against B
@@ -653,8 +666,8 @@ broken.
        with the new grandmaster, and every snapshot and PPS edge stays on the
        anchored count, so the time of day is never stepped
    * - boundary clock failover
-     - ``test_bc_failover`` and ``test_bc_failover_ahead``
-       (``top_bc_failover``)
+     - ``test_bc_failover``, ``test_bc_failover_window`` and
+       ``test_bc_failover_ahead`` (``top_bc_failover``)
      - the change of time error between consecutive ``clk_ref`` edges and
        between consecutive PPS edges stays within one detector LSB plus the
        modelled link noise, every ``TOD_NS`` snapshot lies on the anchored

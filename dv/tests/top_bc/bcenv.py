@@ -4,6 +4,8 @@ import random
 import sys
 from pathlib import Path
 
+from cocotb.triggers import RisingEdge
+
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "top"))
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
@@ -301,6 +303,8 @@ def open_pcap(far, name):
     path = BUILD / f"{name}.pcap"
     BUILD.mkdir(parents=True, exist_ok=True)
     far.pcap = eth.PcapWriter(path)
+    # the decode compares the file with the frames kept from here on
+    far.frames_in.clear()
     return path
 
 
@@ -331,6 +335,76 @@ def service_windows(env, far, port, starts, what):
         elif inside:
             env.fail(f"{what}: {len(inside)} messages of a master without a Sync after "
                      f"{since} fs")
+    return found
+
+
+# leaving MASTER
+
+# A Follow_Up cannot start on the line before the six idle cycles after its Sync and the
+# cycle in which MAC TX sees it. We allow the builder's two cycles and one for the request.
+FOLLOW_UP_DUE_CYCLES = 6 + 1 + 3
+# event log sources of the two-port build, so a record is written at most this many
+# cycles after its event
+EVENT_SOURCES = 52
+
+
+def line_cycles(far, clock):
+    """First line cycle, SFD cycle and last FCS cycle of every frame from the block, by SFD time."""
+    spans = {}
+    for span in far.frame_spans:
+        sfd = clock.cycle_of(span["sfd_fs"] - LANE_FS)
+        spans[span["sfd_fs"]] = (clock.cycle_of(span["start_fs"]), sfd, sfd + span["length"] // 2)
+    return spans
+
+
+def leave_from_record(env, records, port, parent_id, what):
+    """Cycles (first, last) between which `port` left MASTER for a new parent, from the
+    master change record (0xB0). The record is written at most EVENT_SOURCES cycles after
+    the change, and its time of day is turned into a cycle by the anchor, since the time
+    of day is never stepped in these runs."""
+    hits = [r for r in records if r["code"] == 0xB0 and r["port"] == port
+            and r["data"] == parent_id & 0xFFFFFFFF]
+    if not hits:
+        env.fail(f"{what}: no master change (0xB0) on port {port} for {parent_id:#x}: "
+                 f"{[(hex(r['code']), r['port']) for r in records]}")
+        return None
+    cycle0, tod0 = env.clock.anchor
+    last = cycle0 + (hits[0]["time_ns"] - tod0) // 16
+    return last - EVENT_SOURCES - 1, last
+
+
+def check_leaving_master(env, far, port, leave, what):
+    """The Follow_Up rule where `port` left MASTER between the cycles leave = (first, last).
+
+    The last Sync that started before the port left must have its Follow_Up on the line
+    before it left. Only when the port may have left before that Follow_Up was due may
+    the Follow_Up be missing, and then it must never be sent.
+    """
+    spans = line_cycles(far, env.clock)
+    first, last = leave
+    syncs = [(t, msg) for t, msg in far.messages if msg.msg_type == ptp.SYNC
+             and spans[t][0] <= last]
+    if not syncs:
+        env.fail(f"{what}: no Sync from port {port} before it left MASTER")
+        return None
+    sync_fs, sync = syncs[-1]
+    start, sfd, end = spans[sync_fs]
+    due = end + FOLLOW_UP_DUE_CYCLES
+    follow_ups = [t for t, msg in far.messages if msg.msg_type == ptp.FOLLOW_UP
+                  and msg.sequence_id == sync.sequence_id and t > sync_fs]
+    found = dict(sync_seq=sync.sequence_id, sync_fs=sync_fs, sync_cycles=(start, sfd, end),
+                 due_cycle=due, leave_cycles=leave, follow_ups=len(follow_ups))
+    if follow_ups:
+        follow_start = spans[follow_ups[0]][0]
+        found["follow_up_start_cycle"] = follow_start
+        if follow_start > last:
+            env.fail(f"{what}: Follow_Up of Sync seq {sync.sequence_id} started at cycle "
+                     f"{follow_start}, after port {port} left MASTER (by cycle {last})")
+        if len(follow_ups) > 1:
+            env.fail(f"{what}: {len(follow_ups)} Follow_Up for Sync seq {sync.sequence_id}")
+    elif first > due:
+        env.fail(f"{what}: Sync seq {sync.sequence_id} without a Follow_Up, although port "
+                 f"{port} was MASTER up to cycle {first}, past the Follow_Up due at {due}")
     return found
 
 
@@ -380,6 +454,16 @@ async def locked_and_serving(env, limit=16):
         env, lambda s: recovering_on(0)(s) and s["ports"][1] == PS_MASTER, limit, step=1)
     if ready is None:
         env.fail(f"not LOCKED on port 0 with port 1 MASTER within {limit} intervals: {trace[-4:]}")
+
+
+async def reach_cycle(env, cycle):
+    """Return at the clk_ref edge that starts cycle `cycle`."""
+    if cycle - env.cycles() > 64:
+        await env.wait_cycles(cycle - env.cycles() - 32)
+    while env.cycles() < cycle:
+        await RisingEdge(env.dut.clk_ref)
+    if env.cycles() != cycle:
+        raise AssertionError(f"cycle {cycle} already past (now {env.cycles()})")
 
 
 # failover between two masters

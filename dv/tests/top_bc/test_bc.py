@@ -11,11 +11,13 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 from bcenv import (CYCLE_FS, FRAC, FS_PER_NS, NS_PER_SEC, PS_MASTER,  # noqa: E402
                    PS_SLAVE, PS_UNCALIBRATED, STAGES, STAGE_LOCKED, SYNC_CYCLES, anchor,
-                   bring_up, check_pps_after, check_service, close_and_decode, cold_lock,
-                   drain_events, error_changes, failover, failover_env, locked_and_serving,
-                   make_env, mean, open_pcap, parent_dataset, parent_of, program_port, ptp,
-                   recovering_on, return_to_first, run_scenarios, serve_after_failover,
-                   serve_before_failover, state_of, take_service, wait_for, write_results)
+                   bring_up, check_error_changes, check_leaving_master, check_pcap,
+                   check_pps_after, check_service, close_and_decode, cold_lock, drain_events,
+                   error_changes, failover, failover_env, leave_from_record, line_cycles,
+                   locked_and_serving, make_env, mean, open_pcap, parent_dataset, parent_of,
+                   program_port, ptp, reach_cycle, recovering_on, return_to_first,
+                   run_scenarios, serve_after_failover, serve_before_failover,
+                   service_windows, state_of, take_service, wait_for, write_results)
 from env import STAGE_HOLDOVER, now_fs  # noqa: E402
 from hoststreams import HostStreams  # noqa: E402
 
@@ -29,8 +31,23 @@ async def test_bc_failover_group(dut):
     results, bound, divider = await bring_up(env, "bc_failover")
     await run_scenarios(env, [
         ("test_bc_failover", lambda: failover_and_return(env, results, pcaps)),
+        ("test_bc_failover_window", lambda: failover_in_follow_up_window(env)),
         ("test_bc_failover_ahead", lambda: failover_ahead(env)),
     ], ready=lambda: locked_and_serving(env))
+
+
+def split_after(env, leave):
+    """SFD time from which frames started after the last cycle of `leave` on the line."""
+    return env.clock.time_of(leave[1] + 4)
+
+
+def check_sync_sequence(env, far, since_fs, what):
+    """Sync sequenceIds run on across every change of port state."""
+    seqs = [msg.sequence_id for t, msg in far.messages if t >= since_fs and msg.msg_type == ptp.SYNC]
+    for a, b in zip(seqs, seqs[1:]):
+        if b != (a + 1) & 0xFFFF:
+            env.fail(f"{what}: Sync sequenceId {a} followed by {b}")
+            break
 
 
 async def failover_and_return(env, results, pcaps):
@@ -38,29 +55,200 @@ async def failover_and_return(env, results, pcaps):
     start = env.cycles()
     state1, first_read, anchored = await serve_before_failover(env, results)
     results["port1_state"] = state1
+    leaves = {}
 
     # A stops, then its loss takes 2.5 intervals and the re-lock budget is 32
     async def lose():
+        await drain_events(env)
         first.running = False
-    results.update(await failover(env, first_read, lose, 18))
+
+    async def lost():
+        leaves[1] = leave_from_record(env, await drain_events(env), 1, second.clock_identity,
+                                      "failover")
+    results.update(await failover(env, first_read, lose, 18, lost))
     await serve_after_failover(env, results)
 
     # A comes back and wins again, so the recovery returns to port 0
     async def come_back():
+        await drain_events(env)
         first.running = True
         first.next_announce = None
         # qualification needs A's second Announce, one announce interval after the first
         return env.parameters["ANNOUNCE_INTERVAL_RESET"] // SYNC_CYCLES + 32
-    results["return_edges"] = await return_to_first(env, results, first_read, come_back)
 
-    # every message either port sent as master, through both changes of the recovery port
+    async def returned(back):
+        leaves[0] = leave_from_record(env, await drain_events(env), 0, first.clock_identity,
+                                      "return")
+    results["return_edges"] = await return_to_first(env, results, first_read, come_back, returned)
+
+    # every message either port sent as master, through both changes of the recovery port,
+    # checked in windows split where the port left MASTER
+    results["leaves"] = leaves
     results["service_whole_run"] = [
-        check_service(env, far, port, None, f"port {port} over the whole run", since_fs=anchored,
-                      steady=False) for port, far in enumerate(env.far)]
+        service_windows(env, far, port, [anchored] + ([split_after(env, leaves[port])]
+                                                      if leaves.get(port) else []),
+                        f"port {port} over the whole run") for port, far in enumerate(env.far)]
+    results["leaving_master"] = [
+        check_leaving_master(env, far, port, leaves[port], f"port {port} leaving MASTER")
+        for port, far in enumerate(env.far) if leaves.get(port)]
+    for port, far in enumerate(env.far):
+        check_sync_sequence(env, far, anchored, f"port {port} over the whole run")
     results["packets"] = [close_and_decode(env, far, path) for far, path in zip(env.far, pcaps)]
     results["cycles_per_second"] = env.cycles_per_second()
     results["simulated_cycles"] = env.cycles() - start
     write_results("bc_failover", results)
+
+
+# Cycles from the link drop of port 0 to port 1 leaving MASTER, from the descriptions of the
+# harness and the units: the word pump hands the SerDes its words 8 to 15 cycles ahead, the
+# PCS loses sync on the second bad word and its pipeline takes about 3 cycles, the summary
+# reaches clk_ref in 10 to 15 cycles, port selection moves port 0 to FAULTY and starts a
+# run a cycle later, and the run decides in its 14th cycle.
+DROP_TO_LEAVE_CYCLES = 12 + 2 + 3 + 13 + 2 + 14
+# the six idle cycles after a frame, so a Follow_Up starts 7 cycles after its Sync's FCS
+FOLLOW_UP_GAP_CYCLES = 6
+
+
+async def aim_link_drop(env, served):
+    """Drop the link of port 0 so that port 1 leaves MASTER while one of its Syncs is on
+    the line, then poll PORT_STATUS of port 1 until it has left.
+
+    Syncs of a MASTER port are exactly one interval apart, so the target Sync is the last
+    one seen plus whole intervals. Returns the aim and the cycles (first, last) between
+    which port 1 left MASTER.
+    """
+    clock = env.clock
+    interval = env.parameters["SYNC_INTERVAL_RESET"]
+    spans = line_cycles(served, clock)
+    syncs = [t for t, msg in served.messages if msg.msg_type == ptp.SYNC]
+    if not syncs:
+        raise AssertionError("no Sync from port 1 to aim the link drop at")
+    start, sfd, end = spans[syncs[-1]]
+    # the middle of the span from the Sync's first word to the last cycle before its
+    # Follow_Up could start
+    middle = (start + end + FOLLOW_UP_GAP_CYCLES) // 2 - sfd
+    now = env.cycles()
+    target = sfd + interval
+    while target + middle - DROP_TO_LEAVE_CYCLES < now + 64:
+        target += interval
+    drop = target + middle - DROP_TO_LEAVE_CYCLES
+    await reach_cycle(env, drop)
+    env.disconnect(0)
+    polls = []
+    while env.cycles() - drop < 400:
+        state = await env.port_state(1)
+        polls.append((env.apb.setup_cycle, state))
+        if state != PS_MASTER:
+            break
+    else:
+        raise AssertionError("port 1 still MASTER 400 cycles after the link of port 0 dropped")
+    masters = [cycle for cycle, state in polls if state == PS_MASTER]
+    if not masters:
+        raise AssertionError(f"port 1 left MASTER before the first poll after the link drop "
+                             f"at cycle {drop}: {polls[:2]}")
+    return dict(drop_cycle=drop, target_sfd_cycle=target, aim_cycle=target + middle,
+                drop_to_leave_cycles=DROP_TO_LEAVE_CYCLES, polls=len(polls),
+                leave=(masters[-1] + 1, polls[-1][0]), leave_after_drop=polls[-1][0] - drop)
+
+
+class ExpectedFlag:
+    """Takes the failures of a check, all but one expected text, which it only notes."""
+
+    def __init__(self, env, expected):
+        self.env = env
+        self.expected = expected
+        self.seen = 0
+
+    def fail(self, text):
+        if text == self.expected:
+            self.seen += 1
+        else:
+            self.env.fail(text)
+
+
+def decode_without_follow_up(env, far, path, sync_fs, seq):
+    """close_and_decode, where tshark must flag the Sync at sync_fs, and nothing else, for
+    its missing Follow_Up."""
+    far.pcap.close()
+    far.pcap = None
+    index = [t for t, _ in far.frames_in].index(sync_fs)
+    flag = ExpectedFlag(env, f"tshark flags packet {index}: {['No Follow Up for this Two Step Sync']}")
+    packets = check_pcap(flag, far, path, far.transport)
+    if flag.seen != 1:
+        env.fail(f"tshark does not flag Sync seq {seq} (packet {index}) as without its Follow_Up")
+    return packets
+
+
+async def failover_in_follow_up_window(env):
+    """Failover by a link drop of port 0 timed so that port 1 leaves MASTER after one of
+    its Syncs and before the Follow_Up of that Sync is due, which cancels the Follow_Up."""
+    first, second = env.far
+    start = env.cycles()
+    results = {}
+    pcaps = [open_pcap(far, f"bc_failover_window_port{port}") for port, far in enumerate(env.far)]
+    state1, first_read, anchored = await serve_before_failover(env, results)
+    results["port1_state"] = state1
+    window_first = env.clock.base() + len(env.clock.edges)
+    aim = {}
+
+    async def drop():
+        await drain_events(env)
+        aim.update(await aim_link_drop(env, second))
+
+    async def lost():
+        records = await drain_events(env)
+        aim["events"] = [(hex(r["code"]), r["port"], hex(r["data"])) for r in records]
+        if not has_event(records, 0x70, port=0, data=3):
+            env.fail(f"no master loss by link down (0x70, cause 3) on port 0: {aim['events']}")
+        aim["leave_record"] = leave_from_record(env, records, 1, second.clock_identity, "link drop")
+    results.update(await failover(env, first_read, drop, 18, lost))
+    results["aim"] = aim
+
+    # the link of port 0 comes back, and A wins again
+    async def come_back():
+        env.connect(0)
+        first.next_announce = None
+        # link-up, A's second Announce one announce interval after the first, and the
+        # re-lock budget
+        return env.parameters["ANNOUNCE_INTERVAL_RESET"] // SYNC_CYCLES + 32 + 2
+    results["return_edges"] = await return_to_first(env, results, first_read, come_back)
+
+    # the Sync on the line when port 1 left MASTER never gets its Follow_Up
+    leave = aim["leave"]
+    landing = check_leaving_master(env, second, 1, leave, "port 1 leaving MASTER")
+    results["landing"] = landing
+    if landing is not None:
+        sync_start, sync_sfd, sync_end = landing["sync_cycles"]
+        if not (sync_start <= leave[0] and leave[1] <= sync_end + FOLLOW_UP_GAP_CYCLES):
+            env.fail(f"port 1 left MASTER between cycles {leave[0]} and {leave[1]}, not between "
+                     f"the start of Sync seq {landing['sync_seq']} at {sync_start} and the "
+                     f"earliest start of its Follow_Up at {sync_end + FOLLOW_UP_GAP_CYCLES + 1}")
+        if landing["follow_ups"]:
+            env.fail(f"Follow_Up sent for Sync seq {landing['sync_seq']}, although port 1 left "
+                     f"MASTER before it was due")
+    record = aim.get("leave_record")
+    if record is not None and (record[1] < leave[0] or record[0] > leave[1]):
+        env.fail(f"master change record of port 1 places the change in cycles {record}, the "
+                 f"polls in {leave}")
+
+    # every message of a master, time never stepped, and every frame decoded
+    results["service_whole_run"] = [
+        service_windows(env, far, port, [anchored] + ([split_after(env, leave)] if port else []),
+                        f"port {port} over the scenario") for port, far in enumerate(env.far)]
+    check_sync_sequence(env, second, anchored, "port 1 over the scenario")
+    await env.read_tod()
+    figures = error_changes(env, window_first, env.clock.base() + len(env.clock.edges), first_read)
+    check_error_changes(env, figures, "failover between Sync and Follow_Up")
+    results["scenario_edges"] = {k: v for k, v in figures.items() if k != "pps_errors_ps"}
+    results["packets"] = [close_and_decode(env, first, pcaps[0])]
+    if landing is None:
+        results["packets"].append(close_and_decode(env, second, pcaps[1]))
+    else:
+        results["packets"].append(decode_without_follow_up(env, second, pcaps[1], landing["sync_fs"],
+                                                           landing["sync_seq"]))
+    results["cycles_per_second"] = env.cycles_per_second()
+    results["simulated_cycles"] = env.cycles() - start
+    write_results("bc_failover_window", results)
 
 
 def has_event(records, code, port=None, data=None):
