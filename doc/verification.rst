@@ -286,22 +286,22 @@ service checks catch each of these faults.
      - measured
    * - ``test_bc_failover`` (``top_bc_failover``)
      - the block recovers from master A on port 0 and port 1 must be MASTER, serving neighbour B, which also announces with priority2 129 (B loses to A and beats the block's own dataset). When A stops, port 1 must become the recovery port and the sequencer LOCKED on it within 36 Sync intervals (master loss and the re-lock budget). From 16 intervals before the loss to 16 intervals after the lock, every edge must meet the time error bound above, and the mean ``clk_ref`` phase and mean PPS error before and after must not differ by more than 62.5 ps. Port 0 must then serve A's link as MASTER with B's dataset and port 1 must send Delay_Req to B and no Sync. When A returns, port 0 must be LOCKED again within one announce interval plus 32 Sync intervals under the same time error bound, and port 1 must serve with A's dataset. Every message either port sent as master over the whole run, through both changes, must pass the service checks, split where each port left MASTER, and the Sync sequenceIds of each port must run on across the changes. Covers DR-1
-     - failover in 8 intervals, mean phase step -6.7 ps, PPS step -5.4 ps, largest change 0.029 ps between ``clk_ref`` edges (163,920 edges) and 57.3 ps between PPS edges (41 edges), no snapshot off the count. Return to port 0 in 10.0 intervals, largest changes 0.023 ps and 30.5 ps. Worst t4 70.1 ps, 112 and 230 frames decoded by tshark
+     - failover in 8 intervals, mean phase step -6.9 ps, PPS step -5.4 ps, largest change 0.029 ps between ``clk_ref`` edges (164,200 edges) and 57.3 ps between PPS edges (41 edges), no snapshot off the count. Return to port 0 in 10.0 intervals, largest changes 0.023 ps and 21.1 ps. Port 1 left MASTER about 2,000 cycles after its last Sync, and port 0 at the return 138 to 191 cycles after the Follow_Up of its last Sync began. Worst t4 70.1 ps, 111 and 230 frames decoded by tshark
    * - ``test_bc_failover_window`` (``top_bc_failover``)
      - the failover of ``test_bc_failover``, made by a link drop of port 0 and timed so that port 1 leaves MASTER while one of its Syncs is on the line. The Syncs of a MASTER port are exactly one interval apart, so the target is the last Sync seen plus whole intervals, and the drop comes 46 cycles before the middle of the span from the first word of that Sync to the last cycle before its Follow_Up could start. The 46 cycles are the harness's word lead, the loss of sync, the crossing to ``clk_ref``, the move to FAULTY and a port selection run, as the unit descriptions give them. ``PORT_STATUS`` of port 1 is polled from the drop on, and the port must have left MASTER inside that span, or the case did not happen and the test fails. That Sync must never get a Follow_Up. Master loss by link down (0x70, cause 3) must be logged, and the master change record of port 1 must agree with the polls. The failover must meet the bounds of ``test_bc_failover``, and port 0 must be LOCKED on A again within one announce interval plus 34 Sync intervals of its link returning. Over the whole scenario every message is checked as above, no snapshot may leave the anchored count, the time error may change by at most 147.4 ps between two edges, and tshark must decode every frame of both ports
      - port 1 left MASTER 45 cycles after the drop, 17 to 19 cycles after Sync seq 85 began on the line and at least 23 cycles before its Follow_Up could have started. No Follow_Up for that Sync, and tshark flags that Sync alone for it. Failover in 6 intervals, mean phase step 5.1 ps, PPS step 4.0 ps, largest change 0.025 ps between ``clk_ref`` edges and 24.2 ps between PPS edges over the scenario (245,480 edges), no snapshot off the count. Return to port 0 in 14.0 intervals, 38 and 128 frames decoded by tshark
    * - ``test_bc_failover_ahead`` (``top_bc_failover``)
      - B falls silent for five announce intervals, so that its entry ages out, and comes back on port 1 with its time 20 ns ahead of A. It must qualify while port 1 stays MASTER and the block stays LOCKED on A. ``STEP_THRESHOLD`` is set to 16 ns, so only the ban on steps after a change of recovery port keeps the 20 ns from being stepped. When A stops, the block must be LOCKED on port 1 within the slew time down to ``TIME_LOCK_THR`` plus ``TIME_LOCK_COUNT`` plus 35 intervals (135 intervals with 13,107 per update). Up to that lock no snapshot may leave the anchored count, and the time error may change between two PPS edges by at most ``SLEW_LIMIT`` plus one LSB and the noise allowance (347.3 ps). The PPS mean error against B over the next 8 intervals must be within +/-150 ps. Covers R2-3
-     - LOCKED on port 1 after 104.3 intervals, no step over 427,200 edges, largest change 248.4 ps between PPS edges (106 edges), PPS mean 86.9 ps against B
+     - LOCKED on port 1 after 104.3 intervals, no step over 427,208 edges, largest change 223.6 ps between PPS edges (106 edges), PPS mean 68.6 ps against B
    * - ``test_bc_utc_switch`` (``top_bc_service``)
      - port 1 serves a pure slave while port 0 recovers from A. A stops for four intervals and a master with another clockIdentity and currentUtcOffset 36 takes over the link. Port 0 must follow it and be LOCKED within 48 Sync intervals, the time of day must stay within 1 us of the master at every poll, and 0xB1 (data 37 to 36) and 0xB0 (the new identity) must be logged. Port 1 must then announce the new dataset with UTC offset 36, and every snapshot and PPS edge from the stop to the end must sit on the anchored count, so the time of day was never stepped
      - LOCKED on the new master after 10.0 intervals, 0xB1 with data 0x00250024, no step over 72,032 edges, 165 frames decoded
    * - ``test_bc_relink`` (``top_bc_service``)
      - the link of the recovery port drops for 2,000 cycles and returns with the word divider 7 bits later. The block must be LOCKED and SLAVE again within 32 Sync intervals, within the sequencer bound, with ``BITSLIDE`` on the new divider phase and time never decreasing, and the PPS mean error over the next 16 intervals must stay within +/-150 ps. Port 1 must still be MASTER and serve with exact t1
-     - LOCKED after 14.0 intervals, ``BITSLIDE`` 8 then 15, PPS mean -1.0 ps (17 edges)
+     - LOCKED after 10.1 intervals, ``BITSLIDE`` 5 then 12, PPS mean 4.7 ps (16 edges)
    * - ``test_bc_domain_resets`` (``top_bc_service``)
      - with port 0 locked and port 1 serving, each domain is reset alone in mid-traffic, followed by an APB access in the first ``clk_ref`` cycle after the reset. ``rst_rx[1]`` for 16 cycles cuts a Delay_Req from the peer: ``LINK_UP`` must read 0, ``CNT_LOSS_OF_SYNC`` must count, the ref-side statistics must be kept, the cut Delay_Req must not be answered, no timestamp may go unbound, the recovery on port 0 must stay LOCKED with the time of day on its count, and port 1 must serve again with ``BITSLIDE`` on the divider phase. ``rst_rx[0]`` cuts a Sync from A: master loss by link down (0x70, cause 3) must be logged and the block LOCKED again within 32 intervals with the same ``BITSLIDE``. ``rst_dmtd`` must log every DDMTD channel lost (0x51 for channels 0, 1 and 2) and a lost reference (cause bit 5 or 6), then lock again. ``rst_ref`` for 20 cycles with a host frame for port 1 in flight: ``s_axis_tready``, ``m_axis_tvalid`` and ``s_apb_pready`` must stay low, ``ID`` must read its reset value in the first cycle after, and time, stage, configuration, counters and port states must be back at reset. After programming, the block must lock again and port 1 serve cleanly. Covers DR-3
-     - port 1 MASTER again 86,489 cycles after its reset, ``BITSLIDE`` 3 and 3. Re-lock after ``rst_rx[0]`` 12.1 intervals (``BITSLIDE`` 4 and 4), after ``rst_dmtd`` 5.1 intervals. No answer to the cut Delay_Req, no timestamp mismatch. Worst t4 89.6 ps
+     - port 1 MASTER again 86,487 cycles after its reset, ``BITSLIDE`` 8 and 8. Re-lock after ``rst_rx[0]`` 13.2 intervals (``BITSLIDE`` 12 and 12), after ``rst_dmtd`` 5.7 intervals. No answer to the cut Delay_Req, no timestamp mismatch. Worst t4 73.2 ps
    * - ``test_bc_failover_behind_before_lock`` (``top_bc_behind``)
      - a change of recovery port before the first lock. The block acquires from A on port 0 while B, 20 ns behind A, qualifies on port 1. Port 0 is dropped in TIME_ACQUIRE once time is valid and the block is within 4 ns of A, so the time already set is ahead of B. The time of day must never decrease, and the block must reach LOCKED or HOLDOVER within the sequencer bound of the fault manager (stage timeouts, three cycles and the slewing time, counted here at one slew pulse per Sync interval from the loss)
      - 3.98 ns ahead of A at the drop (23.98 ns ahead of B), no backward step, LOCKED on port 1 after 488,497 cycles (119.3 intervals) against a bound of 798,915 cycles. The bound of the fault manager description at its widest pulse spacing, 61,251,779 cycles, is in the results file. PPS mean -83.7 ps against B after the lock
@@ -833,7 +833,7 @@ case. A run of a build writes its figures to ``build/<build>/results.json``.
      - ``test_oc_domain_resets`` (``top_oc_master``)
    * - boundary clock failover, ``clk_ref`` phase step and PPS step
      - at most one DDMTD LSB (62.5 ps)
-     - -6.7 ps and -5.4 ps, port 1 MASTER before the failover
+     - -6.9 ps and -5.4 ps, port 1 MASTER before the failover
      - ``test_bc_failover`` (``top_bc_failover``)
    * - boundary clock failover, change of time error between two edges
      - one DDMTD LSB plus the modelled link noise (147.4 ps)
@@ -841,7 +841,7 @@ case. A run of a build writes its figures to ``build/<build>/results.json``.
      - ``test_bc_failover`` (``top_bc_failover``)
    * - boundary clock failover to a master 20 ns ahead
      - slewed, never stepped, LOCKED within the slew time plus 39 intervals (135 intervals)
-     - no step, LOCKED after 104.3 intervals, PPS mean 86.9 ps against the new master
+     - no step, LOCKED after 104.3 intervals, PPS mean 68.6 ps against the new master
      - ``test_bc_failover_ahead`` (``top_bc_failover``)
    * - boundary clock change of recovery port before the first lock, to a
        master 24 ns behind the time already set
@@ -858,9 +858,9 @@ case. A run of a build writes its figures to ``build/<build>/results.json``.
      - LOCKED within 48 intervals, 0xB1 logged, no step
      - 10.0 intervals, 0xB1 logged, no step
      - ``test_bc_utc_switch`` (``top_bc_service``)
-   * - boundary clock re-link, bit-slide 8 to 15
+   * - boundary clock re-link, bit-slide 5 to 12
      - 32 Sync intervals, time never decreasing
-     - 14.0 intervals, ``BITSLIDE`` 15, PPS mean -1.0 ps over the next 16 intervals
+     - 10.1 intervals, ``BITSLIDE`` 12, PPS mean 4.7 ps over the next 16 intervals
      - ``test_bc_relink`` (``top_bc_service``)
    * - external event stamps against the sampling edge (15 events, one lost)
      - exact, nanoseconds below 10^9
@@ -914,9 +914,9 @@ case. A run of a build writes its figures to ``build/<build>/results.json``.
      - about 5 minutes together
      - ``top_oc_slave`` 348 s and ``top_oc_master`` 247 s, built from scratch side by side with a third build on the shared 8-core machine (load about 10), of which the simulations take 195 s and 101 s. A lone build takes about 100 s
      - ``python3 dv/run_tests.py -k top_o``
-   * - wall-clock time of each boundary clock test, builds already made
-     - about 8 minutes each
-     - ``top_bc_failover`` 255 s, ``top_bc_utc`` 169 s, ``top_bc_relink`` 208 s, ``top_bc_resets`` 356 s, ``top_bc_ahead`` 344 s, two at a time on the shared 8-core machine at a load of about 34
+   * - wall-clock and CPU time of the boundary clock entries, build already made
+     - less CPU time per scenario than with a cold lock in each
+     - ``top_bc_failover`` 1,546 s and 743 s of CPU time, ``top_bc_service`` 943 s and 456 s, ``top_bc_behind`` 617 s and 299 s, 1,498 s of CPU time in all, two at a time on the shared 8-core machine at a load of 20 to 34. With a cold lock in each, the same run at a load of about 20 took 1,474 s of CPU time for the six scenarios without ``test_bc_failover_window`` (``top_bc_failover`` 240 s, ``top_bc_utc`` 156 s, ``top_bc_relink`` 160 s, ``top_bc_resets`` 253 s, ``top_bc_ahead`` 350 s, ``top_bc_behind`` 315 s). Sharing saves three locks of 188,000 cycles, and the new scenario and the silence before ``test_bc_failover_ahead`` add 365,000 cycles
      - ``python3 dv/run_tests.py -j 2 -k top_bc``
    * - wall-clock time of the ``dv/tests/top_oc_extra`` groups
      - under 6 minutes each

@@ -175,9 +175,9 @@ top-level tests of `make test`, from one run of each test on fixed seeds.
 | --- | --- | --- | --- |
 | lock accuracy, PPS time error against the model master | within +/-150 ps mean and 100 ps RMS over 64 Sync intervals after lock | 10.5 ps mean, 29.6 ps RMS over 65 PPS edges, with a seconds rollover and a sequenceId wrap inside the run | `make test` (`top_oc_slave`, `test_oc_slave_lock`) |
 | lock accuracy over UDP/IPv6 | as above | 17.5 ps mean, 27.8 ps RMS over 65 PPS edges, with a seconds rollover and a sequenceId wrap inside the run | `make test` (`top_ipv6_slave`, `test_ipv6_slave_lock`) |
-| re-lock after a link drop and re-link with a changed bit-slide | back inside the lock bound within 32 Sync intervals, time never backwards | OC 13.9 Sync intervals (bit-slide 9 to 16), PPS mean -3.3 ps afterwards; BC 14.0 intervals (bit-slide 15), -1.0 ps; time never decreased | `make test` (`top_oc_slave`, `test_oc_relock_faults`; `top_bc_service`, `test_bc_relink`) |
+| re-lock after a link drop and re-link with a changed bit-slide | back inside the lock bound within 32 Sync intervals, time never backwards | OC 13.9 Sync intervals (bit-slide 9 to 16), PPS mean -3.3 ps afterwards; BC 10.1 intervals (bit-slide 12), 4.7 ps; time never decreased | `make test` (`top_oc_slave`, `test_oc_relock_faults`; `top_bc_service`, `test_bc_relink`) |
 | fault detection: corrupt CRC, lost Follow_Up, sequence gap, timestamp outlier, DDMTD glitch, master loss | each detected and logged within two Sync intervals (131 us), zero events in the clean run | 1.3 us, 66.9 us, 1.4 us, 2.8 us, 2.8 us and 99.7 us; no event in the clean run | `make test` (`top_oc_slave`, `test_oc_relock_faults`) |
-| boundary-clock failover step | no time step larger than one detector LSB (62.5 ps) | mean `clk_ref` phase step -6.7 ps, PPS step -5.4 ps; largest change of time error 0.029 ps between two `clk_ref` edges and 57.3 ps between two PPS edges, against a bound of one LSB plus the link noise (147.4 ps); no step of the time of day | `make test` (`top_bc_failover`, `test_bc_failover`) |
+| boundary-clock failover step | no time step larger than one detector LSB (62.5 ps) | mean `clk_ref` phase step -6.9 ps, PPS step -5.4 ps; largest change of time error 0.029 ps between two `clk_ref` edges and 57.3 ps between two PPS edges, against a bound of one LSB plus the link noise (147.4 ps); no step of the time of day | `make test` (`top_bc_failover`, `test_bc_failover`) |
 | change of recovery port before the first lock, to a master 24 ns behind the time already set | lock or holdover within the sequencer bound, time never backwards | LOCKED after 488,497 cycles (119.3 Sync intervals, slewing) against the bound of 798,915 for that slew, no backward step | `make test` (`top_bc_behind`, `test_bc_failover_behind_before_lock`) |
 | re-lock sequencer bound | lock or holdover within a bound | cold start to LOCKED in one pass for seven offsets and word-divider phases, 29,331 to 143,466 cycles after HELPER_ACQUIRE, against the sum of the stage timeouts (303,296 cycles) | `make test` (`top_oc_cold_start`) |
 | power-up and power-on reset | every control output known and every register at its reset value, no phantom frame, event or host transfer, then lock | three power-ups from random contents and six release orders pass, LOCKED 84,160 to 92,610 cycles after power-up and 60,908 after a `rst_por` of a locked slave | `make test` (`top_power`) |
