@@ -53,7 +53,10 @@ module sq_async_fifo_props #(
       .b_rise        (),
       .a_mark        (wr_active),
       .b_edges_since_mark(rd_edges_since_wr_active),
-      .b_edges_since_mark_now(rd_edges_since_wr_active_now)
+      .b_edges_since_mark_now(rd_edges_since_wr_active_now),
+      .por_round_count(),
+      .a_in_round(),
+      .b_in_round()
   );
 
   sq_async_fifo #(

@@ -16,7 +16,10 @@ module sq_formal_domains (
     output wire       b_rise,
     input  wire       a_mark,
     output wire [1:0] b_edges_since_mark,
-    output wire [1:0] b_edges_since_mark_now
+    output wire [1:0] b_edges_since_mark_now,
+    output wire [2:0] por_round_count,
+    output wire       a_in_round,
+    output wire       b_in_round
 );
 
   // This file is read with read_verilog -formal, which knows $global_clock.
@@ -194,6 +197,9 @@ module sq_formal_domains (
     assert (a_hold <= RESET_EDGES && b_hold <= RESET_EDGES);
   end
   assign quiet_rounds   = rounds;
+  assign por_round_count = por_rounds;
+  assign a_in_round     = a_seen;
+  assign b_in_round     = b_seen;
   assign a_stall_rounds = stall_rounds;
   assign a_rst          = a_rst_reg;
   assign b_rst          = b_rst_reg;

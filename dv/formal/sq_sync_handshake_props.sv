@@ -3,7 +3,8 @@
 module sq_sync_handshake_props #(
     parameter integer WIDTH   = 1,
     parameter integer HELPERS = 1,
-    parameter integer STALL   = 1
+    parameter integer STALL   = 1,
+    parameter integer POWERUP = 0
 ) (
     input logic             src_clk,
     input logic             src_rst_in,
@@ -24,6 +25,9 @@ module sq_sync_handshake_props #(
   logic [4:0] quiet_rounds;
   logic       src_stall;
   logic [3:0] src_stall_rounds;
+  logic [2:0] por_round_count;
+  logic       src_in_round;
+  logic       dst_in_round;
 
   sq_formal_domains domains (
       .a_clk         (src_clk),
@@ -42,7 +46,10 @@ module sq_sync_handshake_props #(
       .b_rise        (),
       .a_mark        (1'b0),
       .b_edges_since_mark(),
-      .b_edges_since_mark_now()
+      .b_edges_since_mark_now(),
+      .por_round_count(por_round_count),
+      .a_in_round(src_in_round),
+      .b_in_round(dst_in_round)
   );
 
   logic             src_ready;
@@ -183,8 +190,8 @@ module sq_sync_handshake_props #(
   // words outstanding and their ages, and make the properties above
   // inductive, so the proofs close by k-induction in seconds. They read the
   // design's registers and mean nothing beyond the properties. They hold in
-  // every step from the all-zero start. The power-up task starts from random
-  // contents and runs without them, on PDR.
+  // every step from the all-zero start, and from random contents once the
+  // power-on reset has cleared the toggles (POWERUP).
   generate
     if (HELPERS != 0) begin : g_helpers
       logic [3:0] dst_chain;
@@ -231,8 +238,80 @@ module sq_sync_handshake_props #(
             || (!took && dst_chain == 4'b0000 && src_chain == 3'b000);
       end
 
+      // From random contents the helpers hold once the power-on reset has
+      // cleared both toggles and each side has seen the other's cleared
+      // toggle through both synchronizer flops. The three rounds of the
+      // power-on reset give this, edge by edge as counted below.
+      logic start_clean;
+
+      if (POWERUP != 0) begin : g_start
+        logic src_cleared = 1'b0;
+        logic dst_cleared = 1'b0;
+        logic request_meta_clean = 1'b0;
+        logic request_sync_clean = 1'b0;
+        logic acknowledge_meta_clean = 1'b0;
+        logic acknowledge_sync_clean = 1'b0;
+        logic [1:0] por_rounds;
+        logic src_edge_in_round;
+        logic dst_edge_in_round;
+
+        always @(posedge src_clk) begin
+          if (src_por) src_cleared <= 1'b1;
+          if (dst_cleared) acknowledge_meta_clean <= 1'b1;
+          if (acknowledge_meta_clean) acknowledge_sync_clean <= 1'b1;
+        end
+
+        always @(posedge dst_clk) begin
+          if (dst_por) dst_cleared <= 1'b1;
+          if (src_cleared) request_meta_clean <= 1'b1;
+          if (request_meta_clean) request_sync_clean <= 1'b1;
+        end
+
+        assign start_clean = request_sync_clean && acknowledge_sync_clean;
+        assign por_rounds = por_round_count >= 3'd3 ? 2'd3 : por_round_count[1:0];
+        assign src_edge_in_round = src_in_round;
+        assign dst_edge_in_round = dst_in_round;
+
+        always @(*) begin
+          // rounds of the power-on reset against the clears they give
+          assert ((por_rounds == 2'd0 && !src_edge_in_round) || src_cleared);
+          assert ((por_rounds == 2'd0 && !dst_edge_in_round) || dst_cleared);
+          assert (por_rounds < 2'd2 && !(por_rounds == 2'd1 && dst_edge_in_round)
+              || request_meta_clean);
+          assert (por_rounds < 2'd2 && !(por_rounds == 2'd1 && src_edge_in_round)
+              || acknowledge_meta_clean);
+          assert (por_rounds < 2'd3 && !(por_rounds == 2'd2 && dst_edge_in_round)
+              || request_sync_clean);
+          assert (por_rounds < 2'd3 && !(por_rounds == 2'd2 && src_edge_in_round)
+              || acknowledge_sync_clean);
+          assert (src_cleared || !request_meta_clean);
+          assert (request_meta_clean || !request_sync_clean);
+          assert (dst_cleared || !request_meta_clean);
+          assert (dst_cleared || !acknowledge_meta_clean);
+          assert (acknowledge_meta_clean || !acknowledge_sync_clean);
+          if (!start_clean) begin
+            // still in the power-on reset, nothing taken, every cleared
+            // flop low
+            assert (src_por && dst_por);
+            assert (!took && taken == '0 && settled_count == '0 && !tracking);
+            assert (stage_first == 2'd0 && stage_second == 2'd0 && !discard_first
+                && !discard_second);
+            assert (!src_cleared || !dut.request_reg);
+            assert (!dst_cleared || (!dut.acknowledge_reg && !dut.valid_reg));
+            assert (!request_meta_clean || !dut.request_sync_inst.meta_reg);
+            assert (!request_sync_clean || !dut.request_sync_inst.sync_reg);
+            assert (!acknowledge_meta_clean || !dut.acknowledge_sync_inst.meta_reg);
+            assert (!acknowledge_sync_clean || !dut.acknowledge_sync_inst.sync_reg);
+            assert (!dst_cleared || src_rst_meta == dut.src_rst_sync.meta_reg);
+            assert (!request_sync_clean || src_rst_seen == dut.src_rst_sync.sync_reg);
+          end
+        end
+      end else begin : g_start
+        assign start_clean = 1'b1;
+      end
+
       always @(*) begin
-        assert (&chain_bits && &count_bits);
+        if (start_clean) assert (&chain_bits && &count_bits);
       end
     end
   endgenerate

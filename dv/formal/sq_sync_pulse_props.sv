@@ -33,7 +33,10 @@ module sq_sync_pulse_props (
       .b_rise        (),
       .a_mark        (1'b0),
       .b_edges_since_mark(),
-      .b_edges_since_mark_now()
+      .b_edges_since_mark_now(),
+      .por_round_count(),
+      .a_in_round(),
+      .b_in_round()
   );
 
   logic dst_pulse;
