@@ -8,7 +8,8 @@ module sq_async_fifo_props #(
     parameter integer HELPERS      = 1,
     parameter integer SAFETY       = 1,
     parameter integer LIVENESS     = 1,
-    parameter integer POWERUP      = 0
+    parameter integer POWERUP      = 0,
+    parameter integer COVERS       = 3
 ) (
     input logic       wr_clk,
     input logic       wr_rst_in,
@@ -643,15 +644,19 @@ module sq_async_fifo_props #(
     end
   end
 
+  // COVERS bit 0 selects the short covers, bit 1 the pop, flush and refill,
+  // which needs about 65 steps and is searched in a task of its own
   always @(posedge rd_clk) begin
-    if (settled) begin
+    if (settled && COVERS[0]) begin
       cover (pop && rd_data[0] && stored == DEPTH);
       cover (pop && pops_since_flush == DEPTH);
-      cover (pop && rd_data[0] && story == 2'd3);
       cover (pop && rd_data[0] && rd_reset_in_flush);
       cover (pop && rd_data[0] && wr_reset_in_flush);
       cover (pop && rd_data[0] && wr_first_overlap);
       cover (pop && rd_data[0] && rd_first_overlap);
+    end
+    if (settled && COVERS[1]) begin
+      cover (pop && rd_data[0] && story == 2'd3);
     end
   end
 
