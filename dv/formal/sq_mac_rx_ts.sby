@@ -7,6 +7,7 @@ edges_cover half
 
 [options]
 timeout 2400
+vcd_sim on
 bmc: mode bmc
 bmc: depth 40
 late: mode bmc
@@ -21,7 +22,7 @@ half: multiclock on
 
 [engines]
 bmc: abc scorr; dc2; bmc3
-late: abc scorr; dc2; bmc3
+late: abc scorr; dc2; bmc3 -c
 edges: abc scorr; dc2; bmc3
 cover: smtbmc yices
 edges_cover: smtbmc yices

@@ -9,7 +9,7 @@ cover: mode cover
 cover: depth 60
 
 [engines]
-prove: abc pdr
+prove: abc scorr; dc2; pdr
 cover: smtbmc yices
 
 [script]
