@@ -56,6 +56,13 @@ run_task() {
   timeout "$limit" sby -f -d "$dir" "$@" > "$dir.log" 2>&1
   rc=$?
   secs=$(($(date +%s) - start))
+  # CPU seconds of the solver processes, user and system. times must run in
+  # this shell, because a subshell has no children of its own.
+  times > "$dir.times"
+  cpu=$(awk 'NR == 2 {
+    n = 0
+    for (i = 1; i <= 2; i++) { split($i, t, "m"); n += t[1] * 60 + t[2] }
+    printf "%d", n + 0.5 }' "$dir.times")
   status=$(sed -n 's/.*DONE (\([A-Z]*\).*/\1/p' "$dir.log" | tail -n 1)
   if [ "$rc" -eq 124 ]; then
     status=TIMEOUT
@@ -66,13 +73,13 @@ run_task() {
     result=FAIL
   fi
   engine=$(sed -n 's/.*summary: engine_[0-9]* (\(.*\)) returned.*/\1/p' "$dir.log" | head -n 1)
-  mode=$(awk '$1 == "mode" { m = $2 } $1 == "depth" { d = " depth " $2 } END { print m d }' \
-    "$dir/config.sby" 2>/dev/null)
-  line=$(printf '%-20s %-10s %-5s %-8s %5d s  %s, %s' "$name" "$task" "$result" \
-    "${status:-none}" "$secs" "${mode:-no mode}" "${engine:-no engine result}")
+  mode=$(awk '$1 == "mode" { m = $2 } $1 == "depth" { d = " depth " $2 }
+    $1 == "skip" { k = " from step " $2 } END { print m d k }' "$dir/config.sby" 2>/dev/null)
+  line=$(printf '%-20s %-10s %-5s %-8s %5d s %5d s CPU  %s, %s' "$name" "$task" "$result" \
+    "${status:-none}" "$secs" "${cpu:-0}" "${mode:-no mode}" "${engine:-no engine result}")
   echo "$line"
   echo "$result $line" > "$build/${name}_$task.result"
-  echo "$name $task $secs" > "$build/${name}_$task.secs"
+  echo "$name $task $secs ${cpu:-0}" > "$build/${name}_$task.secs"
 }
 
 if [ "${1:-}" = "--task" ]; then
@@ -97,6 +104,7 @@ if [ "$expected" -eq 0 ]; then
   echo "formal: no task found in $here"
   exit 1
 fi
-printf 'formal: %d tasks, %d passed, %d failed, %d s with %d jobs\n' \
-  "$expected" "$((expected - failed))" "$failed" "$total" "$jobs"
+cpu=$(awk '{ n += $4 } END { print n + 0 }' "$build/durations.txt" 2>/dev/null)
+printf 'formal: %d tasks, %d passed, %d failed, %d s with %d jobs, %d s CPU\n' \
+  "$expected" "$((expected - failed))" "$failed" "$total" "$jobs" "${cpu:-0}"
 [ "$failed" -eq 0 ]
