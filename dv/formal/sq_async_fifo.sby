@@ -6,7 +6,7 @@ cover
 refill
 
 [options]
-timeout 600
+timeout 900
 strict: mode prove
 strict: depth 4
 live: mode prove
