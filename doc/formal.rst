@@ -8,9 +8,9 @@ flush, an event that vanishes when the log is full, two resets that overlap
 by one cycle), so we let the solver search for them. Each proof has a wrapper
 ``dv/formal/<module>_props.sv`` that instantiates the module with free
 inputs, keeps a small reference model of what must come out, and states the
-properties as immediate assertions of one expression. Of the 20 tasks, 9 are
-unbounded proofs (``mode prove``), 3 are bounded checks of the MAC RX
-binding (MAC timestamp paths, below) and 8 are covers.
+properties as immediate assertions of one expression. Of the 23 tasks, 11
+are unbounded proofs (``mode prove``), 3 are bounded checks of the MAC RX
+binding (MAC timestamp paths, below) and 9 are covers.
 
 Running them
 ------------
@@ -22,20 +22,22 @@ script. It runs the tasks ``FORMAL_JOBS`` at a time (default: the number of
 cores), longest first by the seconds of the last run in
 ``build/formal/durations.txt`` and, for a task that has not run there yet,
 by the timeout of its file. It prints one line per
-task as it ends (file, task, result, SymbiYosys status, seconds, mode and
-engine) and a closing summary line, and exits non-zero unless every task
+task as it ends (file, task, result, SymbiYosys status, wall and CPU
+seconds, mode and engine) and a closing summary line with the total CPU
+time, and exits non-zero unless every task
 passed: a failed, undecided (``UNKNOWN``), errored or timed-out task fails
 the run. Each task keeps its timeout from its ``.sby`` file (600 s to
 2,400 s), and ``FORMAL_TIMEOUT`` (default 3,000 s) stops a task that overruns
 it anyway.
 Logs and work directories go to ``build/formal``.
 
-With one job (``FORMAL_JOBS=1``) on the shared 8-core machine at a load of
-about 20, all 22 tasks passed in 1,425 s wall clock and 1,353 s of CPU time.
-That run still had plain bmc3 in ``bmc`` (274 s) and ``edges`` (514 s), and
-the simplified ``late`` took 230 s. The 15 tasks of the common library and
-the event log took 233 s together, most of it the async FIFO cover (98 s)
-and the power-up proof of the handshake (78 s).
+With two jobs (``FORMAL_JOBS=2``) on the shared 8-core machine at a load of
+about 20, all 23 tasks passed in 954 s wall clock and 970 s of CPU time. The
+five MAC RX tasks took 624 s of it and the two MAC TX tasks 149 s. The 16
+tasks of the common library and the event log took 197 s together, most of
+it the async FIFO's ``refill`` cover (97 s). CPU time grows with the load
+of the machine: ``bmc`` took 96 s run alone at a load of about 10 and 122 s
+in this run.
 
 Method
 ------
@@ -91,9 +93,15 @@ inductive. The few bounds that need it (the handshake's ``src_ready`` delay
 and the async FIFO's activation delay, both counted in rounds) are proved by
 ``abc pdr`` in tasks of their own.
 
-The power-up proofs of the handshake and the pulse run on ``abc pdr``
-without helpers. The async FIFO's power-up proof is too large for that and
-keeps the k-induction helpers, with three changes for the random start. Each
+The power-up proof of the pulse runs on ``abc pdr`` without helpers. The
+handshake and the async FIFO keep their k-induction helpers for the random
+start and assert them once the power-on reset has done its work. For the
+handshake that is the first clear of each toggle in the power-on reset,
+followed by the cleared toggle passing both synchronizer flops on the other
+side. The wrapper counts these edges against the rounds of the domain model
+and asserts that three rounds give all of them before either power-on copy
+falls, so a shorter power-on reset fails the proof. The async FIFO's helpers
+need three changes for the random start. Each
 side's pointers count only from their first clear in the power-on reset or
 after it. Further helpers state that a side in the power-on reset keeps its
 channel idle, that no side becomes active before it has finished its first
@@ -107,7 +115,8 @@ Results
 -------
 
 Every result below was measured with ``make formal`` on the RTL of this
-tree. Seconds are wall clock in the run above. "Depth" of a
+tree, in the run above. The last column gives the CPU seconds of each task
+and, in parentheses, its wall clock seconds. "Depth" of a
 k-induction proof is its induction length in solver steps, and the proof
 holds for every length of trace.
 
@@ -118,7 +127,7 @@ holds for every length of trace.
      - task
      - mode, engine
      - properties
-     - result, s
+     - result, CPU s (wall s)
    * - ``sq_sync_fifo``, ``ADDR_W`` 2 (depth 4), ``WIDTH`` 4
      - ``prove``
      - prove, abc pdr
@@ -126,13 +135,13 @@ holds for every length of trace.
        ``wr_ready`` low exactly when full, tracked word read once in order
        with its data, head valid within one cycle of a stored word, head held
        while stalled, no handshake in reset
-     - pass, 2
+     - pass, 3 (6)
    * - ``sq_sync_fifo``
      - ``cover``
      - cover depth 16, smtbmc yices
      - full with the tracked word read, push and pop at depth minus one,
        tracked word read in the cycle of a push into an almost empty FIFO
-     - pass, 0
+     - pass, 1 (2)
    * - ``sq_sync_handshake``, ``WIDTH`` 1
      - ``overlap``
      - prove (k-induction, 6), smtbmc yices
@@ -143,46 +152,47 @@ holds for every length of trace.
        edge and sees the source reset through two flops; nothing delivered
        twice or without a take; at most two words outstanding; ``src_ready``
        low in reset
-     - pass, 1
+     - pass, 1 (2)
    * - ``sq_sync_handshake``
      - ``powerup``
-     - prove, abc pdr
+     - prove (k-induction, 4), smtbmc yices
      - as ``overlap``, starting from random flop contents, with the power-on
        reset of both sides and the domain resets released in either order
-       (no later resets)
-     - pass, 129
+       (no later resets); the power-on reset clears both toggles and they
+       pass both synchronizer flops before it ends
+     - pass, 2 (2)
    * - ``sq_sync_handshake``
      - ``stall``
      - prove, abc pdr
      - as ``overlap``, and ``src_ready`` is low for at most 6 rounds while
        neither side is in reset
-     - pass, 9
+     - pass, 16 (25)
    * - ``sq_sync_handshake``
      - ``cover``
      - cover depth 40, smtbmc yices
      - third word delivered; delivery during a source reset after a
        destination reset; a word discarded during a source reset; a delivery
        showing as the resets of both sides overlap
-     - pass, 2
+     - pass, 5 (6)
    * - ``sq_sync_pulse``
      - ``overlap``
      - prove, abc pdr
      - resets in any order and overlap: each pulse shows exactly at the third
        destination edge or is discarded, only by a destination reset at one
        of those edges; no phantom or doubled pulse; at most two in flight
-     - pass, 22
+     - pass, 8 (13)
    * - ``sq_sync_pulse``
      - ``powerup``
      - prove, abc pdr
      - as ``overlap``, starting from random flop contents, with the power-on
        reset of both sides first
-     - pass, 38
+     - pass, 16 (27)
    * - ``sq_sync_pulse``
      - ``cover``
      - cover depth 40, smtbmc yices
      - third pulse delivered, delivery during a source reset, delivery after
        resets of both sides, a pulse discarded during a source reset
-     - pass, 4
+     - pass, 3 (4)
    * - ``sq_async_fifo``, ``ADDR_W`` 2 (depth 4), ``WIDTH`` 2
      - ``strict``
      - prove (k-induction, 4), smtbmc yices
@@ -193,27 +203,31 @@ holds for every length of trace.
        after the other side takes a reset and never becomes active while that
        reset lasts; after a reset a side becomes active again only once the
        other side has been inactive
-     - pass, 2
+     - pass, 3 (6)
    * - ``sq_async_fifo``
      - ``live``
      - prove, abc pdr
      - both sides active within 24 rounds of both resets ending
-     - pass, 3
+     - pass, 5 (9)
    * - ``sq_async_fifo``
      - ``powerup``
      - prove (k-induction, 8), smtbmc yices
      - as ``strict``, starting from random flop and RAM contents, with the
        power-on reset of both sides first
-     - pass, 7
+     - pass, 9 (14)
    * - ``sq_async_fifo``
      - ``cover``
      - cover depth 72, smtbmc yices
      - tracked word read from a full FIFO; read pointer wrapped (a fifth pop
-       since the flush); a pop, a flush and a refill to full, then
-       the tracked word read; tracked word read after a reset of either side
-       in the middle of a flush; tracked word read after overlapping resets
-       in both orders
-     - pass, 172
+       since the flush); tracked word read after a reset of either side in
+       the middle of a flush; tracked word read after overlapping resets in
+       both orders
+     - pass, 23 (32)
+   * - ``sq_async_fifo``
+     - ``refill``
+     - cover depth 72 from step 60, smtbmc yices
+     - a pop, a flush and a refill to full, then the tracked word read
+     - pass, 97 (150)
    * - ``sq_event_log``, ``NUM_SRC`` 3
      - ``prove``
      - prove (k-induction, 12), smtbmc yices
@@ -223,13 +237,21 @@ holds for every length of trace.
        when full, a push with a pop when full is kept and the level stays
        32, level follows push and pop, every pending source granted within
        ``NUM_SRC`` cycles
-     - pass, 1
+     - pass, 2 (3)
    * - ``sq_event_log``
      - ``cover``
      - cover depth 40, smtbmc yices
      - a push with a pop when full, a drop in a cycle with a coalesced event,
        three events raised in one cycle and one written
-     - pass, 2
+     - pass, 3 (4)
+
+The six short covers of the async FIFO are reached by step 51, and the
+refill cover needs 65 steps. In one task the solver spent most of its time
+showing that the refill cover could not yet be reached at each step from 52
+to 64. The ``refill`` task therefore checks it only from step 60 (``skip``
+in the ``.sby`` file), and ``cover`` keeps the other six. The handshake's
+power-up proof closes at an induction depth of 2. The same proof on PDR
+without the helpers took about 140 s of CPU time.
 
 The tasks of the earlier tree map onto these as follows: the handshake's
 ``run``, ``resets`` and ``overlap`` and the pulse's ``run`` and ``resets``
@@ -271,13 +293,15 @@ same wrapper without the helpers then gives the trace named below.
      - ``overlap``, phantom pulse (14 steps)
    * - ``sq_sync_handshake``
      - power-on copies high together for two rounds instead of three
-     - ``powerup``, phantom word right after the power-up (10 steps)
+     - ``powerup``, a power-on copy falls before both cleared toggles have
+       passed the synchronizer flops (step 6)
    * - ``sq_sync_handshake``
      - request toggle not cleared by the power-on reset
-     - not caught by ``powerup``, which passes: a destination in reset that
-       sees the source in reset copies the request, and this aligns random
-       toggles as well. Only ``make gate-reset`` sees the fault, because
-       copying an unknown toggle never makes it known (finding 6)
+     - ``powerup``, request toggle still high after the source's first edge
+       in the power-on reset (step 1). The properties alone do not catch
+       it, because a destination in reset that sees the source in reset
+       copies the request, and this aligns random toggles as well. The
+       power-up helpers state the clear itself (finding 6)
    * - ``sq_async_fifo``
      - read side ignores the write side's hold
      - ``strict``, read side active three edges into a write reset (23
@@ -426,7 +450,8 @@ Not proven
   unknown flop contents instead, in Icarus on the synthesized netlist.
 * That the power-on reset makes the toggles known. A solver's random start
   value is always 0 or 1, and the handshake and pulse align random toggles
-  even without it (see finding 6).
+  even without it (see finding 6). Only the handshake's power-up helpers
+  state that the power-on reset clears its toggles.
 * Metastability. A synchronizer is two ideal flops here, so a value that
   changes in the sampling window is taken either before or after, never as
   a third value.
@@ -534,49 +559,49 @@ Results
      - engine
      - depth
      - result
-     - time
+     - CPU s (wall s)
    * - ``sq_mac_tx``
      - ``prove``
-     - abc pdr
+     - abc pdr after scorr and dc2
      - unbounded
      - pass
-     - 50 to 100 s
+     - 57 (125)
    * - ``sq_mac_tx``
      - ``cover``
      - smtbmc yices
      - 60
      - every cover reached
-     - 70 s
+     - 92 (173)
    * - ``sq_mac_rx_ts``, ``DMTD_LOG2N`` 4
      - ``bmc``
      - abc bmc3 after scorr and dc2
      - 40
      - pass
-     - 44 s CPU
+     - 122 (254)
    * - ``sq_mac_rx_ts``
      - ``late``
-     - abc bmc3 after scorr and dc2
+     - abc bmc3 with CaDiCaL after scorr and dc2
      - 40
      - pass (finding 6, fixed)
-     - 290 s CPU
+     - 242 (528)
    * - ``sq_mac_rx_ts``
      - ``cover``
      - smtbmc yices
      - 40
      - every cover reached
-     - 24 s
+     - 46 (81)
    * - ``sq_mac_rx_ts``
      - ``edges``
      - abc bmc3 after scorr and dc2
      - 64 half cycles
      - pass
-     - 56 s CPU
+     - 122 (274)
    * - ``sq_mac_rx_ts``
      - ``edges_cover``
      - smtbmc yices
      - 48 half cycles
      - every cover reached
-     - 43 s
+     - 92 (142)
 
 The ``sq_mac_tx`` cover task reaches a whole completion at step 38, an abort
 after a link drop in each of the preamble (step 5), data, padding and FCS
@@ -584,10 +609,13 @@ after a link drop in each of the preamble (step 5), data, padding and FCS
 tagged frame without a reset in between (step 46), and a completion after a
 reset.
 
+The TX proof runs PDR on the model after ``scorr`` and ``dc2`` (see below).
+This took 36 s of CPU time where PDR on the full model took 59 s at the same
+load.
+
 abc pdr did not close the RX proof within 15 minutes, so the RX tasks are
-bounded. The RX times were measured one task at a time, with at most one
-other solver or simulation running. The RX tasks have a timeout of 2,400 s
-to leave room on a loaded machine.
+bounded. The times are from the ``make formal`` run of the first table. The
+RX tasks have a timeout of 2,400 s to leave room on a loaded machine.
 
 The three bounded tasks simplify the model before the check. ABC's
 ``scorr`` merges registers and gates that are equal in every reachable state,
@@ -596,14 +624,17 @@ the logic that is left. The simplified model therefore fails at exactly the
 steps where the full one fails, so each task shows what it showed before, to
 the same depth and with the same properties and rules. For ``late`` it has
 263 registers and about 1,400 gates where the full model has 551 and 13,000,
-and bmc3 needs 622 variables per step instead of 5,718. ``late`` then took
-290 s of CPU time to depth 40 (9 minutes wall clock at a load of about 20 on
-the shared 8-core machine). Plain bmc3 on the full model had used 647 s of
-CPU time and was still at depth 36 when we stopped it after 27 minutes at a
-similar load. The earlier runs of plain bmc3 took 564 s to 1,442 s wall
-clock. In a ``make formal`` with one job at the same load, plain bmc3 took
-274 s wall clock for ``bmc`` and 514 s for ``edges``, which need 44 s and
-56 s of CPU time after the simplification. A failing
+and bmc3 needs 622 variables per step instead of 5,718. Plain bmc3 on the
+full model had used 647 s of CPU time and was still at depth 36 when we
+stopped it after 27 minutes at a load of about 20.
+
+Almost all of the time of ``late`` goes to its last five frames, and there
+CaDiCaL (``bmc3 -c``) slows down less than the default solver of bmc3. Run
+alone, ``late`` took 401 s of CPU time with the default solver on a lightly
+loaded machine and 209 s with CaDiCaL at a load of about 17. Glucose and
+Satoko were slower than the default. On ``bmc`` and ``edges`` CaDiCaL was
+slower too, because their last frames are easy, so they keep the default
+solver. The solver changes nothing but the time. A failing
 run still ends with a trace of the full model, because the simplification
 keeps the inputs. With the lookup fault of
 the table below, the task fails at step 35 with the epoch assertion and its

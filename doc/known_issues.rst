@@ -25,7 +25,9 @@ Failing or incomplete checks
        three ``powerup`` tasks). The event log and the MAC proofs start from
        reset. A solver's random start is always 0 or 1, so the proofs cannot
        show that the toggles become known, and a two-state simulation cannot
-       show a missing ``rst_por``. Only ``make gate-reset`` shows both
+       show a missing ``rst_por``. Only ``make gate-reset`` shows both. The
+       handshake's power-up proof does assert that ``rst_por`` clears its
+       toggles
    * - ``make synth``, ``make pnr``, ``make gate``
      - not part of the test command, because together they take several
        hours
