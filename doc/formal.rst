@@ -32,11 +32,11 @@ it anyway.
 Logs and work directories go to ``build/formal``.
 
 With two jobs (``FORMAL_JOBS=2``) on the shared 8-core machine at a load of
-about 20, all 23 tasks passed in 954 s wall clock and 970 s of CPU time. The
-five MAC RX tasks took 624 s of it and the two MAC TX tasks 149 s. The 16
-tasks of the common library and the event log took 197 s together, most of
-it the async FIFO's ``refill`` cover (97 s). CPU time grows with the load
-of the machine: ``bmc`` took 96 s run alone at a load of about 10 and 122 s
+about 17, all 23 tasks passed in 713 s wall clock and 875 s of CPU time. The
+five MAC RX tasks took 562 s of it and the two MAC TX tasks 110 s. The 16
+tasks of the common library and the event log took 203 s together, most of
+it the async FIFO's ``refill`` cover (99 s). CPU time grows with the load
+of the machine: ``bmc`` took 96 s run alone at a load of about 10 and 113 s
 in this run.
 
 Method
@@ -135,13 +135,13 @@ holds for every length of trace.
        ``wr_ready`` low exactly when full, tracked word read once in order
        with its data, head valid within one cycle of a stored word, head held
        while stalled, no handshake in reset
-     - pass, 3 (6)
+     - pass, 3 (5)
    * - ``sq_sync_fifo``
      - ``cover``
      - cover depth 16, smtbmc yices
      - full with the tracked word read, push and pop at depth minus one,
        tracked word read in the cycle of a push into an almost empty FIFO
-     - pass, 1 (2)
+     - pass, 1 (1)
    * - ``sq_sync_handshake``, ``WIDTH`` 1
      - ``overlap``
      - prove (k-induction, 6), smtbmc yices
@@ -152,7 +152,7 @@ holds for every length of trace.
        edge and sees the source reset through two flops; nothing delivered
        twice or without a take; at most two words outstanding; ``src_ready``
        low in reset
-     - pass, 1 (2)
+     - pass, 1 (1)
    * - ``sq_sync_handshake``
      - ``powerup``
      - prove (k-induction, 4), smtbmc yices
@@ -166,27 +166,27 @@ holds for every length of trace.
      - prove, abc pdr
      - as ``overlap``, and ``src_ready`` is low for at most 6 rounds while
        neither side is in reset
-     - pass, 16 (25)
+     - pass, 18 (36)
    * - ``sq_sync_handshake``
      - ``cover``
      - cover depth 40, smtbmc yices
      - third word delivered; delivery during a source reset after a
        destination reset; a word discarded during a source reset; a delivery
        showing as the resets of both sides overlap
-     - pass, 5 (6)
+     - pass, 4 (5)
    * - ``sq_sync_pulse``
      - ``overlap``
      - prove, abc pdr
      - resets in any order and overlap: each pulse shows exactly at the third
        destination edge or is discarded, only by a destination reset at one
        of those edges; no phantom or doubled pulse; at most two in flight
-     - pass, 8 (13)
+     - pass, 8 (14)
    * - ``sq_sync_pulse``
      - ``powerup``
      - prove, abc pdr
      - as ``overlap``, starting from random flop contents, with the power-on
        reset of both sides first
-     - pass, 16 (27)
+     - pass, 18 (36)
    * - ``sq_sync_pulse``
      - ``cover``
      - cover depth 40, smtbmc yices
@@ -203,18 +203,18 @@ holds for every length of trace.
        after the other side takes a reset and never becomes active while that
        reset lasts; after a reset a side becomes active again only once the
        other side has been inactive
-     - pass, 3 (6)
+     - pass, 4 (6)
    * - ``sq_async_fifo``
      - ``live``
      - prove, abc pdr
      - both sides active within 24 rounds of both resets ending
-     - pass, 5 (9)
+     - pass, 5 (10)
    * - ``sq_async_fifo``
      - ``powerup``
      - prove (k-induction, 8), smtbmc yices
      - as ``strict``, starting from random flop and RAM contents, with the
        power-on reset of both sides first
-     - pass, 9 (14)
+     - pass, 8 (12)
    * - ``sq_async_fifo``
      - ``cover``
      - cover depth 72, smtbmc yices
@@ -222,12 +222,12 @@ holds for every length of trace.
        since the flush); tracked word read after a reset of either side in
        the middle of a flush; tracked word read after overlapping resets in
        both orders
-     - pass, 23 (32)
+     - pass, 24 (34)
    * - ``sq_async_fifo``
      - ``refill``
      - cover depth 72 from step 60, smtbmc yices
      - a pop, a flush and a refill to full, then the tracked word read
-     - pass, 97 (150)
+     - pass, 99 (157)
    * - ``sq_event_log``, ``NUM_SRC`` 3
      - ``prove``
      - prove (k-induction, 12), smtbmc yices
@@ -565,49 +565,54 @@ Results
      - abc pdr after scorr and dc2
      - unbounded
      - pass
-     - 57 (125)
+     - 43 (82)
    * - ``sq_mac_tx``
      - ``cover``
      - smtbmc yices
-     - 60
+     - 60, from step 36
      - every cover reached
-     - 92 (173)
+     - 67 (97)
    * - ``sq_mac_rx_ts``, ``DMTD_LOG2N`` 4
      - ``bmc``
      - abc bmc3 after scorr and dc2
      - 40
      - pass
-     - 122 (254)
+     - 113 (184)
    * - ``sq_mac_rx_ts``
      - ``late``
      - abc bmc3 with CaDiCaL after scorr and dc2
      - 40
      - pass (finding 6, fixed)
-     - 242 (528)
+     - 209 (359)
    * - ``sq_mac_rx_ts``
      - ``cover``
      - smtbmc yices
      - 40
      - every cover reached
-     - 46 (81)
+     - 43 (62)
    * - ``sq_mac_rx_ts``
      - ``edges``
      - abc bmc3 after scorr and dc2
      - 64 half cycles
      - pass
-     - 122 (274)
+     - 101 (185)
    * - ``sq_mac_rx_ts``
      - ``edges_cover``
      - smtbmc yices
      - 48 half cycles
      - every cover reached
-     - 92 (142)
+     - 96 (124)
 
 The ``sq_mac_tx`` cover task reaches a whole completion at step 38, an abort
-after a link drop in each of the preamble (step 5), data, padding and FCS
-(step 37), a completion 32 cycles after the last word (step 38), a second
-tagged frame without a reset in between (step 46), and a completion after a
-reset.
+after a link drop in each of the preamble, data, padding and FCS (step 37),
+a completion 32 cycles after the last word (step 38), a second tagged frame
+without a reset in between (step 46), and a completion after a reset. It
+checks its covers only from step 36 (``skip``), because a whole frame needs
+37 steps and most of the time went to showing that the long covers could not
+be reached at each step before. The aborts in the preamble, data and
+padding and the completion after a reset, which need only 5 to 8 steps, are
+then reached at step 36. This took 58 s of CPU time where checking every
+step took 83 s, both run side by side at a load of about 20.
 
 The TX proof runs PDR on the model after ``scorr`` and ``dc2`` (see below).
 This took 36 s of CPU time where PDR on the full model took 59 s at the same

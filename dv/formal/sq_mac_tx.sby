@@ -7,6 +7,7 @@ timeout 900
 prove: mode prove
 cover: mode cover
 cover: depth 60
+cover: skip 36
 
 [engines]
 prove: abc scorr; dc2; pdr
