@@ -7,9 +7,10 @@ timeout 900
 prove: mode prove
 cover: mode cover
 cover: depth 60
+cover: skip 36
 
 [engines]
-prove: abc pdr
+prove: abc scorr; dc2; pdr
 cover: smtbmc yices
 
 [script]
