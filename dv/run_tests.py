@@ -137,6 +137,11 @@ def main():
         print("no tests selected")
         return 1
     known = known_failures()
+    if sim.CCACHE:
+        print(f"compiler cache: {sim.CCACHE}", flush=True)
+    else:
+        print("compiler cache: none (no ccache or SQ_CCACHE=0), every build compiles in full",
+              flush=True)
     # the stamp tells make coverage which run its data files must come from
     sim.BUILD.mkdir(parents=True, exist_ok=True)
     (sim.BUILD / "test_run.json").write_text(json.dumps({

@@ -4,6 +4,7 @@ import fcntl
 import hashlib
 import json
 import os
+import shutil
 import subprocess
 import sys
 import xml.etree.ElementTree as ET
@@ -32,15 +33,25 @@ VERILATOR_ARGS = [
 COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
 COVER_LIST = "rtl/sva/cover.f"
 
-# The top-level harness gets Verilator -O3 and its model and run-time library at
-# -O2 instead of Verilator's -Os, because its runs last minutes. Unit tests are
-# mostly build time and keep the defaults. The C++ options go in as make
-# variables, because -CFLAGS would also reach the run-once construction code,
-# whose symbol table alone is megabytes and compiles unoptimized in a fraction
-# of the time. SQ_SIM_OPT=0 turns this off.
+# The top-level harness gets Verilator -O3 and its model at -O2 instead of
+# Verilator's -Os, because its runs last minutes. Unit tests are mostly build
+# time and keep the defaults. The C++ options go in as make variables, because
+# -CFLAGS would also reach the run-once construction code, whose symbol table
+# alone is megabytes and compiles unoptimized in a fraction of the time.
+# SQ_SIM_OPT=0 turns this off.
 OPTIMIZED_TOPLEVELS = {"sq_tb_top"}
 OPT_ARGS = ["-O3"]
-OPT_MAKE = ["OPT_FAST=-O2", "OPT_GLOBAL=-O2"]
+OPT_MAKE = ["OPT_FAST=-O2"]
+UNIT_MAKE = []
+
+# Every build compiles the same run-time library, so it is optimized the same
+# way everywhere and the compiler cache below compiles it once per set of
+# defines.
+RUNTIME_MAKE = ["OPT_GLOBAL=-O2"]
+
+# ccache in build/ccache, or in SQ_CCACHE_DIR (the mutant copies share the main
+# tree's). SQ_CCACHE=0 turns it off.
+CCACHE = shutil.which("ccache") if os.environ.get("SQ_CCACHE", "1") != "0" else None
 
 # Simulations of one toplevel, source set, parameter set and build arguments
 # share one Verilator build in build/sim.
@@ -80,6 +91,13 @@ def optimized(toplevel):
     return toplevel in OPTIMIZED_TOPLEVELS and os.environ.get("SQ_SIM_OPT", "1") != "0"
 
 
+def compile_options(toplevel):
+    """Make variables of the C++ compile, empty for Verilator's defaults."""
+    if os.environ.get("SQ_SIM_OPT", "1") == "0":
+        return []
+    return RUNTIME_MAKE + (OPT_MAKE if optimized(toplevel) else UNIT_MAKE)
+
+
 def build_spec(toplevel, sources=(), parameters=None, filelists=(), extra_args=(),
                timescale=("1ns", "1fs"), **_run_only):
     """Everything a build depends on, and the folder of that build."""
@@ -87,7 +105,8 @@ def build_spec(toplevel, sources=(), parameters=None, filelists=(), extra_args=(
                 parameters={k: str(v) for k, v in (parameters or {}).items()},
                 filelists=[str(f) for f in filelists], extra_args=[str(a) for a in extra_args],
                 timescale=list(timescale), coverage=coverage_enabled(),
-                optimized=optimized(toplevel))
+                optimized=optimized(toplevel), make=compile_options(toplevel),
+                verilator=OPT_ARGS if optimized(toplevel) else [])
     digest = hashlib.sha1(json.dumps(spec, sort_keys=True).encode()).hexdigest()[:12]
     return spec, SHARED / f"{toplevel}_{digest}"
 
@@ -112,20 +131,34 @@ def build(toplevel, sources=(), parameters=None, filelists=(), extra_args=(),
             seen.add(s)
             ordered.append(s)
     args = VERILATOR_ARGS + (COVERAGE_ARGS if spec["coverage"] else []) + spec["extra_args"]
-    if spec["optimized"]:
-        args += OPT_ARGS
+    args += spec["verilator"]
     jobs = os.environ.get("SQ_BUILD_JOBS")
     if jobs:
         cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = int(jobs)
+
+    # Without coverage, the sources go to Verilator relative to the build folder,
+    # so that a mutant copy of the tree writes the same C++ as the others for every
+    # build it leaves alone and ccache compiles that once. make coverage needs the
+    # absolute names in coverage.dat.
+    if not spec["coverage"]:
+        def local(path):
+            return os.path.relpath(path, build_dir) if Path(path).is_relative_to(ROOT) else path
+        args += [f"-I{local(d)}" for d in incdirs] + [local(s) for s in ordered]
+        ordered, incdirs = [], []
+
+    make_vars = list(spec["make"])
+    if CCACHE:
+        make_vars.append(f"OBJCACHE={CCACHE}")
 
     # a lock, because two callers outside run_tests.py may share a build
     build_dir.mkdir(parents=True, exist_ok=True)
     with open(build_dir / "build.lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
         (build_dir / "build.json").write_text(json.dumps(spec, indent=1, sort_keys=True))
-        saved = os.environ.get("MAKEFLAGS")
-        if spec["optimized"]:
-            os.environ["MAKEFLAGS"] = " ".join(filter(None, [saved] + OPT_MAKE))
+        saved = {key: os.environ.get(key) for key in ("MAKEFLAGS", "CCACHE_DIR")}
+        os.environ["MAKEFLAGS"] = " ".join(filter(None, [saved["MAKEFLAGS"]] + make_vars))
+        if CCACHE:
+            os.environ["CCACHE_DIR"] = os.environ.get("SQ_CCACHE_DIR", str(BUILD / "ccache"))
         try:
             get_runner("verilator").build(
                 sources=ordered,
@@ -138,10 +171,11 @@ def build(toplevel, sources=(), parameters=None, filelists=(), extra_args=(),
                 always=False,
             )
         finally:
-            if saved is None:
-                os.environ.pop("MAKEFLAGS", None)
-            else:
-                os.environ["MAKEFLAGS"] = saved
+            for key, value in saved.items():
+                if value is None:
+                    os.environ.pop(key, None)
+                else:
+                    os.environ[key] = value
     return build_dir
 
 

@@ -97,8 +97,10 @@ def run(row):
     copy = prepare(row)
     if copy is None:
         return row["id"], "line-gone", time.time() - start
-    # coverage is not needed here and only slows the builds
+    # Coverage is not needed here and only slows the builds. The rows share one
+    # compiler cache, so the run-time library and every unchanged model compile once.
     env = dict(os.environ, SQ_COVERAGE="0")
+    env.setdefault("SQ_CCACHE_DIR", str(ROOT / "build" / "ccache"))
     # All tests of a row go to one run_tests.py, so that tests of one build
     # share it. Each test keeps its own time allowance.
     names = selected(copy, row)
