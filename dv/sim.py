@@ -34,15 +34,18 @@ COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
 COVER_LIST = "rtl/sva/cover.f"
 
 # The top-level harness gets Verilator -O3 and its model at -O2 instead of
-# Verilator's -Os, because its runs last minutes. Unit tests are mostly build
-# time and keep the defaults. The C++ options go in as make variables, because
-# -CFLAGS would also reach the run-once construction code, whose symbol table
-# alone is megabytes and compiles unoptimized in a fraction of the time.
-# SQ_SIM_OPT=0 turns this off.
+# Verilator's -Os, because its runs last minutes. Its combinational logic comes
+# out as a few functions of about 13,000 lines each, on which GCC spends up to
+# five minutes apiece, so functions are split at 2,000 statements. The unit
+# models compile at -O1, which takes about 60 % of the -Os time and runs as
+# fast (-O0 doubled the run of pcs_top). The C++ options go in as make
+# variables, because -CFLAGS would also reach the run-once construction code,
+# whose symbol table alone is megabytes and compiles unoptimized in a fraction
+# of the time. SQ_SIM_OPT=0 turns this off.
 OPTIMIZED_TOPLEVELS = {"sq_tb_top"}
-OPT_ARGS = ["-O3"]
+OPT_ARGS = ["-O3", "--output-split-cfuncs", "2000"]
 OPT_MAKE = ["OPT_FAST=-O2"]
-UNIT_MAKE = []
+UNIT_MAKE = ["OPT_FAST=-O1"]
 
 # Every build compiles the same run-time library, so it is optimized the same
 # way everywhere and the compiler cache below compiles it once per set of
