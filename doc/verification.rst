@@ -927,18 +927,35 @@ two top-level builds start first. Every line of the run reports wall clock
 and CPU seconds, and the closing line the CPU minutes of the whole run.
 
 The top-level builds are compiled with Verilator ``-O3`` and their model code
-and run-time library at ``-O2`` (``OPT_FAST`` and ``OPT_GLOBAL``) instead of
-Verilator's ``-Os``. ``dv/sim.py`` chooses this by the toplevel
-(``sq_tb_top``), so a new top-level runner needs nothing for it. The
-construction code keeps Verilator's unoptimized
-default, because its symbol table for the cocotb access is a single file of
-about 2 MB that takes most of a build. The unit tests keep Verilator's
-defaults, because their runs last seconds and the options only make their
-builds longer (``portsel_compare`` took 28 s and 37 s of CPU time to build
-optimized, 21 s and 27 s without). The X settings (``--x-assign unique``
-and ``--x-initial unique``) are unchanged, because the power-up tests depend
-on random start values. ``SQ_SIM_OPT=0`` turns the optimization off, for
+at ``-O2`` (``OPT_FAST``) instead of Verilator's ``-Os``. ``dv/sim.py``
+chooses this by the toplevel (``sq_tb_top``), so a new top-level runner needs
+nothing for it. Verilator writes the combinational logic of the top as a few
+functions of about 13,000 lines each, and GCC needs minutes for each of them
+(338 s, 213 s and 102 s of the 889 s of C++ compile of the two-port build), so
+the top-level builds split functions at 2,000 statements
+(``--output-split-cfuncs 2000``). The compile then took 333 s, and
+``top_bc_utc`` wrote the same ``coverage.dat``, byte for byte, on both
+builds. The construction code keeps Verilator's unoptimized default, because
+its symbol table for the cocotb access is a single file of about 2 MB. The
+unit models compile at ``-O1``, which takes about 60 % of the ``-Os`` time
+(10 s against 17 s for the PCS model) and runs as fast. ``-O0`` took 6 s but
+doubled the run of ``pcs_top``. The X settings (``--x-assign unique`` and
+``--x-initial unique``) are unchanged, because the power-up tests depend on
+random start values. ``SQ_SIM_OPT=0`` turns the optimization off, for
 comparison.
+
+Every C++ compile goes through ccache, with its cache in ``build/ccache``.
+Each build used to compile Verilator's run-time library again, about 32 s of
+CPU time of a 41 s unit build, and the library is now compiled at ``-O2`` in
+every build, so one compile serves all builds with the same defines. The
+mutant rows share the main tree's cache (``SQ_CCACHE_DIR``), and their builds
+pass the sources to Verilator relative to the build folder. A mutant copy then
+writes the same C++ as every other copy for each build that does not contain
+the mutated file, so that build compiles once for all rows. The coverage
+builds keep absolute names, which ``make coverage`` reads from
+``coverage.dat``. ``.ci/run`` installs ccache and fails without it, and
+``dv/run_tests.py`` prints at its start whether a cache is in use
+(``SQ_CCACHE=0`` turns it off).
 
 The figures below are CPU time (user plus system), which depends much less
 on the load than wall clock. They were measured on the shared 8-core machine
@@ -975,14 +992,49 @@ its own build.
      - 179 s
 
 The optimized code runs ``top_bc_utc`` about 8 % faster for the same build
-time. The gain is small, which points to the Python model and cocotb as the
-larger part of a top-level run. Sharing saves far more, because a two-port
+time. The gain is small, although a profile of ``top_bc_utc`` puts 76 % of
+its time in the Verilator model and 21 % in Python. A third of the model's
+share goes to the input-combinational code, which Verilator evaluates again at
+every time step because cocotb's ``--public-flat-rw`` lets VPI write every
+signal. Sharing saves far more, because a two-port
 build costs as much CPU time as three boundary clock runs. The run before
 shared builds was made at the highest load of the series (about 30), which
 costs CPU time too, so its 816 s are best compared with the 694 s of the same
 settings on the shared build. The mutant rows share two of their ten builds
 (M04) or one of five (M01), which does not explain all of their gain, so part
 of it is the load, which differed between the runs.
+
+The compiler cache and the C++ options above were measured the same way, at a
+load of 10 to 30, with a cold cache at the start of each run:
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - before
+     - after
+   * - two-port build
+     - 929 s
+     - 350 s
+   * - ``top_bc_utc`` on that build
+     - 152 s
+     - 147 s
+   * - first five unit builds (``common`` to ``delay_oc``)
+     - 286 s
+     - 123 s
+   * - the 41 unit tests and their 34 builds
+     - not measured
+     - 1,020 s (builds 721 s, runs 299 s)
+   * - mutant row M01 (``pcs``, four builds, five tests)
+     - 201 s
+     - 76 s
+   * - mutant row M08 (``pcs``) after M01
+     - not measured
+     - 62 s
+
+The first build of a run also compiles the run-time library for the cache,
+which is why ``common_wrappers`` took 75 s. In M08, the build that lacks the
+mutated decoder (``pcs_tx``) took 1.9 s, all of it Verilator and the link.
 
 Coverage
 --------
