@@ -49,7 +49,11 @@ Failing or incomplete checks
        simulations, they may come near their time-outs. The simulations took
        76 CPU minutes on 36 builds (the top-level tests share one build per
        port count). The rest went to lint, elaboration, the mutant rows and the
-       proofs, which were not timed one by one
+       proofs, which were not timed one by one. Since then the simulation
+       builds go through ccache and split the top's large functions, which
+       cut a unit build to about a third and the two-port build from 929 s
+       to 350 s of CPU time (Verification, section Builds and run order).
+       The whole run has not been timed again
    * - boundary clock failover test
      - ``test_bc_failover`` checks that every Sync a port sent as master has
        its Follow_Up over the whole run. A failover that lands between a Sync
