@@ -1031,6 +1031,9 @@ load of 10 to 30, with a cold cache at the start of each run:
    * - mutant row M08 (``pcs``) after M01
      - not measured
      - 62 s
+   * - all 34 mutant rows, two at a time
+     - not measured
+     - 1,723 s (31 killed, M11, M27 and M34 survive as known)
 
 The first build of a run also compiles the run-time library for the cache,
 which is why ``common_wrappers`` took 75 s. In M08, the build that lacks the
