@@ -51,7 +51,11 @@ Failing or incomplete checks
        simulations, they may come near their time-outs. The simulations took
        76 CPU minutes on 36 builds (the top-level tests share one build per
        port count). The rest went to lint, elaboration, the mutant rows and the
-       proofs, which were not timed one by one
+       proofs, which were not timed one by one. Since then the simulation
+       builds go through ccache and split the top's large functions, which
+       cut a unit build to about a third and the two-port build from 929 s
+       to 350 s of CPU time (Verification, section Builds and run order).
+       The whole run has not been timed again
    * - stale-delay re-link test
      - the case of ``top_oc_relink::test_oc_relink_stale_delay`` (a Sync
        reaches the port in UNCALIBRATED or SLAVE before the first new delay
