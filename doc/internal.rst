@@ -147,9 +147,10 @@ RX FIFO is the frame bus above, without ``ready``.
 TX path
 -------
 
-MAC TX has two frame-bus inputs, ``s_ptp_*`` from the frame engine and
-``s_host_*`` from the host TX FIFO. It chooses at frame boundaries only, PTP
-first. It adds preamble and SFD (SFD always on lane 1, because ``/S/``
+MAC TX has three frame-bus inputs, ``s_ptp_*`` from the frame engine,
+``s_esmc_*`` from the port's ESMC unit and ``s_host_*`` from the host TX
+FIFO. It chooses at frame boundaries only, PTP first, then ESMC, then the
+host. Only the PTP input has ``tag_valid`` and ``tag``. It adds preamble and SFD (SFD always on lane 1, because ``/S/``
 starts on lane 0), pads to 60 bytes, appends the FCS and keeps 12 bytes of
 inter-frame gap. A frame with ``tag_valid`` gets exactly one completion on
 
@@ -157,8 +158,8 @@ inter-frame gap. A frame with ``tag_valid`` gets exactly one completion on
 ``tx_cpl_ts[93:0]``, ``tx_cpl_epoch[3:0]``
 
 either with its timestamp or with ``tx_cpl_abort`` when the link is down or
-the frame cannot be sent. While the link is down, frames on both inputs are
-accepted and discarded (host frames are counted), so neither input blocks.
+the frame cannot be sent. While the link is down, frames on every input are
+accepted and discarded (host frames are counted), so no input blocks.
 
 Host frame decision
 -------------------

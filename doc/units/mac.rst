@@ -13,9 +13,12 @@ parallel ports.
 Transmit
 --------
 
-MAC TX chooses between the PTP frame engine (``s_ptp_*``) and the host TX FIFO
-(``s_host_*``) only between frames, and the PTP input always wins when both
-have a frame waiting. A chosen frame goes out as four words of preamble (seven
+MAC TX has three inputs: the PTP frame engine (``s_ptp_*``), the ESMC PDU
+builder (``s_esmc_*``) and the host TX FIFO (``s_host_*``). It chooses only
+between frames, in that order, so PTP wins over ESMC and ESMC over the host
+when more than one has a frame waiting. A frame is never interleaved with
+another, and a PTP frame waits at most for the one frame already on the line
+(up to the maximum frame length). A chosen frame goes out as four words of preamble (seven
 0x55 octets and the SFD 0xD5, so the SFD sits in lane 1 and the PCS replaces
 the first octet by /S/), then the data, zero padding up to 60 octets and the
 FCS. Six idle cycles follow every frame, which is 12 idle octets, or 13 when
@@ -23,13 +26,15 @@ the frame ends on lane 0. A minimum frame therefore takes exactly 42 cycles
 and back-to-back traffic runs at line rate.
 
 The first data word is taken in the cycle after the SFD word is driven, and
-from then on the source must offer one word every cycle until ``last``. Both
-host frames (store and forward) and frame engine frames meet this. The first
+from then on the source must offer one word every cycle until ``last``. Host
+frames (store and forward), frame engine frames and PDUs meet this. The first
 preamble word appears on ``txd`` in the cycle after the one in which MAC TX,
-idle and past its gap, sees ``s_ptp_valid`` or ``s_host_valid``. The source
+idle and past its gap, sees ``s_ptp_valid``, ``s_esmc_valid`` or
+``s_host_valid``. The source
 must hold its first word, as the frame bus requires, until it is taken.
 
-For a frame whose first word carries ``s_ptp_tag_valid``, we sample ``tod`` and
+Only the PTP input carries a tag. ESMC and host frames never get a
+completion. For a frame whose first word carries ``s_ptp_tag_valid``, we sample ``tod`` and
 ``tod_epoch`` in the cycle in which the SFD word is on ``txd`` and add
 ``SQ_PCS_TX_LATENCY`` x 16 ns + 8 ns = 72 ns, with the carry into seconds. The
 completion (``tx_cpl_valid`` with ``tx_cpl_tag``, ``tx_cpl_ts`` and
@@ -43,14 +48,14 @@ Link loss and underrun
 
 While ``link_up`` is low, a frame chosen at a frame boundary is accepted word
 by word and dropped, one frame at a time with the usual six-cycle gap, so
-neither source ever blocks. When the link drops inside a frame (preamble,
+no input ever blocks. The choice between the inputs follows the same order. When the link drops inside a frame (preamble,
 data, padding or FCS), the frame is cut. We drive one word with ``tx_en`` and
 ``tx_er`` high on both lanes, which the PCS sends as /V/, then end the frame
 and drain the rest of it from the source. The same cut is made when a source
 leaves a gap inside a frame. In all of these cases a tagged frame gets
 ``tx_cpl_abort`` high (with a zero timestamp), and a host frame lost because
-of the link counts in ``cnt_tx_host_drop_link``. An underrun is not counted
-there.
+of the link counts in ``cnt_tx_host_drop_link``. A PDU lost in the same way
+is not counted there, and neither is an underrun.
 
 Every tag gets exactly one completion, and completions come in the order the
 frames were accepted. A reset of the ref domain clears MAC TX with its
@@ -246,8 +251,9 @@ Resets
      - effect
    * - ``rst_ref``
      - MAC TX, the binder, the queue and every counter are cleared. Pending
-       tags get no completion. ``s_ptp_ready``, ``s_host_ready``,
-       ``m_rx_valid`` and the FIFO's ``rd_ready`` are low while it is high.
+       tags get no completion. ``s_ptp_ready``, ``s_esmc_ready``,
+       ``s_host_ready``, ``m_rx_valid`` and the FIFO's ``rd_ready`` are low
+       while it is high.
        The FIFO handshake then drops rx traffic until both sides are active
    * - ``rst_rx``
      - MAC RX is cleared and the FIFO handshake empties both sides, which
@@ -299,6 +305,12 @@ build).
      - ``clk_ref``
      - timestamp wanted for this frame, and its tag, valid with
        ``s_ptp_first``
+   * - ``s_esmc_valid``, ``s_esmc_ready``, ``s_esmc_data``, ``s_esmc_first``,
+       ``s_esmc_last``, ``s_esmc_keep``
+     - in (ready out)
+     - 1, 1, 16, 1, 1, 2
+     - ``clk_ref``
+     - PDUs from the port's ESMC unit
    * - ``s_host_valid``, ``s_host_ready``, ``s_host_data``, ``s_host_first``,
        ``s_host_last``, ``s_host_keep``
      - in (ready out)
@@ -432,6 +444,25 @@ against the true SFD time. Bound checkers in ``rtl/sva`` run in every test.
    * - ``tx_link_drop_each_word``
      - link drop at every word of host and PTP frames, ``cnt_tx_host_drop_link``
        per frame, tags aborted
+     - pass
+   * - ``tx_three_sources_priority``
+     - PTP, ESMC and host frames offered together with the inputs held off.
+       Each frame on the wire comes from the first input in priority order
+       that offered a word in the cycle before its preamble, no other frame
+       starts between the offer of a PTP frame and its own start, line rate,
+       exact timestamps
+     - pass
+   * - ``tx_three_sources_link_drop``
+     - 50 link drops under traffic from all three inputs, every input
+       loses frames and none blocks, every tag answered once, only host
+       frames in ``cnt_tx_host_drop_link``
+     - pass
+   * - ``tx_link_drop_each_word_three_sources``
+     - a PTP, an ESMC and a host frame offered in the same cycle, and the
+       link down for 8 cycles from each word of the three in turn. The
+       inputs are taken in priority order, the frame on the line is never
+       sent whole, the ones before it always are, and the host counter
+       follows the host frame alone
      - pass
    * - ``tx_underrun``, ``tx_reset``, ``tx_epoch_and_rollover``
      - cut on a source gap, reset inside a frame and a frame offered in the

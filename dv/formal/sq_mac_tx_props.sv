@@ -11,6 +11,11 @@ module sq_mac_tx_props #(
     input logic [ 1:0] s_ptp_keep,
     input logic        s_ptp_tag_valid,
     input logic [ 2:0] s_ptp_tag,
+    input logic        s_esmc_valid,
+    input logic [15:0] s_esmc_data,
+    input logic        s_esmc_first,
+    input logic        s_esmc_last,
+    input logic [ 1:0] s_esmc_keep,
     input logic        s_host_valid,
     input logic [15:0] s_host_data,
     input logic        s_host_first,
@@ -31,6 +36,7 @@ module sq_mac_tx_props #(
   localparam [2:0] STATE_FCS = 3'd4;
 
   logic        s_ptp_ready;
+  logic        s_esmc_ready;
   logic        s_host_ready;
   logic [ 1:0] tx_en;
   logic [ 1:0] tx_er;
@@ -54,6 +60,12 @@ module sq_mac_tx_props #(
       .s_ptp_keep           (s_ptp_keep),
       .s_ptp_tag_valid      (s_ptp_tag_valid),
       .s_ptp_tag            (s_ptp_tag),
+      .s_esmc_valid         (s_esmc_valid),
+      .s_esmc_ready         (s_esmc_ready),
+      .s_esmc_data          (s_esmc_data),
+      .s_esmc_first         (s_esmc_first),
+      .s_esmc_last          (s_esmc_last),
+      .s_esmc_keep          (s_esmc_keep),
       .s_host_valid         (s_host_valid),
       .s_host_ready         (s_host_ready),
       .s_host_data          (s_host_data),
@@ -90,31 +102,40 @@ module sq_mac_tx_props #(
   end
 
   logic ptp_take;
+  logic esmc_take;
   logic host_take;
 
   assign ptp_take  = s_ptp_valid && s_ptp_ready;
+  assign esmc_take = s_esmc_valid && s_esmc_ready;
   assign host_take = s_host_valid && s_host_ready;
 
   // source rules
-  // Both sources share the reset of MAC TX, so a word left waiting and a
+  // Every source shares the reset of MAC TX, so a word left waiting and a
   // frame left open are both forgotten by it.
   logic        ptp_waiting;
+  logic        esmc_waiting;
   logic        host_waiting;
   logic        ptp_in_frame;
+  logic        esmc_in_frame;
   logic        host_in_frame;
   logic [22:0] ptp_word_last;
+  logic [20:0] esmc_word_last;
   logic [20:0] host_word_last;
 
   always @(posedge clk) begin
     ptp_waiting    <= !rst && s_ptp_valid && !s_ptp_ready;
+    esmc_waiting   <= !rst && s_esmc_valid && !s_esmc_ready;
     host_waiting   <= !rst && s_host_valid && !s_host_ready;
     ptp_word_last  <= {s_ptp_data, s_ptp_first, s_ptp_last, s_ptp_keep, s_ptp_tag_valid, s_ptp_tag};
+    esmc_word_last <= {s_esmc_data, s_esmc_first, s_esmc_last, s_esmc_keep};
     host_word_last <= {s_host_data, s_host_first, s_host_last, s_host_keep};
     if (rst) begin
       ptp_in_frame  <= 1'b0;
+      esmc_in_frame <= 1'b0;
       host_in_frame <= 1'b0;
     end else begin
       if (ptp_take) ptp_in_frame <= !s_ptp_last;
+      if (esmc_take) esmc_in_frame <= !s_esmc_last;
       if (host_take) host_in_frame <= !s_host_last;
     end
   end
@@ -126,6 +147,10 @@ module sq_mac_tx_props #(
         assume ({s_ptp_data, s_ptp_first, s_ptp_last, s_ptp_keep, s_ptp_tag_valid, s_ptp_tag}
                 == ptp_word_last);
       end
+      if (esmc_waiting) begin
+        assume (s_esmc_valid);
+        assume ({s_esmc_data, s_esmc_first, s_esmc_last, s_esmc_keep} == esmc_word_last);
+      end
       if (host_waiting) begin
         assume (s_host_valid);
         assume ({s_host_data, s_host_first, s_host_last, s_host_keep} == host_word_last);
@@ -134,6 +159,11 @@ module sq_mac_tx_props #(
         assume (s_ptp_first == !ptp_in_frame);
         assume (s_ptp_keep[0]);
         assume (s_ptp_last || s_ptp_keep[1]);
+      end
+      if (s_esmc_valid) begin
+        assume (s_esmc_first == !esmc_in_frame);
+        assume (s_esmc_keep[0]);
+        assume (s_esmc_last || s_esmc_keep[1]);
       end
       if (s_host_valid) begin
         assume (s_host_first == !host_in_frame);

@@ -1,6 +1,6 @@
-// MAC transmit path. We pick one frame at a time, PTP before host, send
-// preamble and SFD, pad to 60 octets and append the FCS, then hold six idle
-// cycles. The time of day in the cycle that drives the SFD word, moved to the
+// MAC transmit path. We pick one frame at a time, PTP before ESMC before
+// host, send preamble and SFD, pad to 60 octets and append the FCS, then
+// hold six idle cycles. The time of day in the cycle that drives the SFD word, moved to the
 // SerDes port, is returned with the frame's tag once the frame has been sent
 // whole. With the link down, or when a source runs dry inside a frame, the
 // frame is cut or discarded and its tag comes back aborted.
@@ -21,6 +21,13 @@ module sq_mac_tx (
     input  wire [          1:0] s_ptp_keep,
     input  wire                 s_ptp_tag_valid,
     input  wire [`SQ_TAG_W-1:0] s_ptp_tag,
+
+    input  wire        s_esmc_valid,
+    output wire        s_esmc_ready,
+    input  wire [15:0] s_esmc_data,
+    input  wire        s_esmc_first,
+    input  wire        s_esmc_last,
+    input  wire [ 1:0] s_esmc_keep,
 
     input  wire        s_host_valid,
     output wire        s_host_ready,
@@ -66,6 +73,10 @@ module sq_mac_tx (
   localparam [5:0] MIN_DATA_OCTETS = 6'd60;
   localparam [31:0] CRC_INIT = 32'hFFFFFFFF;
 
+  localparam [1:0] SOURCE_PTP = 2'd0;
+  localparam [1:0] SOURCE_ESMC = 2'd1;
+  localparam [1:0] SOURCE_HOST = 2'd2;
+
   // SFD on lane 1, SQ_PCS_TX_LATENCY cycles to the SerDes port
   localparam integer TS_OFFSET_NS = SQ_PCS_TX_LATENCY * 16 + 8;
 
@@ -73,8 +84,8 @@ module sq_mac_tx (
   reg  [           2:0] state_next;
   reg  [           2:0] step_reg;
   reg  [           2:0] step_next;
-  reg                   source_host_reg;
-  reg                   source_host_next;
+  reg  [           1:0] source_reg;
+  reg  [           1:0] source_next;
   reg                   tag_pending_reg;
   reg                   tag_pending_next;
   reg  [           2:0] tag_reg;
@@ -127,14 +138,19 @@ module sq_mac_tx (
   reg  [SQ_EPOCH_W-1:0] cpl_epoch_reg;
 
   // selected source
-  assign in_valid = source_host_reg ? s_host_valid : s_ptp_valid;
-  assign in_data = source_host_reg ? s_host_data : s_ptp_data;
-  assign in_last = source_host_reg ? s_host_last : s_ptp_last;
-  assign in_two_octets = source_host_reg ? s_host_keep[1] : s_ptp_keep[1];
+  assign in_valid = (source_reg == SOURCE_HOST) ? s_host_valid :
+      (source_reg == SOURCE_ESMC) ? s_esmc_valid : s_ptp_valid;
+  assign in_data = (source_reg == SOURCE_HOST) ? s_host_data :
+      (source_reg == SOURCE_ESMC) ? s_esmc_data : s_ptp_data;
+  assign in_last = (source_reg == SOURCE_HOST) ? s_host_last :
+      (source_reg == SOURCE_ESMC) ? s_esmc_last : s_ptp_last;
+  assign in_two_octets = (source_reg == SOURCE_HOST) ? s_host_keep[1] :
+      (source_reg == SOURCE_ESMC) ? s_esmc_keep[1] : s_ptp_keep[1];
   assign in_ready = !rst && (state_reg == STATE_DATA || state_reg == STATE_DISCARD);
 
-  assign s_ptp_ready = in_ready && !source_host_reg;
-  assign s_host_ready = in_ready && source_host_reg;
+  assign s_ptp_ready = in_ready && (source_reg == SOURCE_PTP);
+  assign s_esmc_ready = in_ready && (source_reg == SOURCE_ESMC);
+  assign s_host_ready = in_ready && (source_reg == SOURCE_HOST);
 
   assign octets_after_word = {1'b0, octet_count_reg} + (in_two_octets ? 7'd2 : 7'd1);
 
@@ -149,7 +165,7 @@ module sq_mac_tx (
   always @* begin
     state_next = state_reg;
     step_next = step_reg;
-    source_host_next = source_host_reg;
+    source_next = source_reg;
     tag_pending_next = tag_pending_reg;
     tag_next = tag_reg;
     link_drop_next = link_drop_reg;
@@ -169,8 +185,8 @@ module sq_mac_tx (
 
     case (state_reg)
       STATE_IDLE: begin
-        if (s_ptp_valid || s_host_valid) begin
-          source_host_next = !s_ptp_valid;
+        if (s_ptp_valid || s_esmc_valid || s_host_valid) begin
+          source_next = s_ptp_valid ? SOURCE_PTP : s_esmc_valid ? SOURCE_ESMC : SOURCE_HOST;
           tag_pending_next = s_ptp_valid && s_ptp_tag_valid;
           tag_next = s_ptp_tag;
           octet_count_next = 6'd0;
@@ -330,7 +346,7 @@ module sq_mac_tx (
     if (rst) begin
       state_reg <= STATE_IDLE;
       step_reg <= 3'd0;
-      source_host_reg <= 1'b0;
+      source_reg <= SOURCE_PTP;
       tag_pending_reg <= 1'b0;
       tag_reg <= 3'd0;
       link_drop_reg <= 1'b0;
@@ -345,7 +361,7 @@ module sq_mac_tx (
     end else begin
       state_reg <= state_next;
       step_reg <= step_next;
-      source_host_reg <= source_host_next;
+      source_reg <= source_next;
       tag_pending_reg <= tag_pending_next;
       tag_reg <= tag_next;
       link_drop_reg <= link_drop_next;
@@ -425,7 +441,7 @@ module sq_mac_tx (
       .clk      (clk),
       .rst      (rst),
       .clear    (cnt_clear),
-      .increment(done && done_abort && source_host_reg && link_drop_next),
+      .increment(done && done_abort && (source_reg == SOURCE_HOST) && link_drop_next),
       .count    (cnt_tx_host_drop_link)
   );
 

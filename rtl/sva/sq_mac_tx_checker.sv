@@ -10,6 +10,12 @@ module sq_mac_tx_checker (
     input wire [ 1:0] s_ptp_keep,
     input wire        s_ptp_tag_valid,
     input wire [ 2:0] s_ptp_tag,
+    input wire        s_esmc_valid,
+    input wire        s_esmc_ready,
+    input wire [15:0] s_esmc_data,
+    input wire        s_esmc_first,
+    input wire        s_esmc_last,
+    input wire [ 1:0] s_esmc_keep,
     input wire        s_host_valid,
     input wire        s_host_ready,
     input wire [15:0] s_host_data,
@@ -25,10 +31,13 @@ module sq_mac_tx_checker (
     input wire [93:0] tx_cpl_ts,
     input wire [ 3:0] tx_cpl_epoch,
     input wire [ 2:0] state,
-    input wire        source_host
+    input wire [ 1:0] source
 );
 
   localparam [2:0] STATE_IDLE = 3'd0;
+  localparam [1:0] SOURCE_PTP = 2'd0;
+  localparam [1:0] SOURCE_ESMC = 2'd1;
+  localparam [1:0] SOURCE_HOST = 2'd2;
   localparam [5:0] CPL_BOUND = 6'd32;
   localparam [5:0] MIN_WIRE_WORDS = 6'd36;
 
@@ -81,6 +90,28 @@ module sq_mac_tx_checker (
     end
   end
 
+  // inputs with a frame taken in part
+  reg  ptp_open_reg;
+  reg  esmc_open_reg;
+  reg  host_open_reg;
+  wire esmc_take;
+  wire host_take;
+
+  assign esmc_take = s_esmc_valid && s_esmc_ready;
+  assign host_take = s_host_valid && s_host_ready;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      ptp_open_reg  <= 1'b0;
+      esmc_open_reg <= 1'b0;
+      host_open_reg <= 1'b0;
+    end else begin
+      if (ptp_take) ptp_open_reg <= !s_ptp_last;
+      if (esmc_take) esmc_open_reg <= !s_esmc_last;
+      if (host_take) host_open_reg <= !s_host_last;
+    end
+  end
+
   // words of the frame on the PCS side, all sent with the link up and no error
   reg        link_last_reg;
   reg  [5:0] wire_words_reg;
@@ -105,25 +136,43 @@ module sq_mac_tx_checker (
 
   // no transfer while in reset
   a_ready_in_reset :
-  assert property (@(posedge clk) disable iff (1'b0) rst |-> !s_ptp_ready && !s_host_ready);
+  assert property (@(posedge clk) disable iff (1'b0) rst |-> !s_ptp_ready && !s_esmc_ready
+      && !s_host_ready);
   a_one_ready :
-  assert property (!(s_ptp_ready && s_host_ready));
+  assert property ($onehot0({s_ptp_ready, s_esmc_ready, s_host_ready}));
 
   // sources hold their word until it is taken
   a_ptp_hold :
   assert property (s_ptp_valid && !s_ptp_ready |=> s_ptp_valid && $stable(
       {s_ptp_data, s_ptp_first, s_ptp_last, s_ptp_keep, s_ptp_tag_valid, s_ptp_tag}
   ));
+  a_esmc_hold :
+  assert property (s_esmc_valid && !s_esmc_ready |=> s_esmc_valid && $stable(
+      {s_esmc_data, s_esmc_first, s_esmc_last, s_esmc_keep}
+  ));
   a_host_hold :
   assert property (s_host_valid && !s_host_ready |=> s_host_valid && $stable(
       {s_host_data, s_host_first, s_host_last, s_host_keep}
   ));
 
-  // PTP first, at frame boundaries only
+  // PTP, then ESMC, then host, at frame boundaries only
   a_ptp_first :
-  assert property (state == STATE_IDLE && s_ptp_valid |=> !source_host);
+  assert property (state == STATE_IDLE && s_ptp_valid |=> source == SOURCE_PTP);
+  a_esmc_second :
+  assert property (state == STATE_IDLE && !s_ptp_valid && s_esmc_valid |=> source == SOURCE_ESMC);
   a_host_only :
-  assert property (state == STATE_IDLE && !s_ptp_valid && s_host_valid |=> source_host);
+  assert property (state == STATE_IDLE && !s_ptp_valid && !s_esmc_valid && s_host_valid
+      |=> source == SOURCE_HOST);
+  a_source_held :
+  assert property (state != STATE_IDLE |=> $stable(source));
+
+  // no interleaving, an input with a frame in part is the only one served
+  a_ptp_alone :
+  assert property (ptp_open_reg |-> !s_esmc_ready && !s_host_ready);
+  a_esmc_alone :
+  assert property (esmc_open_reg |-> !s_ptp_ready && !s_host_ready);
+  a_host_alone :
+  assert property (host_open_reg |-> !s_ptp_ready && !s_esmc_ready);
 
   // every tag answered once
   a_tag_unique :
@@ -168,6 +217,12 @@ bind sq_mac_tx sq_mac_tx_checker checker_inst (
     .s_ptp_keep     (s_ptp_keep),
     .s_ptp_tag_valid(s_ptp_tag_valid),
     .s_ptp_tag      (s_ptp_tag),
+    .s_esmc_valid   (s_esmc_valid),
+    .s_esmc_ready   (s_esmc_ready),
+    .s_esmc_data    (s_esmc_data),
+    .s_esmc_first   (s_esmc_first),
+    .s_esmc_last    (s_esmc_last),
+    .s_esmc_keep    (s_esmc_keep),
     .s_host_valid   (s_host_valid),
     .s_host_ready   (s_host_ready),
     .s_host_data    (s_host_data),
@@ -183,5 +238,5 @@ bind sq_mac_tx sq_mac_tx_checker checker_inst (
     .tx_cpl_ts      (tx_cpl_ts),
     .tx_cpl_epoch   (tx_cpl_epoch),
     .state          (state_reg),
-    .source_host    (source_host_reg)
+    .source         (source_reg)
 );

@@ -233,6 +233,14 @@ module sq_ptp_port #(
       .s_ptp_keep           (ptp_tx_keep),
       .s_ptp_tag_valid      (ptp_tx_tag_valid),
       .s_ptp_tag            (ptp_tx_tag),
+      .s_esmc_valid         (1'b0),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .s_esmc_ready         (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .s_esmc_data          (16'h0000),
+      .s_esmc_first         (1'b0),
+      .s_esmc_last          (1'b0),
+      .s_esmc_keep          (2'b00),
       .s_host_valid         (s_host_valid),
       .s_host_ready         (s_host_ready),
       .s_host_data          (s_host_data),

@@ -73,7 +73,8 @@ class RxBench:
         dut = self.dut
         for name in ["rx_dv", "rx_er", "rxd", "rx_bitslide", "s_ptp_valid", "s_ptp_data",
                      "s_ptp_first", "s_ptp_last", "s_ptp_keep", "s_ptp_tag_valid", "s_ptp_tag",
-                     "s_host_valid", "s_host_data", "s_host_first", "s_host_last",
+                     "s_esmc_valid", "s_esmc_data", "s_esmc_first", "s_esmc_last",
+                     "s_esmc_keep", "s_host_valid", "s_host_data", "s_host_first", "s_host_last",
                      "s_host_keep", "cnt_clear", "dmtd_phase", "tod", "tod_epoch"]:
             getattr(dut, name).value = 0
         dut.rx_sync.value = 1

@@ -13,6 +13,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 from sqmodel import mac as model  # noqa: E402
 
 TAGS = 8
+PRIORITY = ("ptp", "esmc", "host")
 
 
 class Source:
@@ -64,6 +65,7 @@ class TxBench:
         self.errors = []
         self.sources = {}
         self.host_waiting_at_start = []
+        self.offered = {}
 
     def error(self, text):
         if len(self.errors) < 20:
@@ -73,7 +75,8 @@ class TxBench:
     async def start(self):
         dut = self.dut
         for name in ["s_ptp_valid", "s_ptp_data", "s_ptp_first", "s_ptp_last", "s_ptp_keep",
-                     "s_ptp_tag_valid", "s_ptp_tag", "s_host_valid", "s_host_data",
+                     "s_ptp_tag_valid", "s_ptp_tag", "s_esmc_valid", "s_esmc_data",
+                     "s_esmc_first", "s_esmc_last", "s_esmc_keep", "s_host_valid", "s_host_data",
                      "s_host_first", "s_host_last", "s_host_keep", "cnt_clear"]:
             getattr(dut, name).value = 0
         dut.link_up.value = 1
@@ -109,6 +112,7 @@ class TxBench:
                 src.gap -= 1
             else:
                 src.frame = src.frames.pop(0)
+                src.frame["offer"] = self.cycle
                 src.index = 0
                 src.tag = None
                 if prefix == "ptp" and self.rng.random() < src.tagged:
@@ -129,6 +133,7 @@ class TxBench:
             return
         data, keep = words[src.index]
         valid.value = 1
+        self.offered.setdefault(self.cycle, set()).add(prefix)
         getattr(dut, f"s_{prefix}_data").value = data
         getattr(dut, f"s_{prefix}_keep").value = keep
         getattr(dut, f"s_{prefix}_first").value = int(src.index == 0)
@@ -269,6 +274,7 @@ class TxBench:
                            "accepted frame in order")
                 break
             accepted[position]["sfd_cycle"] = frame["sfd_cycle"]
+            accepted[position]["wire_start"] = frame["start"]
             sent.add(position)
             position += 1
 
@@ -304,6 +310,33 @@ class TxBench:
             if drops != host_lost:
                 self.error(f"cnt_tx_host_drop_link {drops}, {host_lost} host frames lost")
         return good, cut
+
+
+    def check_priority(self):
+        """Each frame on the wire came from the first input, in the order PTP,
+        ESMC, host, that offered a word in the cycle before its first preamble
+        word. A PTP frame waits at most for the frame already on the line, so
+        no other frame starts between its offer and its own start."""
+        starts = sorted(w["start"] for w in self.wire_frames)
+        chosen_over = {}
+        for entry in self.accepted:
+            start = entry.get("wire_start")
+            if start is None:
+                continue
+            waiting = self.offered.get(start - 1, set())
+            expected = next((name for name in PRIORITY if name in waiting), None)
+            if entry["source"] != expected:
+                self.error(f"frame at {start} from {entry['source']}, offered in the cycle "
+                           f"before: {sorted(waiting)}")
+            for name in waiting - {entry["source"]}:
+                key = (entry["source"], name)
+                chosen_over[key] = chosen_over.get(key, 0) + 1
+            if entry["source"] == "ptp":
+                between = [s for s in starts if entry["offer"] < s < start]
+                if between:
+                    self.error(f"PTP frame offered at {entry['offer']} started at {start} after "
+                               f"frames starting at {between}")
+        return chosen_over
 
 
 def random_payloads(rng, count, first_id=0, sizes=None):
@@ -552,4 +585,133 @@ async def tx_epoch_and_rollover(dut):
     seconds = {c["ts"] >> 46 for c in bench.completions}
     if epochs != {0, 1} or len(seconds) < 2:
         bench.error(f"epochs {epochs}, seconds {seconds}: step or rollover not covered")
+    finish(bench)
+
+
+def esmc_payloads(rng, count, first_id=2000):
+    """PDU-sized frames, 60 octets, as the ESMC builder sends them."""
+    return random_payloads(rng, count, first_id, sizes=[60])
+
+
+@cocotb.test()
+async def tx_three_sources_priority(dut):
+    """PTP, ESMC and host frames offered together and held off by the MAC.
+    Every frame boundary picks PTP, then ESMC, then host, no frame is
+    interleaved with another, the line stays at full rate, and PTP
+    timestamps and completions are as with two sources."""
+    bench = TxBench(dut, 19)
+    await bench.start()
+    rng = bench.rng
+    bench.sources = {"ptp": Source("ptp", rng, random_payloads(rng, 40), 120, tagged=0.7),
+                     "esmc": Source("esmc", rng, esmc_payloads(rng, 40), 60),
+                     "host": Source("host", rng, random_payloads(rng, 80, 1000), 0)}
+    await bench.drain(limit=40000)
+    good, _ = bench.check(allow_cut=False, host_drop_expected=0)
+    if len(good) != 160:
+        bench.error(f"{len(good)} of 160 frames sent")
+    for frame in good[1:]:
+        if frame["gap"] not in (12, 13):
+            bench.error(f"frame at cycle {frame['start']} after a gap of {frame['gap']} octets")
+    chosen_over = bench.check_priority()
+    dut._log.info("choices with another input waiting: %s", chosen_over)
+    for pair in (("ptp", "esmc"), ("ptp", "host"), ("esmc", "host")):
+        if chosen_over.get(pair, 0) < 5:
+            bench.error(f"{pair[0]} chosen over a waiting {pair[1]} only "
+                        f"{chosen_over.get(pair, 0)} times")
+    if any(c["abort"] for c in bench.completions) or len(bench.completions) < 20:
+        bench.error(f"{len(bench.completions)} completions, aborted ones among them")
+    finish(bench)
+
+
+@cocotb.test()
+async def tx_three_sources_link_drop(dut):
+    """Link lost and regained at random times under traffic from all three
+    inputs. None of them blocks, every tag is answered once, and only host
+    frames count in cnt_tx_host_drop_link."""
+    bench = TxBench(dut, 20)
+    await bench.start()
+    rng = bench.rng
+    edges = []
+    at = 0
+    for _ in range(50):
+        at += rng.randint(30, 400)
+        edges.append(at)
+
+    def link(cycle):
+        return int(sum(1 for e in edges if e <= cycle) % 2 == 0)
+
+    bench.sources = {"ptp": Source("ptp", rng, random_payloads(rng, 100), 40, tagged=0.8),
+                     "esmc": Source("esmc", rng, esmc_payloads(rng, 100), 30),
+                     "host": Source("host", rng, random_payloads(rng, 100, 1000), 10)}
+    for _ in range(400):
+        busy = any(s.frame is not None or s.frames for s in bench.sources.values())
+        if not busy:
+            break
+        await bench.run(100, link_schedule=link)
+    await bench.run(200, link_schedule=lambda c: 1)
+    good, cut = bench.check(host_drop_expected=True)
+    bench.check_priority()
+    if len(bench.accepted) != 300:
+        bench.error(f"{len(bench.accepted)} of 300 frames taken from the inputs")
+    lost = {name: sum(1 for a in bench.accepted if a["source"] == name and "sfd_cycle" not in a)
+            for name in PRIORITY}
+    dut._log.info("%d sent, %d cut, lost per input %s", len(good), len(cut), lost)
+    if not cut or min(lost.values()) == 0 or not any(c["abort"] for c in bench.completions):
+        bench.error("link drops did not cut or discard frames of every input")
+    finish(bench)
+
+
+@cocotb.test()
+async def tx_link_drop_each_word_three_sources(dut):
+    """A PTP, an ESMC and a host frame are offered in the same cycle, and the
+    link falls for 8 cycles at each word of the three frames in turn. They
+    are taken in the order PTP, ESMC, host, a frame on the line when the link
+    falls is never sent whole, one sent before it always is, and only the
+    host frame can count in cnt_tx_host_drop_link."""
+    bench = TxBench(dut, 21)
+    await bench.start()
+    rng = bench.rng
+    bench.sources = {name: Source(name, rng, [], 0, tagged=1.0 if name == "ptp" else 0.0)
+                     for name in PRIORITY}
+    await bench.run(10)
+
+    # 60 octets are 36 words on txd and 42 cycles with the gap
+    words, period = 36, 42
+    for offset in range(-2, 3 * period + 4):
+        await bench.run(12, link_schedule=lambda c: 1)
+        if bench.wire is not None:
+            bench.error(f"offset {offset}: wire busy before the frames")
+        count_before = int(dut.cnt_tx_host_drop_link.value)
+        frames_before = len(bench.wire_frames)
+        accepted_before = len(bench.accepted)
+        payloads = {}
+        for name in PRIORITY:
+            payloads[name] = bytes(rng.randrange(256) for _ in range(60))
+            bench.sources[name].frames = [{"payload": payloads[name]}]
+            bench.sources[name].gap = 0
+
+        offered = bench.cycle + 1
+        down = offered + 1 + offset
+        await bench.run(3 * period + 60, link_schedule=lambda c, d=down: int(not d <= c < d + 8))
+
+        taken = [a["source"] for a in bench.accepted[accepted_before:]]
+        if taken != list(PRIORITY):
+            bench.error(f"offset {offset}: inputs taken in the order {taken}")
+        new = bench.wire_frames[frames_before:]
+        whole = {name: any(not w["error"] and w["octets"] == [model.PREAMBLE] * 7 + [model.SFD]
+                           + list(model.tx_image(payloads[name])) for w in new)
+                 for name in PRIORITY}
+        for index, name in enumerate(PRIORITY):
+            start = offset - index * period
+            if 0 <= start < words - 2 and whole[name]:
+                bench.error(f"offset {offset}: {name} frame on the line at the drop sent whole")
+            if offset > index * period + words and not whole[name]:
+                bench.error(f"offset {offset}: {name} frame before the drop not sent")
+        delta = int(dut.cnt_tx_host_drop_link.value) - count_before
+        if delta != int(not whole["host"]):
+            bench.error(f"offset {offset}: cnt_tx_host_drop_link moved by {delta}, host frame "
+                        f"{'sent' if whole['host'] else 'lost'}")
+
+    bench.check(host_drop_expected=True)
+    bench.check_priority()
     finish(bench)
