@@ -564,6 +564,21 @@ its record is written is counted in ``CNT_EVT_COALESCED``, and a record that
 finds the log full is counted in ``CNT_EVT_DROP`` and sets
 ``EVT_STATUS.OVERFLOW``.
 
+The ESMC registers follow the same rules. ``ESMC_CTRL``, ``ESMC_TIMERS`` and
+``ESMC_QL`` are shadowed, so a new enable or QL takes effect at the PPS tick
+after a commit, and their reset values leave ESMC off on every port. In a
+port's ``ESMC_STATUS``, ``ELIGIBLE`` reads 1 whenever ``QUALIFY`` is clear,
+and otherwise 1 only while the received QL is acceptable and has been so for
+the wait-to-restore time (see the ESMC description, Eligibility). ``RX_QL``
+holds the code of the last accepted PDU, also while ``RX_VALID`` reads 0 for
+a failed QL, and reads 0 until the first PDU after reset. ``TX_QL`` is the QL
+that the port sends, QL-DNU while it is the recovery port, and the global
+``ESMC_STATUS.BLOCK_QL`` is the QL that every other port sends.
+``ESMC_RX_EXT``, ``ESMC_RX_ID_LO`` and ``ESMC_RX_ID_HI`` show the extended QL
+TLV of the last accepted PDU, and ``RX_EXT_VALID`` says whether that PDU
+carried one and its QL is still valid. The five ``CNT_ESMC_*`` counters
+follow ``CNT_RX_IP6_ERR`` and clear with ``CTRL.CNT_CLEAR`` like the others.
+
 The C header ``sw/sq_ptp_regs.h`` is generated from the same two tables by
 ``sw/gen_regs.py``.
 

@@ -34,8 +34,8 @@ The slots, addresses and command bits are listed once in
 Shadowed configuration
 ----------------------
 
-Each shadowed register is a 32-bit slot. The 37 global slots come first,
-then 15 slots per port, so the two-port build has 67. The bits outside the
+Each shadowed register is a 32-bit slot. The 39 global slots come first,
+then 16 slots per port, so the two-port build has 71. The bits outside the
 fields of the register tables are cut off at the outputs of both copies, so
 they read as zero and synthesis keeps flops only for the field bits. A write
 lands in the shadow copy, and a read of the register returns the shadow
@@ -69,8 +69,8 @@ An address that is not in the tables, or a port block beyond ``NUM_PORTS``,
 answers with ``s_apb_pslverr`` in the access phase and reads zero. A write to
 such an address does nothing.
 
-The setup cycle holds the whole read: the decode, a 67-to-1 slot multiplexer
-and a 50-to-1 counter multiplexer in the two-port build, and the final
+The setup cycle holds the whole read: the decode, a 71-to-1 slot multiplexer
+and a 60-to-1 counter multiplexer in the two-port build, and the final
 select. Synthesized alone with ``syn/synth.sh regs``, the path from
 ``s_apb_paddr`` to the read data register has 6.4 ns of setup slack at the
 slow corner, after the 4.8 ns input delay of the constraints.
@@ -84,7 +84,16 @@ units that drive them (``sts_*``, ``cnt_*``, ``evt_*``, ``tod``), so only the
 control ports are listed. The exceptions are ``cfg_ip6_addr``, 128 bits per
 port with ``IP6_ADDR_0`` in bits 127:96, ``cfg_ip6_scope`` (``IP6_SCOPE``,
 4 bits per port) and ``cfg_transport`` (2 bits per port, passed as written,
-the reserved 3 included).
+the reserved 3 included). The ESMC fields carry an ``esmc`` prefix where the
+field name alone would be ambiguous: ``cfg_esmc_interval``,
+``cfg_esmc_timeout`` and ``cfg_esmc_wait_to_restore`` from ``ESMC_TIMERS``,
+and ``cfg_esmc_tx_enable``, ``cfg_esmc_rx_enable``, ``cfg_esmc_qualify`` and
+``cfg_esmc_ext_tlv`` (1 bit per port) from ``ESMC_CTRL``. The QL fields of
+``ESMC_QL`` keep their names (``cfg_min_ql`` and so on). The ESMC status
+inputs are ``sts_block_ql`` and, per port, ``sts_esmc_rx_ql``,
+``sts_esmc_rx_valid``, ``sts_esmc_eligible``, ``sts_esmc_rx_ext_valid``,
+``sts_esmc_tx_ql``, ``sts_esmc_rx_essm``, ``sts_esmc_rx_flags``,
+``sts_esmc_rx_eeec``, ``sts_esmc_rx_eec`` and ``sts_esmc_rx_identity``.
 
 .. list-table::
    :header-rows: 1
@@ -121,19 +130,19 @@ the reserved 3 included).
      - ``AN_CMD`` pulses
    * - ``sts_irq_status``
      - in
-     - 7
+     - 8
      - IRQ_STATUS from the fault manager
    * - ``irq_w1c_value``, ``irq_w1c_strobe``
      - out
-     - 7, 1
+     - 8, 1
      - W1C write to IRQ_STATUS
    * - ``cfg_irq_mask``
      - out
-     - 7
+     - 8
      - IRQ_MASK, not shadowed
    * - ``cnt_port``
      - in
-     - P x 25 x 32
+     - P x 30 x 32
      - port counters in the order of the port register table
 
 Reset loads every shadow and active slot with the reset value of the tables
@@ -170,7 +179,10 @@ registers), the csv files that also generate the C header. Both builds,
    * - ``irq_status_and_mask``
      - IRQ_STATUS read, the W1C strobe and value, IRQ_MASK
    * - ``irq_time_refused_bit``
-     - TIME_REFUSED at bit 6 with W1C access, the mask 7 bits wide
+     - TIME_REFUSED at bit 6 with W1C access, the mask as wide as the table
+       gives it
+   * - ``irq_ql_change_bit``
+     - QL_CHANGE at bit 7 with W1C access, IRQ_MASK 8 bits wide
    * - ``commands_and_snapshot``
      - command pulses once, step value, TOD snapshot
    * - ``port_counters_and_status``
@@ -185,6 +197,19 @@ registers), the csv files that also generate the C header. Both builds,
        ones, ``PORT_CTRL`` bit 1 among them
    * - ``access_right_after_reset``
      - an access in the first cycle after reset
+   * - ``esmc_shadow_commit``
+     - every ESMC configuration output at its table reset, then random
+       values in ``ESMC_TIMERS``, ``ESMC_QL`` and each port's ``ESMC_CTRL``
+       (``MIN_QL`` 0xF and 0x0 among them) reach the outputs together at the
+       tick after a commit and not before
+   * - ``esmc_status_read_only``
+     - random values on every ESMC status input read back at the field
+       positions of the tables, global and per port, and writes do not
+       change them
+   * - ``esmc_counters_and_clear``
+     - the five ESMC counters right after ``CNT_RX_IP6_ERR`` and last in the
+       port block, each reading its own input, and one ``cnt_clear`` pulse
+       for ``CTRL.CNT_CLEAR``
 
 ``sq_regs_checker`` and ``sq_regs_file_checker`` are bound in every run. They
 assert that an access phase never waits and is the only phase that can raise

@@ -25,7 +25,7 @@ module sq_regs #(
     parameter [31:0] HELPER_TIMEOUT_RESET = 32'd0,
     parameter [31:0] MAIN_TIMEOUT_RESET = 32'd0,
     parameter [31:0] TIME_TIMEOUT_RESET = 32'd0,
-    parameter integer PORT_COUNTERS = 25
+    parameter integer PORT_COUNTERS = 30
 ) (
     input wire clk,
     input wire rst,
@@ -112,6 +112,13 @@ module sq_regs #(
     output wire [               3:0] cfg_announce_timeout,
     output wire [              31:0] cfg_delay_req_delay,
     output wire [              15:0] cfg_max_frame_len,
+    output wire [               7:0] cfg_esmc_interval,
+    output wire [               7:0] cfg_esmc_timeout,
+    output wire [              15:0] cfg_esmc_wait_to_restore,
+    output wire [      `SQ_QL_W-1:0] cfg_min_ql,
+    output wire [      `SQ_QL_W-1:0] cfg_locked_ql,
+    output wire [      `SQ_QL_W-1:0] cfg_holdover_ql,
+    output wire [      `SQ_QL_W-1:0] cfg_free_run_ql,
 
     // port configuration
     output wire [                NUM_PORTS-1:0] cfg_port_enable,
@@ -129,6 +136,10 @@ module sq_regs #(
     output wire [             NUM_PORTS*32-1:0] cfg_tx_delay_peer,
     output wire [             NUM_PORTS*32-1:0] cfg_rx_delay_peer,
     output wire [             NUM_PORTS*32-1:0] cfg_asymmetry,
+    output wire [                NUM_PORTS-1:0] cfg_esmc_tx_enable,
+    output wire [                NUM_PORTS-1:0] cfg_esmc_rx_enable,
+    output wire [                NUM_PORTS-1:0] cfg_esmc_qualify,
+    output wire [                NUM_PORTS-1:0] cfg_esmc_ext_tlv,
 
     // global status
     input wire                        sts_time_valid,
@@ -166,6 +177,7 @@ module sq_regs #(
     input wire [                15:0] sts_freq_mem,
     input wire [                31:0] sts_main_err,
     input wire [                31:0] sts_helper_err,
+    input wire [        `SQ_QL_W-1:0] sts_block_ql,
 
     // port status and counters
     input wire [               NUM_PORTS*4-1:0] sts_port_state,
@@ -178,6 +190,16 @@ module sq_regs #(
     input wire [   NUM_PORTS*`SQ_PORT_ID_W-1:0] sts_parent_port_id,
     input wire [        NUM_PORTS*`SQ_TI_W-1:0] sts_offset,
     input wire [        NUM_PORTS*`SQ_TI_W-1:0] sts_delay,
+    input wire [        NUM_PORTS*`SQ_QL_W-1:0] sts_esmc_rx_ql,
+    input wire [                 NUM_PORTS-1:0] sts_esmc_rx_valid,
+    input wire [                 NUM_PORTS-1:0] sts_esmc_eligible,
+    input wire [                 NUM_PORTS-1:0] sts_esmc_rx_ext_valid,
+    input wire [        NUM_PORTS*`SQ_QL_W-1:0] sts_esmc_tx_ql,
+    input wire [      NUM_PORTS*`SQ_ESSM_W-1:0] sts_esmc_rx_essm,
+    input wire [               NUM_PORTS*8-1:0] sts_esmc_rx_flags,
+    input wire [               NUM_PORTS*8-1:0] sts_esmc_rx_eeec,
+    input wire [               NUM_PORTS*8-1:0] sts_esmc_rx_eec,
+    input wire [  NUM_PORTS*`SQ_CLOCK_ID_W-1:0] sts_esmc_rx_identity,
     input wire [NUM_PORTS*PORT_COUNTERS*32-1:0] cnt_port
 );
 
@@ -381,6 +403,7 @@ module sq_regs #(
       .sts_freq_mem         (sts_freq_mem),
       .sts_main_err         (sts_main_err),
       .sts_helper_err       (sts_helper_err),
+      .sts_block_ql         (sts_block_ql),
       .sts_port_state       (sts_port_state),
       .sts_link_up          (sts_link_up),
       .sts_sync             (sts_sync),
@@ -391,6 +414,16 @@ module sq_regs #(
       .sts_parent_port_id   (sts_parent_port_id),
       .sts_offset           (sts_offset),
       .sts_delay            (sts_delay),
+      .sts_esmc_rx_ql       (sts_esmc_rx_ql),
+      .sts_esmc_rx_valid    (sts_esmc_rx_valid),
+      .sts_esmc_eligible    (sts_esmc_eligible),
+      .sts_esmc_rx_ext_valid(sts_esmc_rx_ext_valid),
+      .sts_esmc_tx_ql       (sts_esmc_tx_ql),
+      .sts_esmc_rx_essm     (sts_esmc_rx_essm),
+      .sts_esmc_rx_flags    (sts_esmc_rx_flags),
+      .sts_esmc_rx_eeec     (sts_esmc_rx_eeec),
+      .sts_esmc_rx_eec      (sts_esmc_rx_eec),
+      .sts_esmc_rx_identity (sts_esmc_rx_identity),
       .cnt_port             (cnt_port)
   );
 
@@ -459,6 +492,13 @@ module sq_regs #(
   assign cfg_announce_timeout = active_slot[SLOT_LOG_INTERVALS][19:16];
   assign cfg_delay_req_delay = active_slot[SLOT_DELAY_REQ_DELAY];
   assign cfg_max_frame_len = active_slot[SLOT_MAX_FRAME_LEN][15:0];
+  assign cfg_esmc_interval = active_slot[SLOT_ESMC_TIMERS][ESMC_TIMERS_INTERVAL+:8];
+  assign cfg_esmc_timeout = active_slot[SLOT_ESMC_TIMERS][ESMC_TIMERS_TIMEOUT+:8];
+  assign cfg_esmc_wait_to_restore = active_slot[SLOT_ESMC_TIMERS][ESMC_TIMERS_WAIT_TO_RESTORE+:16];
+  assign cfg_min_ql = active_slot[SLOT_ESMC_QL][ESMC_QL_MIN_QL+:`SQ_QL_W];
+  assign cfg_locked_ql = active_slot[SLOT_ESMC_QL][ESMC_QL_LOCKED_QL+:`SQ_QL_W];
+  assign cfg_holdover_ql = active_slot[SLOT_ESMC_QL][ESMC_QL_HOLDOVER_QL+:`SQ_QL_W];
+  assign cfg_free_run_ql = active_slot[SLOT_ESMC_QL][ESMC_QL_FREE_RUN_QL+:`SQ_QL_W];
 
   // active port configuration
   genvar port;
@@ -489,6 +529,10 @@ module sq_regs #(
       assign cfg_tx_delay_peer[port*32+:32] = active_slot[BASE+PSLOT_TX_DELAY_PEER];
       assign cfg_rx_delay_peer[port*32+:32] = active_slot[BASE+PSLOT_RX_DELAY_PEER];
       assign cfg_asymmetry[port*32+:32] = active_slot[BASE+PSLOT_ASYMMETRY];
+      assign cfg_esmc_tx_enable[port] = active_slot[BASE+PSLOT_ESMC_CTRL][ESMC_CTRL_TX_ENABLE];
+      assign cfg_esmc_rx_enable[port] = active_slot[BASE+PSLOT_ESMC_CTRL][ESMC_CTRL_RX_ENABLE];
+      assign cfg_esmc_qualify[port] = active_slot[BASE+PSLOT_ESMC_CTRL][ESMC_CTRL_QUALIFY];
+      assign cfg_esmc_ext_tlv[port] = active_slot[BASE+PSLOT_ESMC_CTRL][ESMC_CTRL_EXT_TLV];
     end
   endgenerate
 

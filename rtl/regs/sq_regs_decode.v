@@ -3,7 +3,7 @@
 
 module sq_regs_decode #(
     parameter integer NUM_PORTS = 1,
-    parameter integer PORT_COUNTERS = 25
+    parameter integer PORT_COUNTERS = 30
 ) (
     input wire [11:0] addr,
 
@@ -61,6 +61,8 @@ module sq_regs_decode #(
         12'h29C: global_slot = SLOT_LOG_INTERVALS;
         12'h2A0: global_slot = SLOT_DELAY_REQ_DELAY;
         12'h2A4: global_slot = SLOT_MAX_FRAME_LEN;
+        12'h2A8: global_slot = SLOT_ESMC_TIMERS;
+        12'h2AC: global_slot = SLOT_ESMC_QL;
         default: global_slot = NO_SLOT;
       endcase
     end
@@ -86,6 +88,7 @@ module sq_regs_decode #(
         8'h34:   port_slot = PSLOT_IP6_ADDR_2;
         8'h38:   port_slot = PSLOT_IP6_ADDR_3;
         8'h3C:   port_slot = PSLOT_IP6_SCOPE;
+        8'h64:   port_slot = PSLOT_ESMC_CTRL;
         default: port_slot = NO_SLOT;
       endcase
     end

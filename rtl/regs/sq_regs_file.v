@@ -5,7 +5,7 @@
 `include "sq_widths.vh"
 
 module sq_regs_file #(
-    parameter integer NUM_SLOTS = 52,
+    parameter integer NUM_SLOTS = 55,
     parameter integer PPS_PERIOD_NS = 1000000000,
     parameter integer SYNC_INTERVAL_RESET = 62500000,
     parameter integer LOG_SYNC_INTERVAL_RESET = 0,
@@ -59,6 +59,7 @@ module sq_regs_file #(
           PSLOT_AN_ABILITY: slot_mask = 32'h0000_FFFF;
           PSLOT_MAC_HI: slot_mask = 32'h0000_FFFF;
           PSLOT_IP6_SCOPE: slot_mask = 32'h0000_000F;
+          PSLOT_ESMC_CTRL: slot_mask = 32'h0000_000F;
           default: slot_mask = 32'hFFFF_FFFF;
         endcase
       end else begin
@@ -72,6 +73,7 @@ module sq_regs_file #(
           SLOT_TIME_PROPS: slot_mask = 32'h00FF_FFFF;
           SLOT_LOG_INTERVALS: slot_mask = 32'h000F_FFFF;
           SLOT_MAX_FRAME_LEN: slot_mask = 32'h0000_FFFF;
+          SLOT_ESMC_QL: slot_mask = 32'h0000_FFFF;
           default: slot_mask = 32'hFFFF_FFFF;
         endcase
       end
@@ -138,6 +140,8 @@ module sq_regs_file #(
           };
           SLOT_DELAY_REQ_DELAY: slot_reset = 32'd1024;
           SLOT_MAX_FRAME_LEN: slot_reset = 32'd1522;
+          SLOT_ESMC_TIMERS: slot_reset = 32'h0000_0501;
+          SLOT_ESMC_QL: slot_reset = 32'h0000_BBBB;
           default: slot_reset = 32'd0;
         endcase
       end

@@ -49,7 +49,9 @@ localparam integer SLOT_ANNOUNCE_INTERVAL = 33;
 localparam integer SLOT_LOG_INTERVALS = 34;
 localparam integer SLOT_DELAY_REQ_DELAY = 35;
 localparam integer SLOT_MAX_FRAME_LEN = 36;
-localparam integer GLOBAL_SLOTS = 37;
+localparam integer SLOT_ESMC_TIMERS = 37;
+localparam integer SLOT_ESMC_QL = 38;
+localparam integer GLOBAL_SLOTS = 39;
 
 // shadowed port slots, after the global ones, port by port
 localparam integer PSLOT_PORT_CTRL = 0;
@@ -67,7 +69,8 @@ localparam integer PSLOT_IP6_ADDR_1 = 11;
 localparam integer PSLOT_IP6_ADDR_2 = 12;
 localparam integer PSLOT_IP6_ADDR_3 = 13;
 localparam integer PSLOT_IP6_SCOPE = 14;
-localparam integer PORT_SLOTS = 15;
+localparam integer PSLOT_ESMC_CTRL = 15;
+localparam integer PORT_SLOTS = 16;
 
 localparam [11:0] PORT_BASE = 12'h400;
 localparam [31:0] BLOCK_ID = 32'h5351_0100;
@@ -102,6 +105,7 @@ localparam [11:0] ADDR_EVT_CODE = 12'h0B0;
 localparam [11:0] ADDR_CNT_EVT_COALESCED = 12'h0B4;
 localparam [11:0] ADDR_CNT_EVT_DROP = 12'h0B8;
 localparam [11:0] ADDR_CNT_HOST_TX_DROP_PORT = 12'h0BC;
+localparam [11:0] ADDR_ESMC_STATUS = 12'h0C0;
 localparam [11:0] ADDR_CNT_EPOCH_DISCARD = 12'h220;
 localparam [11:0] ADDR_CNT_OUTLIER = 12'h224;
 localparam [11:0] ADDR_CNT_ORDER_ERR = 12'h228;
@@ -123,8 +127,12 @@ localparam [7:0] PADDR_OFFSET_LO = 8'h54;
 localparam [7:0] PADDR_OFFSET_HI = 8'h58;
 localparam [7:0] PADDR_DELAY_LO = 8'h5C;
 localparam [7:0] PADDR_DELAY_HI = 8'h60;
+localparam [7:0] PADDR_ESMC_STATUS = 8'h68;
+localparam [7:0] PADDR_ESMC_RX_EXT = 8'h6C;
+localparam [7:0] PADDR_ESMC_RX_ID_LO = 8'h70;
+localparam [7:0] PADDR_ESMC_RX_ID_HI = 8'h74;
 localparam [7:0] PADDR_COUNTERS = 8'h80;
-localparam [7:0] PADDR_COUNTERS_END = 8'hE4;
+localparam [7:0] PADDR_COUNTERS_END = 8'hF8;
 
 // command bits of CTRL
 localparam integer CTRL_COMMIT = 0;
@@ -141,6 +149,26 @@ localparam integer PORT_CTRL_SLAVE_ONLY = 2;
 localparam integer PORT_CTRL_MASTER_ONLY = 3;
 localparam integer PORT_CTRL_AN_ENABLE = 4;
 localparam integer PORT_CTRL_TRANSPORT = 5;
+
+// fields of ESMC_TIMERS and ESMC_QL
+localparam integer ESMC_TIMERS_INTERVAL = 0;
+localparam integer ESMC_TIMERS_TIMEOUT = 8;
+localparam integer ESMC_TIMERS_WAIT_TO_RESTORE = 16;
+localparam integer ESMC_QL_MIN_QL = 0;
+localparam integer ESMC_QL_LOCKED_QL = 4;
+localparam integer ESMC_QL_HOLDOVER_QL = 8;
+localparam integer ESMC_QL_FREE_RUN_QL = 12;
+
+// fields of the port's ESMC_CTRL and ESMC_STATUS
+localparam integer ESMC_CTRL_TX_ENABLE = 0;
+localparam integer ESMC_CTRL_RX_ENABLE = 1;
+localparam integer ESMC_CTRL_QUALIFY = 2;
+localparam integer ESMC_CTRL_EXT_TLV = 3;
+localparam integer ESMC_STATUS_RX_QL = 0;
+localparam integer ESMC_STATUS_RX_VALID = 4;
+localparam integer ESMC_STATUS_ELIGIBLE = 5;
+localparam integer ESMC_STATUS_RX_EXT_VALID = 6;
+localparam integer ESMC_STATUS_TX_QL = 8;
 
 // command bits of TOD_CMD and of the port's AN_CMD
 localparam integer TOD_CMD_SET = 0;

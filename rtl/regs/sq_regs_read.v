@@ -6,7 +6,7 @@
 module sq_regs_read #(
     parameter integer NUM_PORTS = 1,
     parameter integer DMTD_LOG2N = 14,
-    parameter integer PORT_COUNTERS = 25
+    parameter integer PORT_COUNTERS = 30
 ) (
     input wire clk,
     input wire rst,
@@ -74,6 +74,7 @@ module sq_regs_read #(
     input wire [                15:0] sts_freq_mem,
     input wire [                31:0] sts_main_err,
     input wire [                31:0] sts_helper_err,
+    input wire [        `SQ_QL_W-1:0] sts_block_ql,
 
     // port status and counters
     input wire [               NUM_PORTS*4-1:0] sts_port_state,
@@ -86,6 +87,16 @@ module sq_regs_read #(
     input wire [   NUM_PORTS*`SQ_PORT_ID_W-1:0] sts_parent_port_id,
     input wire [        NUM_PORTS*`SQ_TI_W-1:0] sts_offset,
     input wire [        NUM_PORTS*`SQ_TI_W-1:0] sts_delay,
+    input wire [        NUM_PORTS*`SQ_QL_W-1:0] sts_esmc_rx_ql,
+    input wire [                 NUM_PORTS-1:0] sts_esmc_rx_valid,
+    input wire [                 NUM_PORTS-1:0] sts_esmc_eligible,
+    input wire [                 NUM_PORTS-1:0] sts_esmc_rx_ext_valid,
+    input wire [        NUM_PORTS*`SQ_QL_W-1:0] sts_esmc_tx_ql,
+    input wire [      NUM_PORTS*`SQ_ESSM_W-1:0] sts_esmc_rx_essm,
+    input wire [               NUM_PORTS*8-1:0] sts_esmc_rx_flags,
+    input wire [               NUM_PORTS*8-1:0] sts_esmc_rx_eeec,
+    input wire [               NUM_PORTS*8-1:0] sts_esmc_rx_eec,
+    input wire [  NUM_PORTS*`SQ_CLOCK_ID_W-1:0] sts_esmc_rx_identity,
     input wire [NUM_PORTS*PORT_COUNTERS*32-1:0] cnt_port
 );
 
@@ -133,6 +144,22 @@ module sq_regs_read #(
       PADDR_OFFSET_HI: port_data = sts_offset[port*64+32+:32];
       PADDR_DELAY_LO: port_data = sts_delay[port*64+:32];
       PADDR_DELAY_HI: port_data = sts_delay[port*64+32+:32];
+      PADDR_ESMC_STATUS: begin
+        port_data[ESMC_STATUS_RX_QL+:`SQ_QL_W] = sts_esmc_rx_ql[port*`SQ_QL_W+:`SQ_QL_W];
+        port_data[ESMC_STATUS_RX_VALID] = sts_esmc_rx_valid[port];
+        port_data[ESMC_STATUS_ELIGIBLE] = sts_esmc_eligible[port];
+        port_data[ESMC_STATUS_RX_EXT_VALID] = sts_esmc_rx_ext_valid[port];
+        port_data[ESMC_STATUS_TX_QL+:`SQ_QL_W] = sts_esmc_tx_ql[port*`SQ_QL_W+:`SQ_QL_W];
+      end
+      PADDR_ESMC_RX_EXT:
+      port_data = {
+        sts_esmc_rx_eec[port*8+:8],
+        sts_esmc_rx_eeec[port*8+:8],
+        sts_esmc_rx_flags[port*8+:8],
+        sts_esmc_rx_essm[port*`SQ_ESSM_W+:`SQ_ESSM_W]
+      };
+      PADDR_ESMC_RX_ID_LO: port_data = sts_esmc_rx_identity[port*`SQ_CLOCK_ID_W+:32];
+      PADDR_ESMC_RX_ID_HI: port_data = sts_esmc_rx_identity[port*`SQ_CLOCK_ID_W+32+:32];
       default: port_error = 1'b1;
     endcase
   end
@@ -196,6 +223,7 @@ module sq_regs_read #(
       ADDR_CNT_EVT_COALESCED: global_data = cnt_evt_coalesced;
       ADDR_CNT_EVT_DROP: global_data = cnt_evt_drop;
       ADDR_CNT_HOST_TX_DROP_PORT: global_data = cnt_host_tx_drop_port;
+      ADDR_ESMC_STATUS: global_data[`SQ_QL_W-1:0] = sts_block_ql;
       ADDR_CNT_EPOCH_DISCARD: global_data = cnt_epoch_discard;
       ADDR_CNT_OUTLIER: global_data = cnt_outlier;
       ADDR_CNT_ORDER_ERR: global_data = cnt_order_error;

@@ -18,7 +18,8 @@ module sq_regs_cover (
   // register is checked by its offset in the port block.
   function automatic logic shadowed(input logic [11:0] addr);
     logic [11:0] word = {addr[11:2], 2'b00};
-    if (word >= 12'h400) return word[7:0] <= 8'h24 || (word[7:0] >= 8'h2C && word[7:0] <= 8'h3C);
+    if (word >= 12'h400)
+      return word[7:0] <= 8'h24 || (word[7:0] >= 8'h2C && word[7:0] <= 8'h3C) || word[7:0] == 8'h64;
     case (word)
       12'h068, 12'h06C, 12'h070: return 1'b1;
       default: ;
@@ -26,7 +27,7 @@ module sq_regs_cover (
     if (word >= 12'h100 && word <= 12'h124) return 1'b1;
     if (word >= 12'h180 && word <= 12'h1A8) return 1'b1;
     if (word >= 12'h200 && word <= 12'h208) return 1'b1;
-    if (word >= 12'h280 && word <= 12'h2A4) return 1'b1;
+    if (word >= 12'h280 && word <= 12'h2AC) return 1'b1;
     return 1'b0;
   endfunction
 

@@ -8,7 +8,7 @@ module sq_ptp_port #(
     parameter integer PORT = 0,
     parameter integer DMTD_LOG2N = 14,
     parameter integer LINK_TIMER_CYCLES = 625000,
-    parameter integer PORT_COUNTERS = 25
+    parameter integer PORT_COUNTERS = 30
 ) (
     input wire clk_ref,
     input wire rst_ref,
@@ -379,6 +379,7 @@ module sq_ptp_port #(
 
   // counters in the order of the port register table
   assign cnt_port = {
+    {5{32'd0}},
     cnt_rx_ip6_err,
     cnt_host_tx_drop_full,
     cnt_host_tx_drop_len,

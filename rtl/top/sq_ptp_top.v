@@ -91,7 +91,7 @@ module sq_ptp_top #(
       (SLEW_LIMIT_RESET == 32'd0) ? 1 : SLEW_LIMIT_RESET;
   localparam integer COLD_SLEW_SYNCS = (COLD_SLEW_SUBNS + SLEW_UNITS_RESET - 1) / SLEW_UNITS_RESET;
   localparam [31:0] TIME_TIMEOUT_RESET = (16 + COLD_SLEW_SYNCS) * SYNC_INTERVAL_RESET;
-  localparam integer PORT_COUNTERS = 25;
+  localparam integer PORT_COUNTERS = 30;
 
   // ---------------------------------------------------------------------
   // configuration and commands from the registers
@@ -1055,6 +1055,16 @@ module sq_ptp_top #(
       .cfg_announce_timeout     (cfg_announce_timeout),
       .cfg_delay_req_delay      (cfg_delay_req_delay),
       .cfg_max_frame_len        (cfg_max_frame_len),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // the ESMC unit is not placed yet
+      .cfg_esmc_interval        (),
+      .cfg_esmc_timeout         (),
+      .cfg_esmc_wait_to_restore (),
+      .cfg_min_ql               (),
+      .cfg_locked_ql            (),
+      .cfg_holdover_ql          (),
+      .cfg_free_run_ql          (),
+      /* verilator lint_on PINCONNECTEMPTY */
       .cfg_port_enable          (cfg_port_enable),
       .cfg_transport            (cfg_transport),
       .cfg_slave_only           (cfg_slave_only),
@@ -1070,6 +1080,12 @@ module sq_ptp_top #(
       .cfg_tx_delay_peer        (cfg_tx_delay_peer),
       .cfg_rx_delay_peer        (cfg_rx_delay_peer),
       .cfg_asymmetry            (cfg_asymmetry),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .cfg_esmc_tx_enable       (),
+      .cfg_esmc_rx_enable       (),
+      .cfg_esmc_qualify         (),
+      .cfg_esmc_ext_tlv         (),
+      /* verilator lint_on PINCONNECTEMPTY */
       .sts_time_valid           (time_valid),
       .sts_stage                (stage),
       .sts_helper_lock          (sts_helper_lock),
@@ -1102,6 +1118,7 @@ module sq_ptp_top #(
       .sts_freq_mem             (sts_freq_mem),
       .sts_main_err             (main_err),
       .sts_helper_err           (helper_err),
+      .sts_block_ql             (SQ_QL_SEC),
       .sts_port_state           (port_state),
       .sts_link_up              (link_up),
       .sts_sync                 (sts_sync),
@@ -1112,6 +1129,16 @@ module sq_ptp_top #(
       .sts_parent_port_id       (parent_port_id),
       .sts_offset               (sts_offset),
       .sts_delay                (delay_ms),
+      .sts_esmc_rx_ql           ({(NUM_PORTS * SQ_QL_W) {1'b0}}),
+      .sts_esmc_rx_valid        ({NUM_PORTS{1'b0}}),
+      .sts_esmc_eligible        ({NUM_PORTS{1'b1}}),
+      .sts_esmc_rx_ext_valid    ({NUM_PORTS{1'b0}}),
+      .sts_esmc_tx_ql           ({NUM_PORTS{SQ_QL_SEC}}),
+      .sts_esmc_rx_essm         ({(NUM_PORTS * SQ_ESSM_W) {1'b0}}),
+      .sts_esmc_rx_flags        ({(NUM_PORTS * 8) {1'b0}}),
+      .sts_esmc_rx_eeec         ({(NUM_PORTS * 8) {1'b0}}),
+      .sts_esmc_rx_eec          ({(NUM_PORTS * 8) {1'b0}}),
+      .sts_esmc_rx_identity     ({(NUM_PORTS * SQ_CLOCK_ID_W) {1'b0}}),
       .cnt_port                 (cnt_port)
   );
 

@@ -2,6 +2,7 @@
 
 import csv
 import os
+import random
 from pathlib import Path
 
 import cocotb
@@ -112,6 +113,49 @@ async def pulse_pps(dut):
     dut.pps_tick.value = 0
 
 
+# ESMC status fields and the inputs that drive them, per port unless global
+ESMC_STATUS_INPUTS = [
+    ("registers.csv", "ESMC_STATUS", "BLOCK_QL", "sts_block_ql"),
+    ("registers_port.csv", "ESMC_STATUS", "RX_QL", "sts_esmc_rx_ql"),
+    ("registers_port.csv", "ESMC_STATUS", "RX_VALID", "sts_esmc_rx_valid"),
+    ("registers_port.csv", "ESMC_STATUS", "ELIGIBLE", "sts_esmc_eligible"),
+    ("registers_port.csv", "ESMC_STATUS", "RX_EXT_VALID", "sts_esmc_rx_ext_valid"),
+    ("registers_port.csv", "ESMC_STATUS", "TX_QL", "sts_esmc_tx_ql"),
+    ("registers_port.csv", "ESMC_RX_EXT", "ESSM", "sts_esmc_rx_essm"),
+    ("registers_port.csv", "ESMC_RX_EXT", "FLAGS", "sts_esmc_rx_flags"),
+    ("registers_port.csv", "ESMC_RX_EXT", "EEEC_COUNT", "sts_esmc_rx_eeec"),
+    ("registers_port.csv", "ESMC_RX_EXT", "EEC_COUNT", "sts_esmc_rx_eec"),
+]
+ESMC_ID_INPUT = "sts_esmc_rx_identity"
+
+
+def table_row(table, register, field):
+    return next(r for r in load_table(table) if r["register"] == register and r["field"] == field)
+
+
+def row_width(row):
+    return int(row["msb"]) - int(row["lsb"]) + 1
+
+
+def esmc_status_resets(num_ports):
+    """Values per input and port that make the block read its table resets."""
+    values = {}
+    for table, register, field, name in ESMC_STATUS_INPUTS:
+        row = table_row(table, register, field)
+        ports = 1 if table == "registers.csv" else num_ports
+        values[name] = [int(row["reset"], 0)] * ports
+    values[ESMC_ID_INPUT] = [0] * num_ports
+    return values
+
+
+def drive_esmc_status(dut, num_ports, values):
+    for table, register, field, name in ESMC_STATUS_INPUTS:
+        width = row_width(table_row(table, register, field))
+        getattr(dut, name).value = sum(v << (width * p) for p, v in enumerate(values[name]))
+    dut.sts_esmc_rx_identity.value = sum(v << (64 * p)
+                                         for p, v in enumerate(values[ESMC_ID_INPUT]))
+
+
 @cocotb.test()
 async def reset_values_and_access(dut):
     """Every field resets to the table's value, RW fields hold what is written, RO fields do not."""
@@ -121,6 +165,7 @@ async def reset_values_and_access(dut):
     dut.evt_empty.value = 1
     dut.sts_main_dac.value = 0x8000
     dut.sts_helper_dac.value = 0x8000
+    drive_esmc_status(dut, num_ports, esmc_status_resets(num_ports))
     await start(dut)
     apb = Apb(dut)
     regs = expected_registers(dut, num_ports)
@@ -521,3 +566,209 @@ async def access_right_after_reset(dut):
     await FallingEdge(dut.clk)
     dut.s_apb_psel.value = 0
     dut.s_apb_penable.value = 0
+
+
+# ESMC configuration fields and the outputs that carry them
+ESMC_CONFIG_OUTPUTS = [
+    ("registers.csv", "ESMC_TIMERS", "INTERVAL", "cfg_esmc_interval"),
+    ("registers.csv", "ESMC_TIMERS", "TIMEOUT", "cfg_esmc_timeout"),
+    ("registers.csv", "ESMC_TIMERS", "WAIT_TO_RESTORE", "cfg_esmc_wait_to_restore"),
+    ("registers.csv", "ESMC_QL", "MIN_QL", "cfg_min_ql"),
+    ("registers.csv", "ESMC_QL", "LOCKED_QL", "cfg_locked_ql"),
+    ("registers.csv", "ESMC_QL", "HOLDOVER_QL", "cfg_holdover_ql"),
+    ("registers.csv", "ESMC_QL", "FREE_RUN_QL", "cfg_free_run_ql"),
+    ("registers_port.csv", "ESMC_CTRL", "TX_ENABLE", "cfg_esmc_tx_enable"),
+    ("registers_port.csv", "ESMC_CTRL", "RX_ENABLE", "cfg_esmc_rx_enable"),
+    ("registers_port.csv", "ESMC_CTRL", "QUALIFY", "cfg_esmc_qualify"),
+    ("registers_port.csv", "ESMC_CTRL", "EXT_TLV", "cfg_esmc_ext_tlv"),
+]
+
+
+def esmc_config(dut, num_ports):
+    """Every ESMC configuration output, per field and port."""
+    got = {}
+    for table, register, field, name in ESMC_CONFIG_OUTPUTS:
+        width = row_width(table_row(table, register, field))
+        ports = 1 if table == "registers.csv" else num_ports
+        for port in range(ports):
+            got[(field, port)] = port_output(dut, name, port, width)
+    return got
+
+
+def esmc_words(num_ports, fields):
+    """APB words of the ESMC configuration registers from field values."""
+    words = {}
+    for table, register, field, _ in ESMC_CONFIG_OUTPUTS:
+        row = table_row(table, register, field)
+        ports = 1 if table == "registers.csv" else num_ports
+        for port in range(ports):
+            base = 0 if table == "registers.csv" else PORT_BASE + PORT_STRIDE * port
+            addr = base + int(row["offset"], 16)
+            words[addr] = words.get(addr, 0) | fields[(field, port)] << int(row["lsb"])
+    return words
+
+
+@cocotb.test()
+async def esmc_shadow_commit(dut):
+    """The ESMC configuration resets to its table values and changes only at
+    the PPS tick after a commit, all fields together. A minimum QL of 0xF or
+    0x0 is held as written."""
+    setup_params(dut)
+    await start(dut)
+    apb = Apb(dut)
+    num_ports = PARAMS["NUM_PORTS"]
+    rng = random.Random(8264)
+
+    expected = {}
+    for table, register, field, _ in ESMC_CONFIG_OUTPUTS:
+        row = table_row(table, register, field)
+        for port in range(1 if table == "registers.csv" else num_ports):
+            expected[(field, port)] = int(row["reset"], 0)
+    await RisingEdge(dut.clk)
+    await ReadOnly()
+    got = esmc_config(dut, num_ports)
+    assert got == expected, f"after reset {got}, tables {expected}"
+
+    for minimum in (0xF, 0x0, None):
+        fields = {}
+        for table, register, field, _ in ESMC_CONFIG_OUTPUTS:
+            width = row_width(table_row(table, register, field))
+            for port in range(1 if table == "registers.csv" else num_ports):
+                fields[(field, port)] = rng.randrange(1 << width)
+        if minimum is not None:
+            fields[("MIN_QL", 0)] = minimum
+        for addr, word in esmc_words(num_ports, fields).items():
+            await apb.write(addr, word)
+            rdata, err = await apb.read(addr)
+            assert err == 0 and rdata == word, f"0x{addr:03X} reads 0x{rdata:X}, wrote 0x{word:X}"
+        await apb.write(0x008, 1)
+        await ClockCycles(dut.clk, 3)
+        await ReadOnly()
+        got = esmc_config(dut, num_ports)
+        assert got == expected, f"changed before the tick: {got}"
+        await pulse_pps(dut)
+        await ReadOnly()
+        got = esmc_config(dut, num_ports)
+        assert got == fields, f"after the commit {got}, written {fields}"
+        expected = fields
+
+
+@cocotb.test()
+async def esmc_status_read_only(dut):
+    """ESMC_STATUS, ESMC_RX_EXT and ESMC_RX_ID_LO/HI show their inputs at the
+    field positions of the tables, for the right port, and ignore writes."""
+    setup_params(dut)
+    await start(dut)
+    apb = Apb(dut)
+    num_ports = PARAMS["NUM_PORTS"]
+    rng = random.Random(781)
+    for _ in range(8):
+        values = {}
+        for table, register, field, name in ESMC_STATUS_INPUTS:
+            width = row_width(table_row(table, register, field))
+            ports = 1 if table == "registers.csv" else num_ports
+            values[name] = [rng.randrange(1 << width) for _ in range(ports)]
+        values[ESMC_ID_INPUT] = [rng.randrange(1 << 64) for _ in range(num_ports)]
+        drive_esmc_status(dut, num_ports, values)
+
+        words = {}
+        for table, register, field, name in ESMC_STATUS_INPUTS:
+            row = table_row(table, register, field)
+            ports = 1 if table == "registers.csv" else num_ports
+            for port in range(ports):
+                base = 0 if table == "registers.csv" else PORT_BASE + PORT_STRIDE * port
+                addr = base + int(row["offset"], 16)
+                words[addr] = words.get(addr, 0) | values[name][port] << int(row["lsb"])
+        for port in range(num_ports):
+            base = PORT_BASE + PORT_STRIDE * port
+            identity = values[ESMC_ID_INPUT][port]
+            words[base + port_field("ESMC_RX_ID_LO", "ID_LO")[0]] = identity & 0xFFFF_FFFF
+            words[base + port_field("ESMC_RX_ID_HI", "ID_HI")[0]] = identity >> 32
+
+        for addr, word in sorted(words.items()):
+            rdata, err = await apb.read(addr)
+            assert err == 0 and rdata == word, \
+                f"0x{addr:03X}: err {err}, reads 0x{rdata:08X}, expected 0x{word:08X}"
+            await apb.write(addr, ~word & 0xFFFF_FFFF)
+            rdata, _ = await apb.read(addr)
+            assert rdata == word, f"0x{addr:03X} changed on a write to 0x{rdata:08X}"
+
+
+@cocotb.test()
+async def esmc_counters_and_clear(dut):
+    """The five ESMC counters follow CNT_RX_IP6_ERR in the port block and read
+    their own inputs. CTRL.CNT_CLEAR gives one cnt_clear pulse, which clears
+    them in the units."""
+    setup_params(dut)
+    await start(dut)
+    apb = Apb(dut)
+    num_ports = PARAMS["NUM_PORTS"]
+    offsets = port_counter_offsets()
+    names = {int(r["offset"], 16): r["register"] for r in load_table("registers_port.csv")}
+    esmc = [o for o in offsets if names[o].startswith("CNT_ESMC_")]
+    assert [names[o] for o in esmc] == ["CNT_ESMC_TX_INFO", "CNT_ESMC_TX_EVENT", "CNT_ESMC_RX",
+                                        "CNT_ESMC_FORMAT_ERR", "CNT_ESMC_TIMEOUT"]
+    assert esmc[0] == port_field("CNT_RX_IP6_ERR", "COUNT")[0] + 4
+    assert esmc[-1] == offsets[-1], "the ESMC counters are the last of the port"
+    assert len(offsets) == int(dut.PORT_COUNTERS.value), \
+        f"{len(offsets)} counters in the table, PORT_COUNTERS {int(dut.PORT_COUNTERS.value)}"
+
+    pulses = []
+
+    async def watch():
+        while True:
+            await RisingEdge(dut.clk)
+            if int(dut.cnt_clear.value):
+                pulses.append(1)
+    cocotb.start_soon(watch())
+
+    rng = random.Random(8265)
+    value = {}
+    for port in range(num_ports):
+        for index in range(len(offsets)):
+            value[(port, index)] = rng.randrange(1, 1 << 32)
+    dut.cnt_port.value = sum(v << (32 * (port * len(offsets) + index))
+                             for (port, index), v in value.items())
+    for port in range(num_ports):
+        for offset in esmc:
+            rdata, err = await apb.read(PORT_BASE + PORT_STRIDE * port + offset)
+            index = offsets.index(offset)
+            assert err == 0 and rdata == value[(port, index)], \
+                f"port {port} {names[offset]}: err {err}, reads 0x{rdata:X}"
+    await apb.write(0x008, 1 << 1)
+    await ClockCycles(dut.clk, 3)
+    assert pulses == [1], f"{len(pulses)} cnt_clear pulses"
+
+
+@cocotb.test()
+async def irq_ql_change_bit(dut):
+    """IRQ_STATUS.QL_CHANGE is bit 7: it reads, clears by W1C, and IRQ_MASK
+    is 8 bits wide with its own bit for it."""
+    setup_params(dut)
+    await start(dut)
+    apb = Apb(dut)
+    row = table_row("registers.csv", "IRQ_STATUS", "QL_CHANGE")
+    bit = int(row["lsb"])
+    assert bit == 7 and row["access"] == "W1C"
+    mask = table_row("registers.csv", "IRQ_MASK", "IRQ_MASK")
+    assert (int(mask["msb"]), int(mask["lsb"])) == (7, 0)
+    dut.sts_irq_status.value = 1 << bit
+    rdata, _ = await apb.read(0x010)
+    assert rdata == 1 << bit, hex(rdata)
+    strobes = []
+
+    async def watch():
+        while True:
+            await RisingEdge(dut.clk)
+            if int(dut.irq_w1c_strobe.value):
+                strobes.append(int(dut.irq_w1c_value.value))
+    cocotb.start_soon(watch())
+    await apb.write(0x010, 1 << bit)
+    await ClockCycles(dut.clk, 2)
+    assert strobes == [1 << bit], strobes
+    await apb.write(0x014, 1 << bit)
+    rdata, _ = await apb.read(0x014)
+    assert rdata == 1 << bit and int(dut.cfg_irq_mask.value) == 1 << bit
+    await apb.write(0x014, 0xFFFF_FF7F)
+    rdata, _ = await apb.read(0x014)
+    assert rdata == 0x7F and int(dut.cfg_irq_mask.value) == 0x7F
