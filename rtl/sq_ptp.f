@@ -4,6 +4,7 @@
 -f rtl/mac/files.f
 -f rtl/host/files.f
 -f rtl/ptp/files.f
+-f rtl/esmc/files.f
 -f rtl/tod/files.f
 -f rtl/delay/files.f
 -f rtl/dmtd/files.f
