@@ -2,7 +2,7 @@
 
 from dataclasses import dataclass, replace
 
-from . import eth, ptp
+from . import esmc as esmc_model, eth, ptp
 from .pcs import PcsTx, PcsRx, AnPartner, SerdesRx
 from .timefmt import Timestamp, FRAC
 
@@ -114,6 +114,8 @@ class FarEnd:
         self.block_addresses = None
         self.frame_matches = []
         self.frame_spans = []
+        # an EsmcPartner sends and takes the ESMC PDUs of this end
+        self.esmc = None
 
     # clock
     def tod_subns(self, sim_fs):
@@ -215,6 +217,9 @@ class FarEnd:
         if self.pcap is not None:
             self.pcap.write(sfd_fs // FS_PER_NS, frame)
         self.frames_in.append((sfd_fs, frame))
+        if self.esmc is not None and esmc_model.is_ossp(frame):
+            self.esmc.on_pdu(frame, sfd_fs, info["start_word"])
+            return
         transport, message = eth.ptp_payload(frame)
         if message is None:
             udp = eth.udp6_read(frame)
@@ -279,6 +284,8 @@ class FarEnd:
     # behaviour hooks
     def on_word(self, m):
         self.release(m)
+        if self.esmc is not None:
+            self.esmc.on_word(m)
 
     def on_sfd(self, m, lane, tag):
         pass

@@ -10,13 +10,18 @@ from .eth import PcapWriter
 OPTIONS = ["-o", "ip.check_checksum:TRUE", "-o", "udp.check_checksum:TRUE"]
 
 
-def tshark_decode(path):
-    """Decode a pcap into one layer tree per packet. A missing tshark fails the caller."""
+def tshark_decode(path, merge_keys=False):
+    """Decode a pcap into one layer tree per packet. A missing tshark fails the caller.
+
+    With `merge_keys` a subtree that occurs more than once (the TLVs of an ESMC
+    PDU) becomes a list, where plain JSON output would keep only the last one.
+    """
     tshark = shutil.which("tshark")
     if tshark is None:
         raise AssertionError("tshark is not installed")
+    merge = ["--no-duplicate-keys"] if merge_keys else []
     # two passes, so a two-step Sync is linked to the Follow_Up after it
-    out = subprocess.run([tshark, "-2", "-r", str(path), "-T", "json"] + OPTIONS, check=True,
+    out = subprocess.run([tshark, "-2", "-r", str(path), "-T", "json"] + merge + OPTIONS, check=True,
                          capture_output=True, text=True, timeout=120)
     return [packet["_source"]["layers"] for packet in json.loads(out.stdout)]
 
@@ -95,3 +100,56 @@ def write_pcap(path, frames):
 def frame_flags(layers):
     """What tshark finds wrong with the frame itself: checksums, malformed fields."""
     return expert_warnings(layers, ignore=PAIRING)
+
+
+def esmc_fields(layers):
+    """Every ESMC field once, the first occurrence, as the string tshark shows."""
+    fields = {}
+
+    def walk(node):
+        if isinstance(node, dict):
+            for key, value in node.items():
+                if key.startswith(("ossp.", "slow.")) and not isinstance(value, (dict, list)):
+                    fields.setdefault(key, value)
+                walk(value)
+        elif isinstance(node, list):
+            for item in node:
+                walk(item)
+    walk(layers)
+    return fields
+
+
+def esmc_problems(layers, pdu):
+    """Where tshark's ESMC reading of a PDU disagrees with its bytes, or flags it.
+
+    An empty list means tshark decoded the frame as an ESMC PDU with no warning
+    and read the same version, event flag, QL and extended TLV as the bytes hold.
+    The layers must come from tshark_decode with `merge_keys`.
+    """
+    from . import esmc
+    problems = [f"tshark: {text}" for text in expert_warnings(layers)]
+    if "ossp" not in layers:
+        return problems + [f"not decoded as OSSP: layers {list(layers)}"]
+    fields = esmc_fields(layers)
+    parsed = esmc.parse(pdu)
+    if not parsed.accepted:
+        return problems + [f"the model refuses the PDU: {parsed.reason}"]
+    expected = {"slow.subtype": 0x0A, "ossp.oui": 0x0019A7, "ossp.itu.subtype": 1,
+                "ossp.esmc.version": 1, "ossp.esmc.event_flag": int(parsed.event),
+                "ossp.esmc.tlv_ql_ssm": parsed.ql}
+    if parsed.ext is not None:
+        ext = parsed.ext
+        expected.update({"ossp.esmc.tlv_ext_ql_essm": ext.essm,
+                         "ossp.esmc.tlv_ext_ql_clockid": ext.identity,
+                         "ossp.esmc.tlv_ext_ql_flag_mixed": ext.flags & 1,
+                         "ossp.esmc.tlv_ext_ql_flag_chain": (ext.flags >> 1) & 1,
+                         "ossp.esmc.tlv_ext_ql_eeec": ext.eeec,
+                         "ossp.esmc.tlv_ext_ql_eec": ext.eec})
+    elif "ossp.esmc.tlv_ext_ql_essm" in fields and pdu[esmc.OFF_EXT_TLV] == esmc.TLV_EXT:
+        problems.append("tshark reads an extended TLV the model does not")
+    for name, value in expected.items():
+        if name not in fields:
+            problems.append(f"{name} missing")
+        elif int(fields[name], 0) != value:
+            problems.append(f"{name} is {fields[name]}, the PDU holds {value:#x}")
+    return problems

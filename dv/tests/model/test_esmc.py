@@ -1,0 +1,365 @@
+"""ESMC model checks against the unit description, and its PDUs decoded by tshark."""
+
+import sys
+import tempfile
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+
+from sqmodel import esmc  # noqa: E402
+from sqmodel.esmc import (QL_PRC, QL_SSU_A, QL_SSU_B, QL_SEC, QL_DNU, EsmcConfig,  # noqa: E402
+                          EsmcPort, EsmcBlock, ExtTlv, build_pdu, parse)
+from sqmodel.tshark import esmc_problems, tshark_decode, write_pcap  # noqa: E402
+
+MAC = bytes.fromhex("020000000001")
+PARTNER = bytes.fromhex("001122334455")
+CLOCK_ID = 0x020000FFFE000001
+LISTED = (QL_PRC, QL_SSU_A, QL_SSU_B, QL_SEC, QL_DNU)
+
+
+def test_ql_rank_and_minimum():
+    assert [esmc.rank(ql) for ql in LISTED] == [0, 1, 2, 3, 4]
+    for ql in range(16):
+        if ql not in LISTED:
+            assert esmc.rank(ql) == 4
+    # the reset minimum QL-SEC takes the four listed codes above QL-DNU
+    assert [ql for ql in range(16) if esmc.acceptable(ql, True, QL_SEC)] == \
+        [QL_PRC, QL_SSU_A, QL_SSU_B, QL_SEC]
+    assert [ql for ql in range(16) if esmc.acceptable(ql, True, QL_SSU_A)] == [QL_PRC, QL_SSU_A]
+    assert not esmc.acceptable(QL_PRC, False, QL_SEC)
+    # a minimum of QL-DNU or of an unlisted code never accepts QL-DNU
+    for minimum in (QL_DNU, 0x0, 0x1, 0xE):
+        assert not esmc.acceptable(QL_DNU, True, minimum)
+        assert [ql for ql in range(16) if esmc.acceptable(ql, True, minimum)] == \
+            [QL_PRC, QL_SSU_A, QL_SSU_B, QL_SEC]
+
+
+def test_pdu_bytes():
+    # written out from the PDU table of the unit description
+    info = bytes.fromhex("0180c2000002" "020000000001" "8809" "0a" "0019a7" "0001" "10" "000000"
+                         "01" "0004" "0b") + bytes(32)
+    assert build_pdu(MAC, QL_SEC) == info
+    assert len(info) == 60
+    event = build_pdu(MAC, QL_DNU, event=True)
+    assert event[20] == 0x18 and event[27] == 0x0F and event[:20] == info[:20]
+    ext = build_pdu(MAC, QL_SEC, ext=ExtTlv(0x22, 0x0123456789ABCDEF, 0x03, 7, 2))
+    assert ext[28:48] == bytes.fromhex("020014" "22" "0123456789abcdef" "03" "07" "02" "0000000000")
+    assert ext[48:] == bytes(12) and len(ext) == 60
+    assert esmc.pdu_words(info)[0] == (0x8001, 3) and len(esmc.pdu_words(info)) == 30
+
+
+def test_extended_tlv_rules():
+    assert esmc.transmit_tlv(False, QL_SEC, CLOCK_ID) is None
+    assert esmc.transmit_tlv(True, QL_SEC, CLOCK_ID) == ExtTlv(0x22, CLOCK_ID, 0, 1, 0)
+    for ql in (QL_PRC, QL_SSU_A, QL_SSU_B, QL_DNU, 0x0):
+        assert esmc.transmit_tlv(True, ql, CLOCK_ID) == ExtTlv(0xFF, CLOCK_ID, 0, 1, 0)
+    received = ExtTlv(0x20, 0x0011223344556677, 0x02, 4, 3)
+    assert esmc.transmit_tlv(True, QL_PRC, CLOCK_ID, received) == \
+        ExtTlv(0x20, 0x0011223344556677, 0x02, 5, 3)
+    assert esmc.transmit_tlv(True, QL_PRC, CLOCK_ID, ExtTlv(0x20, 1, 0, 254, 0)).eeec == 255
+    assert esmc.transmit_tlv(True, QL_PRC, CLOCK_ID, ExtTlv(0x20, 1, 0, 255, 0)).eeec == 255
+    # QL-DNU always goes out with the originated TLV and 0xFF
+    assert esmc.transmit_tlv(True, QL_DNU, CLOCK_ID, received) == ExtTlv(0xFF, CLOCK_ID, 0, 1, 0)
+
+
+def parser_cases():
+    """(name, frame without FCS, MAC status, verdict, QL, extended TLV) of every parser rule."""
+    ext = ExtTlv(0x20, 0x0011223344556677, 0x01, 3, 1)
+    good = build_pdu(PARTNER, QL_PRC)
+    runt = build_pdu(PARTNER, QL_PRC, pad=False)
+    return [
+        ("good", good, 0, "pdu", QL_PRC, None),
+        ("good with extended TLV", build_pdu(PARTNER, QL_SSU_A, True, ext), 0, "pdu", QL_SSU_A, ext),
+        ("event flag and reserved bits ignored",
+         build_pdu(PARTNER, QL_SEC, True, low_flags=7, reserved=0xABCDEF, ssm_high=0xA),
+         0, "pdu", QL_SEC, None),
+        ("unlisted code", build_pdu(PARTNER, 0x0), 0, "pdu", 0x0, None),
+        ("wrong destination", build_pdu(PARTNER, QL_PRC, dst=bytes.fromhex("0180c2000003")), 0,
+         "format", None, None),
+        ("wrong OUI", build_pdu(PARTNER, QL_PRC, oui=bytes.fromhex("0019a8")), 0, "format",
+         None, None),
+        ("wrong ITU subtype", build_pdu(PARTNER, QL_PRC, itu_subtype=2), 0, "format", None, None),
+        ("wrong version", build_pdu(PARTNER, QL_PRC, version=2), 0, "format", None, None),
+        ("no QL TLV", build_pdu(PARTNER, QL_PRC, ql_type=0x02), 0, "format", None, None),
+        ("wrong QL TLV length", build_pdu(PARTNER, QL_PRC, ql_length=5), 0, "format", None, None),
+        ("wrong extended TLV length", build_pdu(PARTNER, QL_PRC, ext=ext, ext_length=21), 0, "pdu",
+         QL_PRC, None),
+        ("unknown TLV after the QL TLV", build_pdu(PARTNER, QL_SSU_B, ext=ext, ext_type=0x05),
+         0, "pdu", QL_SSU_B, None),
+        ("runt", runt, esmc.STATUS_RUNT, "format", None, None),
+        ("bad CRC", good, esmc.STATUS_CRC, "format", None, None),
+        ("too short for the SSM code", good[:27], 0, "format", None, None),
+        ("extended TLV cut before byte 47", build_pdu(PARTNER, QL_PRC, ext=ext)[:47], 0, "pdu",
+         QL_PRC, None),
+        ("another slow protocol", good[:14] + b"\x01" + good[15:], 0, "other", None, None),
+        ("another Ethertype", good[:12] + b"\x88\xf7" + good[14:], 0, "other", None, None),
+    ]
+
+
+def test_parser_rules():
+    for name, frame, status, kind, ql, ext in parser_cases():
+        parsed = parse(frame, status)
+        assert parsed.kind == kind, (name, parsed)
+        if kind == "pdu":
+            assert (parsed.ql, parsed.ext) == (ql, ext), (name, parsed)
+    # the host gets every frame except an accepted PDU, and nothing with a bad status
+    assert not esmc.host_gets(parse(build_pdu(PARTNER, QL_PRC)), True, 0)
+    assert esmc.host_gets(parse(build_pdu(PARTNER, QL_PRC)), False, 0)
+    assert esmc.host_gets(parse(build_pdu(PARTNER, QL_PRC, version=2)), True, 0)
+    assert not esmc.host_gets(parse(build_pdu(PARTNER, QL_PRC), esmc.STATUS_CRC), True,
+                              esmc.STATUS_CRC)
+
+
+def model_pdus():
+    ext = ExtTlv(0x20, 0x0011223344556677, 0x03, 255, 9)
+    pdus = [build_pdu(MAC, ql, event) for ql in LISTED for event in (False, True)]
+    pdus += [build_pdu(MAC, ql, event, esmc.transmit_tlv(True, ql, CLOCK_ID))
+             for ql in LISTED for event in (False, True)]
+    pdus += [build_pdu(MAC, QL_PRC, True, esmc.transmit_tlv(True, QL_PRC, CLOCK_ID, ext)),
+             build_pdu(bytes.fromhex("0a1b2c3d4e5f"), QL_PRC, False,
+                       ExtTlv(0x23, (1 << 64) - 1, 0x01, 0, 255))]
+    return pdus
+
+
+def test_model_pdus_decode_in_tshark():
+    pdus = model_pdus()
+    with tempfile.TemporaryDirectory() as tmp:
+        path = Path(tmp) / "esmc.pcap"
+        write_pcap(path, pdus)
+        packets = tshark_decode(path, merge_keys=True)
+    assert len(packets) == len(pdus)
+    for layers, pdu in zip(packets, pdus):
+        assert esmc_problems(layers, pdu) == [], (pdu.hex(), esmc_problems(layers, pdu))
+
+
+def test_tshark_check_catches_bad_pdus():
+    bad = [build_pdu(MAC, QL_SEC, version=2), build_pdu(MAC, QL_SEC, ql_length=5),
+           build_pdu(MAC, 0x0), build_pdu(MAC, QL_SEC, oui=bytes.fromhex("0019a8"))]
+    with tempfile.TemporaryDirectory() as tmp:
+        path = Path(tmp) / "bad.pcap"
+        write_pcap(path, bad)
+        packets = tshark_decode(path, merge_keys=True)
+    for layers, pdu in zip(packets, bad):
+        assert esmc_problems(layers, pdu), pdu.hex()
+
+
+def test_block_and_transmit_ql():
+    cfg = dict(locked_ql=QL_SSU_A, holdover_ql=QL_SSU_B, free_run_ql=QL_DNU)
+    assert esmc.block_ql(esmc.LOCKED, True, QL_PRC, **cfg) == QL_PRC
+    assert esmc.block_ql(esmc.LOCKED, False, None, **cfg) == QL_SSU_A
+    assert esmc.block_ql(esmc.HOLDOVER, False, QL_PRC, **cfg) == QL_SSU_B
+    for stage in (esmc.HELPER_ACQUIRE, esmc.MAIN_ACQUIRE, esmc.TIME_ACQUIRE):
+        assert esmc.block_ql(stage, True, QL_PRC, **cfg) == QL_SSU_B
+        assert esmc.block_ql(stage, False, QL_PRC, **cfg) == QL_DNU
+    assert esmc.block_ql(esmc.FREE_RUN, True, QL_PRC, **cfg) == QL_DNU
+    assert esmc.transmit_ql(True, QL_PRC) == QL_DNU
+    assert esmc.transmit_ql(False, QL_PRC) == QL_PRC
+    # the recovery port's QL counts only with RX_ENABLE set and the QL valid
+    ports = [EsmcPort(0, EsmcConfig(rx_enable=True)), EsmcPort(1)]
+    block = EsmcBlock(ports, stage=esmc.LOCKED, recovery_valid=True, recovery_port=0,
+                      locked_ql=QL_SSU_A)
+    assert block.update() == QL_SSU_A
+    ports[0].set_link(True)
+    ports[0].receive(build_pdu(PARTNER, QL_PRC, ext=ExtTlv(0x20, 5, 0, 2, 0)))
+    assert block.update() == QL_PRC
+    assert (ports[0].tx_ql, ports[1].tx_ql) == (QL_DNU, QL_PRC)
+    assert ports[1].forward == ExtTlv(0x20, 5, 0, 2, 0)
+    block.stage = esmc.HOLDOVER
+    assert block.update() == QL_SEC and ports[1].forward is None
+
+
+def up_port(**cfg):
+    port = EsmcPort(0, EsmcConfig(**cfg))
+    port.set_link(True)
+    return port
+
+
+def test_receive_timeout_and_link():
+    port = up_port(rx_enable=True)
+    assert not port.rx_valid
+    port.receive(build_pdu(PARTNER, QL_PRC))
+    assert (port.rx_ql, port.rx_valid) == (QL_PRC, True)
+    # with the reset timeout of 5 the QL fails at the fifth tick after the last PDU
+    for tick in range(1, 6):
+        port.pps()
+        assert port.rx_valid == (tick < 5), tick
+    assert port.counters["timeout"] == 1
+    assert [e.code for e in port.events] == [esmc.EVT_ESMC_TIMEOUT]
+    assert esmc.event_fields(port.events[0].data) == dict(new_ql=QL_PRC, new_valid=0,
+                                                          old_ql=QL_PRC, old_valid=1,
+                                                          new_eligible=1, old_eligible=1)
+    # a timeout of 0 is taken as 1
+    port.set_config(timeout=0)
+    port.receive(build_pdu(PARTNER, QL_SSU_A))
+    port.pps()
+    assert not port.rx_valid and port.counters["timeout"] == 2
+    # link down fails the QL at once, without an event
+    port.receive(build_pdu(PARTNER, QL_SSU_A))
+    events = len(port.events)
+    port.set_link(False)
+    assert not port.rx_valid and len(port.events) == events
+    # RX_ENABLE clear: nothing is parsed or counted
+    off = up_port()
+    assert off.receive(build_pdu(PARTNER, QL_PRC)) is None
+    assert off.counters == dict(tx_info=0, tx_event=0, rx=0, format_err=0, timeout=0)
+
+
+def test_counters_of_parser_cases():
+    port = up_port(rx_enable=True)
+    cases = parser_cases()
+    for _, frame, status, _, _, _ in cases:
+        port.receive(frame, status)
+    assert port.counters["rx"] == sum(1 for c in cases if c[3] == "pdu")
+    assert port.counters["format_err"] == sum(1 for c in cases if c[3] == "format")
+
+
+def test_eligibility_and_events():
+    # first PDU after link up and changes between acceptable codes: no event
+    port = up_port(rx_enable=True, qualify=True)
+    assert not port.eligible
+    port.receive(build_pdu(PARTNER, QL_PRC))
+    assert port.eligible and port.events == []
+    port.receive(build_pdu(PARTNER, QL_SSU_B))
+    assert port.eligible and port.events == []
+    changes = port.ql_changes
+    # a fall to QL-DNU on a qualified port that is not the recovery port
+    port.receive(build_pdu(PARTNER, QL_DNU))
+    assert not port.eligible
+    assert [e.code for e in port.events] == [esmc.EVT_ESMC_QL_FALL]
+    assert port.ql_changes == changes + 1
+    assert esmc.event_fields(port.events[0].data) == dict(new_ql=QL_DNU, new_valid=1,
+                                                          old_ql=QL_SSU_B, old_valid=1,
+                                                          new_eligible=0, old_eligible=1)
+    # the recovery port falling below the minimum: QL fall and loss of eligibility
+    port = up_port(rx_enable=True, qualify=True, min_ql=QL_SSU_A)
+    port.receive(build_pdu(PARTNER, QL_PRC))
+    port.set_recovery(True)
+    port.receive(build_pdu(PARTNER, QL_SSU_B))
+    assert [e.code for e in port.events] == [esmc.EVT_ESMC_QL_FALL, esmc.EVT_ESMC_INELIGIBLE]
+    assert port.events[0].data == port.events[1].data
+    # a timeout on the recovery port
+    port = up_port(rx_enable=True, qualify=True)
+    port.receive(build_pdu(PARTNER, QL_PRC))
+    port.set_recovery(True)
+    for _ in range(5):
+        port.pps()
+    assert [e.code for e in port.events] == [esmc.EVT_ESMC_TIMEOUT, esmc.EVT_ESMC_INELIGIBLE]
+    # without qualification: always eligible and no QL fall
+    port = up_port(rx_enable=True)
+    port.set_recovery(True)
+    port.receive(build_pdu(PARTNER, QL_PRC))
+    port.receive(build_pdu(PARTNER, QL_DNU))
+    assert port.eligible and port.events == []
+    # a minimum of QL-DNU or 0x0 never makes a QL-DNU port eligible
+    for minimum in (QL_DNU, 0x0):
+        port = up_port(rx_enable=True, qualify=True, min_ql=minimum)
+        port.receive(build_pdu(PARTNER, QL_DNU))
+        for _ in range(3):
+            port.pps()
+            port.receive(build_pdu(PARTNER, QL_DNU))
+            assert not port.eligible
+
+
+def test_wait_to_restore():
+    port = up_port(rx_enable=True, qualify=True, wait_to_restore=3)
+    port.receive(build_pdu(PARTNER, QL_PRC))
+    seen = []
+    for _ in range(4):
+        seen.append(port.eligible)
+        port.pps()
+        port.receive(build_pdu(PARTNER, QL_PRC))
+    assert seen == [False, False, False, True]
+    # a fall restarts the wait
+    port.receive(build_pdu(PARTNER, QL_DNU))
+    port.receive(build_pdu(PARTNER, QL_PRC))
+    assert not port.eligible
+    # the counter runs without qualification too
+    port = up_port(rx_enable=True, wait_to_restore=2)
+    port.receive(build_pdu(PARTNER, QL_PRC))
+    port.pps()
+    port.pps()
+    port.set_config(qualify=True)
+    assert port.eligible
+
+
+def test_transmit_schedule():
+    port = up_port(tx_enable=True)
+    first = port.drain()
+    assert [(p.ql, p.event) for p in first] == [(QL_SEC, False)]
+    assert first[0].pdu == build_pdu(MAC, QL_SEC)
+    assert port.drain() == []
+    # one information PDU a tick with the reset interval
+    port.pps()
+    assert [(p.ql, p.event) for p in port.drain()] == [(QL_SEC, False)]
+    # an event PDU on a change, which restarts the information timer
+    port.set_config(interval=2)
+    port.set_recovery(True)
+    assert [(p.ql, p.event) for p in port.drain()] == [(QL_DNU, True)]
+    port.pps()
+    assert port.drain() == []
+    port.pps()
+    assert [(p.ql, p.event) for p in port.drain()] == [(QL_DNU, False)]
+    assert port.counters["tx_info"] == 3 and port.counters["tx_event"] == 1
+    # nothing while the link is down, a waiting request is cancelled, and the first
+    # PDU after link up is an information PDU
+    port.pps()
+    port.pps()
+    assert port.pending() is not None
+    port.set_link(False)
+    assert port.pending() is None
+    port.set_recovery(False)
+    port.set_link(True)
+    assert [(p.ql, p.event) for p in port.drain()] == [(QL_SEC, False)]
+    # extended TLV in every PDU once enabled
+    port.set_config(ext_enable=True)
+    port.pps()
+    port.pps()
+    assert port.drain()[0].pdu == build_pdu(MAC, QL_SEC, False, ExtTlv(0x22, CLOCK_ID, 0, 1, 0))
+
+
+def test_rate_limit():
+    port = up_port(tx_enable=True)
+    port.pps()
+    codes = [QL_PRC, QL_SSU_A] * 10 + [QL_SSU_B]
+    sent = port.drain()
+    for ql in codes:
+        port.set_block(ql)
+        sent += port.drain()
+    # nine PDUs, then the changes wait
+    assert len(sent) == 9
+    assert port.pending() is None and port.wants()
+    # the tenth is kept for QL-DNU, which still leaves at once
+    port.set_recovery(True)
+    tenth = port.drain()
+    assert [(p.ql, p.event) for p in tenth] == [(QL_DNU, True)]
+    port.set_recovery(False)
+    port.set_block(QL_SSU_B)
+    assert port.drain() == [] and port.wants()
+    # the held request leaves at the tick with the QL current then
+    port.set_block(QL_PRC)
+    port.pps()
+    out = port.drain()
+    assert [(p.ql, p.event) for p in out] == [(QL_PRC, True)]
+    # a period never holds more than ten
+    per_period = {}
+    for p in port.sent_pdus:
+        per_period[p.period_index] = per_period.get(p.period_index, 0) + 1
+    assert max(per_period.values()) == 10
+    # QL-DNU as an information PDU does not get the tenth
+    port = up_port(tx_enable=True)
+    for ql in [QL_PRC, QL_SEC] * 4 + [QL_PRC]:
+        port.set_block(ql)
+        port.drain()
+    assert len(port.sent_pdus) == 9
+    port.set_recovery(True)
+    port.set_link(False)
+    port.set_link(True)
+    assert port.wants() and port.pending() is None
+
+
+def test_partner_round_trip():
+    partner = esmc.EsmcPartner(ql=QL_SSU_A, ext=ExtTlv(0x20, 7, 0, 1, 0))
+    received = parse(partner.pdu())
+    assert received.accepted and received.ql == QL_SSU_A and received.ext.identity == 7
+    partner.on_pdu(build_pdu(MAC, QL_DNU, True), 100, 50)
+    assert partner.received[0].parsed.ql == QL_DNU and partner.received[0].parsed.event
