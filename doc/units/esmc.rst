@@ -170,7 +170,7 @@ A port with ``ESMC_CTRL.TX_ENABLE`` set sends:
 Nothing is sent while the link is down, and a request waiting when the link
 drops is cancelled. A PDU is counted and the rate limit charged when the MAC
 accepts its first word. No port sends more than 10 PDUs between two PPS
-ticks. The first nine may carry anything, and the tenth only an event PDU
+ticks, and the count of a period is kept across a link drop. The first nine may carry anything, and the tenth only an event PDU
 whose transmit QL is QL-DNU, so a port that becomes the recovery port always
 announces QL-DNU at once. A request that the limit holds back waits for the
 next PPS tick and then leaves with the transmit QL current at that moment, so
@@ -255,7 +255,9 @@ becomes valid with the code of the first accepted PDU and follows every
 accepted PDU after that. The receive timer counts PPS ticks since the last
 accepted PDU and restarts at each one. When it reaches ``ESMC_TIMERS.TIMEOUT``
 (0 is taken as 1) the QL fails. With the reset value of 5 the QL fails
-between 4 and 5 PPS periods after the last PDU.
+between 4 and 5 PPS periods after the last PDU. A failed QL keeps the code of
+the last accepted PDU in ``sts_rx_ql`` (0 after reset), so the data word of an
+event tells which code failed.
 
 Eligibility
 -----------
@@ -301,8 +303,11 @@ Three changes are faults in the event log, with the port in the record:
 
 The data word of all three is the same: bits 3:0 the new received QL, bit 4
 set when the new QL is valid, bits 11:8 the old received QL, bit 12 set when
-the old QL was valid, bit 16 the new eligibility and bit 17 the old. Every
-other change of a port's received QL, of its validity or of its eligibility
+the old QL was valid, bit 16 the new eligibility and bit 17 the old. The
+faults that one change causes (a timeout of the recovery port's QL, for
+example, which also costs its eligibility) are raised together with one data
+word, which gives the QL and the eligibility before the change and after it.
+Every other change of a port's received QL, of its validity or of its eligibility
 sets ``IRQ_STATUS.QL_CHANGE``, and so do the three faults. The first PDU after
 link up, a change between acceptable codes and any change on a port without
 qualification therefore never write the log.
