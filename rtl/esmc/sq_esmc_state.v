@@ -160,9 +160,12 @@ module sq_esmc_state (
     end
   end
 
-  // wait-to-restore, counted whether or not qualification is on
+  // Wait-to-restore, counted whether or not qualification is on. A tick at
+  // which the QL stops being acceptable is not counted, so the wait cannot
+  // end in the cycle the QL fails.
+  wire stays_acceptable = acceptable && !fail_now && (take ? pdu_acceptable : !timer_expired);
   wire [15:0] wait_next = !acceptable ? 16'd0 :
-      (pps_tick && wait_reg != WAIT_MAX) ? wait_reg + 16'd1 : wait_reg;
+      (pps_tick && stays_acceptable && wait_reg != WAIT_MAX) ? wait_reg + 16'd1 : wait_reg;
   wire eligible_next = !cfg_qualify || (acceptable && wait_next >= cfg_wait_to_restore);
   wire state_changed = rx_ql_reg != last_ql_reg || rx_valid_reg != last_valid_reg;
   wire change_next = state_changed || eligible_next != eligible_reg;

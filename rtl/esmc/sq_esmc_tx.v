@@ -39,6 +39,7 @@ module sq_esmc_tx (
 
   reg [SQ_QL_W-1:0] tx_ql_reg;
   reg [SQ_QL_W-1:0] sent_ql_reg;
+  reg               sent_known_reg;
   reg               active_reg;
   reg               info_due_reg;
   reg [        7:0] info_count_reg;
@@ -58,7 +59,7 @@ module sq_esmc_tx (
   // what is due
   wire active = cfg_tx_enable && link_up;
   wire link_start = active && !active_reg;
-  wire event_due = active && tx_ql_reg != sent_ql_reg;
+  wire event_due = active && sent_known_reg && tx_ql_reg != sent_ql_reg;
   wire info_due = active && (info_due_reg || link_start);
   wire due = event_due || info_due;
 
@@ -94,13 +95,17 @@ module sq_esmc_tx (
     end
   end
 
-  // While the port does not send, the QL of the last PDU follows the
-  // transmit QL, so the first PDU after link up is an information PDU.
+  // The first PDU after link up is an information PDU with the QL current
+  // when it leaves, so no event is due before it.
   always @(posedge clk) begin
     if (rst) begin
-      sent_ql_reg <= SQ_QL_SEC;
-    end else if (!active || taken) begin
-      sent_ql_reg <= tx_ql_reg;
+      sent_known_reg <= 1'b0;
+      sent_ql_reg    <= SQ_QL_SEC;
+    end else if (!active) begin
+      sent_known_reg <= 1'b0;
+    end else if (taken) begin
+      sent_known_reg <= 1'b1;
+      sent_ql_reg    <= tx_ql_reg;
     end
   end
 
