@@ -91,6 +91,7 @@ module sq_esmc (
   wire                     req_event;
   wire [      SQ_QL_W-1:0] req_ql;
   wire                     pdu_event;
+  wire [      SQ_QL_W-1:0] pdu_tx_ql;
 
   // a PDU is counted and charged when the MAC takes its first word
   wire                     pdu_start = m_tx_valid && m_tx_ready && m_tx_first;
@@ -166,6 +167,7 @@ module sq_esmc (
       .req_event    (req_event),
       .req_ql       (req_ql),
       .pdu_start    (pdu_start),
+      .pdu_ql       (pdu_tx_ql),
       .sts_tx_ql    (sts_tx_ql)
   );
 
@@ -191,7 +193,8 @@ module sq_esmc (
       .m_tx_first        (m_tx_first),
       .m_tx_last         (m_tx_last),
       .m_tx_keep         (m_tx_keep),
-      .pdu_event         (pdu_event)
+      .pdu_event         (pdu_event),
+      .pdu_ql            (pdu_tx_ql)
   );
 
   // counters

@@ -33,8 +33,9 @@ module sq_esmc_build (
     output wire        m_tx_last,
     output wire [ 1:0] m_tx_keep,
 
-    // event flag of the PDU on the bus
-    output wire pdu_event
+    // snapshot of the PDU on the bus
+    output wire                pdu_event,
+    output wire [`SQ_QL_W-1:0] pdu_ql
 );
 
   `include "sq_defs.vh"
@@ -172,9 +173,10 @@ module sq_esmc_build (
   end
 
   assign m_tx_valid = m_tx_valid_reg;
-  assign m_tx_data  = m_tx_data_reg;
+  assign m_tx_data = m_tx_data_reg;
   assign m_tx_first = m_tx_first_reg;
-  assign m_tx_last  = m_tx_last_reg;
-  assign pdu_event  = event_reg;
+  assign m_tx_last = m_tx_last_reg;
+  assign pdu_event = event_reg;
+  assign pdu_ql = ql_reg;
 
 endmodule

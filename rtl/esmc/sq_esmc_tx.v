@@ -2,9 +2,10 @@
 // while the port is the recovery port, the block QL otherwise) and asks the
 // builder for an information PDU at link up and every interval, and for an
 // event PDU whenever the transmit QL differs from the QL of the last PDU.
-// The rate limit counts first words taken by the MAC between PPS ticks and
-// holds a request back until the next tick, except that the tenth slot of a
-// period is kept for an event PDU that carries QL-DNU.
+// A PDU counts as sent when the MAC takes its first word: that restarts the
+// information timer, records its QL and charges the rate limit, which holds
+// a request back until the next PPS tick after nine PDUs, keeping the tenth
+// slot of a period for an event PDU that carries QL-DNU.
 
 `include "sq_widths.vh"
 
@@ -20,12 +21,14 @@ module sq_esmc_tx (
     input wire                is_recovery,
     input wire [`SQ_QL_W-1:0] block_ql,
 
-    // builder request and the first word of each PDU at the MAC
+    // builder request, and the first word of each PDU at the MAC with the
+    // QL of its snapshot
     output wire                req_valid,
     input  wire                req_ready,
     output wire                req_event,
     output wire [`SQ_QL_W-1:0] req_ql,
     input  wire                pdu_start,
+    input  wire [`SQ_QL_W-1:0] pdu_ql,
 
     output wire [`SQ_QL_W-1:0] sts_tx_ql
 );
@@ -40,6 +43,7 @@ module sq_esmc_tx (
   reg [SQ_QL_W-1:0] tx_ql_reg;
   reg [SQ_QL_W-1:0] sent_ql_reg;
   reg               sent_known_reg;
+  reg               flight_reg;
   reg               active_reg;
   reg               info_due_reg;
   reg [        7:0] info_count_reg;
@@ -70,6 +74,20 @@ module sq_esmc_tx (
   wire request = due && slot_open;
   wire taken = request && req_ready;
 
+  // A PDU accepted before a link drop may still start after it, and it
+  // must not serve the requests of the next link up.
+  wire served = pdu_start && flight_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      flight_reg <= 1'b0;
+    end else if (!active || pdu_start) begin
+      flight_reg <= 1'b0;
+    end else if (taken) begin
+      flight_reg <= 1'b1;
+    end
+  end
+
   // information timer
   wire [7:0] interval = cfg_interval == 8'd0 ? 8'd1 : cfg_interval;
   wire [7:0] info_count_next = info_count_reg == INTERVAL_MAX ? INTERVAL_MAX : info_count_reg + 8'd1;
@@ -81,7 +99,7 @@ module sq_esmc_tx (
       info_count_reg <= 8'd0;
     end else begin
       active_reg <= active;
-      if (!active || taken) begin
+      if (!active || served) begin
         info_due_reg   <= 1'b0;
         info_count_reg <= 8'd0;
       end else if (link_start) begin
@@ -103,9 +121,9 @@ module sq_esmc_tx (
       sent_ql_reg    <= SQ_QL_SEC;
     end else if (!active) begin
       sent_known_reg <= 1'b0;
-    end else if (taken) begin
+    end else if (served) begin
       sent_known_reg <= 1'b1;
-      sent_ql_reg    <= tx_ql_reg;
+      sent_ql_reg    <= pdu_ql;
     end
   end
 
