@@ -1,0 +1,1 @@
+rtl/sva/sq_esmc_checker.sv
