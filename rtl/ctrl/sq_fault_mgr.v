@@ -20,6 +20,9 @@ module sq_fault_mgr #(
     input wire [31:0] cfg_time_lock_thr,
     input wire [15:0] cfg_time_lock_count,
     input wire [`SQ_IRQ_W-1:0] cfg_irq_mask,
+    input wire [`SQ_QL_W-1:0] cfg_locked_ql,
+    input wire [`SQ_QL_W-1:0] cfg_holdover_ql,
+    input wire [`SQ_QL_W-1:0] cfg_free_run_ql,
     input wire recovery_valid,
     input wire recovery_port,
     input wire [NUM_PORTS-1:0] link_up,
@@ -36,6 +39,9 @@ module sq_fault_mgr #(
     input wire off_port,
     input wire [`SQ_TI_W-1:0] off_value,
     input wire off_outlier,
+    input wire [NUM_PORTS*`SQ_QL_W-1:0] esmc_rx_ql,
+    input wire [NUM_PORTS-1:0] esmc_rx_valid,
+    input wire [NUM_PORTS-1:0] esmc_ql_change,
     // the log keeps seconds and nanoseconds, not the fraction
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [`SQ_TS_W-1:0] tod,
@@ -55,6 +61,10 @@ module sq_fault_mgr #(
     input wire [NUM_PORTS*32-1:0] evt_seq_gap_data,
     input wire [NUM_PORTS-1:0] evt_dresp_queue_full,
     input wire [NUM_PORTS-1:0] evt_delay_resp_lost,
+    input wire [NUM_PORTS-1:0] evt_esmc_timeout,
+    input wire [NUM_PORTS-1:0] evt_esmc_ql_fall,
+    input wire [NUM_PORTS-1:0] evt_esmc_ineligible,
+    input wire [NUM_PORTS*32-1:0] evt_esmc_data,
     input wire [NUM_PORTS-1:0] evt_order_error,
     input wire [NUM_PORTS*32-1:0] evt_order_error_data,
     input wire [NUM_PORTS-1:0] evt_rt_outlier,
@@ -100,6 +110,7 @@ module sq_fault_mgr #(
     output wire step_allow,
     output wire align_req,
     output wire locked,
+    output wire [`SQ_QL_W-1:0] block_ql,
     output wire [`SQ_EVT_RECORD_W-1:0] evt_head,
     output wire [`SQ_EVT_LOG_ADDR_W:0] evt_level,
     output wire evt_empty,
@@ -119,7 +130,7 @@ module sq_fault_mgr #(
   `include "sq_event_codes.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer PORT_SOURCES = 18;
+  localparam integer PORT_SOURCES = 21;
   localparam integer GLOBAL_BASE = NUM_PORTS * PORT_SOURCES + 2 * (NUM_PORTS + 1);
   localparam integer NUM_SRC = GLOBAL_BASE + 10;
 
@@ -130,6 +141,7 @@ module sq_fault_mgr #(
   localparam integer IRQ_EXT_EVENT = 4;
   localparam integer IRQ_PPS = 5;
   localparam integer IRQ_TIME_REFUSED = 6;
+  localparam integer IRQ_QL_CHANGE = 7;
   localparam integer IRQ_BITS = `SQ_IRQ_W;
 
   // lock detectors
@@ -204,6 +216,7 @@ module sq_fault_mgr #(
       .link_up                (link_up),
       .master_loss            (evt_master_loss),
       .master_change          (evt_master_change),
+      .ineligible             (evt_esmc_ineligible),
       .dmtd_lost              (dmtd_lost),
       .helper_sat             (helper_sat),
       .main_sat               (main_sat),
@@ -292,33 +305,42 @@ module sq_fault_mgr #(
         evt_delay_resp_lost[port], NO_DATA, SQ_EVT_DELAY_RESP_LOST, PORT_FIELD
       };
       assign src_record[(BASE+9)*RECORD_W+:RECORD_W] = {
-        evt_order_error[port], evt_order_error_data[port*32+:32], SQ_EVT_ORDER_ERROR, PORT_FIELD
+        evt_esmc_timeout[port], evt_esmc_data[port*32+:32], SQ_EVT_ESMC_TIMEOUT, PORT_FIELD
       };
       assign src_record[(BASE+10)*RECORD_W+:RECORD_W] = {
-        evt_rt_outlier[port], evt_rt_outlier_data[port*32+:32], SQ_EVT_RT_OUTLIER, PORT_FIELD
+        evt_esmc_ql_fall[port], evt_esmc_data[port*32+:32], SQ_EVT_ESMC_QL_FALL, PORT_FIELD
       };
       assign src_record[(BASE+11)*RECORD_W+:RECORD_W] = {
+        evt_esmc_ineligible[port], evt_esmc_data[port*32+:32], SQ_EVT_ESMC_INELIGIBLE, PORT_FIELD
+      };
+      assign src_record[(BASE+12)*RECORD_W+:RECORD_W] = {
+        evt_order_error[port], evt_order_error_data[port*32+:32], SQ_EVT_ORDER_ERROR, PORT_FIELD
+      };
+      assign src_record[(BASE+13)*RECORD_W+:RECORD_W] = {
+        evt_rt_outlier[port], evt_rt_outlier_data[port*32+:32], SQ_EVT_RT_OUTLIER, PORT_FIELD
+      };
+      assign src_record[(BASE+14)*RECORD_W+:RECORD_W] = {
         evt_offset_outlier[port],
         evt_offset_outlier_data[port*32+:32],
         SQ_EVT_OFFSET_OUTLIER,
         PORT_FIELD
       };
-      assign src_record[(BASE+12)*RECORD_W+:RECORD_W] = {
+      assign src_record[(BASE+15)*RECORD_W+:RECORD_W] = {
         evt_range_fault[port], evt_range_fault_data[port*32+:32], SQ_EVT_RANGE_FAULT, PORT_FIELD
       };
-      assign src_record[(BASE+13)*RECORD_W+:RECORD_W] = {
+      assign src_record[(BASE+16)*RECORD_W+:RECORD_W] = {
         evt_master_loss[port], evt_master_loss_data[port*32+:32], SQ_EVT_MASTER_LOSS, PORT_FIELD
       };
-      assign src_record[(BASE+14)*RECORD_W+:RECORD_W] = {
+      assign src_record[(BASE+17)*RECORD_W+:RECORD_W] = {
         evt_link_up[port], NO_DATA, SQ_EVT_LINK_UP, PORT_FIELD
       };
-      assign src_record[(BASE+15)*RECORD_W+:RECORD_W] = {
+      assign src_record[(BASE+18)*RECORD_W+:RECORD_W] = {
         evt_slide_change[port], evt_slide_change_data[port*32+:32], SQ_EVT_SLIDE_CHANGE, PORT_FIELD
       };
-      assign src_record[(BASE+16)*RECORD_W+:RECORD_W] = {
+      assign src_record[(BASE+19)*RECORD_W+:RECORD_W] = {
         evt_forward_set[port], evt_forward_set_data[port*32+:32], SQ_EVT_FORWARD_SET, PORT_FIELD
       };
-      assign src_record[(BASE+17)*RECORD_W+:RECORD_W] = {
+      assign src_record[(BASE+20)*RECORD_W+:RECORD_W] = {
         evt_master_change[port],
         evt_master_change_data[port*32+:32],
         SQ_EVT_MASTER_CHANGE,
@@ -411,6 +433,37 @@ module sq_fault_mgr #(
       .dropped          (dropped)
   );
 
+  // block QL
+  wire               acquiring = (stage == SQ_STAGE_HELPER_ACQUIRE) ||
+      (stage == SQ_STAGE_MAIN_ACQUIRE) || (stage == SQ_STAGE_TIME_ACQUIRE);
+  wire [SQ_QL_W-1:0] ref_rx_ql;
+  wire ref_rx_valid;
+  reg [SQ_QL_W-1:0] block_ql_reg;
+
+  generate
+    if (NUM_PORTS > 1) begin : g_ref_ql_two
+      assign ref_rx_ql    = ref_port ? esmc_rx_ql[SQ_QL_W+:SQ_QL_W] : esmc_rx_ql[0+:SQ_QL_W];
+      assign ref_rx_valid = ref_port ? esmc_rx_valid[1] : esmc_rx_valid[0];
+    end else begin : g_ref_ql_one
+      assign ref_rx_ql    = esmc_rx_ql;
+      assign ref_rx_valid = esmc_rx_valid;
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (rst) begin
+      block_ql_reg <= SQ_QL_SEC;
+    end else if (stage == SQ_STAGE_LOCKED) begin
+      block_ql_reg <= ref_rx_valid ? ref_rx_ql : cfg_locked_ql;
+    end else if ((stage == SQ_STAGE_HOLDOVER) || (acquiring && freq_mem_valid)) begin
+      block_ql_reg <= cfg_holdover_ql;
+    end else begin
+      block_ql_reg <= cfg_free_run_ql;
+    end
+  end
+
+  assign block_ql = block_ql_reg;
+
   // interrupt status, a set in the cycle of a clear wins
   reg  [SQ_STAGE_W-1:0] stage_last_reg;
   reg  [  IRQ_BITS-1:0] irq_status_reg;
@@ -426,6 +479,7 @@ module sq_fault_mgr #(
     irq_set[IRQ_EXT_EVENT]    = evt_ext_event;
     irq_set[IRQ_PPS]          = pps_tick;
     irq_set[IRQ_TIME_REFUSED] = evt_time_refused;
+    irq_set[IRQ_QL_CHANGE]    = esmc_ql_change != {NUM_PORTS{1'b0}};
   end
 
   always @(posedge clk) begin

@@ -27,6 +27,7 @@ module sq_port_sel #(
     input  wire [                        3:0] cfg_announce_timeout,
     input  wire [                       31:0] cfg_sync_interval,
     input  wire [              NUM_PORTS-1:0] link_up,
+    input  wire [              NUM_PORTS-1:0] eligible,
     input  wire [              NUM_PORTS-1:0] ann_valid,
     input  wire [          NUM_PORTS*248-1:0] ann_record,
     input  wire [              NUM_PORTS-1:0] sync_seen_valid,
@@ -87,6 +88,7 @@ module sq_port_sel #(
   wire [NUM_PORTS-1:0] table_changed;
   wire [NUM_PORTS-1:0] state_changed;
   wire [NUM_PORTS-1:0] listen_expired_rise;
+  reg [NUM_PORTS-1:0] eligible_last_reg;
 
   // per-port tables
   wire [NUM_PORTS*4-1:0] entry_valid;
@@ -133,7 +135,8 @@ module sq_port_sel #(
   wire [NUM_PORTS-1:0] d0_wins_erbest;
   wire ebest_port;
   wire ebest_topology;
-  wire run_change = (table_changed != 0) || (state_changed != 0) || (listen_expired_rise != 0);
+  wire run_change = (table_changed != 0) || (state_changed != 0) || (listen_expired_rise != 0) ||
+      (eligible != eligible_last_reg);
 
   // A run never starts in the cycle a port changes state, because a table
   // flush follows that change by one cycle and would land inside the run.
@@ -172,17 +175,44 @@ module sq_port_sel #(
     end
   endgenerate
 
+  // Eligibility is taken when a run starts, like the default dataset. Ebest
+  // is the best Erbest of the eligible ports. Each port decides on the best
+  // of the eligible ports and itself, so an ineligible port decides as if it
+  // were eligible and takes PASSIVE where it would track.
+  reg  [NUM_PORTS-1:0] eligible_run_reg;
+  wire                 ebest_any;
+  wire [NUM_PORTS-1:0] port_ebest;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      eligible_run_reg  <= {NUM_PORTS{1'b1}};
+      eligible_last_reg <= {NUM_PORTS{1'b1}};
+    end else begin
+      eligible_last_reg <= eligible;
+      if (!busy) begin
+        eligible_run_reg <= eligible;
+      end
+    end
+  end
+
   generate
     if (NUM_PORTS > 1) begin : g_ebest_two
-      assign ebest_record  = ebest_port ? erbest_record[ANN_W+:ANN_W] : erbest_record[0+:ANN_W];
-      assign d0_wins_ebest = ebest_port ? d0_wins_erbest[1] : d0_wins_erbest[0];
+      wire eligible_ebest_port = eligible_run_reg[1] && (!eligible_run_reg[0] || ebest_port);
+
+      assign ebest_any = eligible_run_reg != 2'b00;
+      assign port_ebest[0] = eligible_run_reg[1] && ebest_port;
+      assign port_ebest[1] = !eligible_run_reg[0] || ebest_port;
+      assign ebest_record = eligible_ebest_port ? erbest_record[ANN_W+:ANN_W] : erbest_record[0+:ANN_W];
+      assign d0_wins_ebest = eligible_ebest_port ? d0_wins_erbest[1] : d0_wins_erbest[0];
     end else begin : g_ebest_one
+      assign ebest_any     = eligible_run_reg;
+      assign port_ebest    = ebest_port;
       assign ebest_record  = erbest_record;
       assign d0_wins_ebest = d0_wins_erbest;
     end
   endgenerate
 
-  wire                              slave_decided = !d0_class_low && !d0_wins_ebest;
+  wire                              slave_decided = !d0_class_low && ebest_any && !d0_wins_ebest;
   wire [          SQ_PORT_ID_W-1:0] ebest_sender = ebest_record[SENDER_LSB+:SQ_PORT_ID_W];
   wire [                      15:0] ebest_steps = ebest_record[STEPS_LSB+:16];
 
@@ -207,20 +237,22 @@ module sq_port_sel #(
   generate
     for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_port
       // state decision, 9.3.3
-      reg decide_passive;
-      reg decide_slave;
-      reg decide_m3;
+      reg  decide_passive;
+      reg  decide_slave;
+      reg  decide_m3;
+      wire own_ebest_port = port_ebest[port];
+      wire d0_wins_own_ebest = d0_wins_erbest[own_ebest_port];
 
       always @(*) begin
         decide_passive = 1'b0;
         decide_slave   = 1'b0;
         decide_m3      = 1'b0;
         // M1, M2 and master-only ports leave every flag low
-        if (cfg_master_only[port] || (d0_class_low ? d0_wins_erbest[port] : d0_wins_ebest)) begin
+        if (cfg_master_only[port] || (d0_class_low ? d0_wins_erbest[port] : d0_wins_own_ebest)) begin
           decide_m3 = 1'b0;
         end else if (d0_class_low) begin
           decide_passive = 1'b1;
-        end else if (ebest_port == port) begin
+        end else if (own_ebest_port == port) begin
           decide_slave = 1'b1;
         end else if (ebest_topology) begin
           decide_passive = 1'b1;
@@ -244,11 +276,13 @@ module sq_port_sel #(
       reg sync_expired_reg;
       reg await_unlock_reg;
       reg listen_expired_last_reg;
+      reg ineligible_seen_reg;
       reg loss;
       reg [31:0] loss_cause;
       reg exclude;
 
       wire tracking = (state_reg == SQ_PS_UNCALIBRATED) || (state_reg == SQ_PS_SLAVE);
+      wire eligible_now = eligible_run_reg[port] && eligible[port] && !ineligible_seen_reg;
       wire parent_gone = !entry_valid[port*4+parent_index_reg];
       wire listen_expired = state_intervals_reg >= {13'd0, cfg_announce_timeout};
       wire qualify_expired = state_intervals_reg >= qualify_reg;
@@ -268,13 +302,13 @@ module sq_port_sel #(
 
         if (apply) begin
           if (operational) begin
-            if (decide_slave) begin
+            if (decide_slave && eligible_now) begin
               if (!tracking || (parent_reg != ebest_sender)) begin
                 state_next        = SQ_PS_UNCALIBRATED;
                 parent_next       = ebest_sender;
                 parent_index_next = erbest_index[port*2+:2];
               end
-            end else if (decide_passive) begin
+            end else if (decide_passive || decide_slave) begin
               state_next = SQ_PS_PASSIVE;
             end else if (cfg_slave_only[port]) begin
               state_next = SQ_PS_LISTENING;
@@ -306,6 +340,8 @@ module sq_port_sel #(
             loss       = 1'b1;
             loss_cause = LOSS_SYNC_TIMEOUT;
             exclude    = 1'b1;
+          end else if (tracking && (!eligible[port] || ineligible_seen_reg)) begin
+            state_next = SQ_PS_PASSIVE;
           end else if ((state_reg == SQ_PS_UNCALIBRATED) && locked && !await_unlock_reg) begin
             state_next = SQ_PS_SLAVE;
           end else if ((state_reg == SQ_PS_SLAVE) && !locked) begin
@@ -328,6 +364,7 @@ module sq_port_sel #(
           sync_expired_reg        <= 1'b0;
           await_unlock_reg        <= 1'b0;
           listen_expired_last_reg <= 1'b0;
+          ineligible_seen_reg     <= 1'b0;
         end else begin
           state_reg        <= state_next;
           parent_reg       <= parent_next;
@@ -347,6 +384,10 @@ module sq_port_sel #(
             state_cycles_reg <= state_cycles_reg + 32'd1;
           end
           listen_expired_last_reg <= (state_reg == SQ_PS_LISTENING) && listen_expired;
+
+          // a loss of eligibility while tracking is kept until the port leaves
+          ineligible_seen_reg <= tracking && ((state_next == SQ_PS_UNCALIBRATED) ||
+              (state_next == SQ_PS_SLAVE)) && (ineligible_seen_reg || !eligible[port]);
 
           // sync receipt timer of the tracked master
           if (!tracking || (parent_next != parent_reg) || sync_from_parent) begin

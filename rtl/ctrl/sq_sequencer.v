@@ -20,6 +20,7 @@ module sq_sequencer #(
     input  wire [  NUM_PORTS-1:0] link_up,
     input  wire [  NUM_PORTS-1:0] master_loss,
     input  wire [  NUM_PORTS-1:0] master_change,
+    input  wire [  NUM_PORTS-1:0] ineligible,
     input  wire [    NUM_PORTS:0] dmtd_lost,
     input  wire                   helper_sat,
     input  wire                   main_sat,
@@ -78,6 +79,8 @@ module sq_sequencer #(
   reg last_port_valid_reg;
   reg last_port_reg;
   reg started_reg;
+  reg ineligible_hold_reg;
+  reg ineligible_port_reg;
 
   wire                  acquiring = (stage_reg == SQ_STAGE_HELPER_ACQUIRE) ||
       (stage_reg == SQ_STAGE_MAIN_ACQUIRE) || (stage_reg == SQ_STAGE_TIME_ACQUIRE);
@@ -107,8 +110,15 @@ module sq_sequencer #(
   wire [NUM_PORTS-1:0] port_mask = {{(NUM_PORTS - 1) {1'b0}}, 1'b1} << ref_port_reg;
   wire link_ok = recovery_valid && ((link_up & port_mask) != 0);
   wire [NUM_PORTS-1:0] start_mask = {{(NUM_PORTS - 1) {1'b0}}, 1'b1} << recovery_port;
+
+  // A recovery port that lost its eligibility stays unusable until port
+  // selection moves off it, which takes up to a comparison run. Without the
+  // hold we would start acquiring on it again in the cycle after the loss.
+  wire ineligible_now = recovery_valid && ((ineligible & start_mask) != 0);
+  wire ineligible_held = ineligible_now ||
+      (ineligible_hold_reg && recovery_valid && (recovery_port == ineligible_port_reg));
   wire                 reference_ok = recovery_valid && ((link_up & start_mask) != 0) &&
-      !dmtd_lost[0] && ((dmtd_lost[NUM_PORTS:1] & start_mask) == 0);
+      !dmtd_lost[0] && ((dmtd_lost[NUM_PORTS:1] & start_mask) == 0) && !ineligible_held;
 
   // Port selection reports the new parent of a port one cycle after the port
   // becomes a recovery port, so that master change belongs to the start of the
@@ -117,7 +127,7 @@ module sq_sequencer #(
   always @(*) begin
     cause = 8'd0;
     cause[CAUSE_LINK_DOWN] = recovery_valid && !link_ok;
-    cause[CAUSE_MASTER_LOSS] = !recovery_valid || ((master_loss & port_mask) != 0);
+    cause[CAUSE_MASTER_LOSS] = !recovery_valid || (((master_loss | ineligible) & port_mask) != 0);
     cause[CAUSE_MASTER_CHANGE]   = (recovery_valid && (recovery_port != ref_port_reg)) ||
         (((master_change & port_mask) != 0) && !started_reg);
     cause[CAUSE_PHASE_JUMP] = (stage_reg == SQ_STAGE_LOCKED) && phase_jump_reg;
@@ -193,9 +203,15 @@ module sq_sequencer #(
       last_port_valid_reg <= 1'b0;
       last_port_reg       <= 1'b0;
       started_reg         <= 1'b0;
+      ineligible_hold_reg <= 1'b0;
+      ineligible_port_reg <= 1'b0;
     end else begin
-      stage_reg   <= stage_next;
-      started_reg <= start_acquire;
+      stage_reg           <= stage_next;
+      started_reg         <= start_acquire;
+      ineligible_hold_reg <= ineligible_held;
+      if (ineligible_now) begin
+        ineligible_port_reg <= recovery_port;
+      end
 
       if (stage_next != stage_reg || time_progress) begin
         stage_cycles_reg <= 32'd0;

@@ -13,6 +13,7 @@ HELPER_TIMEOUT, MAIN_TIMEOUT, TIME_TIMEOUT = 300, 400, 500
 BOUND = HELPER_TIMEOUT + MAIN_TIMEOUT + TIME_TIMEOUT + 3
 HELPER_THR, MAIN_THR, TIME_THR, JUMP_THR = 0x40000, 0x4000, 0x10000, 0x80000
 LOCK_COUNT = 4
+QL_SEC = 0xB
 UPDATE_PERIOD = 8
 
 # cause bits of the sequencer events
@@ -76,8 +77,11 @@ class Bench:
                      "main_err_valid", "main_err", "helper_sat", "main_sat", "freq_mem_valid", "off_valid",
                      "off_port", "off_value", "off_outlier", "time_valid", "on_grid", "pps_tick",
                      "cnt_clear", "sts_w1c_value", "sts_w1c_strobe", "evt_pop", "tod",
-                     "slew_progress"):
+                     "slew_progress", "esmc_rx_ql", "esmc_rx_valid", "esmc_ql_change", "evt_esmc_timeout",
+                     "evt_esmc_ql_fall", "evt_esmc_ineligible", "evt_esmc_data"):
             getattr(dut, name).value = 0
+        for name in ("cfg_locked_ql", "cfg_holdover_ql", "cfg_free_run_ql"):
+            getattr(dut, name).value = QL_SEC
         dut.link_up.value = (1 << self.ports) - 1
         dut.rst.value = 1
         for _ in range(3):

@@ -84,6 +84,7 @@ class Bench:
         dut.cfg_announce_timeout.value = ANNOUNCE_TIMEOUT
         dut.cfg_sync_interval.value = SYNC_INTERVAL
         dut.link_up.value = mask
+        dut.eligible.value = cfg.get("eligible", mask)
         dut.ann_valid.value = 0
         dut.ann_record.value = 0
         dut.sync_seen_valid.value = 0
