@@ -10,7 +10,10 @@ The helper loop keeps the DDMTD helper oscillator at f x N/(N+1), the main loop
 locks the phase of ``clk_ref`` to the recovered clock plus a setpoint, and the
 time loop moves that setpoint until the PTP offset is zero. A fault manager
 watches every unit, logs what goes wrong and walks the loops through a staged
-re-lock after each loss.
+re-lock after each loss. Each port also carries the Ethernet synchronization
+messaging channel (ESMC), which tells the link partner the quality level of
+the frequency on the line and keeps a port whose partner sends an unusable
+one from becoming the recovery port.
 
 The ordinary clock (one port) and the boundary clock (two ports) come from one
 source through ``NUM_PORTS``. The test build changes parameters only (see the
@@ -31,6 +34,8 @@ Units
    clk_ref, clk_rx[p] --> DDMTD (clk_dmtd) --> tags --------------------^
    port selection --> port states, recovery port     fault manager <-- events of every unit
    time of day <-- steps, sets, trim  --> PPS, timestamps, event capture     APB registers
+   ESMC p <-- RX bus: received QL --> eligibility --> port selection, fault manager --> block QL
+   ESMC p --> PDUs --> MAC TX (after the frame engine, before the host TX FIFO)
 
 .. list-table::
    :header-rows: 1
@@ -51,6 +56,11 @@ Units
      - per port
      - parse and build Sync, Follow_Up, Delay_Req, Delay_Resp and Announce
        over L2 and UDP/IPv4, two-step, sequence matching, host frame decision
+   * - ESMC
+     - per port
+     - parse and build ESMC PDUs, received QL with its timeout and
+       wait-to-restore, eligibility, information and event PDUs with the
+       rate limit
    * - time of day
      - one
      - 48-bit seconds, 30-bit ns, 16-bit fraction, trim, steps, PPS, event
@@ -68,10 +78,10 @@ Units
    * - port selection
      - one
      - port state machines, foreign-master tables, dataset comparison,
-       receipt timeouts
+       receipt timeouts, eligibility of each port
    * - fault manager
      - one
-     - lock detectors, re-lock sequencer, event log and interrupt
+     - lock detectors, re-lock sequencer, block QL, event log and interrupt
    * - registers
      - one
      - APB slave, shadowed configuration committed at a PPS tick
@@ -80,10 +90,11 @@ Units
      - per-port store-and-forward FIFOs, AXI4-Stream ports
 
 Each unit has a description of its own, listed at the end of this page. The
-three per-port units of one port are wired together in ``sq_ptp_port``, and
+four per-port units of one port are wired together in ``sq_ptp_port``, and
 ``sq_ptp_top`` places one per port and connects them to the shared units. The
 frame engine decides for each received frame whether the host RX FIFO keeps
-it.
+it, and the port overrides that decision for a PDU that its ESMC unit
+accepts.
 
 Clock domains
 -------------
@@ -98,9 +109,9 @@ Clock domains
    * - ref
      - ``clk_ref`` (main VCXO)
      - 62.5 MHz
-     - PCS TX, MAC TX, RX timestamp capture and binding, frame engines, time
-       of day, delay engine, servos and SPI, port selection, fault manager,
-       registers, host streams
+     - PCS TX, MAC TX, RX timestamp capture and binding, frame engines, ESMC
+       units, time of day, delay engine, servos and SPI, port selection,
+       fault manager, registers, host streams
    * - rx p
      - ``clk_rx[p]`` (recovered)
      - 62.5 MHz
@@ -351,6 +362,23 @@ every channel all the time, so the main loop re-engages on the new recovered
 clock without a phase bump. A new master's currentUtcOffset updates the time
 properties and is logged. It never steps the time of day, which runs on the
 PTP timescale.
+
+Frequency status messaging
+--------------------------
+
+The ESMC unit of each port watches the port's RX bus beside the frame
+engine. It takes the quality level (QL) from every ESMC PDU it accepts, fails
+it on a timeout or a link loss, and judges whether the port is eligible as
+the recovery port. Port selection never gives an ineligible port UNCALIBRATED
+or SLAVE, and the fault manager handles the loss of eligibility of the
+recovery port like a master loss. On the TX side the unit builds information
+PDUs at a fixed interval and an event PDU on every change of the QL it sends.
+That QL is QL-DNU on the recovery port and the block QL on every other port,
+which the fault manager derives from the sequencer stage. MAC TX takes the
+PDUs on a third input, after the frame engine and before the host, so a PTP
+event frame still waits for at most one frame. Every ESMC enable is off at
+reset, and the block then works exactly as without ESMC. The rules are in the
+ESMC description.
 
 Fault manager and event log
 ---------------------------

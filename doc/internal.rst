@@ -168,6 +168,10 @@ The host RX FIFO writes every frame from the MAC RX bus and decides at its end.
 The frame engine gives exactly one decision per frame on ``host_fwd_valid``
 and ``host_fwd`` no later than 4 cycles after the frame's ``last``. A frame
 is kept only when ``host_fwd`` is high, its status is clean and it fits.
+The ESMC unit of the port raises ``rx_accept`` for an accepted PDU exactly two
+cycles after its ``last``, which is the cycle of the frame engine's decision,
+and the port then drives ``host_fwd`` low, so the PDU is consumed and the
+frame still gets one decision.
 
 Frame engine to delay engine
 ----------------------------

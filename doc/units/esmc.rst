@@ -179,7 +179,10 @@ the last PDU always carries the current QL.
 MAC TX takes the PDUs on a third frame-bus input, ``s_esmc_*``, without a tag,
 and chooses at frame boundaries only: PTP first, then ESMC, then the host. A
 PTP event frame waits at most for one frame already on the line, as before,
-and keeps its SFD timestamp.
+and keeps its SFD timestamp. A PDU whose first word MAC TX has taken is
+counted even when the link falls before it leaves whole and MAC TX discards
+or cuts it, and ``CNT_TX_DROP_LINK`` never counts a PDU, because it counts
+host frames only.
 
 Extended QL TLV
 ---------------

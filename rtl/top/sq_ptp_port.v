@@ -1,7 +1,8 @@
-// One port of the block: PCS, MAC with its timestamp binder, and PTP frame
-// engine, wired to each other. The top places one per port and connects them
-// to the shared units. The port's counters leave in the order of the port
-// register table, with the host stream counters of this port passed through.
+// One port of the block: PCS, MAC with its timestamp binder, PTP frame
+// engine and ESMC unit, wired to each other. The top places one per port and
+// connects them to the shared units. The port's counters leave in the order
+// of the port register table, with the host stream counters of this port
+// passed through.
 `include "sq_widths.vh"
 
 module sq_ptp_port #(
@@ -39,6 +40,14 @@ module sq_ptp_port #(
     input wire [                7:0] cfg_log_sync_interval,
     input wire [                7:0] cfg_log_announce_interval,
     input wire [               31:0] cfg_delay_req_delay,
+    input wire                       cfg_esmc_tx_enable,
+    input wire                       cfg_esmc_rx_enable,
+    input wire                       cfg_esmc_qualify,
+    input wire                       cfg_esmc_ext_tlv,
+    input wire [                7:0] cfg_esmc_interval,
+    input wire [                7:0] cfg_esmc_timeout,
+    input wire [               15:0] cfg_esmc_wait_to_restore,
+    input wire [       `SQ_QL_W-1:0] cfg_min_ql,
     input wire                       cnt_clear,
 
     // time and phase
@@ -66,6 +75,32 @@ module sq_ptp_port #(
     output wire [ `SQ_PORT_ID_W-1:0] sync_seen_src,
     output wire                      sync_pair_valid,
     output wire [ `SQ_PORT_ID_W-1:0] sync_pair_src,
+
+    // ESMC
+    input  wire                      pps_tick,
+    input  wire                      is_recovery,
+    input  wire [      `SQ_QL_W-1:0] block_ql,
+    input  wire                      fwd_valid,
+    input  wire [    `SQ_ESSM_W-1:0] fwd_essm,
+    input  wire [`SQ_CLOCK_ID_W-1:0] fwd_identity,
+    input  wire [               7:0] fwd_flags,
+    input  wire [               7:0] fwd_eeec,
+    input  wire [               7:0] fwd_eec,
+    output wire [      `SQ_QL_W-1:0] sts_esmc_rx_ql,
+    output wire                      sts_esmc_rx_valid,
+    output wire                      sts_esmc_eligible,
+    output wire [      `SQ_QL_W-1:0] sts_esmc_tx_ql,
+    output wire                      sts_esmc_rx_ext_valid,
+    output wire [    `SQ_ESSM_W-1:0] sts_esmc_rx_essm,
+    output wire [`SQ_CLOCK_ID_W-1:0] sts_esmc_rx_identity,
+    output wire [               7:0] sts_esmc_rx_flags,
+    output wire [               7:0] sts_esmc_rx_eeec,
+    output wire [               7:0] sts_esmc_rx_eec,
+    output wire                      esmc_ql_change,
+    output wire                      evt_esmc_timeout,
+    output wire                      evt_esmc_ql_fall,
+    output wire                      evt_esmc_ineligible,
+    output wire [              31:0] evt_esmc_data,
 
     // host frames
     input  wire                       s_host_valid,
@@ -137,6 +172,16 @@ module sq_ptp_port #(
   wire [4:0] rx_bitslide;
   wire rx_sync;
 
+  wire engine_host_fwd;
+  wire esmc_rx_accept;
+
+  wire esmc_tx_valid;
+  wire esmc_tx_ready;
+  wire [15:0] esmc_tx_data;
+  wire esmc_tx_first;
+  wire esmc_tx_last;
+  wire [1:0] esmc_tx_keep;
+
   wire ptp_tx_valid;
   wire ptp_tx_ready;
   wire [15:0] ptp_tx_data;
@@ -174,6 +219,11 @@ module sq_ptp_port #(
   wire [31:0] cnt_dresp_drop;
   wire [31:0] cnt_tx_abort;
   wire [31:0] cnt_rx_ip6_err;
+  wire [31:0] cnt_esmc_tx_info;
+  wire [31:0] cnt_esmc_tx_event;
+  wire [31:0] cnt_esmc_rx;
+  wire [31:0] cnt_esmc_format_err;
+  wire [31:0] cnt_esmc_timeout;
 
   sq_pcs #(
       .LINK_TIMER_CYCLES(LINK_TIMER_CYCLES)
@@ -233,14 +283,12 @@ module sq_ptp_port #(
       .s_ptp_keep           (ptp_tx_keep),
       .s_ptp_tag_valid      (ptp_tx_tag_valid),
       .s_ptp_tag            (ptp_tx_tag),
-      .s_esmc_valid         (1'b0),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .s_esmc_ready         (),
-      /* verilator lint_on PINCONNECTEMPTY */
-      .s_esmc_data          (16'h0000),
-      .s_esmc_first         (1'b0),
-      .s_esmc_last          (1'b0),
-      .s_esmc_keep          (2'b00),
+      .s_esmc_valid         (esmc_tx_valid),
+      .s_esmc_ready         (esmc_tx_ready),
+      .s_esmc_data          (esmc_tx_data),
+      .s_esmc_first         (esmc_tx_first),
+      .s_esmc_last          (esmc_tx_last),
+      .s_esmc_keep          (esmc_tx_keep),
       .s_host_valid         (s_host_valid),
       .s_host_ready         (s_host_ready),
       .s_host_data          (s_host_data),
@@ -333,7 +381,7 @@ module sq_ptp_port #(
       .s_rx_ts_epoch            (rx_ts_epoch),
       .s_rx_ts_valid            (rx_ts_valid),
       .host_fwd_valid           (host_fwd_valid),
-      .host_fwd                 (host_fwd),
+      .host_fwd                 (engine_host_fwd),
       .m_tx_valid               (ptp_tx_valid),
       .m_tx_ready               (ptp_tx_ready),
       .m_tx_data                (ptp_tx_data),
@@ -377,9 +425,77 @@ module sq_ptp_port #(
       .cnt_rx_ip6_err           (cnt_rx_ip6_err)
   );
 
+  sq_esmc u_esmc (
+      .clk                (clk_ref),
+      .rst                (rst_ref),
+      .cfg_tx_enable      (cfg_esmc_tx_enable),
+      .cfg_rx_enable      (cfg_esmc_rx_enable),
+      .cfg_qualify        (cfg_esmc_qualify),
+      .cfg_ext_enable     (cfg_esmc_ext_tlv),
+      .cfg_mac_addr       (cfg_mac_addr),
+      .cfg_clock_identity (cfg_clock_identity),
+      .cfg_interval       (cfg_esmc_interval),
+      .cfg_timeout        (cfg_esmc_timeout),
+      .cfg_wait_to_restore(cfg_esmc_wait_to_restore),
+      .cfg_min_ql         (cfg_min_ql),
+      .pps_tick           (pps_tick),
+      .link_up            (sts_link_up),
+      .rx_sync            (sts_sync),
+      .is_recovery        (is_recovery),
+      .block_ql           (block_ql),
+      .fwd_valid          (fwd_valid),
+      .fwd_essm           (fwd_essm),
+      .fwd_identity       (fwd_identity),
+      .fwd_flags          (fwd_flags),
+      .fwd_eeec           (fwd_eeec),
+      .fwd_eec            (fwd_eec),
+      .s_rx_valid         (m_rx_valid),
+      .s_rx_first         (m_rx_first),
+      .s_rx_last          (m_rx_last),
+      .s_rx_data          (m_rx_data),
+      .s_rx_keep          (m_rx_keep),
+      .s_rx_status        (m_rx_status),
+      .rx_accept          (esmc_rx_accept),
+      .m_tx_valid         (esmc_tx_valid),
+      .m_tx_ready         (esmc_tx_ready),
+      .m_tx_data          (esmc_tx_data),
+      .m_tx_first         (esmc_tx_first),
+      .m_tx_last          (esmc_tx_last),
+      .m_tx_keep          (esmc_tx_keep),
+      .sts_rx_ql          (sts_esmc_rx_ql),
+      .sts_rx_valid       (sts_esmc_rx_valid),
+      .sts_eligible       (sts_esmc_eligible),
+      .sts_tx_ql          (sts_esmc_tx_ql),
+      .sts_rx_ext_valid   (sts_esmc_rx_ext_valid),
+      .sts_rx_essm        (sts_esmc_rx_essm),
+      .sts_rx_identity    (sts_esmc_rx_identity),
+      .sts_rx_flags       (sts_esmc_rx_flags),
+      .sts_rx_eeec        (sts_esmc_rx_eeec),
+      .sts_rx_eec         (sts_esmc_rx_eec),
+      .ql_change          (esmc_ql_change),
+      .evt_timeout        (evt_esmc_timeout),
+      .evt_ql_fall        (evt_esmc_ql_fall),
+      .evt_ineligible     (evt_esmc_ineligible),
+      .evt_data           (evt_esmc_data),
+      .cnt_clear          (cnt_clear),
+      .cnt_tx_info        (cnt_esmc_tx_info),
+      .cnt_tx_event       (cnt_esmc_tx_event),
+      .cnt_rx             (cnt_esmc_rx),
+      .cnt_format_err     (cnt_esmc_format_err),
+      .cnt_timeout        (cnt_esmc_timeout)
+  );
+
+  // An accepted PDU ends in the cycle of the frame engine's decision for the
+  // same frame, so the frame still gets exactly one decision.
+  assign host_fwd = engine_host_fwd && !esmc_rx_accept;
+
   // counters in the order of the port register table
   assign cnt_port = {
-    {5{32'd0}},
+    cnt_esmc_timeout,
+    cnt_esmc_format_err,
+    cnt_esmc_rx,
+    cnt_esmc_tx_event,
+    cnt_esmc_tx_info,
     cnt_rx_ip6_err,
     cnt_host_tx_drop_full,
     cnt_host_tx_drop_len,

@@ -1,6 +1,6 @@
 // Top level of the ordinary clock (NUM_PORTS = 1) and the boundary clock
-// (NUM_PORTS = 2). Each port (sq_ptp_port) has its PCS, MAC and PTP frame
-// engine. The time of day, delay engine, DDMTD, servos, port selection, fault
+// (NUM_PORTS = 2). Each port (sq_ptp_port) has its PCS, MAC, PTP frame
+// engine and ESMC unit. The time of day, delay engine, DDMTD, servos, port selection, fault
 // manager, registers and host streams are shared. The test build differs in
 // the parameters only.
 module sq_ptp_top #(
@@ -157,6 +157,13 @@ module sq_ptp_top #(
   wire [                           3:0] cfg_announce_timeout;
   wire [                          31:0] cfg_delay_req_delay;
   wire [                          15:0] cfg_max_frame_len;
+  wire [                           7:0] cfg_esmc_interval;
+  wire [                           7:0] cfg_esmc_timeout;
+  wire [                          15:0] cfg_esmc_wait_to_restore;
+  wire [                   SQ_QL_W-1:0] cfg_min_ql;
+  wire [                   SQ_QL_W-1:0] cfg_locked_ql;
+  wire [                   SQ_QL_W-1:0] cfg_holdover_ql;
+  wire [                   SQ_QL_W-1:0] cfg_free_run_ql;
 
   wire [                 NUM_PORTS-1:0] cfg_port_enable;
   wire [  NUM_PORTS*SQ_TRANSPORT_W-1:0] cfg_transport;
@@ -173,6 +180,10 @@ module sq_ptp_top #(
   wire [              NUM_PORTS*32-1:0] cfg_tx_delay_peer;
   wire [              NUM_PORTS*32-1:0] cfg_rx_delay_peer;
   wire [              NUM_PORTS*32-1:0] cfg_asymmetry;
+  wire [                 NUM_PORTS-1:0] cfg_esmc_tx_enable;
+  wire [                 NUM_PORTS-1:0] cfg_esmc_rx_enable;
+  wire [                 NUM_PORTS-1:0] cfg_esmc_qualify;
+  wire [                 NUM_PORTS-1:0] cfg_esmc_ext_tlv;
 
   // ---------------------------------------------------------------------
   // shared units
@@ -264,6 +275,7 @@ module sq_ptp_top #(
   wire                                  step_allow;
   wire                                  align_req;
   wire                                  locked;
+  wire [                   SQ_QL_W-1:0] block_ql;
   wire [          `SQ_EVT_RECORD_W-1:0] evt_head;
   wire [          `SQ_EVT_LOG_ADDR_W:0] evt_level;
   wire                                  evt_empty;
@@ -360,6 +372,22 @@ module sq_ptp_top #(
   wire [              NUM_PORTS*32-1:0] cnt_host_tx_drop_full;
   wire [                          31:0] cnt_host_tx_drop_port;
 
+  wire [         NUM_PORTS*SQ_QL_W-1:0] sts_esmc_rx_ql;
+  wire [                 NUM_PORTS-1:0] sts_esmc_rx_valid;
+  wire [                 NUM_PORTS-1:0] sts_esmc_eligible;
+  wire [         NUM_PORTS*SQ_QL_W-1:0] sts_esmc_tx_ql;
+  wire [                 NUM_PORTS-1:0] sts_esmc_rx_ext_valid;
+  wire [       NUM_PORTS*SQ_ESSM_W-1:0] sts_esmc_rx_essm;
+  wire [   NUM_PORTS*SQ_CLOCK_ID_W-1:0] sts_esmc_rx_identity;
+  wire [               NUM_PORTS*8-1:0] sts_esmc_rx_flags;
+  wire [               NUM_PORTS*8-1:0] sts_esmc_rx_eeec;
+  wire [               NUM_PORTS*8-1:0] sts_esmc_rx_eec;
+  wire [                 NUM_PORTS-1:0] esmc_ql_change;
+  wire [                 NUM_PORTS-1:0] evt_esmc_timeout;
+  wire [                 NUM_PORTS-1:0] evt_esmc_ql_fall;
+  wire [                 NUM_PORTS-1:0] evt_esmc_ineligible;
+  wire [              NUM_PORTS*32-1:0] evt_esmc_data;
+
   // ---------------------------------------------------------------------
   // power-on reset
   // Each domain takes rst_por through a synchronizer of its own, and the
@@ -388,6 +416,37 @@ module sq_ptp_top #(
       .d  (rst_por),
       .q  (por_dmtd)
   );
+
+  // ---------------------------------------------------------------------
+  // ESMC recovery port and the extended QL TLV it forwards
+  wire [    NUM_PORTS-1:0] is_recovery;
+  wire                     fwd_ext_valid;
+  wire [    SQ_ESSM_W-1:0] fwd_essm;
+  wire [SQ_CLOCK_ID_W-1:0] fwd_identity;
+  wire [              7:0] fwd_flags;
+  wire [              7:0] fwd_eeec;
+  wire [              7:0] fwd_eec;
+
+  assign is_recovery = {NUM_PORTS{recovery_valid}} &
+      ({{(NUM_PORTS - 1) {1'b0}}, 1'b1} << recovery_port);
+
+  generate
+    if (NUM_PORTS > 1) begin : g_fwd_two
+      assign fwd_ext_valid = sts_esmc_rx_ext_valid[recovery_port];
+      assign fwd_essm = sts_esmc_rx_essm[recovery_port*SQ_ESSM_W+:SQ_ESSM_W];
+      assign fwd_identity = sts_esmc_rx_identity[recovery_port*SQ_CLOCK_ID_W+:SQ_CLOCK_ID_W];
+      assign fwd_flags = sts_esmc_rx_flags[recovery_port*8+:8];
+      assign fwd_eeec = sts_esmc_rx_eeec[recovery_port*8+:8];
+      assign fwd_eec = sts_esmc_rx_eec[recovery_port*8+:8];
+    end else begin : g_fwd_one
+      assign fwd_ext_valid = sts_esmc_rx_ext_valid;
+      assign fwd_essm = sts_esmc_rx_essm;
+      assign fwd_identity = sts_esmc_rx_identity;
+      assign fwd_flags = sts_esmc_rx_flags;
+      assign fwd_eeec = sts_esmc_rx_eeec;
+      assign fwd_eec = sts_esmc_rx_eec;
+    end
+  endgenerate
 
   // ---------------------------------------------------------------------
   // ports
@@ -435,6 +494,14 @@ module sq_ptp_top #(
           .cfg_log_sync_interval    (cfg_log_sync_interval),
           .cfg_log_announce_interval(cfg_log_announce_interval),
           .cfg_delay_req_delay      (cfg_delay_req_delay),
+          .cfg_esmc_tx_enable       (cfg_esmc_tx_enable[port]),
+          .cfg_esmc_rx_enable       (cfg_esmc_rx_enable[port]),
+          .cfg_esmc_qualify         (cfg_esmc_qualify[port]),
+          .cfg_esmc_ext_tlv         (cfg_esmc_ext_tlv[port]),
+          .cfg_esmc_interval        (cfg_esmc_interval),
+          .cfg_esmc_timeout         (cfg_esmc_timeout),
+          .cfg_esmc_wait_to_restore (cfg_esmc_wait_to_restore),
+          .cfg_min_ql               (cfg_min_ql),
           .cnt_clear                (cnt_clear),
           .tod                      (tod),
           .tod_epoch                (tod_epoch),
@@ -458,6 +525,30 @@ module sq_ptp_top #(
           .sync_seen_src            (sync_seen_src[port*SQ_PORT_ID_W+:SQ_PORT_ID_W]),
           .sync_pair_valid          (sync_pair_valid[port]),
           .sync_pair_src            (sync_pair_src[port*SQ_PORT_ID_W+:SQ_PORT_ID_W]),
+          .pps_tick                 (pps_tick),
+          .is_recovery              (is_recovery[port]),
+          .block_ql                 (block_ql),
+          .fwd_valid                (locked && recovery_valid && fwd_ext_valid),
+          .fwd_essm                 (fwd_essm),
+          .fwd_identity             (fwd_identity),
+          .fwd_flags                (fwd_flags),
+          .fwd_eeec                 (fwd_eeec),
+          .fwd_eec                  (fwd_eec),
+          .sts_esmc_rx_ql           (sts_esmc_rx_ql[port*SQ_QL_W+:SQ_QL_W]),
+          .sts_esmc_rx_valid        (sts_esmc_rx_valid[port]),
+          .sts_esmc_eligible        (sts_esmc_eligible[port]),
+          .sts_esmc_tx_ql           (sts_esmc_tx_ql[port*SQ_QL_W+:SQ_QL_W]),
+          .sts_esmc_rx_ext_valid    (sts_esmc_rx_ext_valid[port]),
+          .sts_esmc_rx_essm         (sts_esmc_rx_essm[port*SQ_ESSM_W+:SQ_ESSM_W]),
+          .sts_esmc_rx_identity     (sts_esmc_rx_identity[port*SQ_CLOCK_ID_W+:SQ_CLOCK_ID_W]),
+          .sts_esmc_rx_flags        (sts_esmc_rx_flags[port*8+:8]),
+          .sts_esmc_rx_eeec         (sts_esmc_rx_eeec[port*8+:8]),
+          .sts_esmc_rx_eec          (sts_esmc_rx_eec[port*8+:8]),
+          .esmc_ql_change           (esmc_ql_change[port]),
+          .evt_esmc_timeout         (evt_esmc_timeout[port]),
+          .evt_esmc_ql_fall         (evt_esmc_ql_fall[port]),
+          .evt_esmc_ineligible      (evt_esmc_ineligible[port]),
+          .evt_esmc_data            (evt_esmc_data[port*32+:32]),
           .s_host_valid             (host_tx_valid[port]),
           .s_host_ready             (host_tx_ready[port]),
           .s_host_data              (host_tx_data[port*16+:16]),
@@ -820,6 +911,7 @@ module sq_ptp_top #(
       .cfg_announce_timeout      (cfg_announce_timeout),
       .cfg_sync_interval         (cfg_sync_interval),
       .link_up                   (link_up),
+      .eligible                  (sts_esmc_eligible),
       .ann_valid                 (ann_valid),
       .ann_record                (ann_record),
       .sync_seen_valid           (sync_seen_valid),
@@ -869,6 +961,9 @@ module sq_ptp_top #(
       .cfg_time_lock_thr         (cfg_time_lock_thr),
       .cfg_time_lock_count       (cfg_time_lock_count),
       .cfg_irq_mask              (cfg_irq_mask),
+      .cfg_locked_ql             (cfg_locked_ql),
+      .cfg_holdover_ql           (cfg_holdover_ql),
+      .cfg_free_run_ql           (cfg_free_run_ql),
       .recovery_valid            (recovery_valid),
       .recovery_port             (recovery_port),
       .link_up                   (link_up),
@@ -885,6 +980,9 @@ module sq_ptp_top #(
       .off_port                  (off_port),
       .off_value                 (off_value),
       .off_outlier               (off_outlier),
+      .esmc_rx_ql                (sts_esmc_rx_ql),
+      .esmc_rx_valid             (sts_esmc_rx_valid & cfg_esmc_rx_enable),
+      .esmc_ql_change            (esmc_ql_change),
       .tod                       (tod),
       .time_valid                (time_valid),
       .on_grid                   (on_grid),
@@ -901,6 +999,10 @@ module sq_ptp_top #(
       .evt_seq_gap_data          (evt_seq_gap_data),
       .evt_dresp_queue_full      (evt_dresp_queue_full),
       .evt_delay_resp_lost       (evt_delay_resp_lost),
+      .evt_esmc_timeout          (evt_esmc_timeout),
+      .evt_esmc_ql_fall          (evt_esmc_ql_fall),
+      .evt_esmc_ineligible       (evt_esmc_ineligible),
+      .evt_esmc_data             (evt_esmc_data),
       .evt_order_error           (port_of_offset & {NUM_PORTS{evt_order_error}}),
       .evt_order_error_data      ({NUM_PORTS{evt_order_error_data}}),
       .evt_rt_outlier            (port_of_offset & {NUM_PORTS{evt_rt_outlier}}),
@@ -946,6 +1048,7 @@ module sq_ptp_top #(
       .step_allow                (step_allow),
       .align_req                 (align_req),
       .locked                    (locked),
+      .block_ql                  (block_ql),
       .evt_head                  (evt_head),
       .evt_level                 (evt_level),
       .evt_empty                 (evt_empty),
@@ -1055,16 +1158,13 @@ module sq_ptp_top #(
       .cfg_announce_timeout     (cfg_announce_timeout),
       .cfg_delay_req_delay      (cfg_delay_req_delay),
       .cfg_max_frame_len        (cfg_max_frame_len),
-      /* verilator lint_off PINCONNECTEMPTY */
-      // the ESMC unit is not placed yet
-      .cfg_esmc_interval        (),
-      .cfg_esmc_timeout         (),
-      .cfg_esmc_wait_to_restore (),
-      .cfg_min_ql               (),
-      .cfg_locked_ql            (),
-      .cfg_holdover_ql          (),
-      .cfg_free_run_ql          (),
-      /* verilator lint_on PINCONNECTEMPTY */
+      .cfg_esmc_interval        (cfg_esmc_interval),
+      .cfg_esmc_timeout         (cfg_esmc_timeout),
+      .cfg_esmc_wait_to_restore (cfg_esmc_wait_to_restore),
+      .cfg_min_ql               (cfg_min_ql),
+      .cfg_locked_ql            (cfg_locked_ql),
+      .cfg_holdover_ql          (cfg_holdover_ql),
+      .cfg_free_run_ql          (cfg_free_run_ql),
       .cfg_port_enable          (cfg_port_enable),
       .cfg_transport            (cfg_transport),
       .cfg_slave_only           (cfg_slave_only),
@@ -1080,12 +1180,10 @@ module sq_ptp_top #(
       .cfg_tx_delay_peer        (cfg_tx_delay_peer),
       .cfg_rx_delay_peer        (cfg_rx_delay_peer),
       .cfg_asymmetry            (cfg_asymmetry),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .cfg_esmc_tx_enable       (),
-      .cfg_esmc_rx_enable       (),
-      .cfg_esmc_qualify         (),
-      .cfg_esmc_ext_tlv         (),
-      /* verilator lint_on PINCONNECTEMPTY */
+      .cfg_esmc_tx_enable       (cfg_esmc_tx_enable),
+      .cfg_esmc_rx_enable       (cfg_esmc_rx_enable),
+      .cfg_esmc_qualify         (cfg_esmc_qualify),
+      .cfg_esmc_ext_tlv         (cfg_esmc_ext_tlv),
       .sts_time_valid           (time_valid),
       .sts_stage                (stage),
       .sts_helper_lock          (sts_helper_lock),
@@ -1118,7 +1216,7 @@ module sq_ptp_top #(
       .sts_freq_mem             (sts_freq_mem),
       .sts_main_err             (main_err),
       .sts_helper_err           (helper_err),
-      .sts_block_ql             (SQ_QL_SEC),
+      .sts_block_ql             (block_ql),
       .sts_port_state           (port_state),
       .sts_link_up              (link_up),
       .sts_sync                 (sts_sync),
@@ -1129,16 +1227,16 @@ module sq_ptp_top #(
       .sts_parent_port_id       (parent_port_id),
       .sts_offset               (sts_offset),
       .sts_delay                (delay_ms),
-      .sts_esmc_rx_ql           ({(NUM_PORTS * SQ_QL_W) {1'b0}}),
-      .sts_esmc_rx_valid        ({NUM_PORTS{1'b0}}),
-      .sts_esmc_eligible        ({NUM_PORTS{1'b1}}),
-      .sts_esmc_rx_ext_valid    ({NUM_PORTS{1'b0}}),
-      .sts_esmc_tx_ql           ({NUM_PORTS{SQ_QL_SEC}}),
-      .sts_esmc_rx_essm         ({(NUM_PORTS * SQ_ESSM_W) {1'b0}}),
-      .sts_esmc_rx_flags        ({(NUM_PORTS * 8) {1'b0}}),
-      .sts_esmc_rx_eeec         ({(NUM_PORTS * 8) {1'b0}}),
-      .sts_esmc_rx_eec          ({(NUM_PORTS * 8) {1'b0}}),
-      .sts_esmc_rx_identity     ({(NUM_PORTS * SQ_CLOCK_ID_W) {1'b0}}),
+      .sts_esmc_rx_ql           (sts_esmc_rx_ql),
+      .sts_esmc_rx_valid        (sts_esmc_rx_valid),
+      .sts_esmc_eligible        (sts_esmc_eligible),
+      .sts_esmc_rx_ext_valid    (sts_esmc_rx_ext_valid),
+      .sts_esmc_tx_ql           (sts_esmc_tx_ql),
+      .sts_esmc_rx_essm         (sts_esmc_rx_essm),
+      .sts_esmc_rx_flags        (sts_esmc_rx_flags),
+      .sts_esmc_rx_eeec         (sts_esmc_rx_eeec),
+      .sts_esmc_rx_eec          (sts_esmc_rx_eec),
+      .sts_esmc_rx_identity     (sts_esmc_rx_identity),
       .cnt_port                 (cnt_port)
   );
 

@@ -1,0 +1,1 @@
+rtl/sva/sq_ptp_port_checker.sv
