@@ -72,7 +72,7 @@ such an address does nothing.
 The setup cycle holds the whole read: the decode, a 71-to-1 slot multiplexer
 and a 60-to-1 counter multiplexer in the two-port build, and the final
 select. Synthesized alone with ``syn/synth.sh regs``, the path from
-``s_apb_paddr`` to the read data register has 6.4 ns of setup slack at the
+``s_apb_paddr`` to the read data register has 6.5 ns of setup slack at the
 slow corner, after the 4.8 ns input delay of the constraints.
 
 Ports
