@@ -49,11 +49,11 @@ module sq_esmc_tx (
   reg [        7:0] info_count_reg;
   reg [ RATE_W-1:0] rate_count_reg;
 
-  // transmit QL
+  // The transmit QL follows its inputs during reset too, so a PDU requested
+  // in the first cycle after reset already carries the block QL. Both inputs
+  // come from registers of the same reset domain (QL-SEC, not recovery).
   always @(posedge clk) begin
-    if (rst) begin
-      tx_ql_reg <= SQ_QL_SEC;
-    end else if (is_recovery) begin
+    if (is_recovery) begin
       tx_ql_reg <= SQ_QL_DNU;
     end else begin
       tx_ql_reg <= block_ql;

@@ -457,8 +457,9 @@ class Harness:
 
     def tx_quiet(self):
         """Nothing is being sent or about to be: the transmit inputs may change."""
-        return (self.model.pending() is None and self.cycle - self.pending_recent > 3
-                and self.tx_idle > 3 and self.tx_current is None)
+        return (not self.requests and self.model.pending() is None
+                and self.cycle - self.pending_recent > 3 and self.tx_idle > 3
+                and self.tx_current is None)
 
     def rx_quiet(self):
         return not self.rx_queue and not self.decisions and not self.rx_in_frame
