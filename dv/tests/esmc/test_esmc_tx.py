@@ -297,6 +297,20 @@ async def link_drop_after_acceptance(dut):
     await h.run(50)
     assert [f[0] for f in h.frames][1:] == [up + 2]
     assert int(dut.cnt_tx_info.value) == 2
+
+    # down for one cycle before the first word: the new link up still gets its own PDU
+    h.set_link(False)
+    await h.run(50)
+    h.set_link(True)
+    await h.step()
+    up = h.cycle
+    h.set_link(False)
+    await h.step()
+    h.set_link(True)
+    await h.run(80)
+    assert [f[0] for f in h.frames][2:] == [up + 2, up + 2 + PDU_WORDS + 1], \
+        [f[0] for f in h.frames]
+    assert int(dut.cnt_tx_info.value) == 4
     h.check()
 
 
