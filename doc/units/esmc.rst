@@ -331,6 +331,105 @@ Counters
    * - ``CNT_ESMC_TIMEOUT``
      - receive timeouts
 
+Pipeline and corner cases
+-------------------------
+
+``sq_esmc`` is made of four modules, each in the ``clk_ref`` domain.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - job
+   * - ``sq_esmc_rx``
+     - parser. It compares each header word with its fixed value as it passes
+       and keeps only the QL and the extended TLV fields, so the verdict of a
+       frame is a few registered flags
+   * - ``sq_esmc_state``
+     - received QL, receive timer, wait-to-restore, eligibility, events
+   * - ``sq_esmc_tx``
+     - transmit QL, information timer, rate limit, requests to the builder
+   * - ``sq_esmc_build``
+     - snapshot and the 30-word table of the PDU
+
+Every decision rests on registers, so each effect shows a fixed number of
+cycles after its cause. The table counts from the cycle in which the cause is
+on the unit's inputs, with the TX bus idle and ``m_tx_ready`` high where a
+PDU is concerned.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cause
+     - effect
+     - cycles later
+   * - last word of a frame
+     - ``rx_accept``
+     - 2
+   * - ``rx_accept``
+     - ``sts_rx_ql``, ``sts_rx_valid`` and the extended TLV status show the PDU
+     - 1
+   * - ``link_up`` or ``rx_sync`` low, ``RX_ENABLE`` clear
+     - ``sts_rx_valid`` low
+     - 1
+   * - PPS tick that ends the receive timeout
+     - ``sts_rx_valid`` low
+     - 1
+   * - any change of ``sts_rx_ql`` or ``sts_rx_valid``, of the minimum QL or
+       of ``QUALIFY``
+     - ``sts_eligible``, and ``ql_change`` and the events of that change
+     - 1
+   * - PPS tick that ends the wait-to-restore
+     - ``sts_eligible`` high
+     - 1
+   * - ``link_up`` high with ``TX_ENABLE`` set, or ``TX_ENABLE`` set with the
+       link up
+     - first word of the first PDU
+     - 2
+   * - ``block_ql`` or ``is_recovery``
+     - ``sts_tx_ql``
+     - 1
+   * - ``block_ql`` or ``is_recovery`` that changes the transmit QL
+     - first word of the event PDU
+     - 3
+   * - PPS tick that makes an information PDU due, or frees a held request
+     - first word of that PDU
+     - 3
+
+The parser takes ``RX_ENABLE`` as it is in the cycle after the last word,
+and it counts format errors only while ``RX_ENABLE`` is set. A PDU accepted
+while the link is down or the PCS is out of sync is consumed and counted in
+``CNT_ESMC_RX``, but it leaves the received QL FAILED. The fields of
+``ESMC_RX_EXT`` and ``ESMC_RX_ID_*`` are those of the last extended TLV
+accepted, and ``sts_rx_ext_valid`` tells whether they came with the last PDU.
+
+A PPS tick in the cycle of ``rx_accept`` is not counted by the receive timer,
+which the PDU restarts. The wait-to-restore counter does not count a tick at
+which the QL stops being acceptable, so a wait never ends in the cycle in
+which the QL fails. The faults of one change are raised together with
+``ql_change``, in the cycle in which ``sts_eligible`` takes its new value.
+
+A PDU counts as sent when MAC TX takes its first word. In that cycle the
+counter and the rate limit are charged, the information timer restarts, and
+the QL of the last PDU becomes the QL this PDU carries, taken from the
+builder's snapshot. A PPS tick opens the new period in its own cycle, so a
+PDU whose first word is taken in the cycle of a tick counts in the new
+period, and the information timer does not count a tick in the cycle in which
+a PDU starts.
+
+The first PDU after link up is an information PDU even when the transmit QL
+changes before it leaves, because no event is due before the first PDU. A PDU
+that the builder accepted before the link dropped leaves whole and is
+counted, as MAC TX discards it, and it never stands for the first PDU of the
+next link up. For example, a link that comes up in cycle 0 and drops in
+cycle 1 still gets its PDU on the bus from cycle 2, and when it comes up
+again in cycle 2 a second PDU follows the first.
+
+The transmit QL register loads during reset as well. Its inputs come from
+the fault manager and the port state, which are reset in the same domain, so
+``TX_QL`` still reads QL-SEC after reset, and a PDU requested in the first
+cycle after reset carries the block QL of that moment.
+
 Unit ports
 ----------
 
