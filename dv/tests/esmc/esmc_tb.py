@@ -23,7 +23,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 
 from sqmodel import esmc  # noqa: E402
 from sqmodel.esmc import (QL_DNU, QL_PRC, QL_SEC, QL_SSU_A, QL_SSU_B, EsmcConfig,  # noqa: E402
-                          EsmcPort, ExtTlv, build_pdu)
+                          EsmcPort, ExtTlv)
 
 MAC = bytes.fromhex("020000000001")
 PARTNER = bytes.fromhex("001122334455")
@@ -83,7 +83,6 @@ class Harness:
         self.next_tick = pps_cycles
         self.tick_cycles = []
         self.ready_chance = ready_chance
-        self.hold_ready = False
         self.force_tick = False
 
         self.requests = []
@@ -303,7 +302,7 @@ class Harness:
                     self.decisions[n + 2] = (frame, status)
                 self.rx_in_frame = False
 
-        ready = 0 if self.hold_ready else int(self.rng.random() < self.ready_chance)
+        ready = int(self.rng.random() < self.ready_chance)
         d.m_tx_ready.value = ready
         return applied
 

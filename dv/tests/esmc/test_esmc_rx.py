@@ -2,8 +2,7 @@
 
 import cocotb
 
-from esmc_tb import (PARTNER, Harness, random_ext, random_ql, words)
-from sqmodel import esmc
+from esmc_tb import PARTNER, Harness, random_ext, random_ql, words
 from sqmodel.esmc import QL_PRC, QL_SEC, QL_SSU_A, ExtTlv, build_pdu, parse
 from sqmodel.mac import STATUS_CODE, STATUS_CRC, STATUS_LONG, STATUS_RUNT
 
@@ -11,7 +10,7 @@ EXT = ExtTlv(0x22, 0x0011223344556677, 0x03, 4, 1)
 
 
 def parser_cases():
-    """(name, frame, status, model kind, extended TLV read)."""
+    """(name, frame, MAC status), each breaking at most one rule."""
     plain = build_pdu(PARTNER, QL_PRC)
     with_ext = build_pdu(PARTNER, QL_SEC, ext=EXT)
     cases = [
@@ -210,5 +209,4 @@ async def reset_mid_pdu(dut):
         assert len(h.accepts) == accepts + 1, f"cut at word {cut}: {len(h.accepts) - accepts}"
         assert int(dut.sts_rx_ql.value) == QL_PRC and int(dut.sts_rx_ext_valid.value) == 1
         assert int(dut.cnt_rx.value) == 1, int(dut.cnt_rx.value)
-    assert esmc.rank(QL_PRC) == 0
     h.check()

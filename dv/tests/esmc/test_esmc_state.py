@@ -7,7 +7,6 @@ from sqmodel import esmc
 from sqmodel.esmc import QL_DNU, QL_PRC, QL_SEC, QL_SSU_A, QL_SSU_B, build_pdu
 
 PPS = 600
-PDU_WORDS = 30
 
 
 async def start(dut, seed, pps=PPS, **config):

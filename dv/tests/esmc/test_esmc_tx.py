@@ -5,7 +5,7 @@ from pathlib import Path
 
 import cocotb
 
-from esmc_tb import CLOCK_ID, MAC, Harness, random_ext, random_ql
+from esmc_tb import MAC, Harness, random_ext, random_ql
 from sqmodel import esmc
 from sqmodel.esmc import (QL_DNU, QL_PRC, QL_SEC, QL_SSU_A, QL_SSU_B, ExtTlv, build_pdu,
                           transmit_tlv)
@@ -97,7 +97,8 @@ async def pdu_bytes_against_model(dut):
     frames = [body for _, body, _ in h.matched]
     assert len(frames) > 140, len(frames)
     assert len([f for f in frames if known_to_tshark(f)]) > 100
-    kinds = {(record.event, record.ql == QL_DNU, record.ext is not None) for _, _, record in h.matched}
+    kinds = {(record.event, record.ql == QL_DNU, record.ext is not None)
+             for _, _, record in h.matched}
     assert len(kinds) >= 6, kinds
     tshark_check(frames)
 
@@ -452,4 +453,3 @@ async def random_lockstep(dut):
     assert max(len(p) for p in periods.values()) == 10
     counters = h.model.counters
     assert counters["tx_event"] > 120 and counters["tx_info"] > 20, counters
-    assert esmc.rank(QL_SSU_B) == 2 and QL_SEC == 0xB and CLOCK_ID
