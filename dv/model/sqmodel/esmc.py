@@ -557,6 +557,8 @@ class EsmcPartner:
         self.next_word = None
         self.queue = []
         self.sent = []
+        self.sfds = {}
+        self.numbered = 0
         self.received = []
         self.far = None
 
@@ -572,18 +574,26 @@ class EsmcPartner:
         """Information timer from now, the first PDU after `delay_words` words."""
         self.next_word = None if delay_words == 0 else -delay_words
 
-    def send_now(self, frame, corrupt=False):
-        """Queue one frame (without FCS); `corrupt` flips the FCS."""
-        self.queue.append((None, frame, corrupt))
+    def send_now(self, frame, corrupt=False, then_ql=None):
+        """Queue one frame (without FCS); `corrupt` flips the FCS. Returns its number."""
+        return self.send_at(None, frame, corrupt, then_ql)
 
-    def send_at(self, word, frame, corrupt=False):
-        self.queue.append((word, frame, corrupt))
+    def send_at(self, word, frame, corrupt=False, then_ql=None):
+        """Queue one frame for word `word`. Frames shorter than 60 bytes are not padded.
 
-    def set_ql(self, ql, event=True):
+        With `then_ql` the partner takes that QL when the frame leaves and restarts
+        its information timer, as after an event PDU.
+        """
+        self.queue.append((word, frame, corrupt, then_ql, self.numbered))
+        self.numbered += 1
+        return self.numbered - 1
+
+    def set_ql(self, ql):
         """Change the QL and send an event PDU at once, as a G.8264 clock does."""
-        self.ql = ql
-        if event and self.running:
-            self.send_now(self.pdu(event=True))
+        return self.send_now(self.pdu(event=True, ql=ql), then_ql=ql)
+
+    def last_sent(self):
+        return self.sent[-1]["number"] if self.sent else None
 
     def on_word(self, m):
         if self.next_word is None:
@@ -591,23 +601,31 @@ class EsmcPartner:
         elif self.next_word < 0:
             self.next_word = m - self.next_word
         keep = []
-        for word, frame, corrupt in self.queue:
-            if word is None or word <= m:
-                self._send(m, frame, corrupt)
+        for entry in self.queue:
+            if entry[0] is None or entry[0] <= m:
+                self._send(m, *entry[1:])
             else:
-                keep.append((word, frame, corrupt))
+                keep.append(entry)
         self.queue = keep
         if self.running and m >= self.next_word:
             self.next_word = m + self.interval_words
-            self._send(m, self.pdu())
+            self._send(m, self.pdu(), False, None, self.numbered)
+            self.numbered += 1
 
-    def _send(self, m, frame, corrupt=False):
-        from .eth import add_fcs
-        data = add_fcs(frame)
+    def _send(self, m, frame, corrupt, then_ql, number):
+        from .eth import fcs
+        data = frame + fcs(frame)
         if corrupt:
             data = data[:-1] + bytes([data[-1] ^ 0xFF])
-        self.far.tx.queue(data, ("esmc", len(self.sent)))
-        self.sent.append((m, frame, corrupt))
+        self.far.tx.queue(data, ("esmc", number))
+        self.sent.append(dict(number=number, word=m, frame=frame, corrupt=corrupt))
+        if then_ql is not None:
+            self.ql = then_ql
+            self.next_word = m + self.interval_words
+
+    def on_sfd(self, m, lane, tag):
+        """SFD of our frame number tag[1] at our TX plane, in fs."""
+        self.sfds[tag[1]] = self.far.word_time_fs(m) + lane * 8_000_000
 
     def on_pdu(self, frame, sfd_fs, start_fs):
         self.received.append(ReceivedPdu(start_fs, sfd_fs, bytes(frame), parse(frame)))

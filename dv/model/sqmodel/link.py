@@ -165,6 +165,8 @@ class FarEnd:
             word, sfd = self.tx.word()
             if sfd is not None:
                 lane, tag = sfd
+                if self.esmc is not None and tag and tag[0] == "esmc":
+                    self.esmc.on_sfd(n, lane, tag)
                 self.on_sfd(n, lane, tag)
             self.words[n] = word
             self.words.pop(n - 64, None)
@@ -318,6 +320,7 @@ class MasterEnd(FarEnd):
         self.corrupt_syncs = set()
         self.t1_error_subns = {}
         self.announce_fields = {}
+        self.sent_announces = {}
         self.running = True
 
     def _header(self, msg_type, seq, **extra):
@@ -338,8 +341,8 @@ class MasterEnd(FarEnd):
                                announce=dict(dict(utc_offset=self.utc_offset,
                                                   gm_identity=self.clock_identity),
                                              **self.announce_fields))
+            self.send(msg, tag=("announce", self.announce_seq))
             self.announce_seq = (self.announce_seq + 1) & 0xFFFF
-            self.send(msg)
         if m >= self.next_sync:
             self.next_sync += self.sync_interval
             seq = self.sync_seq
@@ -362,6 +365,9 @@ class MasterEnd(FarEnd):
         return (t.sec, t.ns)
 
     def on_sfd(self, m, lane, tag):
+        if tag and tag[0] == "announce":
+            self.sent_announces[tag[1]] = self.word_time_fs(m) + lane * LANE_FS
+            return
         if not tag or tag[0] != "sync":
             return
         seq = tag[1]
