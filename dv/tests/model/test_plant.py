@@ -21,6 +21,7 @@ sys.path.insert(0, str(HERE.parent / "top"))
 import test_bc_checkers  # noqa: E402
 import test_checkers  # noqa: E402
 import test_esmc  # noqa: E402
+import test_esmc_checkers  # noqa: E402
 import test_model  # noqa: E402
 from sqmodel.link import MasterEnd, LinkConfig, CYCLE_FS  # noqa: E402
 from wordpump import WordPump  # noqa: E402
@@ -83,7 +84,8 @@ async def test_model_checks(dut):
     """Every pure-Python model check, so they run in CI without pytest."""
     await idle_inputs(dut)
     failed = []
-    checks = [(module, name) for module in (test_model, test_checkers, test_bc_checkers, test_esmc)
+    modules = (test_model, test_checkers, test_bc_checkers, test_esmc, test_esmc_checkers)
+    checks = [(module, name) for module in modules
               for name in sorted(dir(module)) if name.startswith("test_")]
     names = [name for _, name in checks]
     for module, name in checks:
