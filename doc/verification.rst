@@ -41,6 +41,9 @@ tests.
      - the event log of the fault manager
    * - ``ptp``, ``tshark``, ``link``
      - PTP messages, their decoding by tshark, and the far ends of the links
+   * - ``esmc``
+     - ESMC PDUs, the QL rules, the block QL, one port's ESMC unit and the
+       ESMC side of a far end
    * - ``loop``
      - closed-loop simulation of the servos on the oscillators
 
@@ -424,6 +427,118 @@ fails the test.
    * - ``test_ipv6_bc_failover_udp`` (``top_ipv6_bc_udp``)
      - the same with port 0 on UDP/IPv4 and port 1 on UDP/IPv6
      - phase step -38.7 ps, the dataset changes landed 26 and 22 cycles into an Announce, every frame whole
+
+ESMC tests
+----------
+
+The tests in ``dv/tests/top_esmc`` run the OC test build with ESMC on. The
+far end of the link carries an ESMC partner, which sends an information PDU
+every 4,000 words (one PPS period) and any PDU or broken frame a test asks
+for, and keeps every slow-protocol frame of subtype 0x0A that the block sends.
+
+Every PDU the block sends is checked against the model. A poller reads
+``STATUS`` and ``PORT_STATUS`` every 256 cycles, and the QL that a PDU must
+carry follows from the polls around it (from 200 cycles before its /S/ to the
+first poll after it) through the block QL table and the transmit QL rule of
+the ESMC description. The PDU must then equal, byte for byte, the model's PDU
+for that QL and for a configuration that can be in force, as for the frames
+of the UDP/IPv6 tests, and the configurations must never go back. The event
+flag must be set exactly when the QL differs from the QL of the PDU before,
+except on the first PDU after a link-up, a reset or a change of
+``TX_ENABLE``. An event PDU must leave within 300 cycles of the first poll
+that shows its QL, every PPS edge must be followed within 300 cycles by a
+PDU, with at most one information PDU among them, and no period may hold more
+than 10 PDUs. tshark must decode every PDU as ESMC, without a warning, and
+read the same version, event flag, QL and extended TLV as the model. The
+stream checks are shown to catch a wrong QL, a missing event flag, an event
+that waits for the next tick, a missing tick, a flood and QL-DNU while
+LISTENING in the model self-tests (``test_esmc_checkers.py``).
+
+The ESMC records of the event log are compared with the events of the model's
+port, code, port and data word, in order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test (build)
+     - what it checks
+     - measured
+   * - ``test_esmc_oc_slave`` (``top_esmc_slave``)
+     - the OC slave on the lock link with ``TX_ENABLE``, ``RX_ENABLE`` and
+       ``QUALIFY`` set from reset, the ESMC timers and the minimum at their
+       reset values, and the free-run, holdover and locked QLs set to
+       QL-SSU-B, QL-SSU-A and QL-PRC so that every source of the block QL can
+       be told apart. The cold lock must log no ESMC record and set
+       ``IRQ_STATUS.QL_CHANGE``, and the 8 Sync intervals after it must log
+       no record at all (ES-3). The master's QL then falls to QL-DNU in a
+       PDU sent right behind an Announce and 4,000, 8,000 and 16,000 words
+       after one, since each Announce starts a state decision. Each time the
+       block must log ESMC_QL_FALL and ESMC_INELIGIBLE and reach HOLDOVER
+       within two Sync intervals of the PDU's arrival, with the port PASSIVE,
+       and be LOCKED within 32 Sync intervals of the QL-PRC PDU that follows
+       (ES-1). When the master's PDUs stop, ESMC_TIMEOUT must be logged
+       between 4 and 5 PPS periods after the last one, HOLDOVER must follow
+       within two Sync intervals and ``CNT_ESMC_TIMEOUT`` must count once.
+       A cut fiber must fail the received QL no later than the first status
+       read that shows the link or the PCS sync down. After a re-link with
+       the word divider 7 bits later, the block must be LOCKED within 32
+       Sync intervals with the PPS mean error over 16 intervals within
+       +/-150 ps, the re-lock figure of ``test_oc_relock_faults`` with ESMC
+       on. A second re-link delays the partner's first PDU by 2,000 words,
+       so it arrives after the first Announce, and must also lock within 32
+       Sync intervals (ES-1). Over the whole run the block must never send a
+       Sync or an Announce toward its master (ES-7), and its PDUs must pass
+       the stream checks from reset and across both re-links (ES-4)
+     - LOCKED at cycle 184,849 with no ESMC record. The QL-DNU PDUs arrived
+       43, 3,992, 7,992 and 15,992 cycles after the Announce, both records
+       0.005 Sync intervals after each, HOLDOVER at the next poll (at most
+       0.064 intervals) with the port PASSIVE, and LOCKED again 5.0 to 5.3
+       intervals after QL-PRC. Timeout after 4.30 PPS periods, LOCKED 6.0
+       intervals after the PDUs returned. ``RX_VALID`` read 0 six cycles
+       before ``PORT_STATUS`` showed the cut. Re-link LOCKED after 41,207
+       cycles (10.06 intervals), PPS mean 12.4 ps over 16 edges, and with
+       the first PDU 1,992 cycles after the first Announce after 13.92
+       intervals. No Sync or Announce toward the master, 179 PDUs exact and
+       decoded, 149 ticks checked. Fails: at the LISTENING to UNCALIBRATED
+       change the block sends an information PDU 130 cycles after the event
+       PDU, a second information PDU in that PPS period
+   * - ``test_esmc_oc_master`` (``top_esmc_master``)
+     - the OC as master to the model slave peer, with ``TX_ENABLE`` and
+       ``RX_ENABLE`` set. Seventeen frames go to the parser one by one: good
+       PDUs with and without the extended TLV, a wrong OUI, slow-protocol
+       subtype, ITU subtype and version, no QL TLV, a QL TLV of length 3, an
+       extended TLV of length 19, an unknown TLV after the QL TLV, a runt, a
+       bad CRC, a wrong destination, an LACP frame and an unlisted SSM code.
+       After each, ``CNT_ESMC_RX``, ``CNT_ESMC_FORMAT_ERR``, ``ESMC_STATUS``
+       and the extended TLV registers must move as the model's port does,
+       and the host RX stream must receive exactly the frames that the model
+       sends to the host. A change between acceptable codes must set
+       ``IRQ_STATUS.QL_CHANGE`` without a record. With ``QUALIFY`` set, a
+       fall to QL-DNU must log ESMC_QL_FALL, and with ``MIN_QL`` committed
+       as 0xF and then 0x0, the port must read ``ELIGIBLE`` 0 at each of
+       three PPS periods (ES-5). Seven commits then change the free-run QL,
+       the MAC address, the clock identity and the extended TLV enable in
+       turn, each on a tick at which host frames hold the line, so that a
+       PDU requested at the tick waits. Every PDU must match one
+       configuration wholly, one event PDU must leave per change of the
+       transmit QL, and the TX counters must equal the PDUs received. Last,
+       ``rst_dmtd`` and then ``rst_ref`` are pulsed 12 cycles into a PDU on
+       the line and ``rst_rx`` 30 cycles into a PDU arriving. The cut
+       received PDU must not be counted and the QL must return, and after
+       ``rst_ref`` every ESMC register must read its reset value and the cut
+       PDU must be the only bad frame
+     - every parser case counted and decided as the model says, eight
+       frames to the host. ``ELIGIBLE`` 0 at all six reads, ESMC_QL_FALL
+       with data 0x2141F. The PDU of every commit tick waited 177 to 257
+       cycles behind the host frames, the TX counters equal the 38
+       information and 6 event PDUs received. The rx reset cut a PDU 30
+       cycles in, which was not counted, and the QL was valid again after
+       7,184 cycles. After ``rst_ref`` every ESMC register read its reset
+       value and the cut PDU was the one bad frame. Fails: at five of the
+       six commits that changed the free-run QL together with the MAC
+       address, the clock identity or ``EXT_TLV``, the PDU of the tick
+       carries the new address and TLV with the old QL, and an event PDU
+       with the new QL follows
 
 Power-up tests
 --------------

@@ -272,8 +272,14 @@ class EsmcTrack:
             infos = [c for c, _, event, _ in checked
                      if not event and tick + TICK_WINDOW[0] <= c <= tick + TICK_WINDOW[1]]
             if not near or len(infos) > 1:
+                around = [(c - tick, esmc.ql_name(ql), event) for c, ql, event, _ in checked
+                          if tick - 600 <= c <= tick + 600]
+                states = [(p.cycle - tick, p.stage, p.state, p.recovery_valid, p.link_up)
+                          for p in self.polls if tick - 600 <= p.cycle <= tick + 600]
                 env.fail(f"{what}: {len(near)} PDUs ({len(infos)} information PDUs) within "
-                         f"{TICK_WINDOW} cycles of the PPS edge at cycle {tick}")
+                         f"{TICK_WINDOW} cycles of the PPS edge at cycle {tick}; PDUs around it "
+                         f"(cycle from the edge, QL, event) {around}, polls (cycle, stage, state, "
+                         f"recovery, link) {states}")
         # never more than 10 PDUs between two ticks
         for a, b in zip(tick_cycles, tick_cycles[1:]):
             inside = [c for c in cycles if a + TICK_WINDOW[0] <= c < b + TICK_WINDOW[0]]

@@ -141,26 +141,34 @@ async def ql_fall(env, master, partner, model, distance, name):
 
 
 async def link_down_fails_ql(env, name):
-    """After a disconnect, the first status read that shows the link or PCS sync down must
-    also show the received QL failed."""
+    """After a cut fiber, the received QL must fail with the link or the PCS sync.
+
+    Status is read in turns, PORT_STATUS then ESMC_STATUS, and the first read of each
+    that shows the fall gives its cycle. The two must be within a few cycles.
+    """
     regs = env.regs
     env.disconnect(0)
     start = env.cycles()
-    while env.cycles() - start < 20_000:
+    link_fall = valid_fall = None
+    while env.cycles() - start < 20_000 and (link_fall is None or valid_fall is None):
         port_status = await regs.read("PORT_STATUS", 0)
-        esmc_status = await status(env)
+        cycle = env.apb.setup_cycle
         link = regs.map.extract("PORT_STATUS", "LINK_UP", port_status, 0)
         sync = regs.map.extract("PORT_STATUS", "SYNC", port_status, 0)
-        if not (link and sync):
-            if esmc_status["RX_VALID"]:
-                env.fail(f"{name}: RX_VALID still 1 in the read after PORT_STATUS showed link "
-                         f"{link} and sync {sync}")
-            return env.cycles() - start
-        if not esmc_status["RX_VALID"]:
-            env.fail(f"{name}: RX_VALID fell before the link or sync")
-            return env.cycles() - start
-    env.fail(f"{name}: link still up 20,000 cycles after the fiber was cut")
-    return None
+        if link_fall is None and not (link and sync):
+            link_fall = cycle
+        esmc_status = await status(env)
+        if valid_fall is None and not esmc_status["RX_VALID"]:
+            valid_fall = env.apb.setup_cycle
+    if link_fall is None or valid_fall is None:
+        env.fail(f"{name}: link fall at {link_fall}, RX_VALID fall at {valid_fall}, 20,000 "
+                 f"cycles after the fiber was cut")
+        return None
+    lag = valid_fall - link_fall
+    if not -16 <= lag <= 8:
+        env.fail(f"{name}: RX_VALID read 0 first {lag} cycles after PORT_STATUS showed the link "
+                 f"or sync down")
+    return dict(link_fall_cycles=link_fall - start, rx_valid_lag_cycles=lag)
 
 
 @cocotb.test(timeout_time=40, timeout_unit="ms")
@@ -246,7 +254,7 @@ async def test_esmc_oc_slave(dut):
 
     # re-link at the reset timers: the figures of the re-lock test
     events = len(model.events)
-    results["link_down_cycles"] = await link_down_fails_ql(env, "link down")
+    results["link_down"] = await link_down_fails_ql(env, "link down")
     model.set_link(False)
     await env.wait_cycles(2000)
     master.next_announce = None
@@ -609,6 +617,7 @@ async def test_esmc_oc_master(dut):
     count = await counters(env)
     read_cycle = env.cycles()
     checked = [c for c in track.check_pdus("master, commits") if c[0] < read_cycle]
+    sent_pdus = [r.parsed for c, r in track.stream() if c < read_cycle]
     landing = []
     for tick in commit_ticks:
         after = [(c - tick, ql_name(ql), event, k) for c, ql, event, k in checked if c >= tick - 8]
@@ -625,11 +634,16 @@ async def test_esmc_oc_master(dut):
     results["commits_with_a_held_pdu"] = len(held)
     if not held:
         env.fail("no commit found a PDU held behind a host frame")
+    received = (sum(1 for p in sent_pdus if not p.event), sum(1 for p in sent_pdus if p.event))
     results["tx_counters"] = dict(info=count["tx_info"], event=count["tx_event"],
-                                  seen=len(checked))
-    if (count["tx_info"], count["tx_event"]) != (len(checked) - events_sent, events_sent):
+                                  received=received)
+    if (count["tx_info"], count["tx_event"]) != received:
         env.fail(f"CNT_ESMC_TX_INFO {count['tx_info']} and _EVENT {count['tx_event']}, the "
-                 f"partner received {len(checked) - events_sent} and {events_sent}")
+                 f"partner received {received[0]} and {received[1]}")
+    state = await env.port_state(0)
+    results["state"] = state
+    if state != PS_MASTER:
+        env.fail(f"port state {state} before the resets, expected MASTER")
 
     # a reset of each domain alone in the middle of a PDU
     await domain_resets(env, track, partner, results)
@@ -640,10 +654,6 @@ async def test_esmc_oc_master(dut):
     results["pdus"] = len(checked)
     results["timing"] = track.check_timing("master", checked)
     results["decoded"] = track.check_decode(BUILD / "esmc_oc_master.pcap", "master")
-    state = await env.port_state(0)
-    results["state"] = state
-    if state != PS_MASTER:
-        env.fail(f"port state {state}, expected MASTER")
     for _, error in peer.errors[:4]:
         env.fail(f"link from the block: {error}")
     results["cycles_per_second"] = env.cycles_per_second()
