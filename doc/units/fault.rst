@@ -4,8 +4,9 @@ Fault manager
 ``sq_fault_mgr`` decides what the loops do and keeps the record of what went
 wrong. It holds the re-lock sequencer (``sq_sequencer``), three lock
 detectors (``sq_lock_detect``), the event log (``sq_event_log``) with the
-table that turns every unit's event pulses into coded records, and the
-interrupt status. It runs in ``clk_ref``.
+table that turns every unit's event pulses into coded records, the
+interrupt status and the block QL that the ports send in their ESMC PDUs. It
+runs in ``clk_ref``.
 
 Re-lock sequencer
 -----------------
@@ -84,7 +85,8 @@ and the stage timeouts cover a loop that never settles.
    * - 0
      - link down on ``ref_port``
    * - 1
-     - master loss on ``ref_port``, or no recovery port
+     - master loss on ``ref_port``, loss of ESMC eligibility of ``ref_port``,
+       or no recovery port
    * - 2
      - master change on ``ref_port``, or a different recovery port
    * - 3
@@ -104,6 +106,15 @@ cycle of the acquisition it starts, so a master change on ``ref_port`` in
 the cycle after the start of an acquisition belongs to that start and is
 not a loss. Without this rule every cold start and every re-link would log
 a lock loss (0x79 with cause bit 2) from HELPER_ACQUIRE and begin again.
+
+A loss of eligibility (``evt_esmc_ineligible``) of the recovery port is
+taken in the cycle of its pulse, like a master loss. Port selection needs up
+to a comparison run to move off that port, and meanwhile it still reports it
+as the recovery port. The sequencer therefore keeps the port unusable from
+the pulse until ``recovery_valid`` drops or ``recovery_port`` changes, so it
+does not start a new acquisition on it. Once port selection has moved on,
+acquisition starts on the new recovery port as after any other loss (a
+failover), or waits in HOLDOVER or FREE_RUN when there is none.
 
 Each acquiring stage has its own timeout register (``cfg_helper_timeout``,
 ``cfg_main_timeout``, ``cfg_time_timeout``, in cycles). A stage that is not
@@ -243,6 +254,18 @@ the channel number for DDMTD events, and 0 for block-wide events.
      - frame engine
      - Delay_Resp lost
      -
+   * - 8'h24
+     - ESMC
+     - receive timeout
+     - QL change word
+   * - 8'h25
+     - ESMC
+     - QL fall of a qualified port
+     - QL change word
+   * - 8'h26
+     - ESMC
+     - loss of eligibility of the recovery port
+     - QL change word
    * - 8'h30
      - delay engine
      - order error
@@ -328,14 +351,39 @@ the channel number for DDMTD events, and 0 for block-wide events.
      - LOCKED reached
      - ref_port
 
-The codes are defined in ``rtl/ctrl/sq_event_codes.vh``. With two ports the
-log has 52 sources (18 per port, 2 per DDMTD channel and 10 block-wide), and
-with one port 32.
+The QL change word of the three ESMC events comes from ``sq_esmc`` of the
+port and is the same for all three.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 3:0
+     - new received QL
+   * - 4
+     - new QL valid
+   * - 11:8
+     - old received QL
+   * - 12
+     - old QL valid
+   * - 16
+     - new eligibility
+   * - 17
+     - old eligibility
+
+For example, a qualified recovery port that received QL-PRC and now receives
+QL-DNU logs 0x25 and 0x26 with the word 0x0002_121F.
+
+The codes are defined in ``rtl/ctrl/sq_event_codes.vh``. Within a port the
+sources are in code order, faults first. With two ports the log has 58
+sources (21 per port, 2 per DDMTD channel and 10 block-wide), and with one
+port 35.
 
 Interrupts
 ----------
 
-``sts_irq_status`` holds the seven sticky bits of IRQ_STATUS. A bit is set by
+``sts_irq_status`` holds the eight sticky bits of IRQ_STATUS. A bit is set by
 its condition and cleared by ``sts_w1c_strobe`` with a one in
 ``sts_w1c_value``. A condition in the same cycle as the clear leaves the bit
 set. ``irq`` is the OR of the status bits enabled in ``cfg_irq_mask``.
@@ -360,6 +408,38 @@ set. ``irq`` is the OR of the status bits enabled in ``cfg_irq_mask``.
    * - 6
      - ``evt_time_refused``, the time of day refused a host set or step
        (``host_refused`` of ``sq_tod``). It writes no log record
+   * - 7
+     - ``esmc_ql_change`` or one of the three ESMC events of any port, a
+       change of a received QL, of its validity or of a port's eligibility.
+       Only the three events write a record
+
+Block QL
+--------
+
+``block_ql`` is the QL of the frequency that the block puts on its lines. A
+port that is not the recovery port sends it in its ESMC PDUs. It is
+registered, so it follows the stage, ``freq_mem_valid`` and the received QL
+one cycle later.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - ``block_ql``
+   * - LOCKED
+     - ``esmc_rx_ql`` of ``ref_port`` when its ``esmc_rx_valid`` is high,
+       otherwise ``cfg_locked_ql``
+   * - HOLDOVER, or an acquiring stage with ``freq_mem_valid`` high
+     - ``cfg_holdover_ql``
+   * - FREE_RUN, or an acquiring stage with ``freq_mem_valid`` low
+     - ``cfg_free_run_ql``
+
+In LOCKED the received QL is taken from ``ref_port``, the port we are locked
+on. A new recovery port first takes the sequencer out of LOCKED, so the
+block QL never carries the QL of a port that the loops do not follow. A QL
+that falls on the recovery port shows for two cycles before the loss takes
+the sequencer out of LOCKED (one for the eligibility, one for the stage).
+Reset gives QL-SEC until the first cycle after it.
 
 Ports
 -----
@@ -390,8 +470,12 @@ ones are single pulses, and DDMTD events are ``evt_dmtd_glitch`` and
      - lock detector thresholds and counts (helper, main, time)
    * - ``cfg_irq_mask``
      - in
-     - 7
+     - 8
      - IRQ_MASK
+   * - ``cfg_locked_ql``, ``cfg_holdover_ql``, ``cfg_free_run_ql``
+     - in
+     - 4 each
+     - ``ESMC_QL`` fields for the block QL
    * - ``recovery_valid``, ``recovery_port``, ``link_up``
      - in
      - 1, 1, P
@@ -414,9 +498,22 @@ ones are single pulses, and DDMTD events are ``evt_dmtd_glitch`` and
      - in
      -
      - from the time of day
+   * - ``esmc_rx_ql``, ``esmc_rx_valid``
+     - in
+     - P x 4, P
+     - received QL of every port, valid only with ``RX_ENABLE`` set
+   * - ``esmc_ql_change``
+     - in
+     - P
+     - a port's received QL, its validity or its eligibility changed
+   * - ``evt_esmc_timeout``, ``evt_esmc_ql_fall``, ``evt_esmc_ineligible``,
+       ``evt_esmc_data``
+     - in
+     - P each, P x 32
+     - ESMC events with their common QL change word
    * - ``evt_pop``, ``cnt_clear``, ``sts_w1c_value``, ``sts_w1c_strobe``
      - in
-     - 1, 1, 7, 1
+     - 1, 1, 8, 1
      - from the registers
    * - ``stage``, ``helper_ref_rx``, ``ref_port``, ``helper_run``,
        ``main_run``, ``time_run``, ``main_engage``, ``time_engage``,
@@ -432,6 +529,10 @@ ones are single pulses, and DDMTD events are ``evt_dmtd_glitch`` and
      - out
      - 1
      - to port selection
+   * - ``block_ql``
+     - out
+     - 4
+     - QL sent by the ports that do not recover
    * - ``evt_head``, ``evt_level``, ``evt_empty``, ``sts_evt_overflow``
      - out
      - 128, 6, 1, 1
@@ -442,7 +543,7 @@ ones are single pulses, and DDMTD events are ``evt_dmtd_glitch`` and
      - counters
    * - ``sts_irq_status``, ``irq``
      - out
-     - 7, 1
+     - 8, 1
      - IRQ_STATUS and the interrupt line
    * - ``sts_helper_lock``, ``sts_main_lock``, ``sts_time_lock``
      - out
@@ -524,6 +625,36 @@ The tests are in ``dv/tests/fault`` and run with
      - BC and OC
      - a refusal sets bit 6 without a log record, its mask bit alone
        raises ``irq``, and a clear in the cycle of a new refusal keeps it
+   * - ``block_ql_table``
+     - BC and OC
+     - every cycle against the block QL table, worked from the stage and
+       inputs of the cycle before, with random received QLs and frequency
+       memory in every acquiring stage, LOCKED, HOLDOVER and FREE_RUN, on
+       each recovery port. Every stage is seen with the frequency memory
+       valid and not, and LOCKED with the received QL valid and not
+   * - ``block_ql_follows_recovery_port``
+     - BC and OC
+     - in LOCKED the block QL follows the locked port's QL one cycle later,
+       falls back to the locked QL when it is not valid, and ignores the
+       other port
+   * - ``esmc_events``
+     - BC and OC
+     - codes 0x24 to 0x26 with port and QL change word, one at a time and
+       all three on every port in one cycle
+   * - ``ql_change_irq``
+     - BC and OC
+     - bit 7 is set by a QL change and by each ESMC event on every port, a
+       change writes no record, the mask and W1C work on bit 7 alone, and a
+       clear swept across the cycle of a change keeps the bit up to that
+       cycle
+   * - ``ineligible_is_loss``
+     - BC and OC
+     - loss of eligibility of the recovery port leaves LOCKED and
+       MAIN_ACQUIRE at the next edge with cause bit 1, with and without
+       frequency memory, the port is not acquired again while it stays the
+       recovery port, a pulse of another port changes nothing, and a
+       failover to the other port re-engages the main loop with time steps
+       held until LOCKED
 
 The re-lock bound is checked by the testbench on every acquisition and by
 the bound assertion. ``sq_lock_detect_checker`` is bound to every lock

@@ -45,7 +45,8 @@ Comparison run
 
 A run compares the tables and decides a state for every port. It starts
 one cycle after anything it depends on changed (an entry, the default
-dataset, a port state, a listening timeout) and once per announce interval.
+dataset, a port state, a listening timeout, the eligibility of a port) and
+once per announce interval.
 A run is never started in the cycle a port changes state, because the table
 flush that goes with the change lands one cycle later.
 
@@ -110,8 +111,8 @@ Frozen tables
 ~~~~~~~~~~~~~
 
 A run sees the tables as they were when it started. Both tables hold still
-from the first cycle of the run to the last, and the default dataset is
-copied into the run when it starts. Announces, Sync reports and pair reports
+from the first cycle of the run to the last, and the default dataset and the
+eligibility bits are copied into the run when it starts. Announces, Sync reports and pair reports
 that arrive during a run wait in one-deep buffers and are applied in the
 cycle after it. Such a change then starts another run, and so does a new
 default dataset, so a run that missed a change is always followed by one
@@ -162,9 +163,11 @@ Between runs the following happen, in this priority:
    once the port is enabled with its link up.
 3. A port in UNCALIBRATED or SLAVE whose parent entry aged out, or whose
    sync receipt timer expired, loses its master and goes to LISTENING.
-4. UNCALIBRATED becomes SLAVE when ``locked`` is high, and SLAVE falls back
+4. A port in UNCALIBRATED or SLAVE that is not eligible, or was not at any
+   time since the run that made it track, goes to PASSIVE.
+5. UNCALIBRATED becomes SLAVE when ``locked`` is high, and SLAVE falls back
    to UNCALIBRATED when it drops.
-5. PRE_MASTER becomes MASTER when its qualification time is over.
+6. PRE_MASTER becomes MASTER when its qualification time is over.
 
 After a change of parent, UNCALIBRATED waits for ``locked`` to be seen low
 once before it moves to SLAVE. The sequencer drops ``locked`` on every master
@@ -172,6 +175,37 @@ change, so a lock on the previous master never counts for the new one.
 
 The recovery port is the port in UNCALIBRATED or SLAVE. Only one port can be
 there, because S1 goes to the port of Ebest only.
+
+Eligibility
+-----------
+
+``eligible`` carries one bit per port from the port's ESMC unit. A port is
+eligible unless ESMC qualification is on and its received QL is not
+acceptable, so with qualification off everywhere the unit behaves as it did
+without the input. The rules are in the ESMC description, and this section
+gives how the unit applies them.
+
+Ebest is taken over the Erbest of the eligible ports only. Each port decides
+on the best of the eligible ports and itself. An eligible port therefore
+decides as in 9.3.3 with the masters of the ineligible ports left out. An
+ineligible port decides as if it were eligible, and where that gives S1 it
+takes PASSIVE. For example, in a BC whose port 0 hears master A and port 1 a
+worse master B, with port 0 ineligible, port 1 decides S1 on B and port 0
+decides S1 on A, which it turns into PASSIVE. Port 0 then neither recovers
+from A nor sends Announce and Sync towards it. Without the second rule it
+would decide M3 and become MASTER against its own master. The datasets come
+from Ebest of the eligible ports when one of them decided S1.
+
+The run takes the eligibility bits when it starts and decides on them, and
+the decision is applied in the last cycle only to a port that is still
+eligible then. Every change of a bit starts a new run, so a change is acted
+on within two run lengths (28 cycles in the BC), not at the next announce
+interval. A port that loses its eligibility while it is the recovery port
+goes to PASSIVE in the next cycle outside a run (rule 4 above), and the run
+started by the change moves the recovery port to the best eligible port or
+leaves none. The loss is not a master loss, and ``evt_master_loss`` stays
+quiet. The fault manager logs it and takes it as a loss of reference from
+the ESMC unit's own event.
 
 Master loss
 -----------
@@ -294,6 +328,10 @@ bits.
      - in
      - P
      - PCS link status
+   * - ``eligible``
+     - in
+     - P
+     - ESMC eligibility of each port, all ones without qualification
    * - ``ann_valid``, ``ann_record``
      - in
      - P, P x 248
@@ -426,6 +464,30 @@ written from 9.3.3 and 9.3.4 of the standard. Intervals are shortened
        priority1 than its master decides P1 (by the model) and goes straight
        to PASSIVE, leaving no recovery port. Back at clockClass 248 it returns
        to UNCALIBRATED on the same parent
+   * - ``eligibility_decisions``
+     - BC and OC
+     - random foreign masters and eligibility bits, 24 cases or more until
+       an ineligible port turned PASSIVE, S1 and M2 (and in the BC an S1
+       beside an ineligible PASSIVE port, P2, M3 and no eligible port) have
+       been seen, against the model, with parent, recovery port and
+       datasets
+   * - ``ineligible_never_master``
+     - BC and OC
+     - an ineligible port whose master beats us stays PASSIVE and never
+       goes to UNCALIBRATED, SLAVE, PRE_MASTER or MASTER, from reset and
+       across a re-link. Made eligible it tracks within 36 cycles, and it
+       leaves UNCALIBRATED and SLAVE for PASSIVE within 16 cycles of losing
+       eligibility, with no master loss
+   * - ``failover_on_ineligible``
+     - BC
+     - the recovery port loses eligibility and the other port tracks its
+       master within 36 cycles, then neither port is eligible and there is
+       no recovery port, then each comes back, against the model
+   * - ``decision_after_periodic_run``
+     - BC and OC
+     - announce interval 16,384 cycles. A loss and a return of eligibility
+       1, 4,000, 8,000 and 16,000 cycles after a periodic run, with no run
+       in between, reach the states of the model within 36 cycles
    * - ``changes_during_run``
      - BC and OC
      - 16 cases each. An updated dataset from a qualified master, the
@@ -435,10 +497,12 @@ written from 9.3.3 and 9.3.4 of the standard. Intervals are shortened
        ones, within 2 runs and 8 cycles of the landing, against the model.
        At least a third of the cases must change the outcome
 
-The first ten rows run as ``portsel_bc`` and ``portsel_oc``, the last as
-``portsel_run_bc`` and ``portsel_run_oc``. All pass. Three bound checkers are
-compiled into every run. ``sq_port_sel_checker`` covers the single recovery
-port, the state codes and the Announce spacing. ``sq_port_sel_run_checker``
+The first fourteen rows run as ``portsel_bc`` and ``portsel_oc``, the last
+as ``portsel_run_bc`` and ``portsel_run_oc``. All pass. Three bound checkers
+are compiled into every run. ``sq_port_sel_checker`` covers the single
+recovery port, the state codes, the Announce spacing, and that a port starts
+to track only when it is eligible and stops within 15 cycles when it is
+not. ``sq_port_sel_run_checker``
 covers the run length, the frozen tables, and a run that starts after every
 change within the run length plus 8 cycles. ``sq_port_sel_table_checker``
 checks that a held Announce is never overwritten.

@@ -471,15 +471,16 @@ module sq_fault_mgr #(
   wire [  IRQ_BITS-1:0] irq_clear = sts_w1c_strobe ? sts_w1c_value : {IRQ_BITS{1'b0}};
 
   always @(*) begin
-    irq_set                   = {IRQ_BITS{1'b0}};
-    irq_set[IRQ_EVENT]        = written;
-    irq_set[IRQ_FAULT]        = written && (written_code < SQ_EVT_FAULT_LIMIT);
+    irq_set = {IRQ_BITS{1'b0}};
+    irq_set[IRQ_EVENT] = written;
+    irq_set[IRQ_FAULT] = written && (written_code < SQ_EVT_FAULT_LIMIT);
     irq_set[IRQ_LOG_OVERFLOW] = dropped;
     irq_set[IRQ_STAGE_CHANGE] = stage != stage_last_reg;
-    irq_set[IRQ_EXT_EVENT]    = evt_ext_event;
-    irq_set[IRQ_PPS]          = pps_tick;
+    irq_set[IRQ_EXT_EVENT] = evt_ext_event;
+    irq_set[IRQ_PPS] = pps_tick;
     irq_set[IRQ_TIME_REFUSED] = evt_time_refused;
-    irq_set[IRQ_QL_CHANGE]    = esmc_ql_change != {NUM_PORTS{1'b0}};
+    irq_set[IRQ_QL_CHANGE]    = (esmc_ql_change | evt_esmc_timeout | evt_esmc_ql_fall |
+                                 evt_esmc_ineligible) != {NUM_PORTS{1'b0}};
   end
 
   always @(posedge clk) begin

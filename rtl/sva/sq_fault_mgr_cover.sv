@@ -10,6 +10,7 @@ module sq_fault_mgr_cover (
     input wire       dropped,
     input wire       evt_ext_event,
     input wire       pps_tick,
+    input wire       ql_change,
     input wire [`SQ_IRQ_W-1:0] sts_w1c_value,
     input wire       sts_w1c_strobe
 );
@@ -37,6 +38,9 @@ module sq_fault_mgr_cover (
       bins seq_gap = {8'h21};
       bins dresp_queue_full = {8'h22};
       bins delay_resp_lost = {8'h23};
+      bins esmc_timeout = {8'h24};
+      bins esmc_ql_fall = {8'h25};
+      bins esmc_ineligible = {8'h26};
       bins order_error = {8'h30};
       bins rt_outlier = {8'h31};
       bins offset_outlier = {8'h32};
@@ -88,22 +92,23 @@ module sq_fault_mgr_cover (
   endgroup
 
   // W1C clear of an IRQ_STATUS bit in the cycle its condition sets it again
-  logic [5:0] irq_condition;
-  logic [5:0] irq_collision;
+  logic [7:0] irq_condition;
+  logic [7:0] irq_collision;
 
   always_comb begin
-    irq_condition = {pps_tick, evt_ext_event, stage_known && stage != stage_last, dropped,
-                     written && written_code < 8'h80, written};
-    irq_collision = sts_w1c_strobe ? (sts_w1c_value[5:0] & irq_condition) : 6'd0;
+    irq_condition = {ql_change, 1'b0, pps_tick, evt_ext_event, stage_known && stage != stage_last,
+                     dropped, written && written_code < 8'h80, written};
+    irq_collision = sts_w1c_strobe ? (sts_w1c_value & irq_condition) : 8'd0;
   end
 
-  covergroup cg_irq_collision @(posedge clk iff (!rst && irq_collision != 6'd0));
+  covergroup cg_irq_collision @(posedge clk iff (!rst && irq_collision != 8'd0));
     event_bit: coverpoint irq_collision[0] {bins w1c_with_set = {1'b1};}
     fault_bit: coverpoint irq_collision[1] {bins w1c_with_set = {1'b1};}
     overflow_bit: coverpoint irq_collision[2] {bins w1c_with_set = {1'b1};}
     stage_bit: coverpoint irq_collision[3] {bins w1c_with_set = {1'b1};}
     ext_event_bit: coverpoint irq_collision[4] {bins w1c_with_set = {1'b1};}
     pps_bit: coverpoint irq_collision[5] {bins w1c_with_set = {1'b1};}
+    ql_change_bit: coverpoint irq_collision[7] {bins w1c_with_set = {1'b1};}
   endgroup
 
   cg_event_code    event_code = new();
@@ -153,6 +158,7 @@ bind sq_fault_mgr sq_fault_mgr_cover cover_inst (
     .dropped       (u_event_log.dropped),
     .evt_ext_event (evt_ext_event),
     .pps_tick      (pps_tick),
+    .ql_change     (esmc_ql_change != 0),
     .sts_w1c_value (sts_w1c_value),
     .sts_w1c_strobe(sts_w1c_strobe)
 );

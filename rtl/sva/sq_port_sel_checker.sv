@@ -7,6 +7,7 @@ module sq_port_sel_checker #(
     input wire [NUM_PORTS*4-1:0] port_state,
     input wire                   recovery_valid,
     input wire                   recovery_port,
+    input wire [  NUM_PORTS-1:0] eligible,
     input wire [  NUM_PORTS-1:0] ann_valid,
     input wire [  NUM_PORTS-1:0] evt_master_loss
 );
@@ -15,6 +16,8 @@ module sq_port_sel_checker #(
   localparam [3:0] SLAVE = 4'd9;
   localparam [3:0] UNCALIBRATED = 4'd8;
   localparam integer ANNOUNCE_SPACING = 16;
+  // a run in progress, then the move to PASSIVE
+  localparam integer INELIGIBLE_LIMIT = 15;
 
   function automatic integer tracking_ports(input [NUM_PORTS*4-1:0] states);
     integer p;
@@ -61,6 +64,29 @@ module sq_port_sel_checker #(
       assert property (@(posedge clk) disable iff (rst)
           ann_valid[port] |-> since_announce >= ANNOUNCE_SPACING - 1);
 
+      wire       tracking = port_state[port*4+:4] == UNCALIBRATED || port_state[port*4+:4] == SLAVE;
+      reg        tracking_last;
+      reg  [4:0] ineligible_cycles;
+
+      always @(posedge clk) begin
+        if (rst) begin
+          tracking_last     <= 1'b0;
+          ineligible_cycles <= 5'd0;
+        end else begin
+          tracking_last     <= tracking;
+          ineligible_cycles <= (tracking && !eligible[port]) ? ineligible_cycles + 5'd1 : 5'd0;
+        end
+      end
+
+      // a port starts to track only when eligible in the deciding cycle
+      tracking_needs_eligible :
+      assert property (@(posedge clk) disable iff (rst) tracking && !tracking_last |-> $past(
+          eligible[port]
+      ));
+
+      ineligible_stops_tracking :
+      assert property (@(posedge clk) disable iff (rst) ineligible_cycles <= INELIGIBLE_LIMIT);
+
       state_code_valid :
       assert property (@(posedge clk) disable iff (rst)
           port_state[port*4+:4] >= INITIALIZING && port_state[port*4+:4] <= SLAVE);
@@ -80,6 +106,7 @@ bind sq_port_sel sq_port_sel_checker #(
     .port_state     (port_state),
     .recovery_valid (recovery_valid),
     .recovery_port  (recovery_port),
+    .eligible       (eligible),
     .ann_valid      (ann_valid),
     .evt_master_loss(evt_master_loss)
 );

@@ -47,6 +47,7 @@ module sq_port_sel_cover #(
       bins slave_to_listening = {{4'd9, 4'd4}};
       bins slave_to_pre_master = {{4'd9, 4'd5}};
       bins slave_to_passive = {{4'd9, 4'd7}};
+      bins uncalibrated_to_passive = {{4'd8, 4'd7}};
     }
     entered: coverpoint now iff (changed) {
       bins faulty = {4'd2};

@@ -104,3 +104,23 @@ def state_decision(d0, erbest, master_only=None):
         else:
             decisions.append("M3")
     return decisions, ebest, ebest_port
+
+
+def eligible_state_decision(d0, erbest, eligible, master_only=None):
+    """State decision with ESMC eligibility (the ESMC description, Eligibility).
+
+    The foreign masters of an ineligible port stay out of Ebest. Each port
+    decides on the best of the eligible ports and itself, so an ineligible
+    port decides as if it were eligible and takes PASSIVE ("PE") where that
+    gives S1. Returns the decisions and Ebest of the eligible ports with its
+    port, which is where the datasets come from when some port decided S1.
+    """
+    ports = len(erbest)
+    decisions = []
+    for p in range(ports):
+        members = [erbest[q] if eligible[q] or q == p else None for q in range(ports)]
+        decision = state_decision(d0, members, master_only)[0][p]
+        decisions.append("PE" if decision == "S1" and not eligible[p] else decision)
+    _, ebest, ebest_port = state_decision(d0, [erbest[q] if eligible[q] else None for q in range(ports)],
+                                          master_only)
+    return decisions, ebest, ebest_port

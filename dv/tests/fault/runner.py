@@ -8,9 +8,9 @@ TESTS = [
 ]
 TESTS += [
     dict(name="fault_mgr_bc", toplevel="sq_fault_mgr", sources=[], filelists=FILELISTS,
-         test_module="test_fault_mgr", parameters={"NUM_PORTS": 2}),
+         test_module="test_fault_mgr,test_fault_esmc", parameters={"NUM_PORTS": 2}),
     dict(name="fault_mgr_oc", toplevel="sq_fault_mgr", sources=[], filelists=FILELISTS,
-         test_module="test_fault_mgr", parameters={"NUM_PORTS": 1}),
+         test_module="test_fault_mgr,test_fault_esmc", parameters={"NUM_PORTS": 1}),
 ]
 TESTS += [
     dict(name=f"fault_lock_detect_{width}", toplevel="sq_lock_detect",

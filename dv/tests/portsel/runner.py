@@ -15,9 +15,9 @@ TESTS = [
          sources=["rtl/ctrl/sq_port_sel_compare.v"], test_module="test_compare"),
 ]
 TESTS += [
-    dict(name="portsel_bc", toplevel="sq_port_sel", sources=PORT_SEL, test_module="test_portsel,test_failover",
+    dict(name="portsel_bc", toplevel="sq_port_sel", sources=PORT_SEL, test_module="test_portsel,test_failover,test_eligible",
          parameters={"NUM_PORTS": 2}),
-    dict(name="portsel_oc", toplevel="sq_port_sel", sources=PORT_SEL, test_module="test_portsel",
+    dict(name="portsel_oc", toplevel="sq_port_sel", sources=PORT_SEL, test_module="test_portsel,test_eligible",
          parameters={"NUM_PORTS": 1}),
 ]
 TESTS += [

@@ -1,0 +1,401 @@
+"""Fault manager, ESMC: block QL, the three ESMC events, IRQ_STATUS.QL_CHANGE and loss of eligibility."""
+
+import random
+
+import cocotb
+from cocotb.triggers import FallingEdge, ReadOnly
+
+from test_fault_mgr import (BOUND, CAUSE_MASTER_LOSS, FREE_RUN, HELPER_ACQUIRE, HELPER_TIMEOUT, HOLDOVER, LOCKED,
+                            MAIN_ACQUIRE, STAGES, TIME_ACQUIRE, Bench, check_w1c_sweep, clear_irq_status,
+                            lock_up, w1c_trial)
+
+# QL codes of G.781 option I
+QL_PRC, QL_SSU_A, QL_SSU_B, QL_SEC, QL_DNU = 0x2, 0x4, 0x8, 0xB, 0xF
+LOCKED_QL, HOLDOVER_QL, FREE_RUN_QL = QL_SSU_A, QL_SSU_B, QL_SEC
+ESMC_CODES = {"esmc_timeout": 0x24, "esmc_ql_fall": 0x25, "esmc_ineligible": 0x26}
+QL_CHANGE_BIT = 7
+
+
+def expected_block_ql(stage, freq_mem, rx_valid, rx_ql):
+    """Block QL of the ESMC description, Transmit, for the recovery port's received QL."""
+    if stage == LOCKED:
+        return rx_ql if rx_valid else LOCKED_QL
+    if stage == HOLDOVER or (stage in (HELPER_ACQUIRE, MAIN_ACQUIRE, TIME_ACQUIRE) and freq_mem):
+        return HOLDOVER_QL
+    return FREE_RUN_QL
+
+
+def data_word(new_ql, new_valid, old_ql, old_valid, new_eligible, old_eligible):
+    return (new_ql | new_valid << 4 | old_ql << 8 | old_valid << 12 | new_eligible << 16 | old_eligible << 17)
+
+
+class QlBench(Bench):
+    """Drives the received QL of every port and checks block_ql against the previous cycle, every cycle."""
+
+    async def start(self):
+        dut = self.dut
+        await super().start()
+        dut.cfg_locked_ql.value = LOCKED_QL
+        dut.cfg_holdover_ql.value = HOLDOVER_QL
+        dut.cfg_free_run_ql.value = FREE_RUN_QL
+        self.rx_valid = [0] * self.ports
+        self.rx_ql = [QL_DNU] * self.ports
+        self.recovery = 0
+        self.seen = set()
+        self.mismatches = []
+        self.drive_rx()
+        cocotb.start_soon(self.watch_block_ql())
+
+    def drive_rx(self):
+        dut = self.dut
+        dut.esmc_rx_valid.value = sum(v << p for p, v in enumerate(self.rx_valid))
+        dut.esmc_rx_ql.value = sum(q << (4 * p) for p, q in enumerate(self.rx_ql))
+
+    async def watch_block_ql(self):
+        """Samples after every falling edge, once the testbench has driven the inputs of the next rising edge."""
+        dut = self.dut
+        last = None
+        while True:
+            await FallingEdge(dut.clk)
+            await ReadOnly()
+            if last is not None:
+                got = int(dut.block_ql.value)
+                want = expected_block_ql(*last[:4])
+                if got != want and len(self.mismatches) < 10:
+                    self.mismatches.append((self.cycle, STAGES[last[0]], last[1:], got, want))
+                self.seen.add((last[0], last[1], last[2] if last[0] == LOCKED else None, last[4]))
+            port = int(dut.recovery_port.value)
+            last = (int(dut.stage.value), int(dut.freq_mem_valid.value), int(dut.esmc_rx_valid.value) >> port & 1,
+                    int(dut.esmc_rx_ql.value) >> (4 * port) & 0xF, port)
+
+
+@cocotb.test()
+async def block_ql_table(dut):
+    """Block QL in every stage, with and without frequency memory and received QL, on every recovery port."""
+    bench = QlBench(dut)
+    await bench.start()
+    rng = random.Random(8264)
+    ports = bench.ports
+
+    async def wander(cycles):
+        """Random received QLs on every port and a random frequency memory flag."""
+        for _ in range(cycles // 4):
+            for p in range(ports):
+                bench.rx_valid[p] = rng.randrange(2)
+                bench.rx_ql[p] = rng.choice([QL_PRC, QL_SSU_A, QL_SSU_B, QL_SEC, QL_DNU, 0x0, 0x7])
+            bench.drive_rx()
+            dut.freq_mem_valid.value = rng.randrange(2)
+            await bench.wait(4)
+
+    # free run with no recovery port
+    await wander(64)
+    for port in range(ports):
+        bench.recovery = port
+        dut.recovery_port.value = port
+        # each acquiring stage held by its own detector
+        for stuck in (HELPER_ACQUIRE, MAIN_ACQUIRE, TIME_ACQUIRE):
+            bench.helper_good = stuck != HELPER_ACQUIRE
+            bench.main_good = stuck != MAIN_ACQUIRE
+            bench.time_good = stuck != TIME_ACQUIRE
+            dut.recovery_valid.value = 0
+            await bench.wait(4)
+            dut.recovery_valid.value = 1
+            await bench.wait_stage(stuck, BOUND)
+            await wander(min(HELPER_TIMEOUT - 40, 200))
+        bench.helper_good = bench.main_good = bench.time_good = True
+        dut.recovery_valid.value = 0
+        await bench.wait(4)
+        await lock_up(bench, port)
+        await wander(400)
+        assert bench.stage() == LOCKED
+        # holdover with the frequency memory flag moving underneath it
+        dut.freq_mem_valid.value = 1
+        await bench.wait(1)
+        dut.recovery_valid.value = 0
+        await bench.wait_stage(HOLDOVER, 4)
+        await wander(200)
+        assert bench.stage() == HOLDOVER
+    # free run again, from a fall without frequency memory
+    bench.recovery = 0
+    await lock_up(bench, 0)
+    dut.freq_mem_valid.value = 0
+    await bench.wait(1)
+    dut.recovery_valid.value = 0
+    await bench.wait_stage(FREE_RUN, 4)
+    await wander(64)
+
+    assert not bench.mismatches, f"block QL mismatches (cycle, stage, inputs, got, want): {bench.mismatches}"
+    for port in range(ports):
+        for stage in (HELPER_ACQUIRE, MAIN_ACQUIRE, TIME_ACQUIRE, HOLDOVER):
+            for freq_mem in (0, 1):
+                assert (stage, freq_mem, None, port) in bench.seen, (STAGES[stage], freq_mem, port)
+        for rx_valid in (0, 1):
+            assert any(s[0] == LOCKED and s[2] == rx_valid and s[3] == port for s in bench.seen), (rx_valid, port)
+    assert any(s[0] == FREE_RUN and s[1] == 1 for s in bench.seen)
+    assert any(s[0] == FREE_RUN and s[1] == 0 for s in bench.seen)
+    dut._log.info(f"{len(bench.seen)} combinations of stage, frequency memory, received QL and port")
+
+
+@cocotb.test()
+async def block_ql_follows_recovery_port(dut):
+    """In LOCKED the block QL is the locked port's received QL, never the other port's."""
+    bench = QlBench(dut)
+    await bench.start()
+    ports = bench.ports
+    for port in range(ports):
+        bench.recovery = port
+        bench.rx_valid = [1] * ports
+        bench.rx_ql = [QL_PRC if p == port else QL_DNU for p in range(ports)]
+        bench.drive_rx()
+        dut.recovery_valid.value = 0
+        await bench.wait(4)
+        await lock_up(bench, port)
+        await bench.wait(2)
+        assert int(dut.block_ql.value) == QL_PRC
+        # a change of the received QL shows in the cycle after it
+        bench.rx_ql[port] = QL_SSU_B
+        bench.drive_rx()
+        await bench.wait(1)
+        assert int(dut.block_ql.value) == QL_SSU_B
+        bench.rx_valid[port] = 0
+        bench.drive_rx()
+        await bench.wait(1)
+        assert int(dut.block_ql.value) == LOCKED_QL
+        # the other port's QL changes nothing
+        if ports > 1:
+            other = 1 - port
+            for ql in (QL_PRC, QL_SSU_A, QL_DNU):
+                bench.rx_ql[other] = ql
+                bench.drive_rx()
+                await bench.wait(2)
+                assert int(dut.block_ql.value) == LOCKED_QL
+    assert not bench.mismatches, bench.mismatches
+
+
+@cocotb.test()
+async def esmc_events(dut):
+    """The three ESMC faults log code, port and data word, alone and together."""
+    bench = QlBench(dut)
+    await bench.start()
+    rng = random.Random(781)
+    await bench.wait(8)
+    bench.log.clear()
+    expected = []
+    for p in range(bench.ports):
+        for name, code in ESMC_CODES.items():
+            data = data_word(rng.choice([QL_DNU, QL_SEC, 0x7]), rng.randrange(2), rng.choice([QL_PRC, QL_SSU_A]),
+                             1, int(name != "esmc_ineligible" and rng.random() < 0.5), 1)
+            getattr(dut, f"evt_{name}").value = 1 << p
+            dut.evt_esmc_data.value = data << (32 * p)
+            await bench.wait(1)
+            getattr(dut, f"evt_{name}").value = 0
+            dut.evt_esmc_data.value = 0
+            expected.append((code, p, data))
+            await bench.wait(3)
+    # all three in one cycle on every port, with the shared data word of each port
+    words = [rng.getrandbits(18) & 0x3_1F1F for _ in range(bench.ports)]
+    for name in ESMC_CODES:
+        getattr(dut, f"evt_{name}").value = (1 << bench.ports) - 1
+    dut.evt_esmc_data.value = sum(w << (32 * p) for p, w in enumerate(words))
+    await bench.wait(1)
+    for name in ESMC_CODES:
+        getattr(dut, f"evt_{name}").value = 0
+    dut.evt_esmc_data.value = 0
+    await bench.wait(3 * bench.ports * 2 + 8)
+    got = [(e["code"], e["port"], e["data"]) for _, e in bench.log]
+    assert got[:len(expected)] == expected, f"got {got}\nwant {expected}"
+    together = sorted(got[len(expected):])
+    want = sorted((code, p, words[p]) for p in range(bench.ports) for code in ESMC_CODES.values())
+    assert together == want, f"got {together}\nwant {want}"
+    # faults: both log bits are set
+    assert int(dut.sts_irq_status.value) & 0b11 == 0b11
+    # a fault of a port that is not the recovery port leaves the sequencer alone
+    assert bench.stage() == FREE_RUN
+
+
+@cocotb.test()
+async def ql_change_irq(dut):
+    """IRQ_STATUS.QL_CHANGE (bit 7): set by a QL change on any port and by the faults, masked, W1C."""
+    bench = QlBench(dut)
+    await bench.start()
+    await bench.wait(8)
+    bench.log.clear()
+    bit = 1 << QL_CHANGE_BIT
+
+    async def clear_all():
+        dut.sts_w1c_value.value = 0xFF
+        dut.sts_w1c_strobe.value = 1
+        await bench.wait(1)
+        dut.sts_w1c_strobe.value = 0
+        dut.sts_w1c_value.value = 0
+        await bench.wait(1)
+        assert int(dut.sts_irq_status.value) & bit == 0
+
+    sources = [("esmc_ql_change", p) for p in range(bench.ports)]
+    sources += [(f"evt_{name}", p) for name in ESMC_CODES for p in range(bench.ports)]
+    for name, p in sources:
+        await clear_all()
+        getattr(dut, name).value = 1 << p
+        await bench.wait(1)
+        getattr(dut, name).value = 0
+        await bench.wait(1)
+        assert int(dut.sts_irq_status.value) & bit, f"{name} on port {p} did not set QL_CHANGE"
+        assert int(dut.irq.value) == 0, "QL_CHANGE raised irq with the mask clear"
+    # a QL change alone writes no record and sets no other bit
+    await clear_all()
+    await bench.wait(2)
+    bench.log.clear()
+    status = int(dut.sts_irq_status.value)
+    dut.esmc_ql_change.value = (1 << bench.ports) - 1
+    await bench.wait(1)
+    dut.esmc_ql_change.value = 0
+    await bench.wait(8)
+    assert bench.log == [], f"a QL change wrote a record: {bench.log}"
+    assert int(dut.sts_irq_status.value) == status | bit, bin(int(dut.sts_irq_status.value))
+    # the mask: bit 7 alone raises irq, the other bits do not
+    dut.cfg_irq_mask.value = 0x7F
+    await bench.wait(1)
+    assert int(dut.irq.value) == int(status & 0x7F != 0)
+    dut.cfg_irq_mask.value = bit
+    await bench.wait(1)
+    assert int(dut.irq.value) == 1
+    # clearing the other bits leaves it, clearing it drops the line
+    dut.sts_w1c_value.value = 0x7F
+    dut.sts_w1c_strobe.value = 1
+    await bench.wait(1)
+    dut.sts_w1c_strobe.value = 0
+    await bench.wait(1)
+    assert int(dut.sts_irq_status.value) == bit and int(dut.irq.value) == 1
+    dut.sts_w1c_value.value = bit
+    dut.sts_w1c_strobe.value = 1
+    await bench.wait(1)
+    dut.sts_w1c_strobe.value = 0
+    await bench.wait(1)
+    assert int(dut.sts_irq_status.value) == 0 and int(dut.irq.value) == 0
+
+    # a clear in the cycle of a change keeps the bit, one cycle later clears it
+    trials = []
+    for offset in range(-2, 3):
+        await clear_irq_status(bench)
+        dut.sts_w1c_value.value = 0xFF
+        dut.sts_w1c_strobe.value = 1
+        await bench.wait(1)
+        dut.sts_w1c_strobe.value = 0
+
+        def change(cycle):
+            dut.esmc_ql_change.value = int(cycle == 2) << (bench.ports - 1)
+
+        _, value = await w1c_trial(bench, QL_CHANGE_BIT, change, lambda: True, offset + 2)
+        trials.append((2, offset + 2, value))
+    check_w1c_sweep("QL_CHANGE", trials)
+
+
+async def ineligible_pulse(bench, port, data):
+    dut = bench.dut
+    dut.evt_esmc_ineligible.value = 1 << port
+    dut.evt_esmc_data.value = data << (32 * port)
+    dut.esmc_ql_change.value = 1 << port
+    await bench.wait(1)
+    dut.evt_esmc_ineligible.value = 0
+    dut.evt_esmc_data.value = 0
+    dut.esmc_ql_change.value = 0
+
+
+@cocotb.test()
+async def ineligible_is_loss(dut):
+    """Loss of eligibility of the recovery port is a loss of reference in the same cycle, from LOCKED and
+    from an acquiring stage, the port stays unusable while it is still the recovery port, and the block
+    re-acquires once the reference is usable again, on the same or on the other port."""
+    bench = QlBench(dut)
+    await bench.start()
+    ports = bench.ports
+    data = data_word(QL_DNU, 1, QL_PRC, 1, 0, 1)
+    dut.time_valid.value = 1
+    for freq_mem in (1, 0):
+        dut.freq_mem_valid.value = freq_mem
+        fallback = HOLDOVER if freq_mem else FREE_RUN
+        for port in range(ports):
+            bench.recovery = port
+            dut.recovery_valid.value = 0
+            await bench.wait(4)
+            await lock_up(bench, port)
+            await bench.wait(16)
+            since = bench.cycle
+            # same cycle as a master loss: the stage has left LOCKED one edge after the pulse
+            await ineligible_pulse(bench, port, data)
+            assert bench.stage() == fallback, f"port {port}: {STAGES[bench.stage()]} after the pulse"
+            assert int(dut.locked.value) == 0 and int(dut.holdover.value) == freq_mem
+            # port selection still reports the port for a while, which must not restart acquisition
+            for _ in range(40):
+                await bench.wait(1)
+                assert bench.stage() == fallback, f"acquisition restarted on the ineligible port {port}"
+            await bench.wait(8)
+            lost = bench.events("lock_lost", since)
+            assert len(lost) == 1 and lost[0]["data"] & 0xFF == CAUSE_MASTER_LOSS, lost
+            assert (lost[0]["data"] >> 8) & 7 == LOCKED and (lost[0]["data"] >> 16) & 1 == port, lost
+            assert len(bench.events("holdover_entry", since)) == freq_mem
+            records = [e for c, e in bench.log if c >= since and e["code"] == ESMC_CODES["esmc_ineligible"]]
+            assert [(e["port"], e["data"]) for e in records] == [(port, data)], records
+            assert int(dut.sts_irq_status.value) >> QL_CHANGE_BIT & 1
+
+            # port selection moves off the port, then takes it again once it is eligible
+            dut.recovery_valid.value = 0
+            await bench.wait(8)
+            assert bench.stage() == fallback
+            back = bench.cycle
+            dut.recovery_valid.value = 1
+            await bench.wait_stage(HELPER_ACQUIRE, 4)
+            await bench.wait_stage(LOCKED, BOUND + 64)
+            dut._log.info(f"port {port}, holdover {freq_mem}: re-locked {bench.cycle - back} cycles after the "
+                          f"port returned")
+
+    # from an acquiring stage, and a pulse of a port that is not the recovery port
+    bench.main_good = False
+    dut.freq_mem_valid.value = 1
+    dut.recovery_valid.value = 0
+    await bench.wait(4)
+    dut.recovery_port.value = 0
+    bench.recovery = 0
+    dut.recovery_valid.value = 1
+    await bench.wait_stage(MAIN_ACQUIRE, BOUND)
+    await bench.wait(4)
+    if ports > 1:
+        await ineligible_pulse(bench, 1, data)
+        await bench.wait(4)
+        assert bench.stage() == MAIN_ACQUIRE, "a pulse of the other port ended the acquisition"
+    since = bench.cycle
+    await ineligible_pulse(bench, 0, data)
+    assert bench.stage() == HOLDOVER
+    await bench.wait(8)
+    lost = bench.events("lock_lost", since)
+    assert [(e["data"] & 0xFF, (e["data"] >> 8) & 7) for e in lost] == [(CAUSE_MASTER_LOSS, MAIN_ACQUIRE)], lost
+    bench.main_good = True
+
+    # failover: port selection hands the reference to the other port at once
+    if ports > 1:
+        dut.recovery_valid.value = 0
+        await bench.wait(4)
+        await lock_up(bench, 0)
+        assert int(dut.step_allow.value) == 1
+        since = bench.cycle
+        await ineligible_pulse(bench, 0, data)
+        assert bench.stage() == HOLDOVER
+        await bench.wait(12)
+        dut.recovery_port.value = 1
+        bench.recovery = 1
+        await bench.wait_stage(HELPER_ACQUIRE, 4)
+        assert int(dut.ref_port.value) == 1
+        # no time step on the new port until it is locked there, as for any failover
+        assert int(dut.step_allow.value) == 0
+        engage = None
+        while bench.stage() != LOCKED:
+            if int(dut.main_engage.value) and engage is None:
+                engage = bench.cycle
+            assert bench.cycle - since < BOUND + 100, "no lock on the other port"
+            await bench.wait(1)
+        assert engage is not None, "the main loop did not re-engage on the other port"
+        await bench.wait(2)
+        assert int(dut.step_allow.value) == 1
+        assert int(dut.block_ql.value) == expected_block_ql(LOCKED, 1, bench.rx_valid[1], bench.rx_ql[1])
+    assert not bench.mismatches, bench.mismatches
+    assert not bench.bound_errors, bench.bound_errors
