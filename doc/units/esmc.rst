@@ -154,9 +154,14 @@ block QL from the fault manager:
    * - FREE_RUN, or an acquiring stage without a valid frequency memory
      - ``ESMC_QL.FREE_RUN_QL``
 
+In LOCKED the recovery port of this table is the port the sequencer locked
+on (``ref_port``). A change of recovery port takes the sequencer out of
+LOCKED first, so the block QL never carries the received QL of a port that
+the loops do not follow.
+
 The block QL is registered in the fault manager and the transmit QL in
 ``sq_esmc``, so a change reaches the transmit QL two cycles after the stage,
-the frequency memory flag or the recovery port changes.
+the frequency memory flag or the received QL of the locked port changes.
 
 A port with ``ESMC_CTRL.TX_ENABLE`` set sends:
 
@@ -269,11 +274,16 @@ N - 1 and N PPS periods after the QL became acceptable. Eligibility falls in
 the cycle after the received QL stops being acceptable.
 
 Port selection leaves the foreign masters of an ineligible port out of Ebest.
-Where the state decision would give an ineligible port UNCALIBRATED or SLAVE,
-it takes PASSIVE, so it neither recovers from that master nor sends it Sync
-and Announce. Every change of a port's eligibility starts a new state
-decision at once. When the recovery port loses eligibility, the fault
-manager treats it as a loss of reference in the same cycle, and the block
+Each port decides on the best of the eligible ports and itself, so an
+ineligible port takes the decision it would take if it were eligible. Where
+that gives it UNCALIBRATED or SLAVE, it takes PASSIVE, so it neither recovers
+from that master nor sends it Sync and Announce. Every change of a port's
+eligibility starts a new state decision at once. A recovery port that loses
+eligibility goes to PASSIVE in the next cycle outside a comparison run, even
+when it is eligible again by then, and the decision started by the change
+places the recovery port. When the recovery port loses eligibility, the
+fault manager treats it as a loss of reference in the same cycle and keeps
+that port unusable until port selection has moved off it, and the block
 fails over to the best eligible port or goes to holdover, as for a master
 loss. A nonzero wait-to-restore adds its length to a re-lock.
 
@@ -458,7 +468,8 @@ Changes to the other units
        set), ``esmc_ql_change``, ``evt_esmc_timeout``, ``evt_esmc_ql_fall``,
        ``evt_esmc_ineligible`` and ``evt_esmc_data``, and output
        ``block_ql``. ``evt_esmc_ineligible`` of the recovery port also enters
-       the sequencer as a master loss of that port
+       the sequencer as a master loss of that port, and each of the three
+       events sets ``IRQ_STATUS.QL_CHANGE`` by itself
    * - ``sq_regs``
      - the ESMC registers of the register tables, and ``IRQ_STATUS.QL_CHANGE``
    * - ``sq_ptp_top``

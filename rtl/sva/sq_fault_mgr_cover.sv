@@ -158,7 +158,7 @@ bind sq_fault_mgr sq_fault_mgr_cover cover_inst (
     .dropped       (u_event_log.dropped),
     .evt_ext_event (evt_ext_event),
     .pps_tick      (pps_tick),
-    .ql_change     (esmc_ql_change != 0),
+    .ql_change     ((esmc_ql_change | evt_esmc_timeout | evt_esmc_ql_fall | evt_esmc_ineligible) != 0),
     .sts_w1c_value (sts_w1c_value),
     .sts_w1c_strobe(sts_w1c_strobe)
 );
