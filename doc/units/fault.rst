@@ -437,8 +437,8 @@ one cycle later.
 In LOCKED the received QL is taken from ``ref_port``, the port we are locked
 on. A new recovery port first takes the sequencer out of LOCKED, so the
 block QL never carries the QL of a port that the loops do not follow. A QL
-that falls on the recovery port shows for two cycles before the loss takes
-the sequencer out of LOCKED (one for the eligibility, one for the stage).
+that falls on a qualified recovery port shows in the block QL for the few
+cycles until the loss of eligibility takes the sequencer out of LOCKED.
 Reset gives QL-SEC until the first cycle after it.
 
 Ports

@@ -199,8 +199,8 @@ from Ebest of the eligible ports when one of them decided S1.
 The run takes the eligibility bits when it starts and decides on them, and
 the decision is applied in the last cycle only to a port that is still
 eligible then. Every change of a bit starts a new run, so a change is acted
-on within two run lengths (28 cycles in the BC), not at the next announce
-interval. A port that loses its eligibility while it is the recovery port
+on within two run lengths and a few cycles (36 cycles in the BC), not at the
+next announce interval. A port that loses its eligibility while it is the recovery port
 goes to PASSIVE in the next cycle outside a run (rule 4 above), and the run
 started by the change moves the recovery port to the best eligible port or
 leaves none. The loss is not a master loss, and ``evt_master_loss`` stays
