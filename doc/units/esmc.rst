@@ -154,9 +154,14 @@ block QL from the fault manager:
    * - FREE_RUN, or an acquiring stage without a valid frequency memory
      - ``ESMC_QL.FREE_RUN_QL``
 
+In LOCKED the recovery port of this table is the port the sequencer locked
+on (``ref_port``). A change of recovery port takes the sequencer out of
+LOCKED first, so the block QL never carries the received QL of a port that
+the loops do not follow.
+
 The block QL is registered in the fault manager and the transmit QL in
 ``sq_esmc``, so a change reaches the transmit QL two cycles after the stage,
-the frequency memory flag or the recovery port changes.
+the frequency memory flag or the received QL of the locked port changes.
 
 A port with ``ESMC_CTRL.TX_ENABLE`` set sends:
 
@@ -170,7 +175,7 @@ A port with ``ESMC_CTRL.TX_ENABLE`` set sends:
 Nothing is sent while the link is down, and a request waiting when the link
 drops is cancelled. A PDU is counted and the rate limit charged when the MAC
 accepts its first word. No port sends more than 10 PDUs between two PPS
-ticks. The first nine may carry anything, and the tenth only an event PDU
+ticks, and the count of a period is kept across a link drop. The first nine may carry anything, and the tenth only an event PDU
 whose transmit QL is QL-DNU, so a port that becomes the recovery port always
 announces QL-DNU at once. A request that the limit holds back waits for the
 next PPS tick and then leaves with the transmit QL current at that moment, so
@@ -179,7 +184,10 @@ the last PDU always carries the current QL.
 MAC TX takes the PDUs on a third frame-bus input, ``s_esmc_*``, without a tag,
 and chooses at frame boundaries only: PTP first, then ESMC, then the host. A
 PTP event frame waits at most for one frame already on the line, as before,
-and keeps its SFD timestamp.
+and keeps its SFD timestamp. A PDU whose first word MAC TX has taken is
+counted even when the link falls before it leaves whole and MAC TX discards
+or cuts it, and ``CNT_TX_DROP_LINK`` never counts a PDU, because it counts
+host frames only.
 
 Extended QL TLV
 ---------------
@@ -255,7 +263,9 @@ becomes valid with the code of the first accepted PDU and follows every
 accepted PDU after that. The receive timer counts PPS ticks since the last
 accepted PDU and restarts at each one. When it reaches ``ESMC_TIMERS.TIMEOUT``
 (0 is taken as 1) the QL fails. With the reset value of 5 the QL fails
-between 4 and 5 PPS periods after the last PDU.
+between 4 and 5 PPS periods after the last PDU. A failed QL keeps the code of
+the last accepted PDU in ``sts_rx_ql`` (0 after reset), so the data word of an
+event tells which code failed.
 
 Eligibility
 -----------
@@ -269,11 +279,16 @@ N - 1 and N PPS periods after the QL became acceptable. Eligibility falls in
 the cycle after the received QL stops being acceptable.
 
 Port selection leaves the foreign masters of an ineligible port out of Ebest.
-Where the state decision would give an ineligible port UNCALIBRATED or SLAVE,
-it takes PASSIVE, so it neither recovers from that master nor sends it Sync
-and Announce. Every change of a port's eligibility starts a new state
-decision at once. When the recovery port loses eligibility, the fault
-manager treats it as a loss of reference in the same cycle, and the block
+Each port decides on the best of the eligible ports and itself, so an
+ineligible port takes the decision it would take if it were eligible. Where
+that gives it UNCALIBRATED or SLAVE, it takes PASSIVE, so it neither recovers
+from that master nor sends it Sync and Announce. Every change of a port's
+eligibility starts a new state decision at once. A recovery port that loses
+eligibility goes to PASSIVE in the next cycle outside a comparison run, even
+when it is eligible again by then, and the decision started by the change
+places the recovery port. When the recovery port loses eligibility, the
+fault manager treats it as a loss of reference in the same cycle and keeps
+that port unusable until port selection has moved off it, and the block
 fails over to the best eligible port or goes to holdover, as for a master
 loss. A nonzero wait-to-restore adds its length to a re-lock.
 
@@ -301,8 +316,11 @@ Three changes are faults in the event log, with the port in the record:
 
 The data word of all three is the same: bits 3:0 the new received QL, bit 4
 set when the new QL is valid, bits 11:8 the old received QL, bit 12 set when
-the old QL was valid, bit 16 the new eligibility and bit 17 the old. Every
-other change of a port's received QL, of its validity or of its eligibility
+the old QL was valid, bit 16 the new eligibility and bit 17 the old. The
+faults that one change causes (a timeout of the recovery port's QL, for
+example, which also costs its eligibility) are raised together with one data
+word, which gives the QL and the eligibility before the change and after it.
+Every other change of a port's received QL, of its validity or of its eligibility
 sets ``IRQ_STATUS.QL_CHANGE``, and so do the three faults. The first PDU after
 link up, a change between acceptable codes and any change on a port without
 qualification therefore never write the log.
@@ -325,6 +343,105 @@ Counters
      - format errors
    * - ``CNT_ESMC_TIMEOUT``
      - receive timeouts
+
+Pipeline and corner cases
+-------------------------
+
+``sq_esmc`` is made of four modules, each in the ``clk_ref`` domain.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - job
+   * - ``sq_esmc_rx``
+     - parser. It compares each header word with its fixed value as it passes
+       and keeps only the QL and the extended TLV fields, so the verdict of a
+       frame is a few registered flags
+   * - ``sq_esmc_state``
+     - received QL, receive timer, wait-to-restore, eligibility, events
+   * - ``sq_esmc_tx``
+     - transmit QL, information timer, rate limit, requests to the builder
+   * - ``sq_esmc_build``
+     - snapshot and the 30-word table of the PDU
+
+Every decision rests on registers, so each effect shows a fixed number of
+cycles after its cause. The table counts from the cycle in which the cause is
+on the unit's inputs, with the TX bus idle and ``m_tx_ready`` high where a
+PDU is concerned.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cause
+     - effect
+     - cycles later
+   * - last word of a frame
+     - ``rx_accept``
+     - 2
+   * - ``rx_accept``
+     - ``sts_rx_ql``, ``sts_rx_valid`` and the extended TLV status show the PDU
+     - 1
+   * - ``link_up`` or ``rx_sync`` low, ``RX_ENABLE`` clear
+     - ``sts_rx_valid`` low
+     - 1
+   * - PPS tick that ends the receive timeout
+     - ``sts_rx_valid`` low
+     - 1
+   * - any change of ``sts_rx_ql`` or ``sts_rx_valid``, of the minimum QL or
+       of ``QUALIFY``
+     - ``sts_eligible``, and ``ql_change`` and the events of that change
+     - 1
+   * - PPS tick that ends the wait-to-restore
+     - ``sts_eligible`` high
+     - 1
+   * - ``link_up`` high with ``TX_ENABLE`` set, or ``TX_ENABLE`` set with the
+       link up
+     - first word of the first PDU
+     - 2
+   * - ``block_ql`` or ``is_recovery``
+     - ``sts_tx_ql``
+     - 1
+   * - ``block_ql`` or ``is_recovery`` that changes the transmit QL
+     - first word of the event PDU
+     - 3
+   * - PPS tick that makes an information PDU due, or frees a held request
+     - first word of that PDU
+     - 3
+
+The parser takes ``RX_ENABLE`` as it is in the cycle after the last word,
+and it counts format errors only while ``RX_ENABLE`` is set. A PDU accepted
+while the link is down or the PCS is out of sync is consumed and counted in
+``CNT_ESMC_RX``, but it leaves the received QL FAILED. The fields of
+``ESMC_RX_EXT`` and ``ESMC_RX_ID_*`` are those of the last extended TLV
+accepted, and ``sts_rx_ext_valid`` tells whether they came with the last PDU.
+
+A PPS tick in the cycle of ``rx_accept`` is not counted by the receive timer,
+which the PDU restarts. The wait-to-restore counter does not count a tick at
+which the QL stops being acceptable, so a wait never ends in the cycle in
+which the QL fails. The faults of one change are raised together with
+``ql_change``, in the cycle in which ``sts_eligible`` takes its new value.
+
+A PDU counts as sent when MAC TX takes its first word. In that cycle the
+counter and the rate limit are charged, the information timer restarts, and
+the QL of the last PDU becomes the QL this PDU carries, taken from the
+builder's snapshot. A PPS tick opens the new period in its own cycle, so a
+PDU whose first word is taken in the cycle of a tick counts in the new
+period, and the information timer does not count a tick in the cycle in which
+a PDU starts.
+
+The first PDU after link up is an information PDU even when the transmit QL
+changes before it leaves, because no event is due before the first PDU. A PDU
+that the builder accepted before the link dropped leaves whole and is
+counted, as MAC TX discards it, and it never stands for the first PDU of the
+next link up. For example, a link that comes up in cycle 0 and drops in
+cycle 1 still gets its PDU on the bus from cycle 2, and when it comes up
+again in cycle 2 a second PDU follows the first.
+
+The transmit QL register loads during reset as well. Its inputs come from
+the fault manager and the port state, which are reset in the same domain, so
+``TX_QL`` still reads QL-SEC after reset, and a PDU requested in the first
+cycle after reset carries the block QL of that moment.
 
 Unit ports
 ----------
@@ -458,7 +575,8 @@ Changes to the other units
        set), ``esmc_ql_change``, ``evt_esmc_timeout``, ``evt_esmc_ql_fall``,
        ``evt_esmc_ineligible`` and ``evt_esmc_data``, and output
        ``block_ql``. ``evt_esmc_ineligible`` of the recovery port also enters
-       the sequencer as a master loss of that port
+       the sequencer as a master loss of that port, and each of the three
+       events sets ``IRQ_STATUS.QL_CHANGE`` by itself
    * - ``sq_regs``
      - the ESMC registers of the register tables, and ``IRQ_STATUS.QL_CHANGE``
    * - ``sq_ptp_top``

@@ -2,7 +2,7 @@
 
 from dataclasses import dataclass, replace
 
-from . import eth, ptp
+from . import esmc as esmc_model, eth, ptp
 from .pcs import PcsTx, PcsRx, AnPartner, SerdesRx
 from .timefmt import Timestamp, FRAC
 
@@ -114,6 +114,8 @@ class FarEnd:
         self.block_addresses = None
         self.frame_matches = []
         self.frame_spans = []
+        # an EsmcPartner sends and takes the ESMC PDUs of this end
+        self.esmc = None
 
     # clock
     def tod_subns(self, sim_fs):
@@ -163,6 +165,8 @@ class FarEnd:
             word, sfd = self.tx.word()
             if sfd is not None:
                 lane, tag = sfd
+                if self.esmc is not None and tag and tag[0] == "esmc":
+                    self.esmc.on_sfd(n, lane, tag)
                 self.on_sfd(n, lane, tag)
             self.words[n] = word
             self.words.pop(n - 64, None)
@@ -215,6 +219,9 @@ class FarEnd:
         if self.pcap is not None:
             self.pcap.write(sfd_fs // FS_PER_NS, frame)
         self.frames_in.append((sfd_fs, frame))
+        if self.esmc is not None and esmc_model.is_ossp(frame):
+            self.esmc.on_pdu(frame, sfd_fs, info["start_word"])
+            return
         transport, message = eth.ptp_payload(frame)
         if message is None:
             udp = eth.udp6_read(frame)
@@ -279,6 +286,8 @@ class FarEnd:
     # behaviour hooks
     def on_word(self, m):
         self.release(m)
+        if self.esmc is not None:
+            self.esmc.on_word(m)
 
     def on_sfd(self, m, lane, tag):
         pass
@@ -311,6 +320,7 @@ class MasterEnd(FarEnd):
         self.corrupt_syncs = set()
         self.t1_error_subns = {}
         self.announce_fields = {}
+        self.sent_announces = {}
         self.running = True
 
     def _header(self, msg_type, seq, **extra):
@@ -331,8 +341,8 @@ class MasterEnd(FarEnd):
                                announce=dict(dict(utc_offset=self.utc_offset,
                                                   gm_identity=self.clock_identity),
                                              **self.announce_fields))
+            self.send(msg, tag=("announce", self.announce_seq))
             self.announce_seq = (self.announce_seq + 1) & 0xFFFF
-            self.send(msg)
         if m >= self.next_sync:
             self.next_sync += self.sync_interval
             seq = self.sync_seq
@@ -355,6 +365,9 @@ class MasterEnd(FarEnd):
         return (t.sec, t.ns)
 
     def on_sfd(self, m, lane, tag):
+        if tag and tag[0] == "announce":
+            self.sent_announces[tag[1]] = self.word_time_fs(m) + lane * LANE_FS
+            return
         if not tag or tag[0] != "sync":
             return
         seq = tag[1]
