@@ -41,6 +41,7 @@ module sq_fault_mgr #(
     input wire off_outlier,
     input wire [NUM_PORTS*`SQ_QL_W-1:0] esmc_rx_ql,
     input wire [NUM_PORTS-1:0] esmc_rx_valid,
+    input wire [NUM_PORTS-1:0] esmc_eligible,
     input wire [NUM_PORTS-1:0] esmc_ql_change,
     // the log keeps seconds and nanoseconds, not the fraction
     /* verilator lint_off UNUSEDSIGNAL */
@@ -436,26 +437,46 @@ module sq_fault_mgr #(
   // block QL
   wire               acquiring = (stage == SQ_STAGE_HELPER_ACQUIRE) ||
       (stage == SQ_STAGE_MAIN_ACQUIRE) || (stage == SQ_STAGE_TIME_ACQUIRE);
+  reg [NUM_PORTS*SQ_QL_W-1:0] rx_ql_reg;
+  reg [NUM_PORTS-1:0] rx_valid_reg;
   wire [SQ_QL_W-1:0] ref_rx_ql;
   wire ref_rx_valid;
+  wire ref_eligible;
   reg [SQ_QL_W-1:0] block_ql_reg;
+
+  // Eligibility in sq_esmc follows its received QL one cycle later. Delay the
+  // QL by the same cycle, so that a qualified port's QL that has just become
+  // unacceptable never meets its eligibility still high.
+  always @(posedge clk) begin
+    if (rst) begin
+      rx_ql_reg    <= {(NUM_PORTS * SQ_QL_W) {1'b0}};
+      rx_valid_reg <= {NUM_PORTS{1'b0}};
+    end else begin
+      rx_ql_reg    <= esmc_rx_ql;
+      rx_valid_reg <= esmc_rx_valid;
+    end
+  end
 
   generate
     if (NUM_PORTS > 1) begin : g_ref_ql_two
-      assign ref_rx_ql    = ref_port ? esmc_rx_ql[SQ_QL_W+:SQ_QL_W] : esmc_rx_ql[0+:SQ_QL_W];
-      assign ref_rx_valid = ref_port ? esmc_rx_valid[1] : esmc_rx_valid[0];
+      assign ref_rx_ql    = ref_port ? rx_ql_reg[SQ_QL_W+:SQ_QL_W] : rx_ql_reg[0+:SQ_QL_W];
+      assign ref_rx_valid = ref_port ? rx_valid_reg[1] : rx_valid_reg[0];
+      assign ref_eligible = ref_port ? esmc_eligible[1] : esmc_eligible[0];
     end else begin : g_ref_ql_one
-      assign ref_rx_ql    = esmc_rx_ql;
-      assign ref_rx_valid = esmc_rx_valid;
+      assign ref_rx_ql    = rx_ql_reg;
+      assign ref_rx_valid = rx_valid_reg;
+      assign ref_eligible = esmc_eligible;
     end
   endgenerate
 
+  // LOCKED on a port that has lost eligibility falls back at the next edge
   always @(posedge clk) begin
     if (rst) begin
       block_ql_reg <= SQ_QL_SEC;
-    end else if (stage == SQ_STAGE_LOCKED) begin
+    end else if ((stage == SQ_STAGE_LOCKED) && ref_eligible) begin
       block_ql_reg <= ref_rx_valid ? ref_rx_ql : cfg_locked_ql;
-    end else if ((stage == SQ_STAGE_HOLDOVER) || (acquiring && freq_mem_valid)) begin
+    end else if ((stage == SQ_STAGE_LOCKED) || (stage == SQ_STAGE_HOLDOVER) ||
+                 (acquiring && freq_mem_valid)) begin
       block_ql_reg <= cfg_holdover_ql;
     end else begin
       block_ql_reg <= cfg_free_run_ql;

@@ -982,6 +982,7 @@ module sq_ptp_top #(
       .off_outlier               (off_outlier),
       .esmc_rx_ql                (sts_esmc_rx_ql),
       .esmc_rx_valid             (sts_esmc_rx_valid & cfg_esmc_rx_enable),
+      .esmc_eligible             (sts_esmc_eligible),
       .esmc_ql_change            (esmc_ql_change),
       .tod                       (tod),
       .time_valid                (time_valid),

@@ -16,11 +16,12 @@ ESMC_CODES = {"esmc_timeout": 0x24, "esmc_ql_fall": 0x25, "esmc_ineligible": 0x2
 QL_CHANGE_BIT = 7
 
 
-def expected_block_ql(stage, freq_mem, rx_valid, rx_ql):
-    """Block QL of the ESMC description, Transmit, for the recovery port's received QL."""
-    if stage == LOCKED:
+def expected_block_ql(stage, freq_mem, eligible, rx_valid, rx_ql):
+    """Block QL of the ESMC description, Transmit. eligible is the locked port's eligibility in the cycle,
+    rx_valid and rx_ql its received QL one cycle earlier, the QL that eligibility was judged from."""
+    if stage == LOCKED and eligible:
         return rx_ql if rx_valid else LOCKED_QL
-    if stage == HOLDOVER or (stage in (HELPER_ACQUIRE, MAIN_ACQUIRE, TIME_ACQUIRE) and freq_mem):
+    if stage in (LOCKED, HOLDOVER) or (stage in (HELPER_ACQUIRE, MAIN_ACQUIRE, TIME_ACQUIRE) and freq_mem):
         return HOLDOVER_QL
     return FREE_RUN_QL
 
@@ -30,7 +31,8 @@ def data_word(new_ql, new_valid, old_ql, old_valid, new_eligible, old_eligible):
 
 
 class QlBench(Bench):
-    """Drives the received QL of every port and checks block_ql against the previous cycle, every cycle."""
+    """Drives the received QL and eligibility of every port and checks block_ql against the previous cycle,
+    every cycle."""
 
     async def start(self):
         dut = self.dut
@@ -40,6 +42,7 @@ class QlBench(Bench):
         dut.cfg_free_run_ql.value = FREE_RUN_QL
         self.rx_valid = [0] * self.ports
         self.rx_ql = [QL_DNU] * self.ports
+        self.eligible = [1] * self.ports
         self.recovery = 0
         self.seen = set()
         self.mismatches = []
@@ -50,42 +53,54 @@ class QlBench(Bench):
         dut = self.dut
         dut.esmc_rx_valid.value = sum(v << p for p, v in enumerate(self.rx_valid))
         dut.esmc_rx_ql.value = sum(q << (4 * p) for p, q in enumerate(self.rx_ql))
+        dut.esmc_eligible.value = sum(e << p for p, e in enumerate(self.eligible))
 
     async def watch_block_ql(self):
-        """Samples after every falling edge, once the testbench has driven the inputs of the next rising edge."""
+        """Samples after every falling edge, once the testbench has driven the inputs of the next rising edge.
+        The received QL is taken from the sample before, and the port from ref_port, the port locked on."""
         dut = self.dut
         last = None
+        rx_before = None
         while True:
             await FallingEdge(dut.clk)
             await ReadOnly()
             if last is not None:
                 got = int(dut.block_ql.value)
-                want = expected_block_ql(*last[:4])
+                want = expected_block_ql(*last[:5])
                 if got != want and len(self.mismatches) < 10:
                     self.mismatches.append((self.cycle, STAGES[last[0]], last[1:], got, want))
-                self.seen.add((last[0], last[1], last[2] if last[0] == LOCKED else None, last[4]))
-            port = int(dut.recovery_port.value)
-            last = (int(dut.stage.value), int(dut.freq_mem_valid.value), int(dut.esmc_rx_valid.value) >> port & 1,
-                    int(dut.esmc_rx_ql.value) >> (4 * port) & 0xF, port)
+                self.seen.add((last[0], last[1], last[2:4] if last[0] == LOCKED else None, last[5]))
+            ref = int(dut.ref_port.value)
+            rx_now = (int(dut.esmc_rx_valid.value), int(dut.esmc_rx_ql.value))
+            if rx_before is not None:
+                last = (int(dut.stage.value), int(dut.freq_mem_valid.value), int(dut.esmc_eligible.value) >> ref & 1,
+                        rx_before[0] >> ref & 1, rx_before[1] >> (4 * ref) & 0xF, int(dut.recovery_port.value))
+            rx_before = rx_now
 
 
 @cocotb.test()
 async def block_ql_table(dut):
-    """Block QL in every stage, with and without frequency memory and received QL, on every recovery port."""
+    """Block QL in every stage, with and without frequency memory, received QL and eligibility, on every
+    recovery port. Each input moves on its own, so the one-cycle delay of the received QL is checked too."""
     bench = QlBench(dut)
     await bench.start()
     rng = random.Random(8264)
     ports = bench.ports
 
     async def wander(cycles):
-        """Random received QLs on every port and a random frequency memory flag."""
-        for _ in range(cycles // 4):
+        """Random received QLs and eligibility on every port and a random frequency memory flag, each held
+        for one to four cycles."""
+        left = cycles
+        while left > 0:
             for p in range(ports):
                 bench.rx_valid[p] = rng.randrange(2)
                 bench.rx_ql[p] = rng.choice([QL_PRC, QL_SSU_A, QL_SSU_B, QL_SEC, QL_DNU, 0x0, 0x7])
+                bench.eligible[p] = int(rng.random() < 0.75)
             bench.drive_rx()
             dut.freq_mem_valid.value = rng.randrange(2)
-            await bench.wait(4)
+            hold = rng.randint(1, 4)
+            await bench.wait(hold)
+            left -= hold
 
     # free run with no recovery port
     await wander(64)
@@ -129,16 +144,19 @@ async def block_ql_table(dut):
         for stage in (HELPER_ACQUIRE, MAIN_ACQUIRE, TIME_ACQUIRE, HOLDOVER):
             for freq_mem in (0, 1):
                 assert (stage, freq_mem, None, port) in bench.seen, (STAGES[stage], freq_mem, port)
-        for rx_valid in (0, 1):
-            assert any(s[0] == LOCKED and s[2] == rx_valid and s[3] == port for s in bench.seen), (rx_valid, port)
+        for eligible in (0, 1):
+            for rx_valid in (0, 1):
+                assert any(s[0] == LOCKED and s[2] == (eligible, rx_valid) and s[3] == port for s in bench.seen), \
+                    (eligible, rx_valid, port)
     assert any(s[0] == FREE_RUN and s[1] == 1 for s in bench.seen)
     assert any(s[0] == FREE_RUN and s[1] == 0 for s in bench.seen)
-    dut._log.info(f"{len(bench.seen)} combinations of stage, frequency memory, received QL and port")
+    dut._log.info(f"{len(bench.seen)} combinations of stage, frequency memory, eligibility, received QL "
+                  f"and port")
 
 
 @cocotb.test()
 async def block_ql_follows_recovery_port(dut):
-    """In LOCKED the block QL is the locked port's received QL, never the other port's."""
+    """In LOCKED the block QL is the locked port's received QL, two cycles after it, never the other port's."""
     bench = QlBench(dut)
     await bench.start()
     ports = bench.ports
@@ -152,13 +170,17 @@ async def block_ql_follows_recovery_port(dut):
         await lock_up(bench, port)
         await bench.wait(2)
         assert int(dut.block_ql.value) == QL_PRC
-        # a change of the received QL shows in the cycle after it
+        # a change of the received QL shows two cycles after it, aligned with the eligibility judged from it
         bench.rx_ql[port] = QL_SSU_B
         bench.drive_rx()
+        await bench.wait(1)
+        assert int(dut.block_ql.value) == QL_PRC
         await bench.wait(1)
         assert int(dut.block_ql.value) == QL_SSU_B
         bench.rx_valid[port] = 0
         bench.drive_rx()
+        await bench.wait(1)
+        assert int(dut.block_ql.value) == QL_SSU_B
         await bench.wait(1)
         assert int(dut.block_ql.value) == LOCKED_QL
         # the other port's QL changes nothing
@@ -169,6 +191,102 @@ async def block_ql_follows_recovery_port(dut):
                 bench.drive_rx()
                 await bench.wait(2)
                 assert int(dut.block_ql.value) == LOCKED_QL
+    assert not bench.mismatches, bench.mismatches
+
+
+async def fall_on_locked_port(bench, port, fall, qualified):
+    """The received QL of the locked port falls, with the timing of sq_esmc: the new QL (or its loss) in one
+    cycle, and for a qualified port the loss of eligibility with the ineligible pulse, the fault event and
+    the QL change in the next. Returns block_ql after each of the following eight edges."""
+    dut = bench.dut
+    if fall == "dnu":
+        bench.rx_ql[port] = QL_DNU
+        event = "evt_esmc_ql_fall"
+        data = data_word(QL_DNU, 1, QL_PRC, 1, 0, 1)
+    else:
+        bench.rx_valid[port] = 0
+        event = "evt_esmc_timeout"
+        data = data_word(QL_PRC, 0, QL_PRC, 1, 0, 1)
+    bench.drive_rx()
+    await bench.wait(1)
+    seen = [int(dut.block_ql.value)]
+    if qualified:
+        bench.eligible[port] = 0
+        bench.drive_rx()
+        dut.evt_esmc_ineligible.value = 1 << port
+        getattr(dut, event).value = 1 << port
+        dut.evt_esmc_data.value = data << (32 * port)
+    dut.esmc_ql_change.value = 1 << port
+    await bench.wait(1)
+    seen.append(int(dut.block_ql.value))
+    dut.evt_esmc_ineligible.value = 0
+    getattr(dut, event).value = 0
+    dut.evt_esmc_data.value = 0
+    dut.esmc_ql_change.value = 0
+    for _ in range(6):
+        await bench.wait(1)
+        seen.append(int(dut.block_ql.value))
+    return seen
+
+
+@cocotb.test()
+async def qualified_fall_never_dnu(dut):
+    """A qualified locked port whose QL falls to QL-DNU, or fails, never puts the fallen QL on block_ql, in
+    any cycle, on every port, with and without frequency memory. Without qualification the block QL passes
+    the received QL on as before."""
+    bench = QlBench(dut)
+    await bench.start()
+    ports = bench.ports
+    dut.time_valid.value = 1
+    blocks = []
+
+    async def record():
+        while True:
+            await FallingEdge(dut.clk)
+            blocks.append(int(dut.block_ql.value))
+
+    cocotb.start_soon(record())
+
+    async def relock(port):
+        dut.recovery_valid.value = 0
+        bench.rx_valid = [1] * ports
+        bench.rx_ql = [QL_PRC if p == port else QL_DNU for p in range(ports)]
+        bench.eligible = [int(p == port) for p in range(ports)]
+        bench.drive_rx()
+        await bench.wait(4)
+        bench.recovery = port
+        await lock_up(bench, port)
+        await bench.wait(4)
+        assert int(dut.block_ql.value) == QL_PRC
+
+    for port in range(ports):
+        for freq_mem in (1, 0):
+            fallback_ql = HOLDOVER_QL if freq_mem else FREE_RUN_QL
+            for fall in ("dnu", "timeout"):
+                dut.freq_mem_valid.value = freq_mem
+                await relock(port)
+                seen = await fall_on_locked_port(bench, port, fall, qualified=True)
+                # Edge 1 still sees the old QL (the new one is one cycle late, eligibility still high).
+                # Edge 2 sees LOCKED with the port ineligible, edge 3 the fallback stage.
+                want = [QL_PRC, HOLDOVER_QL] + [fallback_ql] * 6
+                assert seen == want, f"port {port}, memory {freq_mem}, {fall}: got {seen}, want {want}"
+                assert bench.stage() == (HOLDOVER if freq_mem else FREE_RUN)
+    await bench.wait(2)
+    assert len(blocks) > 8 * 4 * ports
+    assert QL_DNU not in blocks, f"block QL carried QL-DNU: {blocks}"
+
+    # qualification off: the port stays eligible, so LOCKED stays and the QL is passed on
+    dut.freq_mem_valid.value = 1
+    for port in range(ports):
+        for fall in ("dnu", "timeout"):
+            await relock(port)
+            bench.eligible = [1] * ports
+            bench.drive_rx()
+            seen = await fall_on_locked_port(bench, port, fall, qualified=False)
+            passed = QL_DNU if fall == "dnu" else LOCKED_QL
+            want = [QL_PRC, passed] + [passed] * 6
+            assert seen == want, f"port {port}, unqualified {fall}: got {seen}, want {want}"
+            assert bench.stage() == LOCKED
     assert not bench.mismatches, bench.mismatches
 
 
@@ -291,7 +409,10 @@ async def ql_change_irq(dut):
 
 
 async def ineligible_pulse(bench, port, data):
+    """The pulse of sq_esmc, with the port's eligibility falling in the same cycle and staying low."""
     dut = bench.dut
+    bench.eligible[port] = 0
+    bench.drive_rx()
     dut.evt_esmc_ineligible.value = 1 << port
     dut.evt_esmc_data.value = data << (32 * port)
     dut.esmc_ql_change.value = 1 << port
@@ -342,6 +463,8 @@ async def ineligible_is_loss(dut):
             dut.recovery_valid.value = 0
             await bench.wait(8)
             assert bench.stage() == fallback
+            bench.eligible[port] = 1
+            bench.drive_rx()
             back = bench.cycle
             dut.recovery_valid.value = 1
             await bench.wait_stage(HELPER_ACQUIRE, 4)
@@ -367,6 +490,8 @@ async def ineligible_is_loss(dut):
     await ineligible_pulse(bench, 0, data)
     assert bench.stage() == HOLDOVER
     await bench.wait(8)
+    bench.eligible = [1] * ports
+    bench.drive_rx()
     lost = bench.events("lock_lost", since)
     assert [(e["data"] & 0xFF, (e["data"] >> 8) & 7) for e in lost] == [(CAUSE_MASTER_LOSS, MAIN_ACQUIRE)], lost
     bench.main_good = True
@@ -396,6 +521,6 @@ async def ineligible_is_loss(dut):
         assert engage is not None, "the main loop did not re-engage on the other port"
         await bench.wait(2)
         assert int(dut.step_allow.value) == 1
-        assert int(dut.block_ql.value) == expected_block_ql(LOCKED, 1, bench.rx_valid[1], bench.rx_ql[1])
+        assert int(dut.block_ql.value) == expected_block_ql(LOCKED, 1, 1, bench.rx_valid[1], bench.rx_ql[1])
     assert not bench.mismatches, bench.mismatches
     assert not bench.bound_errors, bench.bound_errors

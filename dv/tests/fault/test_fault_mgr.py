@@ -83,6 +83,8 @@ class Bench:
         for name in ("cfg_locked_ql", "cfg_holdover_ql", "cfg_free_run_ql"):
             getattr(dut, name).value = QL_SEC
         dut.link_up.value = (1 << self.ports) - 1
+        # qualification off: every port eligible
+        dut.esmc_eligible.value = (1 << self.ports) - 1
         dut.rst.value = 1
         for _ in range(3):
             await FallingEdge(dut.clk)
