@@ -146,22 +146,35 @@ block QL from the fault manager:
 
    * - sequencer stage
      - block QL
-   * - LOCKED
-     - the received QL of the recovery port when that port receives ESMC
-       (``RX_ENABLE`` set and its QL valid), otherwise ``ESMC_QL.LOCKED_QL``
-   * - HOLDOVER, or an acquiring stage with the frequency memory valid
+   * - LOCKED with the locked port (``ref_port``) eligible
+     - the received QL of the locked port when it is valid (``RX_ENABLE``
+       set and its QL valid), otherwise ``ESMC_QL.LOCKED_QL``
+   * - LOCKED with the locked port not eligible (the sequencer is about to
+       leave LOCKED), HOLDOVER, or an acquiring stage with the frequency
+       memory valid
      - ``ESMC_QL.HOLDOVER_QL``
    * - FREE_RUN, or an acquiring stage without a valid frequency memory
      - ``ESMC_QL.FREE_RUN_QL``
 
-In LOCKED the recovery port of this table is the port the sequencer locked
-on (``ref_port``). A change of recovery port takes the sequencer out of
-LOCKED first, so the block QL never carries the received QL of a port that
-the loops do not follow.
+The locked port is the port the sequencer locked on. A change of recovery
+port takes the sequencer out of LOCKED first, so the block QL never carries
+the received QL of a port that the loops do not follow.
+
+The eligibility of a port changes one cycle after the received QL it is
+judged from, so the fault manager registers the received QL and its valid
+flag once before the table. In every cycle the table then sees a received
+QL together with the eligibility judged from it. When the QL of a qualified
+locked port falls (for example to QL-DNU), the block QL keeps the old QL for
+the cycle in which the new one arrives and then takes the holdover QL while
+the sequencer leaves LOCKED. The fallen QL never leaves the block, because
+a qualified clock downstream would take even a transient QL-DNU as a fault
+and fail over. With qualification off a port is always eligible and the
+block QL passes on whatever the locked port receives.
 
 The block QL is registered in the fault manager and the transmit QL in
 ``sq_esmc``, so a change reaches the transmit QL two cycles after the stage,
-the frequency memory flag or the received QL of the locked port changes.
+the frequency memory flag or the eligibility of the locked port changes,
+and three cycles after its received QL changes.
 
 A port with ``ESMC_CTRL.TX_ENABLE`` set sends:
 

@@ -417,29 +417,43 @@ Block QL
 --------
 
 ``block_ql`` is the QL of the frequency that the block puts on its lines. A
-port that is not the recovery port sends it in its ESMC PDUs. It is
-registered, so it follows the stage, ``freq_mem_valid`` and the received QL
-one cycle later.
+port that is not the recovery port sends it in its ESMC PDUs.
 
 .. list-table::
    :header-rows: 1
 
    * - stage
      - ``block_ql``
-   * - LOCKED
-     - ``esmc_rx_ql`` of ``ref_port`` when its ``esmc_rx_valid`` is high,
-       otherwise ``cfg_locked_ql``
-   * - HOLDOVER, or an acquiring stage with ``freq_mem_valid`` high
+   * - LOCKED with ``ref_port`` eligible
+     - the received QL of ``ref_port`` when it is valid, otherwise
+       ``cfg_locked_ql``
+   * - LOCKED with ``ref_port`` not eligible (the sequencer is about to
+       leave LOCKED), HOLDOVER, or an acquiring stage with
+       ``freq_mem_valid`` high
      - ``cfg_holdover_ql``
    * - FREE_RUN, or an acquiring stage with ``freq_mem_valid`` low
      - ``cfg_free_run_ql``
 
 In LOCKED the received QL is taken from ``ref_port``, the port we are locked
 on. A new recovery port first takes the sequencer out of LOCKED, so the
-block QL never carries the QL of a port that the loops do not follow. A QL
-that falls on a qualified recovery port shows in the block QL for the few
-cycles until the loss of eligibility takes the sequencer out of LOCKED.
-Reset gives QL-SEC until the first cycle after it.
+block QL never carries the QL of a port that the loops do not follow.
+
+``esmc_eligible`` is the eligibility that ``sq_esmc`` judges from its
+received QL, and it changes one cycle after that QL. We register
+``esmc_rx_ql`` and ``esmc_rx_valid`` once before the table, so the received
+QL used in a cycle is the one the eligibility of that cycle was judged from.
+When the QL of a qualified locked port falls to QL-DNU or below the minimum,
+or fails, the old QL is still used in the cycle the new one arrives, and in
+the next cycle the eligibility is low and the holdover QL is used. The
+ineligible pulse of that cycle takes the sequencer out of LOCKED at the
+following edge. The fallen QL therefore never reaches ``block_ql``, which
+matters because a qualified clock downstream would take even one PDU of
+QL-DNU as a fault and fail over. Without qualification the port stays
+eligible and the block QL passes on whatever the locked port receives.
+
+``block_ql`` is registered, so it follows the stage, ``freq_mem_valid`` and
+the eligibility one cycle later and the received QL two cycles later. Reset
+gives QL-SEC until the first cycle after it.
 
 Ports
 -----
@@ -502,6 +516,10 @@ ones are single pulses, and DDMTD events are ``evt_dmtd_glitch`` and
      - in
      - P x 4, P
      - received QL of every port, valid only with ``RX_ENABLE`` set
+   * - ``esmc_eligible``
+     - in
+     - P
+     - eligibility of every port, the bits port selection takes
    * - ``esmc_ql_change``
      - in
      - P
@@ -627,16 +645,27 @@ The tests are in ``dv/tests/fault`` and run with
        raises ``irq``, and a clear in the cycle of a new refusal keeps it
    * - ``block_ql_table``
      - BC and OC
-     - every cycle against the block QL table, worked from the stage and
-       inputs of the cycle before, with random received QLs and frequency
-       memory in every acquiring stage, LOCKED, HOLDOVER and FREE_RUN, on
-       each recovery port. Every stage is seen with the frequency memory
-       valid and not, and LOCKED with the received QL valid and not
+     - every cycle against the block QL table, worked from the stage,
+       frequency memory and eligibility of the cycle before and the received
+       QL of the cycle before that, with random received QLs, eligibility
+       and frequency memory, each held for one to four cycles, in every
+       acquiring stage, LOCKED, HOLDOVER and FREE_RUN, on each recovery
+       port. Every stage is seen with the frequency memory valid and not,
+       and LOCKED with each pair of eligibility and received QL validity
    * - ``block_ql_follows_recovery_port``
      - BC and OC
-     - in LOCKED the block QL follows the locked port's QL one cycle later,
+     - in LOCKED the block QL follows the locked port's QL two cycles later,
        falls back to the locked QL when it is not valid, and ignores the
        other port
+   * - ``qualified_fall_never_dnu``
+     - BC and OC
+     - the QL of a qualified locked port falls to QL-DNU, or fails, with the
+       timing of ``sq_esmc`` (eligibility and the ineligible pulse one cycle
+       after the QL). On every port, with and without frequency memory, the
+       block QL is the old QL, then the holdover QL, then the QL of the
+       fallback stage, and QL-DNU appears in no cycle. Without
+       qualification the same falls pass QL-DNU and the locked QL on and
+       the stage stays LOCKED
    * - ``esmc_events``
      - BC and OC
      - codes 0x24 to 0x26 with port and QL change word, one at a time and
@@ -649,7 +678,8 @@ The tests are in ``dv/tests/fault`` and run with
        cycle
    * - ``ineligible_is_loss``
      - BC and OC
-     - loss of eligibility of the recovery port leaves LOCKED and
+     - loss of eligibility of the recovery port (the pulse, with the
+       port's eligibility low from then on) leaves LOCKED and
        MAIN_ACQUIRE at the next edge with cause bit 1, with and without
        frequency memory, the port is not acquired again while it stays the
        recovery port, a pulse of another port changes nothing, and a
