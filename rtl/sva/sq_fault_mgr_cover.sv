@@ -11,6 +11,7 @@ module sq_fault_mgr_cover (
     input wire       evt_ext_event,
     input wire       pps_tick,
     input wire       ql_change,
+    input wire       ref_eligible,
     input wire [`SQ_IRQ_W-1:0] sts_w1c_value,
     input wire       sts_w1c_strobe
 );
@@ -111,9 +112,18 @@ module sq_fault_mgr_cover (
     ql_change_bit: coverpoint irq_collision[7] {bins w1c_with_set = {1'b1};}
   endgroup
 
+  // LOCKED on a port that has lost eligibility, the cycle before the fall back
+  covergroup cg_block_ql @(posedge clk iff (!rst && stage == 3'd4));
+    locked_port: coverpoint ref_eligible {
+      bins eligible = {1'b1};
+      bins ineligible = {1'b0};
+    }
+  endgroup
+
   cg_event_code    event_code = new();
   cg_sequencer     sequencer = new();
   cg_irq_collision irq_collision_cover = new();
+  cg_block_ql      block_ql_cover = new();
 
 endmodule
 
@@ -159,6 +169,7 @@ bind sq_fault_mgr sq_fault_mgr_cover cover_inst (
     .evt_ext_event (evt_ext_event),
     .pps_tick      (pps_tick),
     .ql_change     ((esmc_ql_change | evt_esmc_timeout | evt_esmc_ql_fall | evt_esmc_ineligible) != 0),
+    .ref_eligible  (ref_eligible),
     .sts_w1c_value (sts_w1c_value),
     .sts_w1c_strobe(sts_w1c_strobe)
 );
