@@ -158,9 +158,14 @@ class BcEsmc:
         return self.polls[low:min(len(self.polls), high + 1)]
 
     # model of what a port sends
-    def expected(self, poll, rx_poll, port):
-        """(block QL, transmit QL, forwarded TLV) of `port` for the stage of `poll` and
-        the received QLs of `rx_poll`, which is the same poll or one next to it."""
+    def expected(self, poll, rx_poll, port, recovery_poll=None):
+        """(block QL, transmit QL, forwarded TLV) of `port` for the stage of `poll`, the
+        received QLs of `rx_poll` and the recovery port of `recovery_poll`.
+
+        In LOCKED the block QL comes from the port the sequencer locked on, which is the
+        recovery port of the poll that shows the stage.
+        """
+        recovery_poll = recovery_poll or poll
         cfg = self.config_at(poll.cycle, port)
         ref = poll.recovery_port if poll.recovery_valid else None
         rx = None
@@ -174,17 +179,24 @@ class BcEsmc:
                 forward = state.ext
         block = esmc.block_ql(poll.stage, poll.freq_mem_valid, rx, cfg.locked_ql, cfg.holdover_ql,
                               cfg.free_run_ql)
-        is_recovery = bool(poll.recovery_valid) and poll.recovery_port == port
+        is_recovery = bool(recovery_poll.recovery_valid) and recovery_poll.recovery_port == port
         return block, esmc.transmit_ql(is_recovery, block), forward
 
     def candidates(self, polls, port):
-        """Every (transmit QL, forwarded TLV) that the polls allow, the received QLs read
-        a few cycles after the stage being taken from the neighbouring polls as well."""
+        """Every (transmit QL, forwarded TLV) that the polls allow.
+
+        Between two polls the stage, the recovery port and the received QLs change in
+        some order that no poll sees, so each of the three is taken from either poll of
+        every neighbouring pair.
+        """
         found = set()
-        for n, poll in enumerate(polls):
-            for rx_poll in polls[max(0, n - 1):n + 2]:
-                _, ql, forward = self.expected(poll, rx_poll, port)
-                found.add((ql, forward))
+        pairs = [(p, p) for p in polls] + list(zip(polls, polls[1:]))
+        for a, b in pairs:
+            for stage in (a, b):
+                for recovery in (a, b):
+                    for rx in (a, b):
+                        _, ql, forward = self.expected(stage, rx, port, recovery)
+                        found.add((ql, forward))
         return found
 
     def link_dropped(self, port, first, last):
@@ -328,9 +340,13 @@ class BcEsmc:
             if period and period[0][0] == start and len(groups.get(n - 1, [])) >= 9:
                 figures["held"] += 1
                 continue
-            before = checked[index - 1][0]
-            shown = [p for p in self.polls if p.cycle > before - SNAPSHOT_CYCLES and p.cycle <= start
-                     and ql in {q for q, _ in self.candidates([p], port)}]
+            before, previous_ql = checked[index - 1][:2]
+            window = [p for p in self.polls if before - SNAPSHOT_CYCLES < p.cycle <= start]
+            # the new QL shows after the last poll that still gives the one sent before
+            stale = [n for n, p in enumerate(window)
+                     if previous_ql in {q for q, _ in self.candidates([p], port)}]
+            window = window[stale[-1] + 1:] if stale else window
+            shown = [p for p in window if ql in {q for q, _ in self.candidates([p], port)}]
             if not shown:
                 continue
             latency = start - shown[0].cycle

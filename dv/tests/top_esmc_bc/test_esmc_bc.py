@@ -78,14 +78,20 @@ async def effect(env, track, what, arrival, records, expected, result):
             env.fail(f"{what}: record {record['code']:#x} {latency / SYNC_FS:.2f} Sync intervals "
                      f"after the PDU reached the block")
     arrival_cycle = cycle_at(env, arrival)
-    moved = [p for p in track.polls_since(arrival_cycle) if not_recovering(0)(p)]
-    if not moved or moved[0].cycle - arrival_cycle > 2 * SYNC_CYCLES:
+    polls = [p for p in track.polls_since(arrival_cycle) if p.cycle <= arrival_cycle + 2 * SYNC_CYCLES]
+    moved = [p for p in polls if not_recovering(0)(p)]
+    if not moved:
         env.fail(f"{what}: port 0 still the recovery port two Sync intervals after the PDU")
     else:
         poll = moved[0]
         result["effect_cycles"] = poll.cycle - arrival_cycle
-        result["effect"] = "failover" if poll.recovery_valid else "holdover"
+        result["effect"] = "failover" if any(p.recovery_valid and p.recovery_port == 1
+                                             for p in moved) else "holdover"
         result["port_states_after"] = [s.state for s in poll.ports]
+    result["pdus_after"] = [[(c - arrival_cycle, ql_name(r.parsed.ql), r.parsed.event)
+                             for c, r in track.stream(port)
+                             if arrival_cycle <= c <= arrival_cycle + SYNC_CYCLES]
+                            for port in range(2)]
 
 
 # failover on the QL, wait-to-restore, distances to the decision, rate limit
@@ -100,7 +106,7 @@ async def test_esmc_bc_failover(dut):
     track.start()
     cfg = dict(tx_enable=True, rx_enable=True, qualify=True, min_ql=QL_SSU_A,
                wait_to_restore=WAIT_TO_RESTORE, holdover_ql=QL_SSU_A, free_run_ql=QL_SEC,
-               locked_ql=QL_SSU_B)
+               locked_ql=QL_SEC)
     lock, _ = await bring_up_esmc(env, track, cfg, "esmc_bc_failover")
     results = dict(lock_cycle=lock["lock_cycle"],
                    setup={k: (ql_name(v) if k.endswith("_ql") else v) for k, v in cfg.items()})
@@ -406,6 +412,8 @@ async def test_esmc_bc_holdover_ext(dut):
     if bad:
         env.fail(f"port 0 lost: polls (cycle, stage, recovery, port 1 state) {bad[:4]}, expected "
                  f"HOLDOVER with port 1 PASSIVE")
+    hold["pdus_after_drop"] = [(c - drop_cycle, ql_name(r.parsed.ql), r.parsed.event)
+                               for c, r in track.stream(1) if drop_cycle <= c <= drop_cycle + 2 * PPS_CYCLES]
     records, others = await split_records(env)
     hold["records"] = [(hex(r["code"]), r["port"], hex(r["data"])) for r in records]
     hold["other_records"] = [(hex(r["code"]), r["port"]) for r in others]
