@@ -384,3 +384,128 @@ operation, limits, mode changes and budgets, before its RTL was written.
      - low
      - the annex on transport of PTP over UDP over IPv6 is cited by its title
      - none needed
+
+ESMC
+----
+
+The plan for the ESMC was reviewed in the same way before its RTL was
+written. The ES rows are its findings. The F rows after them are faults that
+the top-level ESMC tests found in the first RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 26 26
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - ES-1
+     - The state decision runs on a table or dataset change and once per
+       announce interval (16,384 cycles in the test build). A QL-DNU PDU
+       accepted 100 cycles after a periodic decision leaves the port SLAVE
+       and LOCKED for 16,284 cycles, past the fault bound of two Sync
+       intervals. After a re-link, an Announce that arrives before the first
+       PDU decides with the port ineligible, and nothing decides again for up
+       to four Sync intervals
+     - high
+     - every change of eligibility starts a state decision at once, and the
+       loss of eligibility of the recovery port is a loss of reference for
+       the sequencer in the same cycle
+     - ``portsel_oc::decision_after_periodic_run``,
+       ``portsel_bc::decision_after_periodic_run``,
+       ``fault_mgr_bc::ineligible_is_loss``. Top level:
+       ``top_esmc_slave::test_esmc_oc_slave`` (QL-DNU 43, 3,992, 7,992 and
+       15,992 cycles after the decision that an Announce starts, and a
+       re-link with the first PDU after the first Announce),
+       ``top_esmc_bc_failover`` (the same distances with failover)
+   * - ES-2
+     - A BC port has used its 10 PDUs of a PPS period forwarding a flapping
+       QL. The recovery port's link drops and this port becomes the recovery
+       port, but its QL-DNU waits for the next period while the partner
+       still holds a usable QL from it, which is the timing loop that QL-DNU
+       exists to prevent
+     - medium
+     - the tenth PDU of a period is kept for an event PDU with QL-DNU, and
+       other PDUs are limited to nine
+     - ``sq_esmc_checker`` (at most 10 PDUs a period, the tenth only QL-DNU),
+       ``esmc_tx``. Top level: ``top_esmc_bc_failover`` (flapping QL, link
+       drop after the ninth PDU, QL-DNU as the tenth)
+   * - ES-3
+     - Every change of the received QL was an event, so the first PDU after
+       reset or link up logs an event in the clean run, and a partner sending
+       10 PDUs a period can fill the event log so that a real fault is lost
+     - medium
+     - only a receive timeout, a fall of a qualified port to QL-DNU or below
+       the minimum, and the loss of eligibility of the recovery port are
+       fault events. Other changes set ``IRQ_STATUS.QL_CHANGE`` and show in
+       status and counters
+     - ``esmc_state``, ``fault_mgr_oc::esmc_events``. Top level:
+       ``top_esmc_slave::test_esmc_oc_slave`` (clean lock with ESMC on, no
+       event), ``top_esmc_bc_failover`` (flapping QL with a CRC fault, only
+       the CRC record)
+   * - ES-4
+     - A port in LISTENING after link up is not yet the recovery port and
+       sends the block QL, so a test expecting QL-DNU from an OC slave
+       throughout fails after every reset and re-link
+     - low
+     - QL-DNU is sent from the cycle the port becomes the recovery port
+       (UNCALIBRATED or SLAVE), and the block QL before that
+     - ``top_esmc_slave::test_esmc_oc_slave`` (the model checks the QL of
+       every PDU against the port state when it left, from reset and across
+       two re-links)
+   * - ES-5
+     - A minimum QL of QL-DNU or of an unlisted code makes "at or above the
+       minimum" accept a port that receives QL-DNU
+     - low
+     - eligibility also needs a rank strictly above QL-DNU, whatever the
+       register holds
+     - ``esmc_state``. Top level: ``top_esmc_master::test_esmc_oc_master``
+       (``MIN_QL`` 0xF and 0x0, a QL-DNU port never eligible)
+   * - ES-6
+     - The plan counted this clock in both cascade counts of the extended QL
+       TLV and gave an originating clock zero counts, which is not what
+       G.8264 defines (an eEEC increments only the cascaded eEEC count)
+     - low
+     - this block is one eEEC: a forwarded TLV gets the eEEC count plus one,
+       an originated TLV has counts 1 and 0
+     - ``model_plant`` (the model's TLV bytes decoded by tshark), ``esmc_tx``.
+       Top level: ``top_esmc_bc_holdover`` (forwarded while locked,
+       originated in free run and holdover, every PDU decoded by tshark)
+   * - ES-7
+     - With masterOnly semantics an ineligible port whose master is better
+       than this clock would go to MASTER and send Sync and Announce to its
+       own master, and an OC would do so after every link up until its first
+       PDU arrived
+     - medium
+     - an ineligible port takes PASSIVE where the decision would give it
+       UNCALIBRATED or SLAVE
+     - ``portsel_oc::ineligible_never_master``,
+       ``portsel_bc::eligibility_decisions``. Top level:
+       ``top_esmc_slave::test_esmc_oc_slave`` (no Sync or Announce toward the
+       master while ineligible, from reset and across a re-link),
+       ``top_esmc_bc_holdover`` (a better master that sends QL-DNU is never
+       served)
+   * - F-9
+     - One commit changes the free-run QL, the MAC address and the extended
+       TLV enable, and host frames hold the line at the tick. The tick's
+       information PDU carries the new address and TLV with the old QL,
+       because the QL reaches the transmit QL two cycles after the commit
+     - medium
+     - the builder takes no request in the PPS tick cycle or the two cycles
+       after it, so every PDU is built from one consistent set
+     - ``esmc_tx``. Top level: ``top_esmc_master::test_esmc_oc_master``
+       (commits behind host frames, every PDU wholly old or wholly new)
+   * - F-10
+     - A qualified locked port receives QL-DNU. Its eligibility falls a
+       cycle after its received QL and the sequencer leaves LOCKED a cycle
+       after that, so the block QL carries QL-DNU for two cycles and a PDU
+       can send it downstream, where a qualified clock would fail over
+     - medium
+     - the fault manager aligns the received QL with the eligibility and
+       gives the holdover QL while LOCKED on an ineligible port. The
+       forwarded extended TLV follows the same rule and latency
+     - ``fault_mgr_bc::qualified_fall_never_dnu``,
+       ``fault_mgr_bc::block_ql_table``. Top level:
+       ``top_esmc_bc_failover`` (QL fall on the locked port)
