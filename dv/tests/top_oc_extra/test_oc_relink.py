@@ -11,20 +11,26 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "top"))
 
 from env import Env, PS_SLAVE, PS_UNCALIBRATED, STAGES, STAGE_LOCKED, now_fs  # noqa: E402
 from sqmodel import ptp  # noqa: E402
-from sqmodel.link import MasterEnd  # noqa: E402
+from sqmodel.link import CYCLE_FS, LANE_FS, MasterEnd  # noqa: E402
 from sqmodel.timefmt import FRAC, NS_PER_SEC, Timestamp  # noqa: E402
 from test_top import (SYNC_CYCLES, cold_lock, drain_events, lock_link, near_second,  # noqa: E402
                       program_port, write_results)
 
 FORWARD_SET = 0x90
 POLL = 512
+# After a re-link the port goes to UNCALIBRATED on the master's second Announce. The
+# master's Syncs are then sent half an interval away from its Announces, so no Sync
+# arrives close to that change of state and the first Sync seen in UNCALIBRATED comes
+# well before the Delay_Req it starts.
+RELINK_SYNC_LAG = SYNC_CYCLES // 2
 
 
 class SplitCorrectionMaster(MasterEnd):
     """A master whose t1 is spread over a positive Sync and a negative Follow_Up correction.
 
     The Follow_Up timestamp is t1 rounded up past `bias_subns`, and its correctionField
-    brings the sum back to t1, so it is always negative.
+    brings the sum back to t1, so it is always negative. With `sync_lag_words` set, a
+    restarted schedule sends its first Sync that many words after its first Announce.
     """
 
     def __init__(self, *args, sync_correction=0, bias_subns=0, **kwargs):
@@ -32,6 +38,14 @@ class SplitCorrectionMaster(MasterEnd):
         self.sync_correction = sync_correction
         self.bias_subns = bias_subns
         self.follow_up_corrections = []
+        self.sync_lag_words = None
+        self.response_planes = []
+
+    def on_word(self, m):
+        restart = self.running and self.next_announce is None
+        super().on_word(m)
+        if restart and self.sync_lag_words is not None:
+            self.next_sync = self.next_announce + self.sync_lag_words
 
     def _header(self, msg_type, seq, **extra):
         msg = super()._header(msg_type, seq, **extra)
@@ -46,7 +60,14 @@ class SplitCorrectionMaster(MasterEnd):
             msg.timestamp = (shown.sec, shown.ns)
             msg.correction = t1 - (shown.sec * NS_PER_SEC + shown.ns) * FRAC - self.sync_correction
             self.follow_up_corrections.append(msg.correction)
+        elif msg.msg_type == ptp.DELAY_RESP:
+            tag = ("delay_resp", msg.sequence_id)
         super().send(msg, tag, release_fs)
+
+    def on_sfd(self, m, lane, tag):
+        super().on_sfd(m, lane, tag)
+        if tag and tag[0] == "delay_resp":
+            self.response_planes.append((tag[1], self.word_time_fs(m) + lane * LANE_FS))
 
 
 async def setup(dut, seed):
@@ -120,9 +141,17 @@ async def relink(env, link, master, divider, fiber_ns, name):
     if fiber_ns is not None:
         link.fiber_sm_subns = round(fiber_ns * FRAC)
     master.next_announce = None
+    master.sync_lag_words = RELINK_SYNC_LAG
     env.connect(0, divider)
     link_fs = now_fs()
     relink_cycle = env.cycles()
+
+    def first_response():
+        """Arrival at the port of the first Delay_Resp of the new link, the end of its first
+        delay exchange."""
+        arrivals = [plane + master.to_block_fs() for _, plane in master.response_planes
+                    if plane > link_fs]
+        return arrivals[0] if arrivals else None
 
     polls = []
     locked_at = None
@@ -141,12 +170,16 @@ async def relink(env, link, master, divider, fiber_ns, name):
                       round(phase)))
         exchanged = [r for r in master.delay_reqs if r[2] > link_fs]
         first_exchange = exchanged[0][2] if exchanged else None
+        answered = first_response()
         if state not in (PS_UNCALIBRATED, PS_SLAVE):
             outside_slave_fs = when
         if delay_valid and (first_exchange is None or first_exchange > when):
             env.fail(f"{name}: DELAY_VALID set before any Delay_Req reached the master after the "
                      f"re-link")
-        if first_exchange is None and offset not in (offset_before, 0):
+        if delay_valid and (answered is None or answered > when):
+            env.fail(f"{name}: DELAY_VALID set before the first Delay_Resp of the new link "
+                     f"reached the port")
+        if (answered is None or answered > when) and offset not in (offset_before, 0):
             env.fail(f"{name}: OFFSET moved to {offset / FRAC:.3f} ns before a new round trip")
         if now_epoch != epoch:
             env.fail(f"{name}: the time of day was stepped (epoch {epoch} to {now_epoch})")
@@ -165,11 +198,15 @@ async def relink(env, link, master, divider, fiber_ns, name):
     # the first new exchange
     exchanged = [r for r in master.delay_reqs if r[2] > link_fs]
     first_exchange = exchanged[0][2] if exchanged else None
-    early = [seq for seq, (plane, _) in master.sent_syncs.items()
-             if first_exchange is not None and
-             outside_slave_fs < plane + master.to_block_fs() < first_exchange]
+    arrivals = {seq: plane + master.to_block_fs() for seq, (plane, _) in master.sent_syncs.items()}
+    early = [seq for seq, arrival in arrivals.items()
+             if first_exchange is not None and outside_slave_fs < arrival < first_exchange]
     results["syncs_before_first_exchange"] = len(early)
-    if not early:
+    if early:
+        results["case_margins_cycles"] = [
+            round((arrivals[early[0]] - outside_slave_fs) / CYCLE_FS),
+            round((first_exchange - arrivals[early[-1]]) / CYCLE_FS)]
+    else:
         env.fail(f"{name}: no Sync reached the port in UNCALIBRATED or SLAVE before the first "
                  f"new delay exchange, so the stale delay was never exposed")
 
