@@ -21,6 +21,7 @@ module sq_tb_plant #(
   localparam real NOMINAL_HALF_FS = 8.0e6;
   localparam real PPM_PER_CODE = 20.0 / 65536.0;
   localparam longint CYCLE_FS = 64'd16000000;
+  localparam logic [15:0] DAC_POWER_UP_CODE = 16'd32768;
 
   // knobs set from Python
   logic signed [63:0] main_offset_ppt  /* verilator public_flat_rw */;
@@ -58,6 +59,14 @@ module sq_tb_plant #(
     ref_cycles = 0;
   end
 
+  // +sq_plant_start_fs=<n> moves every clk_ref and clk_dmtd edge n fs later,
+  // to show that a test does not hang on the phase of the clock grid
+  function automatic longint start_shift_fs();
+    longint shift;
+    if (!$value$plusargs("sq_plant_start_fs=%d", shift)) shift = 0;
+    return shift;
+  endfunction
+
   function automatic real code_ppm(input logic [15:0] code);
     return (real'(code) - 32768.0) * PPM_PER_CODE;
   endfunction
@@ -65,23 +74,30 @@ module sq_tb_plant #(
   // main VCXO
   // Each half period is accumulated in real femtoseconds and only the wait is
   // rounded, because rounding every half period to 1 fs would bias the
-  // frequency by about 60 ppb.
+  // frequency by about 60 ppb. The first half period is taken at time zero,
+  // which can come before the DAC model has loaded its power-up code, so that
+  // one uses the power-up code itself.
   real ref_edge_fs;
   longint ref_now_fs;
 
   initial begin
     real scale;
     longint next_fs;
+    logic [15:0] code;
+    longint shift;
+    shift = start_shift_fs();
     clk_ref = 1'b0;
     ref_edge_fs = 0.0;
     ref_now_fs = 0;
+    code = DAC_POWER_UP_CODE;
     forever begin
-      scale = 1.0 + real'(main_offset_ppt) * 1.0e-12 + code_ppm(main_dac_code) * 1.0e-6;
+      scale = 1.0 + real'(main_offset_ppt) * 1.0e-12 + code_ppm(code) * 1.0e-6;
       ref_edge_fs = ref_edge_fs + NOMINAL_HALF_FS / scale;
-      next_fs = longint'(ref_edge_fs);
+      next_fs = longint'(ref_edge_fs) + shift;
       #(real'(next_fs - ref_now_fs) * 1.0e-6);
       ref_now_fs = next_fs;
       clk_ref = ~clk_ref;
+      code = main_dac_code;
     end
   end
 
@@ -97,17 +113,22 @@ module sq_tb_plant #(
     real scale;
     longint next_fs;
     real nominal_half;
+    logic [15:0] code;
+    longint shift;
+    shift = start_shift_fs();
     nominal_half = NOMINAL_HALF_FS * real'((1 << DMTD_LOG2N) + 1) / real'(1 << DMTD_LOG2N);
     clk_dmtd = 1'b0;
     dmtd_edge_fs = 0.0;
     dmtd_now_fs = 0;
+    code = DAC_POWER_UP_CODE;
     forever begin
-      scale = 1.0 + real'(helper_offset_ppt) * 1.0e-12 + code_ppm(helper_dac_code) * 1.0e-6;
+      scale = 1.0 + real'(helper_offset_ppt) * 1.0e-12 + code_ppm(code) * 1.0e-6;
       dmtd_edge_fs = dmtd_edge_fs + nominal_half / scale;
-      next_fs = longint'(dmtd_edge_fs);
+      next_fs = longint'(dmtd_edge_fs) + shift;
       #(real'(next_fs - dmtd_now_fs) * 1.0e-6);
       dmtd_now_fs = next_fs;
       clk_dmtd = ~clk_dmtd;
+      code = helper_dac_code;
     end
   end
 
@@ -180,7 +201,9 @@ module sq_tb_plant #(
   end
 
   // SPI DAC receivers
-  sq_tb_spi_dac u_main_dac (
+  sq_tb_spi_dac #(
+      .POWER_UP_CODE(DAC_POWER_UP_CODE)
+  ) u_main_dac (
       .sclk      (main_dac_sclk),
       .mosi      (main_dac_mosi),
       .cs_n      (main_dac_cs_n),
@@ -189,7 +212,9 @@ module sq_tb_plant #(
       .violations(main_dac_violations)
   );
 
-  sq_tb_spi_dac u_helper_dac (
+  sq_tb_spi_dac #(
+      .POWER_UP_CODE(DAC_POWER_UP_CODE)
+  ) u_helper_dac (
       .sclk      (helper_dac_sclk),
       .mosi      (helper_dac_mosi),
       .cs_n      (helper_dac_cs_n),

@@ -1,7 +1,9 @@
 // SPI DAC receiver with frame and timing checks
 `timescale 1ns / 1fs
 
-module sq_tb_spi_dac (
+module sq_tb_spi_dac #(
+    parameter logic [15:0] POWER_UP_CODE = 16'd32768
+) (
     input  logic        sclk,
     input  logic        mosi,
     input  logic        cs_n,
@@ -21,7 +23,7 @@ module sq_tb_spi_dac (
   real mosi_change_ns;
 
   initial begin
-    code = 16'd32768;
+    code = POWER_UP_CODE;
     frames = 0;
     violations = 0;
     shift = 0;
