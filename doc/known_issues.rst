@@ -57,22 +57,6 @@ Failing or incomplete checks
        description says, and the test would then fail although the block is
        right. The UDP/IPv6 failover tests split the check where a port leaves
        MASTER. In its fixed-seed run the failover does not land there
-   * - stale-delay re-link test
-     - the case of ``top_oc_relink::test_oc_relink_stale_delay`` (a Sync
-       reaches the port in UNCALIBRATED or SLAVE before the first new delay
-       exchange) depends on the phase of the model's clocks. Moving the whole
-       clock grid by 80 fs (see the testbench start-up offset below) is
-       enough to lose it, and the test then fails on its own check that the
-       case happened. The test passes as it stands
-   * - testbench start-up offset
-     - at time zero the plant computes the first half period of
-       ``clk_ref`` and ``clk_dmtd`` from the DAC code before the DAC model's
-       power-up code of 32,768 reaches it, so the clock grid of an RTL run
-       sits 80 fs later than that of a netlist run. The same top-level test
-       then gives slightly different figures on RTL and on the netlist (PPS
-       mean 12.9 ps against 14.4 ps in ``test_oc_slave_lock`` before the
-       seconds rollover moved into its run). Starting the plant from code
-       32,768 is held back by the re-link test above
 
 Targets not yet met or not yet measured
 ---------------------------------------
