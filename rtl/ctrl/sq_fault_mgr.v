@@ -41,6 +41,7 @@ module sq_fault_mgr #(
     input wire off_outlier,
     input wire [NUM_PORTS*`SQ_QL_W-1:0] esmc_rx_ql,
     input wire [NUM_PORTS-1:0] esmc_rx_valid,
+    input wire [NUM_PORTS-1:0] cfg_esmc_rx_enable,
     input wire [NUM_PORTS-1:0] esmc_eligible,
     input wire [NUM_PORTS-1:0] esmc_ql_change,
     // the log keeps seconds and nanoseconds, not the fraction
@@ -112,6 +113,7 @@ module sq_fault_mgr #(
     output wire align_req,
     output wire locked,
     output wire [`SQ_QL_W-1:0] block_ql,
+    output wire block_from_rx,
     output wire [`SQ_EVT_RECORD_W-1:0] evt_head,
     output wire [`SQ_EVT_LOG_ADDR_W:0] evt_level,
     output wire evt_empty,
@@ -439,51 +441,72 @@ module sq_fault_mgr #(
       (stage == SQ_STAGE_MAIN_ACQUIRE) || (stage == SQ_STAGE_TIME_ACQUIRE);
   reg [NUM_PORTS*SQ_QL_W-1:0] rx_ql_reg;
   reg [NUM_PORTS-1:0] rx_valid_reg;
+  reg [NUM_PORTS-1:0] rx_enable_reg;
   wire [SQ_QL_W-1:0] ref_rx_ql;
   wire ref_rx_valid;
+  wire ref_rx_enable;
   wire ref_eligible;
   reg [SQ_QL_W-1:0] block_ql_reg;
+  reg block_from_rx_reg;
 
   // Eligibility in sq_esmc follows its received QL one cycle later. Delay the
   // QL by the same cycle, so that a qualified port's QL that has just become
-  // unacceptable never meets its eligibility still high.
+  // unacceptable never meets its eligibility still high. RX_ENABLE goes
+  // through the same register, so the table sees all three of one cycle.
   always @(posedge clk) begin
     if (rst) begin
-      rx_ql_reg    <= {(NUM_PORTS * SQ_QL_W) {1'b0}};
-      rx_valid_reg <= {NUM_PORTS{1'b0}};
+      rx_ql_reg     <= {(NUM_PORTS * SQ_QL_W) {1'b0}};
+      rx_valid_reg  <= {NUM_PORTS{1'b0}};
+      rx_enable_reg <= {NUM_PORTS{1'b0}};
     end else begin
-      rx_ql_reg    <= esmc_rx_ql;
-      rx_valid_reg <= esmc_rx_valid;
+      rx_ql_reg     <= esmc_rx_ql;
+      rx_valid_reg  <= esmc_rx_valid;
+      rx_enable_reg <= cfg_esmc_rx_enable;
     end
   end
 
   generate
     if (NUM_PORTS > 1) begin : g_ref_ql_two
-      assign ref_rx_ql    = ref_port ? rx_ql_reg[SQ_QL_W+:SQ_QL_W] : rx_ql_reg[0+:SQ_QL_W];
-      assign ref_rx_valid = ref_port ? rx_valid_reg[1] : rx_valid_reg[0];
-      assign ref_eligible = ref_port ? esmc_eligible[1] : esmc_eligible[0];
+      assign ref_rx_ql     = ref_port ? rx_ql_reg[SQ_QL_W+:SQ_QL_W] : rx_ql_reg[0+:SQ_QL_W];
+      assign ref_rx_valid  = ref_port ? rx_valid_reg[1] : rx_valid_reg[0];
+      assign ref_rx_enable = ref_port ? rx_enable_reg[1] : rx_enable_reg[0];
+      assign ref_eligible  = ref_port ? esmc_eligible[1] : esmc_eligible[0];
     end else begin : g_ref_ql_one
-      assign ref_rx_ql    = rx_ql_reg;
-      assign ref_rx_valid = rx_valid_reg;
-      assign ref_eligible = esmc_eligible;
+      assign ref_rx_ql     = rx_ql_reg;
+      assign ref_rx_valid  = rx_valid_reg;
+      assign ref_rx_enable = rx_enable_reg;
+      assign ref_eligible  = esmc_eligible;
     end
   endgenerate
 
-  // LOCKED on a port that has lost eligibility falls back at the next edge
+  // A locked port that receives ESMC but has no valid QL gives the holdover
+  // QL, because we no longer know the quality of what we follow. The locked
+  // QL is only for a port with RX_ENABLE clear. LOCKED on a port that has
+  // lost eligibility falls back at the next edge.
+  wire locked_on_eligible = (stage == SQ_STAGE_LOCKED) && ref_eligible;
+  wire from_rx = locked_on_eligible && ref_rx_valid;
+
   always @(posedge clk) begin
     if (rst) begin
-      block_ql_reg <= SQ_QL_SEC;
-    end else if ((stage == SQ_STAGE_LOCKED) && ref_eligible) begin
-      block_ql_reg <= ref_rx_valid ? ref_rx_ql : cfg_locked_ql;
-    end else if ((stage == SQ_STAGE_LOCKED) || (stage == SQ_STAGE_HOLDOVER) ||
-                 (acquiring && freq_mem_valid)) begin
-      block_ql_reg <= cfg_holdover_ql;
+      block_ql_reg      <= SQ_QL_SEC;
+      block_from_rx_reg <= 1'b0;
     end else begin
-      block_ql_reg <= cfg_free_run_ql;
+      block_from_rx_reg <= from_rx;
+      if (from_rx) begin
+        block_ql_reg <= ref_rx_ql;
+      end else if (locked_on_eligible && !ref_rx_enable) begin
+        block_ql_reg <= cfg_locked_ql;
+      end else if ((stage == SQ_STAGE_LOCKED) || (stage == SQ_STAGE_HOLDOVER) ||
+                   (acquiring && freq_mem_valid)) begin
+        block_ql_reg <= cfg_holdover_ql;
+      end else begin
+        block_ql_reg <= cfg_free_run_ql;
+      end
     end
   end
 
-  assign block_ql = block_ql_reg;
+  assign block_ql      = block_ql_reg;
+  assign block_from_rx = block_from_rx_reg;
 
   // interrupt status, a set in the cycle of a clear wins
   reg  [SQ_STAGE_W-1:0] stage_last_reg;

@@ -12,6 +12,8 @@ module sq_fault_mgr_cover (
     input wire       pps_tick,
     input wire       ql_change,
     input wire       ref_eligible,
+    input wire       ref_rx_valid,
+    input wire       ref_rx_enable,
     input wire [`SQ_IRQ_W-1:0] sts_w1c_value,
     input wire       sts_w1c_strobe
 );
@@ -112,11 +114,17 @@ module sq_fault_mgr_cover (
     ql_change_bit: coverpoint irq_collision[7] {bins w1c_with_set = {1'b1};}
   endgroup
 
-  // LOCKED on a port that has lost eligibility, the cycle before the fall back
+  // LOCKED on a port that has lost eligibility, the cycle before the fall back,
+  // and the three sources of the block QL on an eligible locked port
   covergroup cg_block_ql @(posedge clk iff (!rst && stage == 3'd4));
     locked_port: coverpoint ref_eligible {
       bins eligible = {1'b1};
       bins ineligible = {1'b0};
+    }
+    eligible_source: coverpoint {ref_rx_enable, ref_rx_valid} iff (ref_eligible) {
+      bins received = {2'b11};
+      bins locked_ql = {2'b00};
+      bins failed_holdover = {2'b10};
     }
   endgroup
 
@@ -170,6 +178,8 @@ bind sq_fault_mgr sq_fault_mgr_cover cover_inst (
     .pps_tick      (pps_tick),
     .ql_change     ((esmc_ql_change | evt_esmc_timeout | evt_esmc_ql_fall | evt_esmc_ineligible) != 0),
     .ref_eligible  (ref_eligible),
+    .ref_rx_valid  (ref_rx_valid),
+    .ref_rx_enable (ref_rx_enable),
     .sts_w1c_value (sts_w1c_value),
     .sts_w1c_strobe(sts_w1c_strobe)
 );

@@ -419,34 +419,64 @@ module sq_ptp_top #(
 
   // ---------------------------------------------------------------------
   // ESMC recovery port and the extended QL TLV it forwards
-  wire [    NUM_PORTS-1:0] is_recovery;
-  wire                     fwd_ext_valid;
-  wire [    SQ_ESSM_W-1:0] fwd_essm;
-  wire [SQ_CLOCK_ID_W-1:0] fwd_identity;
-  wire [              7:0] fwd_flags;
-  wire [              7:0] fwd_eeec;
-  wire [              7:0] fwd_eec;
+  localparam integer EXT_FIELDS_W = SQ_ESSM_W + SQ_CLOCK_ID_W + 3 * 8;
+
+  wire [             NUM_PORTS-1:0] is_recovery;
+  wire                              block_from_rx;
+  wire [NUM_PORTS*EXT_FIELDS_W-1:0] rx_ext_fields;
+  reg  [             NUM_PORTS-1:0] rx_ext_valid_reg;
+  reg  [NUM_PORTS*EXT_FIELDS_W-1:0] rx_ext_fields_reg;
+  wire                              ref_ext_valid;
+  wire [          EXT_FIELDS_W-1:0] ref_ext_fields;
+  reg                               fwd_ext_valid_reg;
+  reg  [          EXT_FIELDS_W-1:0] fwd_ext_fields_reg;
+  wire [             SQ_ESSM_W-1:0] fwd_essm;
+  wire [         SQ_CLOCK_ID_W-1:0] fwd_identity;
+  wire [                       7:0] fwd_flags;
+  wire [                       7:0] fwd_eeec;
+  wire [                       7:0] fwd_eec;
 
   assign is_recovery = {NUM_PORTS{recovery_valid}} &
       ({{(NUM_PORTS - 1) {1'b0}}, 1'b1} << recovery_port);
 
+  genvar ext_port;
   generate
+    for (ext_port = 0; ext_port < NUM_PORTS; ext_port = ext_port + 1) begin : g_rx_ext
+      assign rx_ext_fields[ext_port*EXT_FIELDS_W+:EXT_FIELDS_W] = {
+        sts_esmc_rx_essm[ext_port*SQ_ESSM_W+:SQ_ESSM_W],
+        sts_esmc_rx_identity[ext_port*SQ_CLOCK_ID_W+:SQ_CLOCK_ID_W],
+        sts_esmc_rx_flags[ext_port*8+:8],
+        sts_esmc_rx_eeec[ext_port*8+:8],
+        sts_esmc_rx_eec[ext_port*8+:8]
+      };
+    end
+
     if (NUM_PORTS > 1) begin : g_fwd_two
-      assign fwd_ext_valid = sts_esmc_rx_ext_valid[recovery_port];
-      assign fwd_essm = sts_esmc_rx_essm[recovery_port*SQ_ESSM_W+:SQ_ESSM_W];
-      assign fwd_identity = sts_esmc_rx_identity[recovery_port*SQ_CLOCK_ID_W+:SQ_CLOCK_ID_W];
-      assign fwd_flags = sts_esmc_rx_flags[recovery_port*8+:8];
-      assign fwd_eeec = sts_esmc_rx_eeec[recovery_port*8+:8];
-      assign fwd_eec = sts_esmc_rx_eec[recovery_port*8+:8];
+      assign ref_ext_valid  = rx_ext_valid_reg[ref_port];
+      assign ref_ext_fields = rx_ext_fields_reg[ref_port*EXT_FIELDS_W+:EXT_FIELDS_W];
     end else begin : g_fwd_one
-      assign fwd_ext_valid = sts_esmc_rx_ext_valid;
-      assign fwd_essm = sts_esmc_rx_essm;
-      assign fwd_identity = sts_esmc_rx_identity;
-      assign fwd_flags = sts_esmc_rx_flags;
-      assign fwd_eeec = sts_esmc_rx_eeec;
-      assign fwd_eec = sts_esmc_rx_eec;
+      assign ref_ext_valid  = rx_ext_valid_reg;
+      assign ref_ext_fields = rx_ext_fields_reg;
     end
   endgenerate
+
+  // The TLV takes the two registers of the received QL in the fault manager,
+  // the one that meets the eligibility and the block QL register, and the
+  // same port. It is forwarded only while the block QL is that port's
+  // received QL, so a PDU never pairs one port's TLV with another QL.
+  always @(posedge clk_ref) begin
+    if (rst_ref) begin
+      rx_ext_valid_reg  <= {NUM_PORTS{1'b0}};
+      fwd_ext_valid_reg <= 1'b0;
+    end else begin
+      rx_ext_valid_reg  <= sts_esmc_rx_ext_valid;
+      fwd_ext_valid_reg <= ref_ext_valid;
+    end
+    rx_ext_fields_reg  <= rx_ext_fields;
+    fwd_ext_fields_reg <= ref_ext_fields;
+  end
+
+  assign {fwd_essm, fwd_identity, fwd_flags, fwd_eeec, fwd_eec} = fwd_ext_fields_reg;
 
   // ---------------------------------------------------------------------
   // ports
@@ -528,7 +558,7 @@ module sq_ptp_top #(
           .pps_tick                 (pps_tick),
           .is_recovery              (is_recovery[port]),
           .block_ql                 (block_ql),
-          .fwd_valid                (locked && recovery_valid && fwd_ext_valid),
+          .fwd_valid                (block_from_rx && fwd_ext_valid_reg),
           .fwd_essm                 (fwd_essm),
           .fwd_identity             (fwd_identity),
           .fwd_flags                (fwd_flags),
@@ -982,6 +1012,7 @@ module sq_ptp_top #(
       .off_outlier               (off_outlier),
       .esmc_rx_ql                (sts_esmc_rx_ql),
       .esmc_rx_valid             (sts_esmc_rx_valid & cfg_esmc_rx_enable),
+      .cfg_esmc_rx_enable        (cfg_esmc_rx_enable),
       .esmc_eligible             (sts_esmc_eligible),
       .esmc_ql_change            (esmc_ql_change),
       .tod                       (tod),
@@ -1050,6 +1081,7 @@ module sq_ptp_top #(
       .align_req                 (align_req),
       .locked                    (locked),
       .block_ql                  (block_ql),
+      .block_from_rx             (block_from_rx),
       .evt_head                  (evt_head),
       .evt_level                 (evt_level),
       .evt_empty                 (evt_empty),

@@ -16,14 +16,22 @@ ESMC_CODES = {"esmc_timeout": 0x24, "esmc_ql_fall": 0x25, "esmc_ineligible": 0x2
 QL_CHANGE_BIT = 7
 
 
-def expected_block_ql(stage, freq_mem, eligible, rx_valid, rx_ql):
+def expected_block_ql(stage, freq_mem, eligible, rx_enable, rx_valid, rx_ql):
     """Block QL of the ESMC description, Transmit. eligible is the locked port's eligibility in the cycle,
-    rx_valid and rx_ql its received QL one cycle earlier, the QL that eligibility was judged from."""
+    rx_enable, rx_valid and rx_ql its RX_ENABLE and received QL one cycle earlier, the QL that eligibility
+    was judged from."""
     if stage == LOCKED and eligible:
-        return rx_ql if rx_valid else LOCKED_QL
+        if rx_valid:
+            return rx_ql
+        return HOLDOVER_QL if rx_enable else LOCKED_QL
     if stage in (LOCKED, HOLDOVER) or (stage in (HELPER_ACQUIRE, MAIN_ACQUIRE, TIME_ACQUIRE) and freq_mem):
         return HOLDOVER_QL
     return FREE_RUN_QL
+
+
+def expected_from_rx(stage, eligible, rx_valid):
+    """block_from_rx: the block QL is the locked port's received QL."""
+    return int(stage == LOCKED and bool(eligible) and bool(rx_valid))
 
 
 def data_word(new_ql, new_valid, old_ql, old_valid, new_eligible, old_eligible):
@@ -31,8 +39,8 @@ def data_word(new_ql, new_valid, old_ql, old_valid, new_eligible, old_eligible):
 
 
 class QlBench(Bench):
-    """Drives the received QL and eligibility of every port and checks block_ql against the previous cycle,
-    every cycle."""
+    """Drives the received QL, RX_ENABLE and eligibility of every port and checks block_ql and block_from_rx
+    against the previous cycle, every cycle."""
 
     async def start(self):
         dut = self.dut
@@ -40,6 +48,7 @@ class QlBench(Bench):
         dut.cfg_locked_ql.value = LOCKED_QL
         dut.cfg_holdover_ql.value = HOLDOVER_QL
         dut.cfg_free_run_ql.value = FREE_RUN_QL
+        self.rx_enable = [1] * self.ports
         self.rx_valid = [0] * self.ports
         self.rx_ql = [QL_DNU] * self.ports
         self.eligible = [1] * self.ports
@@ -50,14 +59,17 @@ class QlBench(Bench):
         cocotb.start_soon(self.watch_block_ql())
 
     def drive_rx(self):
+        """The received QL is valid only with RX_ENABLE set, as the top drives it."""
         dut = self.dut
-        dut.esmc_rx_valid.value = sum(v << p for p, v in enumerate(self.rx_valid))
+        dut.cfg_esmc_rx_enable.value = sum(e << p for p, e in enumerate(self.rx_enable))
+        dut.esmc_rx_valid.value = sum((v & e) << p for p, (v, e) in enumerate(zip(self.rx_valid, self.rx_enable)))
         dut.esmc_rx_ql.value = sum(q << (4 * p) for p, q in enumerate(self.rx_ql))
         dut.esmc_eligible.value = sum(e << p for p, e in enumerate(self.eligible))
 
     async def watch_block_ql(self):
         """Samples after every falling edge, once the testbench has driven the inputs of the next rising edge.
-        The received QL is taken from the sample before, and the port from ref_port, the port locked on."""
+        The received QL and RX_ENABLE are taken from the sample before, and the port from ref_port, the port
+        locked on."""
         dut = self.dut
         last = None
         rx_before = None
@@ -65,34 +77,37 @@ class QlBench(Bench):
             await FallingEdge(dut.clk)
             await ReadOnly()
             if last is not None:
-                got = int(dut.block_ql.value)
-                want = expected_block_ql(*last[:5])
+                got = (int(dut.block_ql.value), int(dut.block_from_rx.value))
+                want = (expected_block_ql(*last[:6]), expected_from_rx(last[0], last[2], last[4]))
                 if got != want and len(self.mismatches) < 10:
                     self.mismatches.append((self.cycle, STAGES[last[0]], last[1:], got, want))
-                self.seen.add((last[0], last[1], last[2:4] if last[0] == LOCKED else None, last[5]))
+                self.seen.add((last[0], last[1], last[2:5] if last[0] == LOCKED else None, last[6]))
             ref = int(dut.ref_port.value)
-            rx_now = (int(dut.esmc_rx_valid.value), int(dut.esmc_rx_ql.value))
+            rx_now = (int(dut.cfg_esmc_rx_enable.value), int(dut.esmc_rx_valid.value), int(dut.esmc_rx_ql.value))
             if rx_before is not None:
                 last = (int(dut.stage.value), int(dut.freq_mem_valid.value), int(dut.esmc_eligible.value) >> ref & 1,
-                        rx_before[0] >> ref & 1, rx_before[1] >> (4 * ref) & 0xF, int(dut.recovery_port.value))
+                        rx_before[0] >> ref & 1, rx_before[1] >> ref & 1, rx_before[2] >> (4 * ref) & 0xF,
+                        int(dut.recovery_port.value))
             rx_before = rx_now
 
 
 @cocotb.test()
 async def block_ql_table(dut):
-    """Block QL in every stage, with and without frequency memory, received QL and eligibility, on every
-    recovery port. Each input moves on its own, so the one-cycle delay of the received QL is checked too."""
+    """Block QL and block_from_rx in every stage, with and without frequency memory, received QL, RX_ENABLE
+    and eligibility, on every recovery port. Each input moves on its own, so the one-cycle delay of the
+    received QL and RX_ENABLE is checked too."""
     bench = QlBench(dut)
     await bench.start()
     rng = random.Random(8264)
     ports = bench.ports
 
     async def wander(cycles):
-        """Random received QLs and eligibility on every port and a random frequency memory flag, each held
-        for one to four cycles."""
+        """Random received QLs, RX_ENABLE and eligibility on every port and a random frequency memory flag,
+        each held for one to four cycles."""
         left = cycles
         while left > 0:
             for p in range(ports):
+                bench.rx_enable[p] = int(rng.random() < 0.75)
                 bench.rx_valid[p] = rng.randrange(2)
                 bench.rx_ql[p] = rng.choice([QL_PRC, QL_SSU_A, QL_SSU_B, QL_SEC, QL_DNU, 0x0, 0x7])
                 bench.eligible[p] = int(rng.random() < 0.75)
@@ -144,24 +159,31 @@ async def block_ql_table(dut):
         for stage in (HELPER_ACQUIRE, MAIN_ACQUIRE, TIME_ACQUIRE, HOLDOVER):
             for freq_mem in (0, 1):
                 assert (stage, freq_mem, None, port) in bench.seen, (STAGES[stage], freq_mem, port)
+        # RX_ENABLE clear, set with the QL failed, set with the QL valid
         for eligible in (0, 1):
-            for rx_valid in (0, 1):
-                assert any(s[0] == LOCKED and s[2] == (eligible, rx_valid) and s[3] == port for s in bench.seen), \
-                    (eligible, rx_valid, port)
+            for rx_enable, rx_valid in ((0, 0), (1, 0), (1, 1)):
+                assert any(s[0] == LOCKED and s[2] == (eligible, rx_enable, rx_valid) and s[3] == port
+                           for s in bench.seen), (eligible, rx_enable, rx_valid, port)
     assert any(s[0] == FREE_RUN and s[1] == 1 for s in bench.seen)
     assert any(s[0] == FREE_RUN and s[1] == 0 for s in bench.seen)
-    dut._log.info(f"{len(bench.seen)} combinations of stage, frequency memory, eligibility, received QL "
-                  f"and port")
+    dut._log.info(f"{len(bench.seen)} combinations of stage, frequency memory, eligibility, RX_ENABLE, "
+                  f"received QL and port")
 
 
 @cocotb.test()
 async def block_ql_follows_recovery_port(dut):
-    """In LOCKED the block QL is the locked port's received QL, two cycles after it, never the other port's."""
+    """In LOCKED the block QL is the locked port's received QL, two cycles after it, never the other port's.
+    A failed QL gives the holdover QL while RX_ENABLE is set and the locked QL once it is clear."""
     bench = QlBench(dut)
     await bench.start()
     ports = bench.ports
+
+    def expect(ql, from_rx):
+        assert (int(dut.block_ql.value), int(dut.block_from_rx.value)) == (ql, from_rx)
+
     for port in range(ports):
         bench.recovery = port
+        bench.rx_enable = [1] * ports
         bench.rx_valid = [1] * ports
         bench.rx_ql = [QL_PRC if p == port else QL_DNU for p in range(ports)]
         bench.drive_rx()
@@ -169,28 +191,46 @@ async def block_ql_follows_recovery_port(dut):
         await bench.wait(4)
         await lock_up(bench, port)
         await bench.wait(2)
-        assert int(dut.block_ql.value) == QL_PRC
+        expect(QL_PRC, 1)
         # a change of the received QL shows two cycles after it, aligned with the eligibility judged from it
         bench.rx_ql[port] = QL_SSU_B
         bench.drive_rx()
         await bench.wait(1)
-        assert int(dut.block_ql.value) == QL_PRC
+        expect(QL_PRC, 1)
         await bench.wait(1)
-        assert int(dut.block_ql.value) == QL_SSU_B
+        expect(QL_SSU_B, 1)
+        # the QL fails with RX_ENABLE set
         bench.rx_valid[port] = 0
         bench.drive_rx()
         await bench.wait(1)
-        assert int(dut.block_ql.value) == QL_SSU_B
+        expect(QL_SSU_B, 1)
         await bench.wait(1)
-        assert int(dut.block_ql.value) == LOCKED_QL
-        # the other port's QL changes nothing
+        expect(HOLDOVER_QL, 0)
+        # RX_ENABLE cleared: the port receives no ESMC at all
+        bench.rx_enable[port] = 0
+        bench.drive_rx()
+        await bench.wait(1)
+        expect(HOLDOVER_QL, 0)
+        await bench.wait(1)
+        expect(LOCKED_QL, 0)
+        # the other port's QL and RX_ENABLE change nothing
         if ports > 1:
             other = 1 - port
-            for ql in (QL_PRC, QL_SSU_A, QL_DNU):
+            for ql, enable in ((QL_PRC, 1), (QL_SSU_A, 0), (QL_DNU, 1)):
                 bench.rx_ql[other] = ql
+                bench.rx_enable[other] = enable
                 bench.drive_rx()
                 await bench.wait(2)
-                assert int(dut.block_ql.value) == LOCKED_QL
+                expect(LOCKED_QL, 0)
+        # RX_ENABLE set again, the QL still failed, then the first PDU
+        bench.rx_enable[port] = 1
+        bench.drive_rx()
+        await bench.wait(2)
+        expect(HOLDOVER_QL, 0)
+        bench.rx_valid[port] = 1
+        bench.drive_rx()
+        await bench.wait(2)
+        expect(QL_SSU_B, 1)
     assert not bench.mismatches, bench.mismatches
 
 
@@ -233,7 +273,7 @@ async def fall_on_locked_port(bench, port, fall, qualified):
 async def qualified_fall_never_dnu(dut):
     """A qualified locked port whose QL falls to QL-DNU, or fails, never puts the fallen QL on block_ql, in
     any cycle, on every port, with and without frequency memory. Without qualification the block QL passes
-    the received QL on as before."""
+    QL-DNU on, and a failed QL with RX_ENABLE set gives the holdover QL."""
     bench = QlBench(dut)
     await bench.start()
     ports = bench.ports
@@ -249,6 +289,7 @@ async def qualified_fall_never_dnu(dut):
 
     async def relock(port):
         dut.recovery_valid.value = 0
+        bench.rx_enable = [1] * ports
         bench.rx_valid = [1] * ports
         bench.rx_ql = [QL_PRC if p == port else QL_DNU for p in range(ports)]
         bench.eligible = [int(p == port) for p in range(ports)]
@@ -275,7 +316,8 @@ async def qualified_fall_never_dnu(dut):
     assert len(blocks) > 8 * 4 * ports
     assert QL_DNU not in blocks, f"block QL carried QL-DNU: {blocks}"
 
-    # qualification off: the port stays eligible, so LOCKED stays and the QL is passed on
+    # qualification off: the port stays eligible, so LOCKED stays. QL-DNU is passed on, and a failed QL
+    # with RX_ENABLE set gives the holdover QL.
     dut.freq_mem_valid.value = 1
     for port in range(ports):
         for fall in ("dnu", "timeout"):
@@ -283,10 +325,75 @@ async def qualified_fall_never_dnu(dut):
             bench.eligible = [1] * ports
             bench.drive_rx()
             seen = await fall_on_locked_port(bench, port, fall, qualified=False)
-            passed = QL_DNU if fall == "dnu" else LOCKED_QL
+            passed = QL_DNU if fall == "dnu" else HOLDOVER_QL
             want = [QL_PRC, passed] + [passed] * 6
             assert seen == want, f"port {port}, unqualified {fall}: got {seen}, want {want}"
             assert bench.stage() == LOCKED
+    assert not bench.mismatches, bench.mismatches
+
+
+@cocotb.test()
+async def link_drop_never_locked_ql(dut):
+    """The locked port's link drops with qualification off. sq_esmc fails the received QL one cycle after
+    the link, and the link_up of the fault manager falls zero to four cycles after that, so the sequencer
+    can still be LOCKED when the failed QL arrives. With RX_ENABLE set the block QL goes from the received
+    QL to the holdover QL and then to the QL of the fallback stage, and the locked QL appears in no cycle,
+    on every port, with and without frequency memory. With RX_ENABLE clear the same drop goes from the
+    locked QL to the QL of the fallback stage."""
+    bench = QlBench(dut)
+    await bench.start()
+    ports = bench.ports
+    all_up = (1 << ports) - 1
+    dut.time_valid.value = 1
+    blocks = []
+
+    async def record():
+        while True:
+            await FallingEdge(dut.clk)
+            blocks.append(int(dut.block_ql.value))
+
+    cocotb.start_soon(record())
+
+    for rx_enable in (1, 0):
+        blocks.clear()
+        for port in range(ports):
+            for freq_mem in (1, 0):
+                fallback_ql = HOLDOVER_QL if freq_mem else FREE_RUN_QL
+                for lag in range(5):
+                    dut.freq_mem_valid.value = freq_mem
+                    dut.recovery_valid.value = 0
+                    dut.link_up.value = all_up
+                    bench.rx_enable = [rx_enable] * ports
+                    bench.rx_valid = [1] * ports
+                    bench.rx_ql = [QL_PRC if p == port else QL_DNU for p in range(ports)]
+                    bench.eligible = [1] * ports
+                    bench.drive_rx()
+                    await bench.wait(4)
+                    bench.recovery = port
+                    await lock_up(bench, port)
+                    await bench.wait(4)
+
+                    bench.rx_valid[port] = 0
+                    bench.drive_rx()
+                    dut.esmc_ql_change.value = (1 << port) if rx_enable else 0
+                    seen = []
+                    for edge in range(8):
+                        if edge == lag:
+                            dut.link_up.value = all_up & ~(1 << port)
+                        await bench.wait(1)
+                        dut.esmc_ql_change.value = 0
+                        seen.append(int(dut.block_ql.value))
+                    # worked from the table: the old QL while the failed one is one cycle late, LOCKED with
+                    # a failed QL until the edge that sees the link down, then the fallback stage
+                    first = QL_PRC if rx_enable else LOCKED_QL
+                    failed = HOLDOVER_QL if rx_enable else LOCKED_QL
+                    want = [first] + [failed] * lag + [fallback_ql] * (7 - lag)
+                    assert seen == want, f"RX_ENABLE {rx_enable}, port {port}, memory {freq_mem}, lag {lag}: " \
+                        f"got {seen}, want {want}"
+                    assert bench.stage() == (HOLDOVER if freq_mem else FREE_RUN)
+        if rx_enable:
+            assert len(blocks) > 40 * 10 * ports
+            assert LOCKED_QL not in blocks, f"the locked QL appeared with RX_ENABLE set: {blocks}"
     assert not bench.mismatches, bench.mismatches
 
 
@@ -521,6 +628,7 @@ async def ineligible_is_loss(dut):
         assert engage is not None, "the main loop did not re-engage on the other port"
         await bench.wait(2)
         assert int(dut.step_allow.value) == 1
-        assert int(dut.block_ql.value) == expected_block_ql(LOCKED, 1, 1, bench.rx_valid[1], bench.rx_ql[1])
+        assert int(dut.block_ql.value) == expected_block_ql(LOCKED, 1, 1, bench.rx_enable[1], bench.rx_valid[1],
+                                                            bench.rx_ql[1])
     assert not bench.mismatches, bench.mismatches
     assert not bench.bound_errors, bench.bound_errors
