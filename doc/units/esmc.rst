@@ -146,12 +146,15 @@ block QL from the fault manager:
 
    * - sequencer stage
      - block QL
-   * - LOCKED with the locked port (``ref_port``) eligible
-     - the received QL of the locked port when it is valid (``RX_ENABLE``
-       set and its QL valid), otherwise ``ESMC_QL.LOCKED_QL``
-   * - LOCKED with the locked port not eligible (the sequencer is about to
-       leave LOCKED), HOLDOVER, or an acquiring stage with the frequency
-       memory valid
+   * - LOCKED with the locked port (``ref_port``) eligible and its received
+       QL valid
+     - the received QL of the locked port
+   * - LOCKED with the locked port eligible and its ``RX_ENABLE`` clear
+     - ``ESMC_QL.LOCKED_QL``
+   * - LOCKED with the locked port eligible, its ``RX_ENABLE`` set and its
+       QL FAILED, LOCKED with the locked port not eligible (the sequencer is
+       about to leave LOCKED), HOLDOVER, or an acquiring stage with the
+       frequency memory valid
      - ``ESMC_QL.HOLDOVER_QL``
    * - FREE_RUN, or an acquiring stage without a valid frequency memory
      - ``ESMC_QL.FREE_RUN_QL``
@@ -160,21 +163,32 @@ The locked port is the port the sequencer locked on. A change of recovery
 port takes the sequencer out of LOCKED first, so the block QL never carries
 the received QL of a port that the loops do not follow.
 
+The locked QL is meant for a locked port that receives no ESMC at all. A
+locked port with ``RX_ENABLE`` set whose QL has failed (after a receive
+timeout, or because its link or PCS sync has dropped) gives the holdover
+QL, because we no longer know the quality of the frequency we follow. For
+example, when the link of the locked port drops, ``sq_esmc`` fails the QL
+one cycle later while the sequencer can stay LOCKED for a few more cycles
+until it sees the link down. The block QL then goes from the received QL
+straight to the holdover QL and never shows the locked QL in between, so
+the other ports send no needless event PDU.
+
 The eligibility of a port changes one cycle after the received QL it is
-judged from, so the fault manager registers the received QL and its valid
-flag once before the table. In every cycle the table then sees a received
-QL together with the eligibility judged from it. When the QL of a qualified
-locked port falls (for example to QL-DNU), the block QL keeps the old QL for
-the cycle in which the new one arrives and then takes the holdover QL while
-the sequencer leaves LOCKED. The fallen QL never leaves the block, because
-a qualified clock downstream would take even a transient QL-DNU as a fault
-and fail over. With qualification off a port is always eligible and the
-block QL passes on whatever the locked port receives.
+judged from, so the fault manager registers the received QL, its valid
+flag and ``RX_ENABLE`` once before the table. In every cycle the table then
+sees a received QL together with the eligibility judged from it. When the
+QL of a qualified locked port falls (for example to QL-DNU), the block QL
+keeps the old QL for the cycle in which the new one arrives and then takes
+the holdover QL while the sequencer leaves LOCKED. The fallen QL never
+leaves the block, because a qualified clock downstream would take even a
+transient QL-DNU as a fault and fail over. With qualification off a port
+is always eligible and the block QL passes on any valid QL the locked port
+receives, QL-DNU included.
 
 The block QL is registered in the fault manager and the transmit QL in
 ``sq_esmc``, so a change reaches the transmit QL two cycles after the stage,
 the frequency memory flag or the eligibility of the locked port changes,
-and three cycles after its received QL changes.
+and three cycles after its received QL or its ``RX_ENABLE`` changes.
 
 A port with ``ESMC_CTRL.TX_ENABLE`` set sends:
 
@@ -206,9 +220,10 @@ Extended QL TLV
 ---------------
 
 When ``EXT_TLV`` is set every PDU of the port carries the extended QL TLV.
-While the sequencer is LOCKED and the recovery port's last accepted PDU
-carried a valid extended TLV (and its QL is still valid), the block forwards
-that TLV, counting itself as one more eEEC:
+The block forwards the TLV of the locked port, counting itself as one more
+eEEC, while the block QL is the locked port's received QL and that port's
+last accepted PDU carried a valid extended TLV. Otherwise it originates its
+own TLV.
 
 .. list-table::
    :header-rows: 1
@@ -234,6 +249,18 @@ that TLV, counting itself as one more eEEC:
 
 A port that sends QL-DNU always sends the originated TLV, with enhanced
 code 0xFF.
+
+The fault manager marks the cycles in which the block QL is the locked
+port's received QL with ``block_from_rx``, a register beside ``block_ql``.
+``sq_ptp_top`` takes ``sts_rx_ext_valid`` and the TLV fields of every port
+through one register, which meets the eligibility as the received QL does
+in the fault manager, selects the locked port and registers the result
+again, as the fault manager does for ``block_ql``. ``fwd_valid`` is
+``block_from_rx`` with the registered ``sts_rx_ext_valid``. The TLV and the
+QL of one PDU therefore reach ``sq_esmc`` in the same cycle, from the same
+port. When the locked port's QL falls or fails, forwarding stops in the
+cycle in which the block QL leaves the received QL, so the TLV of a port
+never travels beside the holdover QL.
 
 Receive
 -------
@@ -412,6 +439,15 @@ PDU is concerned.
        link up
      - first word of the first PDU
      - 2
+   * - ``sts_rx_ql``, ``sts_rx_valid`` or the extended TLV status of the
+       locked port, or its ``RX_ENABLE``
+     - ``block_ql``, ``block_from_rx``, ``fwd_valid`` and ``fwd_*`` at the
+       inputs of every port
+     - 2
+   * - stage or ``freq_mem_valid`` of the sequencer, or ``sts_eligible`` of
+       the locked port
+     - ``block_ql``, ``block_from_rx`` and ``fwd_valid``
+     - 1
    * - ``block_ql`` or ``is_recovery``
      - ``sts_tx_ql``
      - 1
@@ -513,7 +549,8 @@ Unit ports
        ``fwd_eeec``, ``fwd_eec``
      - in
      - 1, 8, 64, 8, 8, 8
-     - extended TLV to forward, from the recovery port
+     - extended TLV to forward, from the locked port and in step with
+       ``block_ql``
    * - ``s_rx_*``
      - in
      - frame bus
@@ -585,13 +622,15 @@ Changes to the other units
    * - ``sq_fault_mgr``
      - inputs ``cfg_locked_ql``, ``cfg_holdover_ql``, ``cfg_free_run_ql``,
        per port ``esmc_rx_ql``, ``esmc_rx_valid`` (valid and ``RX_ENABLE``
-       set), ``esmc_ql_change``, ``evt_esmc_timeout``, ``evt_esmc_ql_fall``,
-       ``evt_esmc_ineligible`` and ``evt_esmc_data``, and output
-       ``block_ql``. ``evt_esmc_ineligible`` of the recovery port also enters
+       set), ``cfg_esmc_rx_enable`` (``ESMC_CTRL.RX_ENABLE`` in force),
+       ``esmc_ql_change``, ``evt_esmc_timeout``, ``evt_esmc_ql_fall``,
+       ``evt_esmc_ineligible`` and ``evt_esmc_data``, and outputs
+       ``block_ql`` and ``block_from_rx``. ``evt_esmc_ineligible`` of the recovery port also enters
        the sequencer as a master loss of that port, and each of the three
        events sets ``IRQ_STATUS.QL_CHANGE`` by itself
    * - ``sq_regs``
      - the ESMC registers of the register tables, and ``IRQ_STATUS.QL_CHANGE``
    * - ``sq_ptp_top``
      - ``is_recovery`` per port, and the forwarded extended TLV taken from the
-       recovery port's ``sts_rx_*`` while ``locked`` is high
+       locked port's ``sts_rx_*`` through two registers while
+       ``block_from_rx`` is high

@@ -424,11 +424,13 @@ port that is not the recovery port sends it in its ESMC PDUs.
 
    * - stage
      - ``block_ql``
-   * - LOCKED with ``ref_port`` eligible
-     - the received QL of ``ref_port`` when it is valid, otherwise
-       ``cfg_locked_ql``
-   * - LOCKED with ``ref_port`` not eligible (the sequencer is about to
-       leave LOCKED), HOLDOVER, or an acquiring stage with
+   * - LOCKED with ``ref_port`` eligible and its received QL valid
+     - the received QL of ``ref_port``
+   * - LOCKED with ``ref_port`` eligible and its ``RX_ENABLE`` clear
+     - ``cfg_locked_ql``
+   * - LOCKED with ``ref_port`` eligible, its ``RX_ENABLE`` set and its QL
+       FAILED, LOCKED with ``ref_port`` not eligible (the sequencer is about
+       to leave LOCKED), HOLDOVER, or an acquiring stage with
        ``freq_mem_valid`` high
      - ``cfg_holdover_ql``
    * - FREE_RUN, or an acquiring stage with ``freq_mem_valid`` low
@@ -438,10 +440,19 @@ In LOCKED the received QL is taken from ``ref_port``, the port we are locked
 on. A new recovery port first takes the sequencer out of LOCKED, so the
 block QL never carries the QL of a port that the loops do not follow.
 
+``cfg_locked_ql`` is meant for a locked port that does not receive ESMC at
+all. When ``RX_ENABLE`` is set and the QL has failed, we no longer know the
+quality of what we follow, so the holdover QL is sent. This matters when
+the link of the locked port drops with qualification off: ``sq_esmc``
+fails the QL one cycle after the link, while the sequencer sees the link
+down a few cycles later and is still LOCKED. The block QL goes from the
+received QL to the holdover QL, and the locked QL never shows.
+
 ``esmc_eligible`` is the eligibility that ``sq_esmc`` judges from its
 received QL, and it changes one cycle after that QL. We register
-``esmc_rx_ql`` and ``esmc_rx_valid`` once before the table, so the received
-QL used in a cycle is the one the eligibility of that cycle was judged from.
+``esmc_rx_ql``, ``esmc_rx_valid`` and ``cfg_esmc_rx_enable`` once before the
+table, so the received QL used in a cycle is the one the eligibility of that
+cycle was judged from.
 When the QL of a qualified locked port falls to QL-DNU or below the minimum,
 or fails, the old QL is still used in the cycle the new one arrives, and in
 the next cycle the eligibility is low and the holdover QL is used. The
@@ -449,11 +460,17 @@ ineligible pulse of that cycle takes the sequencer out of LOCKED at the
 following edge. The fallen QL therefore never reaches ``block_ql``, which
 matters because a qualified clock downstream would take even one PDU of
 QL-DNU as a fault and fail over. Without qualification the port stays
-eligible and the block QL passes on whatever the locked port receives.
+eligible and the block QL passes on any valid QL the locked port receives.
 
-``block_ql`` is registered, so it follows the stage, ``freq_mem_valid`` and
-the eligibility one cycle later and the received QL two cycles later. Reset
-gives QL-SEC until the first cycle after it.
+``block_from_rx`` is registered beside ``block_ql`` and is high exactly when
+``block_ql`` is the received QL of ``ref_port`` (the first row of the
+table). ``sq_ptp_top`` forwards the extended QL TLV of ``ref_port`` only
+while it is high, with the TLV delayed by the same two registers.
+
+``block_ql`` and ``block_from_rx`` are registered, so they follow the stage,
+``freq_mem_valid`` and the eligibility one cycle later and the received QL
+and ``cfg_esmc_rx_enable`` two cycles later. Reset gives QL-SEC and
+``block_from_rx`` low until the first cycle after it.
 
 Ports
 -----
@@ -516,6 +533,10 @@ ones are single pulses, and DDMTD events are ``evt_dmtd_glitch`` and
      - in
      - P x 4, P
      - received QL of every port, valid only with ``RX_ENABLE`` set
+   * - ``cfg_esmc_rx_enable``
+     - in
+     - P
+     - ``ESMC_CTRL.RX_ENABLE`` of every port, as in force
    * - ``esmc_eligible``
      - in
      - P
@@ -551,6 +572,10 @@ ones are single pulses, and DDMTD events are ``evt_dmtd_glitch`` and
      - out
      - 4
      - QL sent by the ports that do not recover
+   * - ``block_from_rx``
+     - out
+     - 1
+     - ``block_ql`` is the received QL of ``ref_port``
    * - ``evt_head``, ``evt_level``, ``evt_empty``, ``sts_evt_overflow``
      - out
      - 128, 6, 1, 1
@@ -645,18 +670,21 @@ The tests are in ``dv/tests/fault`` and run with
        raises ``irq``, and a clear in the cycle of a new refusal keeps it
    * - ``block_ql_table``
      - BC and OC
-     - every cycle against the block QL table, worked from the stage,
-       frequency memory and eligibility of the cycle before and the received
-       QL of the cycle before that, with random received QLs, eligibility
+     - every cycle, ``block_ql`` and ``block_from_rx`` against the block QL
+       table, worked from the stage, frequency memory and eligibility of the
+       cycle before and the received QL and ``RX_ENABLE`` of the cycle
+       before that, with random received QLs, ``RX_ENABLE``, eligibility
        and frequency memory, each held for one to four cycles, in every
        acquiring stage, LOCKED, HOLDOVER and FREE_RUN, on each recovery
        port. Every stage is seen with the frequency memory valid and not,
-       and LOCKED with each pair of eligibility and received QL validity
+       and LOCKED with both eligibilities and each of ``RX_ENABLE`` clear,
+       set with the QL failed and set with the QL valid
    * - ``block_ql_follows_recovery_port``
      - BC and OC
-     - in LOCKED the block QL follows the locked port's QL two cycles later,
-       falls back to the locked QL when it is not valid, and ignores the
-       other port
+     - in LOCKED the block QL follows the locked port's QL two cycles later
+       with ``block_from_rx`` high, takes the holdover QL when the QL fails
+       and the locked QL once ``RX_ENABLE`` is cleared (both with
+       ``block_from_rx`` low), and ignores the other port
    * - ``qualified_fall_never_dnu``
      - BC and OC
      - the QL of a qualified locked port falls to QL-DNU, or fails, with the
@@ -664,8 +692,16 @@ The tests are in ``dv/tests/fault`` and run with
        after the QL). On every port, with and without frequency memory, the
        block QL is the old QL, then the holdover QL, then the QL of the
        fallback stage, and QL-DNU appears in no cycle. Without
-       qualification the same falls pass QL-DNU and the locked QL on and
-       the stage stays LOCKED
+       qualification the stage stays LOCKED, QL-DNU is passed on and a
+       failed QL gives the holdover QL
+   * - ``link_drop_never_locked_ql``
+     - BC and OC
+     - the locked port's QL fails with qualification off and ``link_up``
+       falls zero to four cycles later. With ``RX_ENABLE`` set the block QL
+       is the old QL, the holdover QL while the stage is still LOCKED, then
+       the QL of the fallback stage, and the locked QL appears in no cycle,
+       on every port, with and without frequency memory. With
+       ``RX_ENABLE`` clear the locked QL holds until the stage falls back
    * - ``esmc_events``
      - BC and OC
      - codes 0x24 to 0x26 with port and QL change word, one at a time and
