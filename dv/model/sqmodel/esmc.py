@@ -194,15 +194,19 @@ def host_gets(parsed, rx_enable, status, length_ok=True):
 
 # Block QL and transmit QL
 
-def block_ql(stage, freq_mem_valid, recovery_rx, locked_ql=QL_SEC, holdover_ql=QL_SEC,
-             free_run_ql=QL_SEC):
+def block_ql(stage, freq_mem_valid, locked_rx, locked_ql=QL_SEC, holdover_ql=QL_SEC,
+             free_run_ql=QL_SEC, locked_eligible=True):
     """Block QL of the fault manager.
 
-    `recovery_rx` is the received QL of the recovery port when that port has
-    RX_ENABLE set and a valid QL, else None.
+    `locked_rx` is the received QL of the locked port (ref_port) when that port
+    has RX_ENABLE set and a valid QL, else None, and `locked_eligible` its
+    eligibility judged from that same QL. A locked port that is not eligible
+    is about to take the sequencer out of LOCKED, so it gives the holdover QL.
     """
+    if stage == LOCKED and locked_eligible:
+        return locked_ql if locked_rx is None else locked_rx
     if stage == LOCKED:
-        return locked_ql if recovery_rx is None else recovery_rx
+        return holdover_ql
     if stage == HOLDOVER or (stage in (HELPER_ACQUIRE, MAIN_ACQUIRE, TIME_ACQUIRE)
                              and freq_mem_valid):
         return holdover_ql
@@ -247,12 +251,18 @@ class EsmcConfig:
 
 @dataclass
 class SentPdu:
+    """A PDU from the builder's snapshot.
+
+    `accepted` is the time the builder took the request and `time` the time MAC
+    TX took the first word, which also gives `period_index`.
+    """
     pdu: bytes
     ql: int
     event: bool
     ext: ExtTlv
-    period_index: int
+    period_index: int = None
     time: object = None
+    accepted: object = None
 
 
 @dataclass
@@ -264,12 +274,19 @@ class EsmcEvent:
 
 
 class EsmcPort:
-    """Transaction model of sq_esmc: one call per link change, PPS tick, frame or PDU sent.
+    """Transaction model of sq_esmc: one call per link change, PPS tick, frame or PDU step.
 
-    The transmit side runs as request and grant: `pending()` gives the PDU the
-    port wants to send now (None when it has nothing or the limit holds it), and
-    `sent()` records that the MAC accepted its first word, with the fields of
-    that moment.
+    A PDU goes through three steps. `pending()` gives the PDU the builder would
+    take now (None when the port has nothing to send, the rate limit holds it
+    or a PDU is already on its way). `accept()` is the builder taking the
+    request, which fixes every field of the PDU. `first_word()` is MAC TX
+    taking the first word, where the PDU is counted, the rate limit charged,
+    the information timer restarted and its QL becomes the QL of the last PDU.
+    `sent()` takes both steps at once.
+
+    When the calls carry times, the calls of one cycle come in this order:
+    configuration, link, recovery and block inputs, then the PPS tick, then the
+    frame decision (`receive`), then the PDU steps.
     """
 
     LIMIT = 10
@@ -292,11 +309,19 @@ class EsmcPort:
         self.info_due = False
         self.period_count = 0
         self.period_index = 0
+        # a link drop or TX_ENABLE clear starts a new session of the transmit side
+        self.session = 0
+        self.in_flight = None
+        self.tick_time = None
         self.counters = dict(tx_info=0, tx_event=0, rx=0, format_err=0, timeout=0)
         self.events = []
         self.ql_changes = 0
         self.sent_pdus = []
         self.eligible = self._eligibility()
+        self._before_tick = None
+        self._tick_timeout = None
+        self._accept_time = None
+        self._first_word_time = None
 
     # status
     @property
@@ -348,13 +373,19 @@ class EsmcPort:
     def _count(self, name):
         self.counters[name] = min(MAX32, self.counters[name] + 1)
 
+    def _input(self):
+        # any input after the tick of a cycle ends the chance to take that tick back
+        self._before_tick = None
+
     def clear_counters(self):
+        self._input()
         for name in self.counters:
             self.counters[name] = 0
 
     # inputs
     def set_config(self, time=None, **changes):
         """A commit of the ESMC registers."""
+        self._input()
         before = self._snapshot()
         was_tx = self.cfg.tx_enable
         self.cfg = replace(self.cfg, **changes)
@@ -365,13 +396,17 @@ class EsmcPort:
         if not self.cfg.tx_enable:
             self.info_due = False
             self.last_ql = None
+            if was_tx:
+                self.session += 1
         self._settle(before, time)
 
     def set_link(self, up, sync=None, time=None):
         """PCS status. The QL fails while the link is down or out of sync."""
+        self._input()
         before = self._snapshot()
         sync = up if sync is None else sync
         rising = up and not self.link_up
+        falling = self.link_up and not up
         self.link_up = up
         self.rx_sync = sync
         if not (up and sync):
@@ -379,16 +414,20 @@ class EsmcPort:
         if not up:
             self.info_due = False
             self.last_ql = None
+            if falling:
+                self.session += 1
         elif rising and self.cfg.tx_enable:
             self._start_tx()
         self._settle(before, time)
 
     def set_recovery(self, is_recovery, time=None):
+        self._input()
         before = self._snapshot()
         self.is_recovery = is_recovery
         self._settle(before, time)
 
     def set_block(self, block, forward=None):
+        self._input()
         self.block_ql = block
         self.forward = forward
 
@@ -402,18 +441,38 @@ class EsmcPort:
         self.rx_ext = None
         self.rx_timer = 0
 
+    def _state(self):
+        state = dict(self.__dict__)
+        state["counters"] = dict(self.counters)
+        state["events"] = list(self.events)
+        state["sent_pdus"] = list(self.sent_pdus)
+        return state
+
     def pps(self, time=None):
+        """A PPS tick, given before the frame decision and the PDU steps of its cycle."""
+        if time is not None and time in (self._accept_time, self._first_word_time):
+            raise AssertionError(f"the tick of time {time} comes after a frame decision or a "
+                                 f"first word of the same cycle")
+        self._input()
+        state = self._state()
+        self._tick(time, count_rx=True)
+        if time is not None:
+            self._before_tick = (time, state)
+
+    def _tick(self, time, count_rx):
         before = self._snapshot()
+        self.tick_time = time
         self.period_count = 0
         self.period_index += 1
         timeout = False
-        if self.rx_valid:
+        if self.rx_valid and count_rx:
             self.rx_timer += 1
             if self.rx_timer >= max(1, self.cfg.timeout):
                 self._fail()
                 self._count("timeout")
                 timeout = True
-        if acceptable(self.rx_ql, self.rx_valid, self.cfg.min_ql):
+        self._tick_timeout = time if timeout else None
+        if self.acceptable:
             self.wtr_count = min(WTR_MAX, self.wtr_count + 1)
         if self.cfg.tx_enable and self.link_up:
             self.info_timer += 1
@@ -421,15 +480,32 @@ class EsmcPort:
                 self.info_due = True
         self._settle(before, time, timeout=timeout)
 
+    def _take_back_tick(self, time):
+        """An accepted PDU in the cycle of a tick: the tick does not count toward the timeout."""
+        if self._before_tick is not None and self._before_tick[0] == time:
+            state = self._before_tick[1]
+            self.__dict__.clear()
+            self.__dict__.update(state)
+            self._tick(time, count_rx=False)
+        elif self._tick_timeout is not None and self._tick_timeout == time:
+            raise AssertionError(f"an accepted PDU at time {time} must follow the tick of its "
+                                 f"cycle at once, to take back the timeout of that tick")
+        self._before_tick = None
+
     def receive(self, data, status=0, time=None):
         """One received frame. Returns the parser's verdict, or None with RX_ENABLE clear."""
         if not self.cfg.rx_enable:
+            self._input()
             return None
         parsed = parse(data, status)
+        if parsed.accepted and time is not None:
+            self._take_back_tick(time)
+        self._input()
         if parsed.kind == "format":
             self._count("format_err")
         elif parsed.accepted:
             self._count("rx")
+            self._accept_time = time
             before = self._snapshot()
             if self.link_up and self.rx_sync:
                 self.rx_ql = parsed.ql
@@ -455,47 +531,85 @@ class EsmcPort:
             return True
         return self.period_count == self.LIMIT - 1 and self.event_due() and self.tx_ql == QL_DNU
 
-    def pending(self):
-        """The PDU the port would send now, or None."""
-        if not (self.wants() and self.allowed()):
+    def _request(self, time=None):
+        """The builder's snapshot of the request it would take now, or None."""
+        if self.in_flight is not None or not (self.wants() and self.allowed()):
             return None
         ql = self.tx_ql
-        ext = transmit_tlv(self.cfg.ext_enable, ql, self.cfg.clock_identity, self.forward)
-        return build_pdu(self.cfg.mac, ql, self.event_due(), ext)
-
-    def sent(self, time=None):
-        """The MAC accepted the first word of the pending PDU."""
-        pdu = self.pending()
-        if pdu is None:
-            raise AssertionError("no PDU may leave now")
         event = self.event_due()
-        self._count("tx_event" if event else "tx_info")
+        ext = transmit_tlv(self.cfg.ext_enable, ql, self.cfg.clock_identity, self.forward)
+        return SentPdu(build_pdu(self.cfg.mac, ql, event, ext), ql, event, ext, accepted=time)
+
+    def pending(self, time=None):
+        """The PDU the builder would take now, or None."""
+        record = self._request(time)
+        return None if record is None else record.pdu
+
+    def accept(self, time=None):
+        """The builder takes the pending request, with every field as it is now."""
+        self._input()
+        record = self._request(time)
+        if record is None:
+            raise AssertionError("the builder may take no request now")
+        self.in_flight = (record, self.session)
+        return record
+
+    def first_word(self, time=None):
+        """MAC TX takes the first word of the accepted PDU.
+
+        A PDU accepted before a link drop or a TX_ENABLE clear is counted and
+        charged, but it is not the last PDU of the new session, so it neither
+        stands for the first PDU after the link comes up nor restarts the
+        information timer.
+        """
+        self._input()
+        if self.in_flight is None:
+            raise AssertionError("no accepted PDU waits for its first word")
+        record, session = self.in_flight
+        self.in_flight = None
+        self._count("tx_event" if record.event else "tx_info")
         self.period_count += 1
-        self.last_ql = self.tx_ql
-        self.info_timer = 0
-        self.info_due = False
-        ext = transmit_tlv(self.cfg.ext_enable, self.last_ql, self.cfg.clock_identity,
-                           self.forward)
-        record = SentPdu(pdu, self.last_ql, event, ext, self.period_index, time)
+        record.period_index = self.period_index
+        record.time = time
+        if session == self.session:
+            self.last_ql = record.ql
+            self.info_timer = 0
+            self.info_due = False
+        self._first_word_time = time
         self.sent_pdus.append(record)
         return record
+
+    def sent(self, time=None):
+        """Acceptance (unless a PDU already waits for its first word) and first word at once."""
+        if self.in_flight is None:
+            self.accept(time)
+        return self.first_word(time)
 
     def drain(self, time=None, limit=64):
         """Send every PDU the port may send now, as a MAC with nothing else to send would."""
         out = []
-        while self.pending() is not None and len(out) < limit:
+        if self.in_flight is not None:
+            out.append(self.first_word(time))
+        while self.pending(time) is not None and len(out) < limit:
             out.append(self.sent(time))
         return out
 
 
 @dataclass
 class EsmcBlock:
-    """The block level: block QL from the sequencer, recovery port and forwarded TLV."""
+    """The block level: block QL from the sequencer, recovery port and forwarded TLV.
+
+    `ref_port` is the port the sequencer locked on. In LOCKED it is the
+    recovery port, except in the cycles between a change of recovery port and
+    the sequencer leaving LOCKED, and the block QL and the forwarded TLV come
+    from it.
+    """
     ports: list = field(default_factory=list)
     stage: int = FREE_RUN
     freq_mem_valid: bool = False
     recovery_valid: bool = False
     recovery_port: int = 0
+    ref_port: int = 0
     locked_ql: int = QL_SEC
     holdover_ql: int = QL_SEC
     free_run_ql: int = QL_SEC
@@ -505,16 +619,23 @@ class EsmcBlock:
             return None
         return self.ports[self.recovery_port]
 
+    def locked(self):
+        """The locked port while LOCKED, else None."""
+        if self.stage != LOCKED or self.ref_port >= len(self.ports):
+            return None
+        return self.ports[self.ref_port]
+
     def block_ql(self):
-        rec = self.recovery()
-        rx = rec.rx_ql if rec is not None and rec.receives else None
+        port = self.locked()
+        rx = port.rx_ql if port is not None and port.receives else None
+        eligible = port.eligible if port is not None else True
         return block_ql(self.stage, self.freq_mem_valid, rx, self.locked_ql, self.holdover_ql,
-                        self.free_run_ql)
+                        self.free_run_ql, eligible)
 
     def forward(self):
-        rec = self.recovery()
-        if self.stage == LOCKED and rec is not None and rec.rx_ext_valid:
-            return rec.rx_ext
+        port = self.locked()
+        if port is not None and port.rx_ext_valid:
+            return port.rx_ext
         return None
 
     def update(self, time=None):

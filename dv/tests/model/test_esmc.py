@@ -157,7 +157,7 @@ def test_block_and_transmit_ql():
     # the recovery port's QL counts only with RX_ENABLE set and the QL valid
     ports = [EsmcPort(0, EsmcConfig(rx_enable=True)), EsmcPort(1)]
     block = EsmcBlock(ports, stage=esmc.LOCKED, recovery_valid=True, recovery_port=0,
-                      locked_ql=QL_SSU_A)
+                      ref_port=0, locked_ql=QL_SSU_A)
     assert block.update() == QL_SSU_A
     ports[0].set_link(True)
     ports[0].receive(build_pdu(PARTNER, QL_PRC, ext=ExtTlv(0x20, 5, 0, 2, 0)))
@@ -166,6 +166,50 @@ def test_block_and_transmit_ql():
     assert ports[1].forward == ExtTlv(0x20, 5, 0, 2, 0)
     block.stage = esmc.HOLDOVER
     assert block.update() == QL_SEC and ports[1].forward is None
+
+
+def test_block_ql_of_the_locked_port():
+    cfg = dict(locked_ql=QL_SSU_A, holdover_ql=QL_SSU_B, free_run_ql=QL_DNU)
+    # a locked port that is not eligible gives the holdover QL, whatever it receives
+    assert esmc.block_ql(esmc.LOCKED, True, QL_PRC, **cfg, locked_eligible=False) == QL_SSU_B
+    assert esmc.block_ql(esmc.LOCKED, False, None, **cfg, locked_eligible=False) == QL_SSU_B
+    assert esmc.block_ql(esmc.LOCKED, False, QL_PRC, **cfg, locked_eligible=True) == QL_PRC
+    assert esmc.block_ql(esmc.FREE_RUN, False, None, **cfg, locked_eligible=False) == QL_DNU
+
+    ext = ExtTlv(0x20, 9, 0, 2, 0)
+    ports = [up_port(rx_enable=True, qualify=True), up_port(rx_enable=True, qualify=True)]
+    ports[0].receive(build_pdu(PARTNER, QL_SSU_A))
+    ports[1].receive(build_pdu(PARTNER, QL_PRC, ext=ext))
+    block = EsmcBlock(ports, stage=esmc.LOCKED, recovery_valid=True, recovery_port=1, ref_port=1,
+                      locked_ql=QL_SEC, holdover_ql=QL_SSU_B, free_run_ql=QL_DNU)
+    assert block.update() == QL_PRC and ports[0].tx_ql == QL_PRC
+    assert ports[0].forward == ext
+    # a new recovery port before the sequencer leaves LOCKED: still the locked port's QL and TLV
+    block.recovery_port = 0
+    assert block.update() == QL_PRC and ports[1].tx_ql == QL_PRC and ports[1].forward == ext
+    block.recovery_port = 1
+    # the qualified locked port falls to QL-DNU: the fallen QL never becomes the block QL
+    ports[1].receive(build_pdu(PARTNER, QL_DNU))
+    assert not ports[1].eligible
+    assert block.update() == QL_SSU_B and ports[0].tx_ql == QL_SSU_B
+    # without qualification the locked port stays eligible and its QL-DNU passes on
+    ports[1].set_config(qualify=False)
+    assert ports[1].eligible and block.update() == QL_DNU
+    # a timeout with qualification: not eligible, holdover QL
+    ports[1].set_config(qualify=True)
+    ports[1].receive(build_pdu(PARTNER, QL_PRC))
+    assert block.update() == QL_PRC
+    for _ in range(5):
+        ports[1].pps()
+    assert not ports[1].rx_valid and not ports[1].eligible
+    assert block.update() == QL_SSU_B and ports[0].forward is None
+    # no QL received and no qualification: eligible, the locked QL
+    ports[1].set_config(qualify=False)
+    assert block.update() == QL_SEC
+    # the recovery port's QL counts for nothing outside LOCKED
+    block.stage = esmc.TIME_ACQUIRE
+    ports[1].receive(build_pdu(PARTNER, QL_PRC, ext=ext))
+    assert block.update() == QL_DNU and ports[0].forward is None
 
 
 def up_port(**cfg):
@@ -202,6 +246,36 @@ def test_receive_timeout_and_link():
     off = up_port()
     assert off.receive(build_pdu(PARTNER, QL_PRC)) is None
     assert off.counters == dict(tx_info=0, tx_event=0, rx=0, format_err=0, timeout=0)
+
+
+def test_tick_in_the_cycle_of_an_accepted_pdu():
+    # with a timeout of 1 every tick without a PDU fails the QL
+    port = up_port(rx_enable=True, qualify=True, timeout=1, wait_to_restore=2)
+    port.receive(build_pdu(PARTNER, QL_PRC), time=0)
+    # the PDU of the tick's cycle restarts the timer, and the tick is not counted
+    port.pps(time=100)
+    port.receive(build_pdu(PARTNER, QL_SSU_A), time=100)
+    assert (port.rx_ql, port.rx_valid) == (QL_SSU_A, True)
+    assert port.counters["timeout"] == 0 and port.events == []
+    # the tick still counts toward the wait-to-restore, as the QL stays acceptable
+    assert port.wtr_count == 1 and not port.eligible
+    # a tick one cycle later is counted
+    port.pps(time=201)
+    assert not port.rx_valid and port.counters["timeout"] == 1
+    assert [(e.code, e.time) for e in port.events] == [(esmc.EVT_ESMC_TIMEOUT, 201)]
+    # a format error in the cycle of a tick does not restart the timer
+    port.receive(build_pdu(PARTNER, QL_PRC), time=300)
+    port.pps(time=400)
+    port.receive(build_pdu(PARTNER, QL_PRC, version=2), time=400)
+    assert not port.rx_valid and port.counters["timeout"] == 2
+    # the tick of a cycle comes before its frame decision
+    port.receive(build_pdu(PARTNER, QL_PRC), time=500)
+    try:
+        port.pps(time=500)
+    except AssertionError:
+        pass
+    else:
+        raise AssertionError("a tick after the frame decision of its cycle was taken")
 
 
 def test_counters_of_parser_cases():
@@ -315,6 +389,101 @@ def test_transmit_schedule():
     port.pps()
     port.pps()
     assert port.drain()[0].pdu == build_pdu(MAC, QL_SEC, False, ExtTlv(0x22, CLOCK_ID, 0, 1, 0))
+
+
+def test_snapshot_at_acceptance():
+    port = up_port(tx_enable=True, interval=1)
+    other_mac = bytes.fromhex("020000000002")
+    forward = ExtTlv(0x20, 5, 0, 2, 0)
+    first = port.accept(time=10)
+    # every field changes between acceptance and the first word
+    port.set_block(QL_PRC, forward)
+    port.set_config(mac=other_mac, ext_enable=True, clock_identity=CLOCK_ID + 1, time=11)
+    assert port.pending() is None and port.counters["tx_info"] == 0
+    assert port.first_word(time=14) is first
+    assert first.pdu == build_pdu(MAC, QL_SEC) and (first.ql, first.event) == (QL_SEC, False)
+    assert (first.accepted, first.time) == (10, 14)
+    # the first word records the QL of the snapshot, so the change is an event
+    assert port.last_ql == QL_SEC and port.counters["tx_info"] == 1
+    event = port.accept(time=40)
+    assert event.pdu == build_pdu(other_mac, QL_PRC, True, forward.forwarded())
+    # a QL change after acceptance: the PDU keeps the old QL, an event follows with the new
+    port.set_recovery(True, time=41)
+    port.first_word(time=42)
+    assert port.last_ql == QL_PRC and port.event_due()
+    follow = port.drain(time=80)
+    assert [(p.ql, p.event) for p in follow] == [(QL_DNU, True)]
+    assert follow[0].pdu == build_pdu(other_mac, QL_DNU, True,
+                                      ExtTlv(0xFF, CLOCK_ID + 1, 0, 1, 0))
+    # a tick between acceptance and the first word: the first word restarts the
+    # information timer and the PDU counts in the new period
+    port.set_recovery(False, time=100)
+    record = port.accept(time=101)
+    index = port.period_index
+    port.pps(time=102)
+    port.first_word(time=103)
+    assert record.period_index == index + 1 and port.period_count == 1
+    assert port.pending() is None and not port.info_due
+    # a tick in the cycle of the first word is not counted by the information timer
+    port.pps(time=200)
+    port.accept(time=200)
+    port.pps(time=300)
+    port.first_word(time=300)
+    assert port.pending() is None
+    port.pps(time=400)
+    assert [(p.ql, p.event) for p in port.drain(time=401)] == [(QL_PRC, False)]
+    # the first PDU after link up is an information PDU even when the QL changes before
+    # its first word, and the event follows
+    port.set_link(False, time=500)
+    port.set_link(True, time=510)
+    port.accept(time=510)
+    port.set_block(QL_SSU_A)
+    info = port.first_word(time=512)
+    assert (info.ql, info.event) == (QL_PRC, False)
+    assert [(p.ql, p.event) for p in port.drain(time=520)] == [(QL_SSU_A, True)]
+
+
+def test_pdu_accepted_before_a_link_drop():
+    # up in cycle 0 with the request taken, down in cycle 1: the PDU leaves and is counted
+    port = EsmcPort(0, EsmcConfig(tx_enable=True))
+    port.set_link(True, time=0)
+    port.accept(time=0)
+    port.set_link(False, time=1)
+    assert port.pending() is None
+    record = port.first_word(time=2)
+    assert (record.ql, record.event) == (QL_SEC, False)
+    assert port.counters["tx_info"] == 1 and port.period_count == 1
+    # it does not stand for the first PDU of the next link up
+    port.set_link(True, time=10)
+    assert [p.event for p in port.drain(time=10)] == [False]
+    assert port.counters["tx_info"] == 2
+    # up again in cycle 2 before the first word: a second PDU follows the first
+    port.set_link(False, time=20)
+    port.set_link(True, time=30)
+    port.accept(time=30)
+    port.set_link(False, time=31)
+    port.set_link(True, time=32)
+    assert port.pending() is None
+    port.first_word(time=32)
+    assert port.pending() is not None and port.info_due
+    assert [(p.ql, p.event) for p in port.drain(time=62)] == [(QL_SEC, False)]
+    assert port.counters["tx_info"] == 4
+    # an event PDU accepted before a drop counts as an event
+    port.set_block(QL_PRC)
+    port.accept(time=70)
+    port.set_link(False, time=71)
+    port.set_block(QL_SSU_A)
+    assert port.first_word(time=72).event and port.counters["tx_event"] == 1
+    # the same for TX_ENABLE cleared and set again before the first word
+    port.set_link(True, time=80)
+    port.drain(time=80)
+    port.pps(time=90)
+    port.accept(time=91)
+    port.set_config(tx_enable=False, time=92)
+    port.set_config(tx_enable=True, time=93)
+    port.first_word(time=94)
+    assert port.info_due and port.last_ql is None
+    assert [p.event for p in port.drain(time=95)] == [False]
 
 
 def test_rate_limit():
