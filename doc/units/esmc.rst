@@ -158,6 +158,16 @@ The block QL is registered in the fault manager and the transmit QL in
 ``sq_esmc``, so a change reaches the transmit QL two cycles after the stage,
 the frequency memory flag or the recovery port changes.
 
+A commit takes effect at a PPS tick. The MAC address, the clock identity and
+``EXT_TLV`` are in force from the cycle after the tick, but a new value of
+``ESMC_QL`` reaches the transmit QL only in the third cycle after it, through
+those two registers. The builder therefore takes no request in the tick cycle
+and the two cycles after it, and a request waiting then is taken in the third
+cycle with every field of the new commit. For example, a commit that changes
+``FREE_RUN_QL`` from QL-SEC to QL-PRC together with ``MAC_LO`` gives one PDU at
+that tick, an event PDU with QL-PRC and the new address, even when host
+frames hold it on the line for a few hundred cycles.
+
 A port with ``ESMC_CTRL.TX_ENABLE`` set sends:
 
 * the first PDU as soon as the link is up (or ``TX_ENABLE`` becomes set while
@@ -397,7 +407,11 @@ PDU is concerned.
      - 3
    * - PPS tick that makes an information PDU due, or frees a held request
      - first word of that PDU
-     - 3
+     - 5
+
+A request that falls in a PPS tick cycle or in one of the two cycles after it
+is taken in the third cycle after the tick, and its first word is on the bus
+in the fifth.
 
 The parser takes ``RX_ENABLE`` as it is in the cycle after the last word,
 and it counts format errors only while ``RX_ENABLE`` is set. A PDU accepted

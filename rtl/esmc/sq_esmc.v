@@ -174,6 +174,7 @@ module sq_esmc (
   sq_esmc_build builder (
       .clk               (clk),
       .rst               (rst),
+      .pps_tick          (pps_tick),
       .cfg_ext_enable    (cfg_ext_enable),
       .cfg_mac_addr      (cfg_mac_addr),
       .cfg_clock_identity(cfg_clock_identity),

@@ -10,6 +10,8 @@ module sq_esmc_build (
     input wire clk,
     input wire rst,
 
+    input wire pps_tick,
+
     input wire                      cfg_ext_enable,
     input wire [              47:0] cfg_mac_addr,
     input wire [`SQ_CLOCK_ID_W-1:0] cfg_clock_identity,
@@ -61,28 +63,42 @@ module sq_esmc_build (
   localparam [7:0] ORIGIN_EEC = 8'd0;
   localparam [7:0] COUNT_MAX = 8'hFF;
 
-  reg  [             15:0] m_tx_data_reg;
-  reg                      m_tx_first_reg;
-  reg                      m_tx_last_reg;
-  reg                      m_tx_valid_reg;
-  reg                      busy_reg;
-  reg  [       WORD_W-1:0] word_reg;
+  reg [             15:0] m_tx_data_reg;
+  reg                     m_tx_first_reg;
+  reg                     m_tx_last_reg;
+  reg                     m_tx_valid_reg;
+  reg                     busy_reg;
+  reg [       WORD_W-1:0] word_reg;
+  reg [              1:0] tick_hold_reg;
 
   // snapshot
-  reg  [      SQ_QL_W-1:0] ql_reg;
-  reg                      event_reg;
-  reg  [             47:0] mac_addr_reg;
-  reg                      ext_reg;
-  reg  [    SQ_ESSM_W-1:0] essm_reg;
-  reg  [SQ_CLOCK_ID_W-1:0] identity_reg;
-  reg  [              7:0] flags_reg;
-  reg  [              7:0] eeec_reg;
-  reg  [              7:0] eec_reg;
+  reg [      SQ_QL_W-1:0] ql_reg;
+  reg                     event_reg;
+  reg [             47:0] mac_addr_reg;
+  reg                     ext_reg;
+  reg [    SQ_ESSM_W-1:0] essm_reg;
+  reg [SQ_CLOCK_ID_W-1:0] identity_reg;
+  reg [              7:0] flags_reg;
+  reg [              7:0] eeec_reg;
+  reg [              7:0] eec_reg;
 
-  wire                     accept = req_valid && !busy_reg;
-  wire                     advance = !m_tx_valid_reg || m_tx_ready;
+  // A commit lands at a PPS tick. The MAC address, the clock identity and
+  // EXT_TLV change in the next cycle, but the QL only two cycles later (block
+  // QL register, then transmit QL register), so no request is taken from the
+  // tick to the second cycle after it and every PDU comes from one commit.
+  always @(posedge clk) begin
+    if (rst) begin
+      tick_hold_reg <= 2'b00;
+    end else begin
+      tick_hold_reg <= {tick_hold_reg[0], pps_tick};
+    end
+  end
 
-  assign req_ready = !busy_reg;
+  wire tick_hold = pps_tick || tick_hold_reg != 2'b00;
+  wire accept = req_valid && !busy_reg && !tick_hold;
+  wire advance = !m_tx_valid_reg || m_tx_ready;
+
+  assign req_ready = !busy_reg && !tick_hold;
   assign m_tx_keep = 2'b11;
 
   // A port that sends QL-DNU always originates the TLV.

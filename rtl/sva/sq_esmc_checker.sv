@@ -8,6 +8,8 @@ module sq_esmc_checker (
     input wire        s_rx_last,
     input wire [ 3:0] s_rx_status,
     input wire        rx_accept,
+    input wire        req_valid,
+    input wire        req_ready,
     input wire        ql_change,
     input wire        evt_timeout,
     input wire        evt_ql_fall,
@@ -45,6 +47,7 @@ module sq_esmc_checker (
   reg [4:0] words_reg;
   reg [4:0] period_reg;
   reg tenth_reg;
+  reg [1:0] after_tick_reg;
   wire [4:0] period_next = (pps_tick ? 5'd0 : period_reg) + {4'd0, pdu_start};
 
   always @(posedge clk) begin
@@ -82,6 +85,20 @@ module sq_esmc_checker (
   assert property (rx_accept |-> $past(cfg_rx_enable));
   a_accept_single :
   assert property (rx_accept |=> !rx_accept);
+
+  // the two cycles after a tick
+  always @(posedge clk) begin
+    if (rst) begin
+      after_tick_reg <= 2'b00;
+    end else begin
+      after_tick_reg <= {after_tick_reg[0], pps_tick};
+    end
+  end
+
+  // no request taken in a tick cycle or the two after it, so a commit at
+  // that tick never meets the QL of the commit before
+  a_no_request_near_tick :
+  assert property (req_valid && req_ready |-> !pps_tick && after_tick_reg == 2'b00);
 
   // every fault is also a change of the received state or the eligibility
   a_fault_is_change :
@@ -139,6 +156,8 @@ bind sq_esmc sq_esmc_checker checker_inst (
     .s_rx_last     (s_rx_last),
     .s_rx_status   (s_rx_status),
     .rx_accept     (rx_accept),
+    .req_valid     (req_valid),
+    .req_ready     (req_ready),
     .ql_change     (ql_change),
     .evt_timeout   (evt_timeout),
     .evt_ql_fall   (evt_ql_fall),

@@ -228,14 +228,23 @@ module sq_esmc_build_cover (
     input wire rst,
     input wire accept,
     input wire cfg_ext_enable,
-    input wire forward
+    input wire forward,
+    input wire req_valid,
+    input wire busy_reg,
+    input wire tick_hold
 );
 
   covergroup cg_esmc_ext @(posedge clk iff (!rst && accept && cfg_ext_enable));
     tlv: coverpoint forward {bins originated = {1'b0}; bins forwarded = {1'b1};}
   endgroup
 
-  cg_esmc_ext ext = new();
+  // a request that only the cycles after a tick keep waiting
+  covergroup cg_esmc_tick_hold @(posedge clk iff (!rst && req_valid && !busy_reg));
+    hold: coverpoint tick_hold {bins held = {1'b1};}
+  endgroup
+
+  cg_esmc_ext       ext = new();
+  cg_esmc_tick_hold tick_hold_cover = new();
 
 endmodule
 
@@ -285,5 +294,8 @@ bind sq_esmc_build sq_esmc_build_cover cover_inst (
     .rst           (rst),
     .accept        (accept),
     .cfg_ext_enable(cfg_ext_enable),
-    .forward       (forward)
+    .forward       (forward),
+    .req_valid     (req_valid),
+    .busy_reg      (busy_reg),
+    .tick_hold     (tick_hold)
 );

@@ -31,8 +31,11 @@ CLOCK_ID = 0x020000FFFE000001
 LISTED = (QL_PRC, QL_SSU_A, QL_SSU_B, QL_SEC, QL_DNU)
 
 SETTLE = 4
-# cycles a PDU the model wants may wait on an idle bus before the unit starts it
+# cycles a PDU the model wants may wait on an idle bus before the unit starts it,
+# not counting the tick cycle and the two after it, in which the builder takes
+# no request
 START_LIMIT = 4
+TICK_HOLD = 3
 
 CONFIG_PORTS = {
     "tx_enable": "cfg_tx_enable", "rx_enable": "cfg_rx_enable", "qualify": "cfg_qualify",
@@ -368,7 +371,10 @@ class Harness:
         # a PDU the model wants must start at once on an idle bus
         pending = self.track_model and m.pending() is not None
         self.pending_recent = n if pending else self.pending_recent
-        if pending and self.tx_idle >= 1:
+        held = bool(self.tick_cycles) and n - self.tick_cycles[-1] < TICK_HOLD
+        if pending and held:
+            self.pending_run = 0
+        elif pending and self.tx_idle >= 1:
             self.pending_run += 1
             if self.pending_run == START_LIMIT + 1:
                 self.errors.append(f"cycle {n}: the model has a PDU to send and the unit "

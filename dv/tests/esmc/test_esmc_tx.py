@@ -12,6 +12,9 @@ from sqmodel.esmc import (QL_DNU, QL_PRC, QL_SEC, QL_SSU_A, QL_SSU_B, ExtTlv, bu
 from sqmodel.tshark import esmc_problems, tshark_decode, write_pcap
 
 PDU_WORDS = 30
+# the builder takes no request in the tick cycle and the two after it, and its
+# first word is on the bus two cycles after it takes one
+TICK_TO_FIRST_WORD = 5
 
 
 async def start(dut, seed, pps=2000, ready_chance=1.0, link=True, **config):
@@ -119,7 +122,7 @@ async def first_pdu_timers_and_events(dut):
     first = h.matched[0][2]
     assert not first.event and first.ql == QL_SEC
 
-    # information PDUs every third tick, the first word three cycles after the tick
+    # information PDUs every third tick, the first word five cycles after the tick
     for _ in range(2):
         sent = len(h.frames)
         for _ in range(3):
@@ -128,7 +131,7 @@ async def first_pdu_timers_and_events(dut):
         assert len(h.frames) == sent or h.tx_current is not None
         await h.run(40)
         assert len(h.frames) == sent + 1
-        assert h.frames[-1][0] == tick + 3, (h.frames[-1][0], tick)
+        assert h.frames[-1][0] == tick + TICK_TO_FIRST_WORD, (h.frames[-1][0], tick)
 
     # an event restarts the information timer
     await h.run_until(lambda: h.cycle >= h.next_tick + 150 - h.pps_cycles, 400, "mid period")
@@ -142,7 +145,7 @@ async def first_pdu_timers_and_events(dut):
     await h.run_until(lambda: h.cycle >= ticks[1] + 40, 1000, "two ticks")
     assert len(h.frames) == sent
     await h.run_until(lambda: h.cycle >= ticks[2] + 40, 400, "the third tick")
-    assert len(h.frames) == sent + 1 and h.frames[-1][0] == ticks[2] + 3
+    assert len(h.frames) == sent + 1 and h.frames[-1][0] == ticks[2] + TICK_TO_FIRST_WORD
 
     # an interval of 0 is taken as 1
     h.set_config(interval=0)
@@ -193,7 +196,7 @@ async def rate_limit(dut):
     h.set_block(QL_PRC)
     tick = h.next_tick
     await h.run_until(lambda: h.cycle >= tick + 40, 4000, "the tick")
-    assert h.frames[-1][0] == tick + 3, (h.frames[-1][0], tick)
+    assert h.frames[-1][0] == tick + TICK_TO_FIRST_WORD, (h.frames[-1][0], tick)
     record = h.matched[-1][2]
     assert record.event and record.ql == QL_PRC
 
@@ -271,7 +274,7 @@ async def link_drops(dut):
     assert len([f for f in h.frames if f[0] > period]) == 9
     tick = h.next_tick
     await h.run_until(lambda: h.cycle >= tick + 100, 4000, "the tick")
-    assert h.frames[-1][0] == tick + 3 and not h.matched[-1][2].event, \
+    assert h.frames[-1][0] == tick + TICK_TO_FIRST_WORD and not h.matched[-1][2].event, \
         (period, tick, [f[0] for f in h.frames[-3:]])
     assert h.matched[-1][2].ql == QL_SSU_B
     h.check()
@@ -393,6 +396,68 @@ async def snapshot_at_acceptance(dut):
         results.setdefault(offset, []).append(got)
         assert got == want, f"change at acceptance {offset:+d}: {got}\n{body.hex()}"
     assert set(results) == {-1, 0, 1}
+    h.check()
+
+
+@cocotb.test()
+async def commit_at_tick(dut):
+    """A commit at a tick with a request waiting: the PDU is wholly new.
+
+    As at the top level, the configuration changes in the cycle after the tick
+    and the block QL one cycle later. The request waits for a stalled MAC, for
+    the rate limit, or for nothing.
+    """
+    h = await start(dut, 30, pps=800, interval=1)
+    qls = [QL_SSU_A, QL_SEC]
+    landed = []
+    for n in range(12):
+        kind = ("stalled", "rate limit", "idle")[n % 3]
+        await quiet(h)
+        if kind == "rate limit":
+            ticks = len(h.tick_cycles)
+            await h.run_until(lambda: len(h.tick_cycles) > ticks, 2 * h.pps_cycles, "a tick")
+            await quiet(h)
+            period = h.tick_cycles[-1]
+            for k in range(9):
+                h.set_block(qls[k % 2])
+                await h.run(2)
+                await quiet(h)
+            assert len([f for f in h.frames if f[0] > period]) == 9
+            h.set_block(QL_SSU_B)
+            await h.run(20)
+            assert len([f for f in h.frames if f[0] > period]) == 9
+        tick = h.next_tick
+        await h.run_until(lambda: h.cycle >= tick - 3, 2 * h.pps_cycles, "the tick")
+        if kind == "stalled":
+            h.ready_chance = 0.0
+        await h.run_until(lambda: h.cycle >= tick, 8, "the tick")
+        assert h.tick_cycles[-1] == tick
+
+        old_ql = h.model.tx_ql
+        new_ql = QL_PRC if old_ql != QL_PRC else QL_SSU_B
+        new = dict(mac=unicast(h.rng), clock_identity=h.rng.randrange(1 << 64),
+                   ext_enable=not h.cfg.ext_enable)
+        sent = len(h.frames)
+        h.set_config(**new)
+        await h.step()
+        h.set_block(new_ql)
+        await h.step()
+        if kind == "stalled":
+            await h.run(200)
+            h.ready_chance = 1.0
+        await h.run(60)
+
+        start_cycle, body, _ = h.matched[sent]
+        want = build_pdu(new["mac"], new_ql, True,
+                         transmit_tlv(new["ext_enable"], new_ql, new["clock_identity"]))
+        assert body == want, f"{kind}, PDU of cycle {start_cycle}:\n  unit  {body.hex()}\n" \
+            f"  new   {want.hex()}"
+        landed.append((kind, start_cycle - tick))
+        # one PDU for the tick and the change together
+        assert len(h.frames) == sent + 1, [f[0] - tick for f in h.frames[sent:]]
+    assert {k for k, _ in landed} == {"stalled", "rate limit", "idle"}
+    assert all(delay >= 200 for k, delay in landed if k == "stalled"), landed
+    assert all(delay == TICK_TO_FIRST_WORD for k, delay in landed if k != "stalled"), landed
     h.check()
 
 
