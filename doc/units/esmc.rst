@@ -463,7 +463,10 @@ that the builder accepted before the link dropped leaves whole and is
 counted, as MAC TX discards it, and it never stands for the first PDU of the
 next link up. For example, a link that comes up in cycle 0 and drops in
 cycle 1 still gets its PDU on the bus from cycle 2, and when it comes up
-again in cycle 2 a second PDU follows the first.
+again in cycle 2 a second PDU follows the first. A PDU accepted before
+``TX_ENABLE`` is cleared is treated in the same way. It leaves whole and is
+counted, and when ``TX_ENABLE`` is set again the port still sends a first
+PDU of its own.
 
 The transmit QL register loads during reset as well. Its inputs come from
 the fault manager and the port state, which are reset in the same domain, so

@@ -286,10 +286,13 @@ class EsmcPort:
 
     When the calls carry times, the calls of one cycle come in this order:
     configuration, link, recovery and block inputs, then the PPS tick, then the
-    frame decision (`receive`), then the PDU steps.
+    frame decision (`receive`), then the PDU steps. Without times the builder's
+    hold after a tick is not modelled.
     """
 
     LIMIT = 10
+    # a commit at a tick reaches the transmit QL two cycles after the other fields
+    TICK_HOLD = 3
 
     def __init__(self, port=0, config=None):
         self.port = port
@@ -531,9 +534,16 @@ class EsmcPort:
             return True
         return self.period_count == self.LIMIT - 1 and self.event_due() and self.tx_ql == QL_DNU
 
+    def tick_hold(self, time):
+        """The builder takes no request in the cycle of a tick and the two after it."""
+        return time is not None and self.tick_time is not None and \
+            0 <= time - self.tick_time < self.TICK_HOLD
+
     def _request(self, time=None):
         """The builder's snapshot of the request it would take now, or None."""
         if self.in_flight is not None or not (self.wants() and self.allowed()):
+            return None
+        if self.tick_hold(time):
             return None
         ql = self.tx_ql
         event = self.event_due()

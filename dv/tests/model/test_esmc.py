@@ -426,12 +426,12 @@ def test_snapshot_at_acceptance():
     assert port.pending() is None and not port.info_due
     # a tick in the cycle of the first word is not counted by the information timer
     port.pps(time=200)
-    port.accept(time=200)
+    port.accept(time=203)
     port.pps(time=300)
     port.first_word(time=300)
     assert port.pending() is None
     port.pps(time=400)
-    assert [(p.ql, p.event) for p in port.drain(time=401)] == [(QL_PRC, False)]
+    assert [(p.ql, p.event) for p in port.drain(time=403)] == [(QL_PRC, False)]
     # the first PDU after link up is an information PDU even when the QL changes before
     # its first word, and the event follows
     port.set_link(False, time=500)
@@ -478,12 +478,48 @@ def test_pdu_accepted_before_a_link_drop():
     port.set_link(True, time=80)
     port.drain(time=80)
     port.pps(time=90)
-    port.accept(time=91)
+    port.accept(time=93)
     port.set_config(tx_enable=False, time=92)
     port.set_config(tx_enable=True, time=93)
     port.first_word(time=94)
     assert port.info_due and port.last_ql is None
     assert [p.event for p in port.drain(time=95)] == [False]
+
+
+def test_no_request_taken_at_a_tick():
+    port = up_port(tx_enable=True, ext_enable=True)
+    port.drain(time=0)
+    # a commit at the tick of cycle 100: the address and TLV fields in force in
+    # cycle 101, the transmit QL in cycle 102
+    port.pps(time=100)
+    assert port.wants() and port.pending(100) is None
+    other_mac = bytes.fromhex("020000000003")
+    port.set_config(mac=other_mac, ext_enable=False, time=101)
+    assert port.pending(101) is None
+    port.set_block(QL_PRC)
+    assert port.pending(102) is None
+    try:
+        port.accept(time=102)
+    except AssertionError:
+        pass
+    else:
+        raise AssertionError("a request was taken two cycles after a tick")
+    # taken in the third cycle with every field of the commit, one PDU for the tick
+    # and the change together
+    pdus = port.drain(time=103)
+    assert [(p.ql, p.event, p.accepted) for p in pdus] == [(QL_PRC, True, 103)]
+    assert pdus[0].pdu == build_pdu(other_mac, QL_PRC, True)
+    assert port.pending(104) is None
+    # an event due before the tick and held by the builder leaves after the hold
+    port.set_block(QL_SSU_A)
+    port.pps(time=200)
+    assert port.pending(200) is None and port.pending(202) is None
+    assert [(p.ql, p.event) for p in port.drain(time=203)] == [(QL_SSU_A, True)]
+    # a request taken before the tick is not held back at its first word
+    port.set_block(QL_SSU_B)
+    port.accept(time=299)
+    port.pps(time=300)
+    assert port.first_word(time=301).ql == QL_SSU_B
 
 
 def test_rate_limit():
