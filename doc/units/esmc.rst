@@ -168,6 +168,22 @@ cycle with every field of the new commit. For example, a commit that changes
 that tick, an event PDU with QL-PRC and the new address, even when host
 frames hold it on the line for a few hundred cycles.
 
+The ESMC timers (the information timer, the rate-limit period, the receive
+timer and the wait-to-restore counter) count PPS periods, and a tick made by
+a jump of the time of day is not one. A forward jump fires ``pps_tick`` at
+once, as the PPS section of the time of day description says, and
+``pps_out`` shows no new edge when the jump falls inside a pulse. A slave
+makes such a jump with its coarse set, a few hundred cycles after it becomes
+UNCALIBRATED. With the parameter ``PPS_PERIOD_NS`` set, ``sq_esmc`` counts a
+tick only when at least half a period (``PPS_PERIOD_NS``/32 cycles) has
+passed since the last tick it counted, and the first tick after reset always
+counts. With ``PPS_PERIOD_NS`` at 0 it counts every tick. The builder holds
+requests at every tick, counted or not, because commits land on all of them.
+For example, with a 4,000-cycle period, a slave that sends its QL-DNU event
+PDU 124 cycles after a tick and coarse-sets its time 247 cycles after it
+sends no information PDU at the jump. Its next information PDU leaves at the
+next tick, on the grid that the jump has moved.
+
 A port with ``ESMC_CTRL.TX_ENABLE`` set sends:
 
 * the first PDU as soon as the link is up (or ``TX_ENABLE`` becomes set while
@@ -450,7 +466,9 @@ cycle after reset carries the block QL of that moment.
 Unit ports
 ----------
 
-``sq_esmc`` runs on ``clk_ref`` with ``rst_ref``.
+``sq_esmc`` runs on ``clk_ref`` with ``rst_ref``. Its parameter
+``PPS_PERIOD_NS`` is the PPS period of the block, the parameter of the same
+name of ``sq_ptp_top``. It defaults to 0, which counts every PPS tick.
 
 .. list-table::
    :header-rows: 1
@@ -567,7 +585,8 @@ Changes to the other units
        ``s_host_*``, accepted and discarded while the link is down like the
        others
    * - ``sq_ptp_port``
-     - places ``sq_esmc``, drives ``host_fwd`` low when ``rx_accept`` is high,
+     - places ``sq_esmc`` with ``PPS_PERIOD_NS`` from ``sq_ptp_top``, drives
+       ``host_fwd`` low when ``rx_accept`` is high,
        and passes the ESMC configuration, status, events and its five
        counters (after ``CNT_RX_IP6_ERR`` in the port register order)
    * - ``sq_port_sel``

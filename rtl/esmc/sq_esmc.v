@@ -4,7 +4,9 @@
 
 `include "sq_widths.vh"
 
-module sq_esmc (
+module sq_esmc #(
+    parameter integer PPS_PERIOD_NS = 0
+) (
     input wire clk,
     input wire rst,
 
@@ -93,8 +95,39 @@ module sq_esmc (
   wire                     pdu_event;
   wire [      SQ_QL_W-1:0] pdu_tx_ql;
 
+  // The timers count PPS periods of elapsed time. A forward jump of the time
+  // of day (a coarse set, for example) fires pps_tick at once, so with the
+  // period given a tick less than half a period after the last counted one
+  // is not counted. The builder still holds at every tick, as commits land on
+  // all of them.
+  wire                     period_tick;
+
+  generate
+    if (PPS_PERIOD_NS == 0) begin : g_every_tick
+      assign period_tick = pps_tick;
+    end else begin : g_spaced_tick
+      localparam integer SPACING_W = 26;
+      localparam integer HALF_PERIOD_CYCLES = PPS_PERIOD_NS / 32;
+      localparam [SPACING_W-1:0] HALF_PERIOD = HALF_PERIOD_CYCLES[SPACING_W-1:0];
+
+      reg [SPACING_W-1:0] since_tick_reg;
+
+      assign period_tick = pps_tick && since_tick_reg >= HALF_PERIOD;
+
+      always @(posedge clk) begin
+        if (rst) begin
+          since_tick_reg <= HALF_PERIOD;
+        end else if (period_tick) begin
+          since_tick_reg <= {{(SPACING_W - 1) {1'b0}}, 1'b1};
+        end else if (since_tick_reg < HALF_PERIOD) begin
+          since_tick_reg <= since_tick_reg + 1'b1;
+        end
+      end
+    end
+  endgenerate
+
   // a PDU is counted and charged when the MAC takes its first word
-  wire                     pdu_start = m_tx_valid && m_tx_ready && m_tx_first;
+  wire pdu_start = m_tx_valid && m_tx_ready && m_tx_first;
 
   sq_esmc_rx parser (
       .clk          (clk),
@@ -125,7 +158,7 @@ module sq_esmc (
       .cfg_timeout        (cfg_timeout),
       .cfg_wait_to_restore(cfg_wait_to_restore),
       .cfg_min_ql         (cfg_min_ql),
-      .pps_tick           (pps_tick),
+      .pps_tick           (period_tick),
       .link_up            (link_up),
       .rx_sync            (rx_sync),
       .is_recovery        (is_recovery),
@@ -158,7 +191,7 @@ module sq_esmc (
       .rst          (rst),
       .cfg_tx_enable(cfg_tx_enable),
       .cfg_interval (cfg_interval),
-      .pps_tick     (pps_tick),
+      .pps_tick     (period_tick),
       .link_up      (link_up),
       .is_recovery  (is_recovery),
       .block_ql     (block_ql),

@@ -27,4 +27,13 @@ TESTS = [
         "test_module": "test_esmc_tx",
         "seed": 8809,
     },
+    {
+        "name": "esmc_jump",
+        "toplevel": "sq_esmc",
+        "sources": [],
+        "filelists": FILELISTS,
+        "parameters": {"PPS_PERIOD_NS": 32000},
+        "test_module": "test_esmc_jump",
+        "seed": 1588,
+    },
 ]
