@@ -294,9 +294,13 @@ class EsmcPort:
     # a commit at a tick reaches the transmit QL two cycles after the other fields
     TICK_HOLD = 3
 
-    def __init__(self, port=0, config=None):
+    def __init__(self, port=0, config=None, pps_period_ns=0):
         self.port = port
         self.cfg = config or EsmcConfig()
+        # with a period, times are clk_ref cycles and a tick counts only half a
+        # period after the last counted one, so a jump of the time of day is no tick
+        self.pps_period_ns = pps_period_ns
+        self.counted_tick = None
         self.link_up = False
         self.rx_sync = False
         self.rx_ql = 0
@@ -457,14 +461,24 @@ class EsmcPort:
             raise AssertionError(f"the tick of time {time} comes after a frame decision or a "
                                  f"first word of the same cycle")
         self._input()
+        self.tick_time = time
+        if not self.counts(time):
+            return
         state = self._state()
         self._tick(time, count_rx=True)
         if time is not None:
             self._before_tick = (time, state)
 
+    def counts(self, time):
+        """Whether a tick at `time` counts for the timers and the rate-limit period."""
+        if not self.pps_period_ns or time is None or self.counted_tick is None:
+            return True
+        return time - self.counted_tick >= self.pps_period_ns // 32
+
     def _tick(self, time, count_rx):
         before = self._snapshot()
         self.tick_time = time
+        self.counted_tick = time
         self.period_count = 0
         self.period_index += 1
         timeout = False

@@ -522,6 +522,40 @@ def test_no_request_taken_at_a_tick():
     assert port.first_word(time=301).ql == QL_SSU_B
 
 
+def test_tick_of_a_time_jump():
+    # 64 us period: 4,000 cycles, a tick counts 2,000 cycles after the last counted one
+    port = EsmcPort(0, EsmcConfig(tx_enable=True, rx_enable=True, timeout=1), pps_period_ns=64000)
+    port.set_link(True, time=0)
+    port.drain(time=0)
+    port.receive(build_pdu(PARTNER, QL_PRC), time=10)
+    port.pps(time=4000)
+    assert port.rx_valid is False and port.counters["timeout"] == 1
+    port.drain(time=4003)
+    port.receive(build_pdu(PARTNER, QL_PRC), time=4010)
+    port.set_recovery(True, time=4124)
+    assert [(p.ql, p.event) for p in port.drain(time=4124)] == [(QL_DNU, True)]
+    # the coarse set 247 cycles after the tick: no information PDU, no new period and
+    # no timeout, but the builder still holds requests
+    index = port.period_index
+    port.pps(time=4247)
+    assert port.period_index == index and port.rx_valid and port.pending(4300) is None
+    port.set_recovery(False, time=4248)
+    assert port.pending(4249) is None and port.pending(4250) is not None
+    port.drain(time=4250)
+    # the next tick on the moved grid counts
+    port.pps(time=8247)
+    assert port.period_index == index + 1 and not port.rx_valid
+    assert [(p.ql, p.event) for p in port.drain(time=8250)] == [(QL_SEC, False)]
+    # a tick exactly half a period after the last counted one counts
+    port.pps(time=10247)
+    assert port.period_index == index + 2
+    # without a period every tick counts
+    port = up_port(tx_enable=True)
+    port.pps(time=100)
+    port.pps(time=101)
+    assert port.period_index == 2
+
+
 def test_rate_limit():
     port = up_port(tx_enable=True)
     port.pps()
