@@ -529,16 +529,14 @@ port, code, port and data word, in order.
        PDU must be the only bad frame
      - every parser case counted and decided as the model says, eight
        frames to the host. ``ELIGIBLE`` 0 at all six reads, ESMC_QL_FALL
-       with data 0x2141F. The PDU of every commit tick waited 177 to 257
-       cycles behind the host frames, the TX counters equal the 38
-       information and 6 event PDUs received. The rx reset cut a PDU 30
-       cycles in, which was not counted, and the QL was valid again after
-       7,184 cycles. After ``rst_ref`` every ESMC register read its reset
-       value and the cut PDU was the one bad frame. Fails: at five of the
-       six commits that changed the free-run QL together with the MAC
-       address, the clock identity or ``EXT_TLV``, the PDU of the tick
-       carries the new address and TLV with the old QL, and an event PDU
-       with the new QL follows
+       with data 0x2141F. The PDU of every commit tick waited 163 to 215
+       cycles behind the host frames and carried every field of its commit,
+       one event PDU for each of the 6 changes of the transmit QL, and the
+       TX counters equal the 32 information and 6 event PDUs received. The
+       rx reset cut a PDU 30 cycles in, which was not counted, and the QL
+       was valid again after 7,184 cycles. After ``rst_ref`` every ESMC
+       register read its reset value and the cut PDU was the one bad frame.
+       49 PDUs exact and decoded, 37 ticks checked
 
 Power-up tests
 --------------
