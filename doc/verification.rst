@@ -553,16 +553,14 @@ port, code, port and data word, in order.
        PDU must be the only bad frame
      - every parser case counted and decided as the model says, eight
        frames to the host. ``ELIGIBLE`` 0 at all six reads, ESMC_QL_FALL
-       with data 0x2141F. The PDU of every commit tick waited 177 to 257
-       cycles behind the host frames, the TX counters equal the 38
-       information and 6 event PDUs received. The rx reset cut a PDU 30
-       cycles in, which was not counted, and the QL was valid again after
-       7,184 cycles. After ``rst_ref`` every ESMC register read its reset
-       value and the cut PDU was the one bad frame. Fails: at five of the
-       six commits that changed the free-run QL together with the MAC
-       address, the clock identity or ``EXT_TLV``, the PDU of the tick
-       carries the new address and TLV with the old QL, and an event PDU
-       with the new QL follows
+       with data 0x2141F. The PDU of every commit tick waited 163 to 215
+       cycles behind the host frames and carried every field of its commit,
+       one event PDU for each of the 6 changes of the transmit QL, and the
+       TX counters equal the 32 information and 6 event PDUs received. The
+       rx reset cut a PDU 30 cycles in, which was not counted, and the QL
+       was valid again after 7,184 cycles. After ``rst_ref`` every ESMC
+       register read its reset value and the cut PDU was the one bad frame.
+       49 PDUs exact and decoded, 37 ticks checked
 
 Power-up tests
 --------------
@@ -873,6 +871,8 @@ pytest.
      - the master-side checks of the top-level tests pass on made-up good traffic and catch a t1 moved by one cycle, a t1 taken from the previous Sync and a t4 off by 1.2 ns
    * - word exchange
      - a word written at a batch strobe is driven after exactly the edge the model meant, a bit-slip pulse reaches the model with the number of the edge that sampled it, and ``rst_rx`` reaches it with every edge that sampled it high, a pulse in reset not counted
+   * - ESMC
+     - the QL ranks and the minimum, the PDU bytes written out from the PDU table, every parser rule and tshark decoding the model's PDUs. The block QL comes from the locked port, also in the cycles where the recovery port has already changed, and is the holdover QL while that port is not eligible. A PDU carries the fields of the cycle the builder took its request, and its first word counts it, charges the rate limit and restarts the information timer. A PDU taken before a link drop or a ``TX_ENABLE`` clear is counted and the next link-up still sends its own first PDU. No request is taken in a PPS tick cycle or the two cycles after it, so a commit at a tick gives one PDU with every new field, and with the PPS period given a tick less than half a period after the last counted one (a jump of the time of day) counts for no timer. A PPS tick in the cycle of an accepted PDU does not time the QL out. The stream checks of the top-level tests are quiet on a model stream and loud on each fault
    * - plant
      - the VCXO and helper periods for three DAC codes to 2 fs over 4,000 cycles, refused SPI frames, the recovered clock on its grid, 20 ps of noise measured as 18 to 22 ps RMS, the free-running CDR and a relock without a runt pulse
 

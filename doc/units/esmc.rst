@@ -190,6 +190,32 @@ The block QL is registered in the fault manager and the transmit QL in
 the frequency memory flag or the eligibility of the locked port changes,
 and three cycles after its received QL or its ``RX_ENABLE`` changes.
 
+A commit takes effect at a PPS tick. The MAC address, the clock identity and
+``EXT_TLV`` are in force from the cycle after the tick, but a new value of
+``ESMC_QL`` reaches the transmit QL only in the third cycle after it, through
+those two registers. The builder therefore takes no request in the tick cycle
+and the two cycles after it, and a request waiting then is taken in the third
+cycle with every field of the new commit. For example, a commit that changes
+``FREE_RUN_QL`` from QL-SEC to QL-PRC together with ``MAC_LO`` gives one PDU at
+that tick, an event PDU with QL-PRC and the new address, even when host
+frames hold it on the line for a few hundred cycles.
+
+The ESMC timers (the information timer, the rate-limit period, the receive
+timer and the wait-to-restore counter) count PPS periods, and a tick made by
+a jump of the time of day is not one. A forward jump fires ``pps_tick`` at
+once, as the PPS section of the time of day description says, and
+``pps_out`` shows no new edge when the jump falls inside a pulse. A slave
+makes such a jump with its coarse set, a few hundred cycles after it becomes
+UNCALIBRATED. With the parameter ``PPS_PERIOD_NS`` set, ``sq_esmc`` counts a
+tick only when at least half a period (``PPS_PERIOD_NS``/32 cycles) has
+passed since the last tick it counted, and the first tick after reset always
+counts. With ``PPS_PERIOD_NS`` at 0 it counts every tick. The builder holds
+requests at every tick, counted or not, because commits land on all of them.
+For example, with a 4,000-cycle period, a slave that sends its QL-DNU event
+PDU 124 cycles after a tick and coarse-sets its time 247 cycles after it
+sends no information PDU at the jump. Its next information PDU leaves at the
+next tick, on the grid that the jump has moved.
+
 A port with ``ESMC_CTRL.TX_ENABLE`` set sends:
 
 * the first PDU as soon as the link is up (or ``TX_ENABLE`` becomes set while
@@ -456,7 +482,11 @@ PDU is concerned.
      - 3
    * - PPS tick that makes an information PDU due, or frees a held request
      - first word of that PDU
-     - 3
+     - 5
+
+A request that falls in a PPS tick cycle or in one of the two cycles after it
+is taken in the third cycle after the tick, and its first word is on the bus
+in the fifth.
 
 The parser takes ``RX_ENABLE`` as it is in the cycle after the last word,
 and it counts format errors only while ``RX_ENABLE`` is set. A PDU accepted
@@ -485,7 +515,10 @@ that the builder accepted before the link dropped leaves whole and is
 counted, as MAC TX discards it, and it never stands for the first PDU of the
 next link up. For example, a link that comes up in cycle 0 and drops in
 cycle 1 still gets its PDU on the bus from cycle 2, and when it comes up
-again in cycle 2 a second PDU follows the first.
+again in cycle 2 a second PDU follows the first. A PDU accepted before
+``TX_ENABLE`` is cleared is treated in the same way. It leaves whole and is
+counted, and when ``TX_ENABLE`` is set again the port still sends a first
+PDU of its own.
 
 The transmit QL register loads during reset as well. Its inputs come from
 the fault manager and the port state, which are reset in the same domain, so
@@ -495,7 +528,9 @@ cycle after reset carries the block QL of that moment.
 Unit ports
 ----------
 
-``sq_esmc`` runs on ``clk_ref`` with ``rst_ref``.
+``sq_esmc`` runs on ``clk_ref`` with ``rst_ref``. Its parameter
+``PPS_PERIOD_NS`` is the PPS period of the block, the parameter of the same
+name of ``sq_ptp_top``. It defaults to 0, which counts every PPS tick.
 
 .. list-table::
    :header-rows: 1
@@ -613,7 +648,8 @@ Changes to the other units
        ``s_host_*``, accepted and discarded while the link is down like the
        others
    * - ``sq_ptp_port``
-     - places ``sq_esmc``, drives ``host_fwd`` low when ``rx_accept`` is high,
+     - places ``sq_esmc`` with ``PPS_PERIOD_NS`` from ``sq_ptp_top``, drives
+       ``host_fwd`` low when ``rx_accept`` is high,
        and passes the ESMC configuration, status, events and its five
        counters (after ``CNT_RX_IP6_ERR`` in the port register order)
    * - ``sq_port_sel``
