@@ -284,7 +284,9 @@ in the fault manager, selects the locked port and registers the result
 again, as the fault manager does for ``block_ql``. ``fwd_valid`` is
 ``block_from_rx`` with the registered ``sts_rx_ext_valid``. The TLV and the
 QL of one PDU therefore reach ``sq_esmc`` in the same cycle, from the same
-port. When the locked port's QL falls or fails, forwarding stops in the
+port. Inside ``sq_esmc`` the forwarded TLV passes one more register, beside
+the transmit QL register, so the builder's snapshot pairs the transmit QL and
+the TLV of the same cycle. When the locked port's QL falls or fails, forwarding stops in the
 cycle in which the block QL leaves the received QL, so the TLV of a port
 never travels beside the holdover QL.
 
@@ -476,6 +478,9 @@ PDU is concerned.
      - 1
    * - ``block_ql`` or ``is_recovery``
      - ``sts_tx_ql``
+     - 1
+   * - ``fwd_valid`` or ``fwd_*``
+     - the forwarded TLV that the builder takes, beside ``sts_tx_ql``
      - 1
    * - ``block_ql`` or ``is_recovery`` that changes the transmit QL
      - first word of the event PDU

@@ -126,6 +126,31 @@ module sq_esmc #(
     end
   endgenerate
 
+  // The forwarded TLV takes one register, like the transmit QL in the
+  // scheduler, so a snapshot pairs the QL and the TLV of the same cycle.
+  reg                     fwd_valid_reg;
+  reg [    SQ_ESSM_W-1:0] fwd_essm_reg;
+  reg [SQ_CLOCK_ID_W-1:0] fwd_identity_reg;
+  reg [              7:0] fwd_flags_reg;
+  reg [              7:0] fwd_eeec_reg;
+  reg [              7:0] fwd_eec_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      fwd_valid_reg <= 1'b0;
+    end else begin
+      fwd_valid_reg <= fwd_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    fwd_essm_reg     <= fwd_essm;
+    fwd_identity_reg <= fwd_identity;
+    fwd_flags_reg    <= fwd_flags;
+    fwd_eeec_reg     <= fwd_eeec;
+    fwd_eec_reg      <= fwd_eec;
+  end
+
   // a PDU is counted and charged when the MAC takes its first word
   wire pdu_start = m_tx_valid && m_tx_ready && m_tx_first;
 
@@ -211,12 +236,12 @@ module sq_esmc #(
       .cfg_ext_enable    (cfg_ext_enable),
       .cfg_mac_addr      (cfg_mac_addr),
       .cfg_clock_identity(cfg_clock_identity),
-      .fwd_valid         (fwd_valid),
-      .fwd_essm          (fwd_essm),
-      .fwd_identity      (fwd_identity),
-      .fwd_flags         (fwd_flags),
-      .fwd_eeec          (fwd_eeec),
-      .fwd_eec           (fwd_eec),
+      .fwd_valid         (fwd_valid_reg),
+      .fwd_essm          (fwd_essm_reg),
+      .fwd_identity      (fwd_identity_reg),
+      .fwd_flags         (fwd_flags_reg),
+      .fwd_eeec          (fwd_eeec_reg),
+      .fwd_eec           (fwd_eec_reg),
       .req_valid         (req_valid),
       .req_ready         (req_ready),
       .req_event         (req_event),

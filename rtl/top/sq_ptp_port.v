@@ -9,6 +9,7 @@ module sq_ptp_port #(
     parameter integer PORT = 0,
     parameter integer DMTD_LOG2N = 14,
     parameter integer LINK_TIMER_CYCLES = 625000,
+    parameter integer PPS_PERIOD_NS = 1000000000,
     parameter integer PORT_COUNTERS = 30
 ) (
     input wire clk_ref,
@@ -425,7 +426,9 @@ module sq_ptp_port #(
       .cnt_rx_ip6_err           (cnt_rx_ip6_err)
   );
 
-  sq_esmc u_esmc (
+  sq_esmc #(
+      .PPS_PERIOD_NS(PPS_PERIOD_NS)
+  ) u_esmc (
       .clk                (clk_ref),
       .rst                (rst_ref),
       .cfg_tx_enable      (cfg_esmc_tx_enable),

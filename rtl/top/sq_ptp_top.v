@@ -497,6 +497,7 @@ module sq_ptp_top #(
           .PORT             (port),
           .DMTD_LOG2N       (DMTD_LOG2N),
           .LINK_TIMER_CYCLES(LINK_TIMER_CYCLES),
+          .PPS_PERIOD_NS    (PPS_PERIOD_NS),
           .PORT_COUNTERS    (PORT_COUNTERS)
       ) u_port (
           .clk_ref                  (clk_ref),
