@@ -353,7 +353,7 @@ async def reset_mid_pdu(dut):
 
 @cocotb.test()
 async def snapshot_at_acceptance(dut):
-    """Fields changed one cycle before, at and after acceptance: wholly old or wholly new."""
+    """Configuration changed one cycle before, at and after acceptance: wholly old or wholly new."""
     h = await start(dut, 27, ext_enable=True, interval=255)
     h.track_model = False
     h.ticks = False
@@ -369,18 +369,18 @@ async def snapshot_at_acceptance(dut):
         new_ext = h.rng.random() < 0.8
         new_forward = random_ext(h.rng) if h.rng.random() < 0.5 else None
         ql = QL_SSU_A if h.block_ql != QL_SSU_A else QL_SEC
-        # the QL change is driven in cycle t and accepted in t + 1, the other
-        # fields change in t + 1 + offset
-        h.set_block(ql, h.forward)
+        # The QL and the forwarded TLV are driven in cycle t and registered
+        # together, so the request is accepted in t + 1. The configuration
+        # fields change in t + 1 + offset.
+        h.set_block(ql, new_forward)
+        old = old[:3] + (new_forward,)
         if offset == -1:
             h.set_config(mac=new_mac, clock_identity=new_identity, ext_enable=new_ext)
-            h.set_block(ql, new_forward)
         await h.step()
         accept = h.cycle + 1
         if offset >= 0:
             await h.run(offset)
             h.set_config(mac=new_mac, clock_identity=new_identity, ext_enable=new_ext)
-            h.set_block(ql, new_forward)
             await h.step()
             assert h.cycle == accept + offset
         await h.run(50)
