@@ -89,8 +89,9 @@ def originated_tlv(tx_ql, identity):
 def transmit_tlv(enabled, tx_ql, identity, forward=None):
     """Extended TLV of a port's PDU: None when off, forwarded or originated otherwise.
 
-    `forward` is the recovery port's received TLV while the block is locked to it
-    with a valid QL, else None. A port that sends QL-DNU always originates.
+    `forward` is the locked port's received TLV while the block QL is that
+    port's received QL (block_from_rx), else None. A port that sends QL-DNU
+    always originates.
     """
     if not enabled:
         return None
@@ -194,23 +195,30 @@ def host_gets(parsed, rx_enable, status, length_ok=True):
 
 # Block QL and transmit QL
 
-def block_ql(stage, freq_mem_valid, locked_rx, locked_ql=QL_SEC, holdover_ql=QL_SEC,
-             free_run_ql=QL_SEC, locked_eligible=True):
-    """Block QL of the fault manager.
+def block_state(stage, freq_mem_valid, rx_enable, rx_valid, rx_ql, eligible=True,
+                locked_ql=QL_SEC, holdover_ql=QL_SEC, free_run_ql=QL_SEC):
+    """(block_ql, block_from_rx) of the fault manager.
 
-    `locked_rx` is the received QL of the locked port (ref_port) when that port
-    has RX_ENABLE set and a valid QL, else None, and `locked_eligible` its
-    eligibility judged from that same QL. A locked port that is not eligible
-    is about to take the sequencer out of LOCKED, so it gives the holdover QL.
+    `rx_enable`, `rx_valid`, `rx_ql` and `eligible` belong to the locked port
+    (ref_port), the eligibility judged from that same received QL. A locked
+    port that is not eligible is about to take the sequencer out of LOCKED, and
+    one with RX_ENABLE set whose QL has failed gives no known quality, so both
+    give the holdover QL. The locked QL is for a port with RX_ENABLE clear.
     """
-    if stage == LOCKED and locked_eligible:
-        return locked_ql if locked_rx is None else locked_rx
-    if stage == LOCKED:
-        return holdover_ql
-    if stage == HOLDOVER or (stage in (HELPER_ACQUIRE, MAIN_ACQUIRE, TIME_ACQUIRE)
-                             and freq_mem_valid):
-        return holdover_ql
-    return free_run_ql
+    if stage == LOCKED and eligible:
+        if rx_enable and rx_valid:
+            return rx_ql, True
+        if not rx_enable:
+            return locked_ql, False
+        return holdover_ql, False
+    if stage == LOCKED or stage == HOLDOVER or (
+            stage in (HELPER_ACQUIRE, MAIN_ACQUIRE, TIME_ACQUIRE) and freq_mem_valid):
+        return holdover_ql, False
+    return free_run_ql, False
+
+
+def block_ql(*args, **kwargs):
+    return block_state(*args, **kwargs)[0]
 
 
 def transmit_ql(is_recovery, block):
@@ -286,8 +294,11 @@ class EsmcPort:
 
     When the calls carry times, the calls of one cycle come in this order:
     configuration, link, recovery and block inputs, then the PPS tick, then the
-    frame decision (`receive`), then the PDU steps. Without times the builder's
-    hold after a tick is not modelled.
+    frame decision (`receive`), then the PDU steps. The transmit QL and the
+    forwarded TLV then pass one register, so a request in the cycle of a
+    recovery or block input still sees both as they were before it. Without
+    times the builder's hold after a tick is not modelled, and recovery and
+    block inputs reach the builder at once.
     """
 
     LIMIT = 10
@@ -329,6 +340,8 @@ class EsmcPort:
         self._tick_timeout = None
         self._accept_time = None
         self._first_word_time = None
+        # transmit QL and forwarded TLV in the register before an input of that cycle
+        self._tx_before = None
 
     # status
     @property
@@ -429,14 +442,29 @@ class EsmcPort:
 
     def set_recovery(self, is_recovery, time=None):
         self._input()
+        self._tx_input(time)
         before = self._snapshot()
         self.is_recovery = is_recovery
         self._settle(before, time)
 
-    def set_block(self, block, forward=None):
+    def set_block(self, block, forward=None, time=None):
+        """block_ql and the forwarded TLV, which reach the port in the same cycle."""
         self._input()
+        self._tx_input(time)
         self.block_ql = block
         self.forward = forward
+
+    def _tx_input(self, time):
+        if time is None:
+            self._tx_before = None
+        elif self._tx_before is None or self._tx_before[0] != time:
+            self._tx_before = (time, self.tx_ql, self.forward)
+
+    def tx_register(self, time=None):
+        """(transmit QL, forwarded TLV) that the builder takes at `time`, a pair of one cycle."""
+        if time is not None and self._tx_before is not None and self._tx_before[0] == time:
+            return self._tx_before[1], self._tx_before[2]
+        return self.tx_ql, self.forward
 
     def _start_tx(self):
         self.info_due = True
@@ -537,16 +565,18 @@ class EsmcPort:
         return host_gets(parsed, self.cfg.rx_enable, status, length_ok)
 
     # transmit
-    def event_due(self):
-        return self.last_ql is not None and self.tx_ql != self.last_ql
+    def event_due(self, time=None):
+        ql = self.tx_register(time)[0]
+        return self.last_ql is not None and ql != self.last_ql
 
-    def wants(self):
-        return self.cfg.tx_enable and self.link_up and (self.info_due or self.event_due())
+    def wants(self, time=None):
+        return self.cfg.tx_enable and self.link_up and (self.info_due or self.event_due(time))
 
-    def allowed(self):
+    def allowed(self, time=None):
         if self.period_count < self.LIMIT - 1:
             return True
-        return self.period_count == self.LIMIT - 1 and self.event_due() and self.tx_ql == QL_DNU
+        return self.period_count == self.LIMIT - 1 and self.event_due(time) and \
+            self.tx_register(time)[0] == QL_DNU
 
     def tick_hold(self, time):
         """The builder takes no request in the cycle of a tick and the two after it."""
@@ -555,13 +585,13 @@ class EsmcPort:
 
     def _request(self, time=None):
         """The builder's snapshot of the request it would take now, or None."""
-        if self.in_flight is not None or not (self.wants() and self.allowed()):
+        if self.in_flight is not None or not (self.wants(time) and self.allowed(time)):
             return None
         if self.tick_hold(time):
             return None
-        ql = self.tx_ql
-        event = self.event_due()
-        ext = transmit_tlv(self.cfg.ext_enable, ql, self.cfg.clock_identity, self.forward)
+        ql, forward = self.tx_register(time)
+        event = self.event_due(time)
+        ext = transmit_tlv(self.cfg.ext_enable, ql, self.cfg.clock_identity, forward)
         return SentPdu(build_pdu(self.cfg.mac, ql, event, ext), ql, event, ext, accepted=time)
 
     def pending(self, time=None):
@@ -649,16 +679,24 @@ class EsmcBlock:
             return None
         return self.ports[self.ref_port]
 
-    def block_ql(self):
+    def block_state(self):
+        """(block QL, block_from_rx) from the locked port and the sequencer."""
         port = self.locked()
-        rx = port.rx_ql if port is not None and port.receives else None
-        eligible = port.eligible if port is not None else True
-        return block_ql(self.stage, self.freq_mem_valid, rx, self.locked_ql, self.holdover_ql,
-                        self.free_run_ql, eligible)
+        if port is None:
+            return block_state(self.stage, self.freq_mem_valid, False, False, 0, True,
+                               self.locked_ql, self.holdover_ql, self.free_run_ql)
+        return block_state(self.stage, self.freq_mem_valid, port.cfg.rx_enable, port.rx_valid,
+                           port.rx_ql, port.eligible, self.locked_ql, self.holdover_ql,
+                           self.free_run_ql)
+
+    def block_ql(self):
+        return self.block_state()[0]
 
     def forward(self):
+        """The locked port's received TLV while the block QL is its received QL, else None."""
+        _, from_rx = self.block_state()
         port = self.locked()
-        if port is not None and port.rx_ext_valid:
+        if from_rx and port.rx_ext_valid:
             return port.rx_ext
         return None
 
@@ -666,7 +704,7 @@ class EsmcBlock:
         """Push the block state to every port, after any change of its inputs."""
         block, forward = self.block_ql(), self.forward()
         for n, port in enumerate(self.ports):
-            port.set_block(block, forward)
+            port.set_block(block, forward, time)
             is_recovery = self.recovery_valid and self.recovery_port == n
             if port.is_recovery != is_recovery:
                 port.set_recovery(is_recovery, time)

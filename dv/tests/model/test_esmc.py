@@ -145,20 +145,23 @@ def test_tshark_check_catches_bad_pdus():
 
 def test_block_and_transmit_ql():
     cfg = dict(locked_ql=QL_SSU_A, holdover_ql=QL_SSU_B, free_run_ql=QL_DNU)
-    assert esmc.block_ql(esmc.LOCKED, True, QL_PRC, **cfg) == QL_PRC
-    assert esmc.block_ql(esmc.LOCKED, False, None, **cfg) == QL_SSU_A
-    assert esmc.block_ql(esmc.HOLDOVER, False, QL_PRC, **cfg) == QL_SSU_B
+    assert esmc.block_ql(esmc.LOCKED, True, True, True, QL_PRC, **cfg) == QL_PRC
+    assert esmc.block_ql(esmc.LOCKED, False, False, False, 0, **cfg) == QL_SSU_A
+    assert esmc.block_ql(esmc.HOLDOVER, False, True, True, QL_PRC, **cfg) == QL_SSU_B
     for stage in (esmc.HELPER_ACQUIRE, esmc.MAIN_ACQUIRE, esmc.TIME_ACQUIRE):
-        assert esmc.block_ql(stage, True, QL_PRC, **cfg) == QL_SSU_B
-        assert esmc.block_ql(stage, False, QL_PRC, **cfg) == QL_DNU
-    assert esmc.block_ql(esmc.FREE_RUN, True, QL_PRC, **cfg) == QL_DNU
+        assert esmc.block_ql(stage, True, True, True, QL_PRC, **cfg) == QL_SSU_B
+        assert esmc.block_ql(stage, False, True, True, QL_PRC, **cfg) == QL_DNU
+    assert esmc.block_ql(esmc.FREE_RUN, True, True, True, QL_PRC, **cfg) == QL_DNU
     assert esmc.transmit_ql(True, QL_PRC) == QL_DNU
     assert esmc.transmit_ql(False, QL_PRC) == QL_PRC
-    # the recovery port's QL counts only with RX_ENABLE set and the QL valid
+    # the recovery port's QL counts only with RX_ENABLE set and the QL valid, and a
+    # port with RX_ENABLE set that has no valid QL gives the holdover QL
     ports = [EsmcPort(0, EsmcConfig(rx_enable=True)), EsmcPort(1)]
-    block = EsmcBlock(ports, stage=esmc.LOCKED, recovery_valid=True, recovery_port=0,
-                      ref_port=0, locked_ql=QL_SSU_A)
+    block = EsmcBlock(ports, stage=esmc.LOCKED, recovery_valid=True, recovery_port=1,
+                      ref_port=1, locked_ql=QL_SSU_A)
     assert block.update() == QL_SSU_A
+    block.recovery_port = block.ref_port = 0
+    assert block.update() == QL_SEC
     ports[0].set_link(True)
     ports[0].receive(build_pdu(PARTNER, QL_PRC, ext=ExtTlv(0x20, 5, 0, 2, 0)))
     assert block.update() == QL_PRC
@@ -171,10 +174,10 @@ def test_block_and_transmit_ql():
 def test_block_ql_of_the_locked_port():
     cfg = dict(locked_ql=QL_SSU_A, holdover_ql=QL_SSU_B, free_run_ql=QL_DNU)
     # a locked port that is not eligible gives the holdover QL, whatever it receives
-    assert esmc.block_ql(esmc.LOCKED, True, QL_PRC, **cfg, locked_eligible=False) == QL_SSU_B
-    assert esmc.block_ql(esmc.LOCKED, False, None, **cfg, locked_eligible=False) == QL_SSU_B
-    assert esmc.block_ql(esmc.LOCKED, False, QL_PRC, **cfg, locked_eligible=True) == QL_PRC
-    assert esmc.block_ql(esmc.FREE_RUN, False, None, **cfg, locked_eligible=False) == QL_DNU
+    assert esmc.block_ql(esmc.LOCKED, True, True, True, QL_PRC, False, **cfg) == QL_SSU_B
+    assert esmc.block_ql(esmc.LOCKED, False, False, False, 0, False, **cfg) == QL_SSU_B
+    assert esmc.block_ql(esmc.LOCKED, False, True, True, QL_PRC, True, **cfg) == QL_PRC
+    assert esmc.block_ql(esmc.FREE_RUN, False, False, False, 0, False, **cfg) == QL_DNU
 
     ext = ExtTlv(0x20, 9, 0, 2, 0)
     ports = [up_port(rx_enable=True, qualify=True), up_port(rx_enable=True, qualify=True)]
@@ -203,13 +206,152 @@ def test_block_ql_of_the_locked_port():
         ports[1].pps()
     assert not ports[1].rx_valid and not ports[1].eligible
     assert block.update() == QL_SSU_B and ports[0].forward is None
-    # no QL received and no qualification: eligible, the locked QL
+    # a failed QL without qualification: eligible, but RX_ENABLE is set, so the holdover QL
     ports[1].set_config(qualify=False)
+    assert block.update() == QL_SSU_B
+    # no ESMC received at all: the locked QL
+    ports[1].set_config(rx_enable=False)
     assert block.update() == QL_SEC
+    ports[1].set_config(rx_enable=True)
     # the recovery port's QL counts for nothing outside LOCKED
     block.stage = esmc.TIME_ACQUIRE
     ports[1].receive(build_pdu(PARTNER, QL_PRC, ext=ext))
     assert block.update() == QL_DNU and ports[0].forward is None
+
+
+def test_block_ql_of_a_failed_locked_port():
+    cfg = dict(locked_ql=QL_SSU_A, holdover_ql=QL_SSU_B, free_run_ql=QL_DNU)
+    # (RX_ENABLE, QL valid, eligible): the rows of the block QL table in LOCKED
+    table = {(True, True, True): (QL_PRC, True), (False, False, True): (QL_SSU_A, False),
+             (True, False, True): (QL_SSU_B, False), (True, True, False): (QL_SSU_B, False),
+             (True, False, False): (QL_SSU_B, False), (False, False, False): (QL_SSU_B, False)}
+    for (rx_enable, valid, eligible), want in table.items():
+        got = esmc.block_state(esmc.LOCKED, True, rx_enable, valid, QL_PRC, eligible, **cfg)
+        assert got == want, (rx_enable, valid, eligible, got)
+    for stage in range(6):
+        if stage != esmc.LOCKED:
+            assert not esmc.block_state(stage, True, True, True, QL_PRC, True, **cfg)[1]
+
+    # the locked port with RX_ENABLE set: holdover QL until its first PDU, after a
+    # timeout and while its link is down, never the locked QL
+    ports = [up_port(rx_enable=True, timeout=2), up_port(tx_enable=True)]
+    block = EsmcBlock(ports, stage=esmc.LOCKED, recovery_valid=True, recovery_port=0, ref_port=0,
+                      **cfg)
+    assert block.update() == QL_SSU_B and ports[1].tx_ql == QL_SSU_B
+    ports[0].receive(build_pdu(PARTNER, QL_PRC))
+    assert block.update() == QL_PRC and block.block_state() == (QL_PRC, True)
+    ports[0].pps()
+    ports[0].pps()
+    assert not ports[0].rx_valid and block.block_state() == (QL_SSU_B, False)
+    ports[0].receive(build_pdu(PARTNER, QL_SSU_A))
+    assert block.update() == QL_SSU_A
+    ports[0].set_link(False)
+    assert block.block_state() == (QL_SSU_B, False)
+    # RX_ENABLE cleared: the port receives no ESMC, the locked QL
+    ports[0].set_link(True)
+    ports[0].receive(build_pdu(PARTNER, QL_PRC))
+    ports[0].set_config(rx_enable=False)
+    assert block.block_state() == (QL_SSU_A, False)
+    # the other port: each change of the locked port's RX_ENABLE is an event PDU
+    ports[0].set_config(rx_enable=True)
+    ports[0].receive(build_pdu(PARTNER, QL_PRC))
+    block.update()
+    ports[1].drain()
+    sent = []
+    for rx_enable in (False, True):
+        ports[0].set_config(rx_enable=rx_enable)
+        block.update()
+        sent += [(p.ql, p.event) for p in ports[1].drain()]
+    assert sent == [(QL_SSU_A, True), (QL_SSU_B, True)]
+
+
+def test_forwarded_tlv_only_beside_the_received_ql():
+    ext = ExtTlv(0x20, 0x0011223344556677, 0x01, 3, 1)
+    other = ExtTlv(0x21, 0x8899AABBCCDDEEFF, 0x02, 7, 2)
+    locked = up_port(rx_enable=True, qualify=True, min_ql=QL_SSU_A, wait_to_restore=1)
+    out = up_port(tx_enable=True, ext_enable=True)
+    out.drain()
+    block = EsmcBlock([locked, out], stage=esmc.LOCKED, recovery_valid=True, recovery_port=0,
+                      ref_port=0, holdover_ql=QL_SSU_B)
+
+    def pdus():
+        block.update()
+        return [(p.ql, p.ext) for p in out.drain()]
+    originated = ExtTlv(0xFF, CLOCK_ID, 0, 1, 0)
+
+    # a valid QL waiting to restore: the holdover QL goes out with our own TLV
+    locked.receive(build_pdu(PARTNER, QL_PRC, ext=ext))
+    assert locked.rx_ext_valid and not locked.eligible
+    assert block.forward() is None and pdus() == [(QL_SSU_B, originated)]
+    # eligible: the received QL with its TLV, one eEEC further
+    locked.pps()
+    locked.receive(build_pdu(PARTNER, QL_PRC, ext=ext))
+    assert block.forward() == ext and pdus() == [(QL_PRC, ext.forwarded())]
+    # each PDU's TLV beside its own QL
+    locked.receive(build_pdu(PARTNER, QL_PRC, ext=other))
+    block.update()
+    out.pps()
+    assert [(p.ql, p.ext) for p in out.drain()] == [(QL_PRC, other.forwarded())]
+    # a PDU without the extended TLV: the received QL with our own TLV
+    locked.receive(build_pdu(PARTNER, QL_SSU_A))
+    assert block.block_state() == (QL_SSU_A, True) and block.forward() is None
+    assert pdus() == [(QL_SSU_A, originated)]
+    # a fall below the minimum with a TLV: the holdover QL, never the TLV beside it
+    locked.receive(build_pdu(PARTNER, QL_SSU_A, ext=ext))
+    assert block.forward() == ext
+    out.pps()
+    out.drain()
+    locked.receive(build_pdu(PARTNER, QL_SSU_B, ext=other))
+    assert locked.rx_ext_valid and not locked.eligible
+    assert block.forward() is None and pdus() == [(QL_SSU_B, originated)]
+    # RX_ENABLE clear: the locked QL and our own TLV
+    locked.set_config(rx_enable=False, qualify=False)
+    assert block.block_state() == (QL_SEC, False) and block.forward() is None
+    # a ref_port that is no longer the recovery port still gives the block QL and TLV
+    locked.set_config(rx_enable=True)
+    locked.receive(build_pdu(PARTNER, QL_PRC, ext=ext))
+    block.recovery_port = 1
+    assert block.block_state() == (QL_PRC, True) and block.forward() == ext
+    # out of LOCKED nothing is forwarded
+    block.stage = esmc.HOLDOVER
+    assert block.forward() is None
+
+
+def test_transmit_ql_and_tlv_of_one_cycle():
+    first = ExtTlv(0x20, 0x0011223344556677, 0x01, 3, 1)
+    second = ExtTlv(0x21, 0x8899AABBCCDDEEFF, 0x02, 7, 2)
+    port = up_port(tx_enable=True, ext_enable=True)
+    port.drain(time=0)
+    # block QL and TLV reach the builder one cycle after they reach the port
+    port.set_block(QL_PRC, first, time=100)
+    assert port.pending(100) is None and port.tx_register(100) == (QL_SEC, None)
+    assert port.tx_register(101) == (QL_PRC, first)
+    pdus = port.drain(time=101)
+    assert [(p.ql, p.event, p.ext) for p in pdus] == [(QL_PRC, True, first.forwarded())]
+    # an information PDU taken in the cycle of a change pairs the QL and TLV before it
+    port.pps(time=200)
+    port.set_block(QL_SSU_A, second, time=203)
+    record = port.accept(time=203)
+    assert (record.ql, record.event, record.ext) == (QL_PRC, False, first.forwarded())
+    port.first_word(time=204)
+    pdus = port.drain(time=205)
+    assert [(p.ql, p.event, p.ext) for p in pdus] == [(QL_SSU_A, True, second.forwarded())]
+    # a new TLV with the same QL changes no QL, so it waits for the next PDU
+    port.set_block(QL_SSU_A, first, time=300)
+    assert port.pending(301) is None
+    port.pps(time=400)
+    assert port.drain(time=403)[0].ext == first.forwarded()
+    # the recovery input passes the same register
+    port.pps(time=500)
+    port.set_recovery(True, time=503)
+    record = port.accept(time=503)
+    assert (record.ql, record.ext) == (QL_SSU_A, first.forwarded())
+    port.first_word(time=504)
+    pdus = port.drain(time=505)
+    assert [(p.ql, p.event, p.ext) for p in pdus] == [(QL_DNU, True, ExtTlv(0xFF, CLOCK_ID, 0, 1, 0))]
+    # without times a change reaches the builder at once
+    port.set_recovery(False)
+    assert port.tx_register() == (QL_SSU_A, first)
 
 
 def up_port(**cfg):
@@ -533,7 +675,7 @@ def test_tick_of_a_time_jump():
     port.drain(time=4003)
     port.receive(build_pdu(PARTNER, QL_PRC), time=4010)
     port.set_recovery(True, time=4124)
-    assert [(p.ql, p.event) for p in port.drain(time=4124)] == [(QL_DNU, True)]
+    assert [(p.ql, p.event) for p in port.drain(time=4125)] == [(QL_DNU, True)]
     # the coarse set 247 cycles after the tick: no information PDU, no new period and
     # no timeout, but the builder still holds requests
     index = port.period_index

@@ -154,9 +154,13 @@ class EsmcTrack:
         self.paused = False
 
     def expected_ql(self, poll, cfg):
+        """Transmit QL for a poll. The poll does not read the received QL, so in LOCKED
+        it is taken as failed. Our port is the locked port of the OC, and it stops
+        being the recovery port while LOCKED only when its QL has failed or it is no
+        longer eligible, both of which give the holdover QL."""
         is_recovery = bool(poll.recovery_valid) and poll.recovery_port == self.port
-        block = esmc.block_ql(poll.stage, poll.freq_mem_valid, None, cfg.locked_ql,
-                              cfg.holdover_ql, cfg.free_run_ql)
+        block = esmc.block_ql(poll.stage, poll.freq_mem_valid, cfg.rx_enable, False, 0, True,
+                              cfg.locked_ql, cfg.holdover_ql, cfg.free_run_ql)
         return esmc.transmit_ql(is_recovery, block)
 
     def polls_around(self, first, last):

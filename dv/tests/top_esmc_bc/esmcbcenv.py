@@ -163,22 +163,23 @@ class BcEsmc:
         received QLs of `rx_poll` and the recovery port of `recovery_poll`.
 
         In LOCKED the block QL comes from the port the sequencer locked on, which is the
-        recovery port of the poll that shows the stage.
+        recovery port of the poll that shows the stage. Its eligibility is taken from the
+        poll of its received QL, as the fault manager pairs them, and its TLV is forwarded
+        only while the block QL is its received QL.
         """
         recovery_poll = recovery_poll or poll
         cfg = self.config_at(poll.cycle, port)
         ref = poll.recovery_port if poll.recovery_valid else None
-        rx = None
-        forward = None
+        rx_enable, rx_valid, rx_ql, eligible, ext = False, False, 0, True, None
         if poll.stage == esmc.LOCKED and ref is not None:
-            ref_cfg = self.config_at(poll.cycle, ref)
             state = rx_poll.ports[ref]
-            if ref_cfg.rx_enable and state.rx_valid:
-                rx = state.rx_ql
-            if state.ext_valid:
-                forward = state.ext
-        block = esmc.block_ql(poll.stage, poll.freq_mem_valid, rx, cfg.locked_ql, cfg.holdover_ql,
-                              cfg.free_run_ql)
+            rx_enable = self.config_at(poll.cycle, ref).rx_enable
+            rx_valid, rx_ql, eligible = state.rx_valid, state.rx_ql, state.eligible
+            ext = state.ext if state.ext_valid else None
+        block, from_rx = esmc.block_state(poll.stage, poll.freq_mem_valid, rx_enable, rx_valid,
+                                          rx_ql, eligible, cfg.locked_ql, cfg.holdover_ql,
+                                          cfg.free_run_ql)
+        forward = ext if from_rx else None
         is_recovery = bool(recovery_poll.recovery_valid) and recovery_poll.recovery_port == port
         return block, esmc.transmit_ql(is_recovery, block), forward
 
