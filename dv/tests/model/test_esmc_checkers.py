@@ -108,3 +108,17 @@ def test_esmc_stream_catches_dnu_while_listening():
     def early(out):
         out[2][1] = esmc.build_pdu(out[2][1][6:12], QL_DNU, True)
     assert _stream(early)[0]
+
+
+def test_esmc_model_port_takes_the_pps_period():
+    import esmcenv
+    env = SimpleNamespace(parameters=dict(PPS_PERIOD_NS=64000))
+    port = esmcenv.model_port(env, EsmcConfig(rx_enable=True, timeout=2))
+    port.set_link(True)
+    port.receive(esmc.build_pdu(bytes(6), QL_SSU_A))
+    # a tick 247 cycles after a counted one, as a slave's coarse set makes, is no period
+    port.pps(time=4000)
+    port.pps(time=4247)
+    assert port.rx_valid and port.counters["timeout"] == 0
+    port.pps(time=8247)
+    assert not port.rx_valid and port.counters["timeout"] == 1

@@ -13,7 +13,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 from env import STAGES  # noqa: E402
 from sqmodel import esmc  # noqa: E402
-from sqmodel.esmc import EsmcConfig, build_pdu, transmit_tlv  # noqa: E402
+from sqmodel.esmc import EsmcConfig, EsmcPort, build_pdu, transmit_tlv  # noqa: E402
 from sqmodel.link import BlockAddress, CYCLE_FS, FS_PER_NS  # noqa: E402
 from sqmodel.tshark import esmc_problems, tshark_decode, write_pcap  # noqa: E402
 from test_top import BLOCK_CLOCK_ID, drain_events  # noqa: E402
@@ -36,6 +36,17 @@ PDU_LINE_BYTES = 8 + 64
 
 def reset_config(port=0):
     return EsmcConfig(mac=BlockAddress.reset(port).mac, clock_identity=BLOCK_CLOCK_ID)
+
+
+def model_port(env, cfg, port=0):
+    """The model of one port, with the PPS period of the test build. A slave's coarse
+    set fires an extra tick that the unit does not count, and neither does the model."""
+    return EsmcPort(port, cfg, pps_period_ns=env.parameters["PPS_PERIOD_NS"])
+
+
+def pps_edge_cycles(env, after_fs, until_fs):
+    """clk_ref cycles of the PPS edges after `after_fs` and up to `until_fs`."""
+    return [cycle_at(env, t) for t in env.pps_times if after_fs < t <= until_fs]
 
 
 def pdu_line_fs():

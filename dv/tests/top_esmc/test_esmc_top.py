@@ -14,11 +14,12 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "top"))
 from env import Env, EPOCH_FS, PS_MASTER, PS_SLAVE, PS_UNCALIBRATED, STAGE_HOLDOVER, STAGE_LOCKED, \
     now_fs  # noqa: E402
 from esmcenv import (PS_PASSIVE, EsmcTrack, arrival_fs, check_records, check_rx_state,  # noqa: E402
-                     counters, cycle_at, esmc_records, record_fs, status, write_config)
+                     counters, cycle_at, esmc_records, model_port, pps_edge_cycles, record_fs,
+                     status, write_config)
 from hoststreams import HostStreams, test_frame  # noqa: E402
 from sqmodel import eth, ptp  # noqa: E402
 from sqmodel.esmc import (QL_DNU, QL_PRC, QL_SEC, QL_SSU_A, QL_SSU_B, EsmcConfig,  # noqa: E402
-                          EsmcPartner, EsmcPort, ExtTlv, build_pdu, ql_name)
+                          EsmcPartner, ExtTlv, build_pdu, ql_name)
 from sqmodel.link import FS_PER_NS  # noqa: E402
 from sqmodel.mac import STATUS_CRC, STATUS_RUNT  # noqa: E402
 from test_top import (BUILD, SYNC_CYCLES, cold_lock, fault_records, lock_link,  # noqa: E402
@@ -179,7 +180,7 @@ async def test_esmc_oc_slave(dut):
     env, master, partner, track, bound, divider = await slave_start(dut, 31, cfg)
     env.esmc_track = track
     results = dict(setup={k: (ql_name(v) if k.endswith("_ql") else v) for k, v in cfg.items()})
-    model = EsmcPort(0, EsmcConfig(rx_enable=True, qualify=True))
+    model = model_port(env, EsmcConfig(rx_enable=True, qualify=True))
     model.set_link(True)
     model.receive(partner.pdu())
 
@@ -216,8 +217,8 @@ async def test_esmc_oc_slave(dut):
     last_arrival = await sent(env, partner, last)
     await env.wait_cycles(6 * PPS_CYCLES + 2 * SYNC_CYCLES)
     events = len(model.events)
-    for _ in range(5):
-        model.pps()
+    for tick in pps_edge_cycles(env, last_arrival, now_fs()):
+        model.pps(time=tick)
     records, _ = await esmc_records(env)
     check_records(env, "PDUs stop", records, model.events[events:])
     timeout = dict()
@@ -543,7 +544,7 @@ async def test_esmc_oc_master(dut):
     results = {}
     await track.commit(tx_enable=True, rx_enable=True)
     env.connect(0)
-    model = EsmcPort(0, EsmcConfig(rx_enable=True))
+    model = model_port(env, EsmcConfig(rx_enable=True))
     model.set_link(True)
     await env.wait_cycles(3 * PPS_CYCLES)
     while not (await status(env))["RX_VALID"]:
