@@ -517,16 +517,14 @@ port, code, port and data word, in order.
      - LOCKED at cycle 184,849 with no ESMC record. The QL-DNU PDUs arrived
        43, 3,992, 7,992 and 15,992 cycles after the Announce, both records
        0.005 Sync intervals after each, HOLDOVER at the next poll (at most
-       0.064 intervals) with the port PASSIVE, and LOCKED again 5.0 to 5.3
-       intervals after QL-PRC. Timeout after 4.30 PPS periods, LOCKED 6.0
-       intervals after the PDUs returned. ``RX_VALID`` read 0 six cycles
-       before ``PORT_STATUS`` showed the cut. Re-link LOCKED after 41,207
-       cycles (10.06 intervals), PPS mean 12.4 ps over 16 edges, and with
+       0.058 intervals) with the port PASSIVE, and LOCKED again 5.0 to 5.3
+       intervals after QL-PRC. Timeout after 4.31 PPS periods, LOCKED 6.0
+       intervals after the PDUs returned. ``RX_VALID`` read 0 three cycles
+       before ``PORT_STATUS`` showed the cut. Re-link LOCKED after 41,182
+       cycles (10.05 intervals), PPS mean 16.4 ps over 16 edges, and with
        the first PDU 1,992 cycles after the first Announce after 13.92
-       intervals. No Sync or Announce toward the master, 179 PDUs exact and
-       decoded, 149 ticks checked. Fails: at the LISTENING to UNCALIBRATED
-       change the block sends an information PDU 130 cycles after the event
-       PDU, a second information PDU in that PPS period
+       intervals. No Sync or Announce toward the master, 177 PDUs exact and
+       decoded, 149 ticks checked
    * - ``test_esmc_oc_master`` (``top_esmc_master``)
      - the OC as master to the model slave peer, with ``TX_ENABLE`` and
        ``RX_ENABLE`` set. Seventeen frames go to the parser one by one: good
