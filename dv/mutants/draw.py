@@ -24,6 +24,7 @@ UNIT_TESTS = {
     "servo": "servo",
     "ctrl": "portsel fault",
     "regs": "regs",
+    "esmc": "esmc_rx esmc_state esmc_tx esmc_jump",
 }
 
 # fixed operator list, tried in this order
