@@ -10,7 +10,7 @@ from cocotb.triggers import FallingEdge
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 
 from sqmodel.bmca import Dataset, best, own_dataset, state_decision  # noqa: E402
-from test_portsel import (ANNOUNCE_INTERVAL, ANNOUNCE_TIMEOUT, MASTER, OWN_ID, PASSIVE, PRE_MASTER,
+from test_portsel import (ANNOUNCE_INTERVAL, ANNOUNCE_TIMEOUT, LISTENING, MASTER, OWN_ID, PASSIVE, PRE_MASTER,
                           STATE_NAMES, UNCALIBRATED, Bench, Master, master_ds, unique_best)
 
 # spacing the testbench keeps between Announces of one port, above the 16 the unit needs
@@ -237,3 +237,24 @@ async def changes_during_run(dut):
     dut._log.info(f"{cases} cases, {moved} changed the outcome, kinds {sorted(kinds_seen)}")
     assert moved >= cases // 3, f"only {moved} of {cases} changes moved the outcome"
     assert kinds_seen == {"default", "newcomer", "update"}, kinds_seen
+
+
+@cocotb.test()
+async def no_run_without_cause(dut):
+    """Slave-only ports with no master: after the listening timeout, one run per announce interval."""
+    ports = int(dut.NUM_PORTS.value)
+    bench = Bench(dut, ports)
+    await bench.start()
+    dut.cfg_slave_only.value = (1 << ports) - 1
+    await bench.wait((ANNOUNCE_TIMEOUT + 4) * ANNOUNCE_INTERVAL)
+    assert bench.states() == [LISTENING] * ports, describe(observed(bench))
+
+    intervals = 4
+    starts, busy_last = 0, 0
+    for _ in range(intervals * ANNOUNCE_INTERVAL):
+        await FallingEdge(dut.clk)
+        busy = int(dut.u_run.busy.value)
+        starts += busy and not busy_last
+        busy_last = busy
+    assert starts <= intervals + 1, f"{starts} runs in {intervals} announce intervals with nothing changing"
+    assert bench.states() == [LISTENING] * ports, describe(observed(bench))
