@@ -8,7 +8,9 @@ reference clock, the time of day and the PPS output follow the link master.
 The ordinary clock (one port) and the boundary clock (two ports) are built
 from one source. The `ID` register reads 0x53510100, which is block
 identifier 0x5351 and release 1.0. Since that release the frame engine has
-gained PTP over UDP/IPv6, the first item of the later work.
+gained PTP over UDP/IPv6, and every port carries the Ethernet
+synchronization messaging channel (ESMC) of ITU-T G.8264 with the quality
+levels of ITU-T G.781 option I.
 
 The hierarchy, with the instance name, the module and the top-level ports
 of each unit:
@@ -19,6 +21,7 @@ sq_ptp_top
  |    +-- u_pcs         sq_pcs           <=> serdes_tx_data, serdes_rx_data, serdes_rx_bitslip
  |    +-- u_mac         sq_mac
  |    +-- u_engine      sq_ptp_engine
+ |    +-- u_esmc        sq_esmc
  +-- u_host_tx          sq_host_tx       <== s_axis_*
  +-- u_host_rx          sq_host_rx       ==> m_axis_*
  +-- u_tod              sq_tod           ==> pps_out, <== ext_event_in
@@ -60,7 +63,10 @@ The other connections between the units:
 | `u_mac` of each port | `u_pcs` of the port | GMII TX lanes, sent on `serdes_tx_data[p]` |
 | `u_host_tx` | `u_mac` of each port | host TX frames |
 | `u_mac` of each port | `u_host_rx` | RX frames with their status |
-| `u_engine` of each port | `u_host_rx` | the decision to keep or drop each RX frame |
+| `u_engine` of each port | `u_host_rx` | the decision to keep or drop each RX frame, low for a PDU that `u_esmc` accepts |
+| `u_esmc` of each port | `u_mac` of the port | ESMC PDUs, after PTP frames and before host frames |
+| `u_esmc` of each port | `u_port_sel`, `u_fault` | eligibility, received QL, ESMC fault events |
+| `u_fault` | `u_esmc` of each port | block QL, and when to forward the locked port's extended QL TLV |
 | `u_engine` of each port | `u_port_sel` | Announce records, Sync seen and Sync pairs by source |
 | `u_port_sel` | `u_engine` of each port | port state, parent port identity, the dataset to announce |
 | `u_port_sel` | `u_delay` | clear of a port's stored delay and windows |
@@ -103,6 +109,15 @@ Each item is done by the RTL and checked by a test of `make test`.
   snapshot of its message, configuration and dataset fields, so a register
   commit or a failover in the middle of a frame never mixes old and new
   values.
+- ESMC on every port: information PDUs once per interval and event PDUs on
+  each change of the transmit QL (QL-DNU while the port is the recovery
+  port, the block QL of the sequencer stage otherwise), at most 10 PDUs per
+  PPS period with the tenth kept for QL-DNU, the extended QL TLV forwarded
+  or originated, PDU parsing at line rate with format errors counted, the
+  received QL with its timeout, and, with qualification on, eligibility with
+  a minimum QL and a wait-to-restore time. An ineligible port never becomes
+  the recovery port, and the loss of eligibility of the recovery port fails
+  over or goes to holdover like a master loss. Every enable resets to off.
 - Time of day with 48-bit seconds, 30-bit nanoseconds and a 16-bit fraction,
   rate trim, whole-cycle steps and sets, PPS output and external event
   capture.
@@ -154,7 +169,7 @@ make lint test coverage elab formal mutants
 | `make coverage` | merges the coverage of the last `make test` and fails below 90 % of the RTL's lines or branches, or on a cover point that is not hit and not listed in `dv/coverage_known_misses.txt` |
 | `make elab` | reads both builds with Yosys and fails on a latch, a combinational loop, or an undriven or multiply driven net |
 | `make formal` | runs every SymbiYosys task in `dv/formal` and fails on a failed, undecided or timed-out one |
-| `make mutants` | runs the 30 rows of `dv/mutants/mutants.csv`, each a one-line fault in a copy of the tree run against its unit test, and fails on a row that survives unless it is proved equivalent (`dv/mutants/known_survivors.txt`) |
+| `make mutants` | runs the 40 rows of `dv/mutants/mutants.csv`, each a one-line fault in a copy of the tree run against its unit test, and fails on a row that survives unless it is proved equivalent (`dv/mutants/known_survivors.txt`) |
 
 `.ci/run` installs what these need (tshark, cocotb) and runs the same
 targets, with `make formal` running beside the others because most of its
@@ -178,6 +193,10 @@ top-level tests of `make test`, from one run of each test on fixed seeds.
 | re-lock after a link drop and re-link with a changed bit-slide | back inside the lock bound within 32 Sync intervals, time never backwards | OC 13.9 Sync intervals (bit-slide 9 to 16), PPS mean -2.5 ps afterwards; BC 10.1 intervals (bit-slide 12), 4.7 ps; time never decreased | `make test` (`top_oc_slave`, `test_oc_relock_faults`; `top_bc_service`, `test_bc_relink`) |
 | fault detection: corrupt CRC, lost Follow_Up, sequence gap, timestamp outlier, DDMTD glitch, master loss | each detected and logged within two Sync intervals (131 us), zero events in the clean run | 1.3 us, 66.9 us, 1.4 us, 2.8 us, 2.8 us and 99.7 us; no event in the clean run | `make test` (`top_oc_slave`, `test_oc_relock_faults`) |
 | boundary-clock failover step | no time step larger than one detector LSB (62.5 ps) | mean `clk_ref` phase step -6.9 ps, PPS step -5.4 ps; largest change of time error 0.029 ps between two `clk_ref` edges and 57.3 ps between two PPS edges, against a bound of one LSB plus the link noise (147.4 ps); no step of the time of day | `make test` (`top_bc_failover`, `test_bc_failover`) |
+| ESMC: holdover when the master's QL falls to QL-DNU or its PDUs stop (OC, qualification on) | within two Sync intervals, the receive timeout between 4 and 5 PPS periods | QL-DNU PDUs 43, 3,992, 7,992 and 15,992 cycles after the decision that an Announce starts: both fault records 0.005 and HOLDOVER 0.031 to 0.058 Sync intervals after the PDU; PDUs stopped: timeout 4.31 PPS periods after the last PDU, HOLDOVER 0.059 intervals later; re-lock 5.0 to 6.0 intervals after they return | `make test` (`top_esmc_slave`, `test_esmc_oc_slave`) |
+| ESMC: re-lock with ESMC and qualification on at the reset values of the timers | within 32 Sync intervals, as the re-lock target | 10.05 Sync intervals (bit-slide 16), PPS mean 16.4 ps afterwards; 13.92 intervals when the first PDU arrives 1,992 cycles after the first Announce | `make test` (`top_esmc_slave`, `test_esmc_oc_slave`) |
+| ESMC: BC failover on a QL below the minimum, and return | no step larger than one detector LSB, return only after the wait-to-restore | `clk_ref` phase step -24.9 ps, PPS step -22.9 ps; eligible again 3 PPS ticks (2.874 periods) after the QL returned, with `WAIT_TO_RESTORE` 3 | `make test` (`top_esmc_bc_failover`, `test_esmc_bc_failover`) |
+| ESMC: rate limit | at most 10 PDUs per PPS period, the tenth kept for QL-DNU | 9 PDUs per period under a QL that changes every 250 cycles, the final QL at the next tick; after a failover behind the ninth PDU, QL-DNU 49 cycles after the link drop as the tenth | `make test` (`top_esmc_bc_failover`, `test_esmc_bc_failover`) |
 | change of recovery port before the first lock, to a master 24 ns behind the time already set | lock or holdover within the sequencer bound, time never backwards | LOCKED after 488,497 cycles (119.3 Sync intervals, slewing) against the bound of 798,915 for that slew, no backward step | `make test` (`top_bc_behind`, `test_bc_failover_behind_before_lock`) |
 | re-lock sequencer bound | lock or holdover within a bound | cold start to LOCKED in one pass for seven offsets and word-divider phases, 30,399 to 144,534 cycles after HELPER_ACQUIRE, against the sum of the stage timeouts (303,296 cycles) | `make test` (`top_oc_cold_start`) |
 | power-up and power-on reset | every control output known and every register at its reset value, no phantom frame, event or host transfer, then lock | three power-ups from random contents and six release orders pass, LOCKED 84,160 to 92,610 cycles after power-up and 60,908 after a `rst_por` of a locked slave | `make test` (`top_power`) |
