@@ -13,7 +13,9 @@ drawn.
 The first draw gave 30 rows, 15 of them in control logic. A later feature
 adds rows by a draw over the units it changed, so the UDP/IPv6 transport
 added M32 to M35 (``draw.py --units ptp regs --count 4``), two of them in
-control logic, and the table now holds 34 rows. Where a file holds
+control logic. The ESMC added M36 to M41 (``draw.py --units esmc mac ctrl regs
+--count 6``), three of them in control logic, over the new unit and the units
+it changed, and the table now holds 40 rows. Where a file holds
 several identical copies of a row's line, the first one is mutated. A row
 leaves the table only if its copy does not build or its line is gone, and a
 new draw only adds rows, numbered after the highest row ever drawn. M14 (the
@@ -45,7 +47,7 @@ Results
    * - rows
      - result
      - measured by
-   * - 31
+   * - 37
      - killed by their unit tests
      - ``make mutants``
    * - M11, M27, M34
@@ -59,3 +61,10 @@ the same three-bit port index.
 M11 is proved equivalent at ``NUM_PORTS`` 2, and at ``NUM_PORTS`` 1 with
 out-of-range bits read as zero, as Verilator reads them. At ``NUM_PORTS`` 1
 slang rejects the mutated file, so ``make lint`` would also catch it.
+
+M36 survived its unit tests when it was drawn. It makes a slave-only port
+that has passed its listening timeout start a comparison run in every cycle,
+which changes no state, so only the number of runs shows it. The port
+selection test ``portsel_run_bc::no_run_without_cause`` (and its OC twin)
+now counts the runs of such a port over four announce intervals and kills
+it.
