@@ -21,6 +21,7 @@ SQ_UNIT.host_tx := host
 SQ_UNIT.host_rx := host
 SQ_UNIT.fault_mgr := ctrl
 SQ_UNIT.port_sel := ctrl
+SQ_UNIT.esmc := esmc
 
 SQ_TOP.oc := sq_ptp_top
 SQ_TOP.bc := sq_ptp_top
@@ -37,6 +38,7 @@ SQ_TOP.host_tx := sq_host_tx
 SQ_TOP.host_rx := sq_host_rx
 SQ_TOP.fault_mgr := sq_fault_mgr
 SQ_TOP.port_sel := sq_port_sel
+SQ_TOP.esmc := sq_esmc
 
 # units are timed in their two-port form where they have one
 SQ_PARAMS.oc_test := NUM_PORTS 1
@@ -87,7 +89,7 @@ export ABC_CLOCK_PERIOD_IN_PS = 16000
 SQ_PORTS.oc := 0
 SQ_PORTS.oc_test := 0
 SQ_PORTS.bc := 0 1
-SQ_PORT_UNITS := sq_pcs:u_pcs sq_mac:u_mac sq_ptp_engine:u_engine
+SQ_PORT_UNITS := sq_pcs:u_pcs sq_mac:u_mac sq_ptp_engine:u_engine sq_esmc:u_esmc
 SQ_BLOCK_UNITS := sq_host_tx:u_host_tx sq_host_rx:u_host_rx sq_tod:u_tod \
   sq_xr_arbiter:u_xr_arbiter sq_delay_engine:u_delay sq_dmtd:u_dmtd \
   sq_servo:u_servo sq_port_sel:u_port_sel sq_fault_mgr:u_fault sq_regs:u_regs
