@@ -32,7 +32,7 @@ Failing or incomplete checks
      - not part of the test command, because together they take several
        hours
    * - mutants
-     - 31 of the 34 rows are killed by their tests. M11, M27 and M34
+     - 37 of the 40 rows are killed by their tests. M11, M27 and M34
        survive and are proved equivalent with eqy
        (``dv/mutants/known_survivors.txt``).
        ``make mutants`` fails on any other row that is not killed or could
@@ -75,7 +75,10 @@ Targets not yet met or not yet measured
        UDP/IPv6). ``regs``, ``fault_mgr``, ``port_sel`` and
        ``delay`` have no finished layout, because their runs were stopped in
        detailed routing, far from its end, to free the machine for the final
-       CI run (layout results per unit), and no whole top is laid out
+       CI run (layout results per unit), and no whole top is laid out. The
+       ESMC adds the unit ``esmc`` and changes ``mac``, ``fault_mgr``,
+       ``port_sel`` and ``regs``. None of them has been laid out on the ESMC
+       RTL, because ``make pnr`` was not run in the revision that added it
    * - hold after layout
      - the flow's estimates used the platform's wire RC, which has Metal2 and
        Metal3 at 5.8 and 3.5 times the resistance OpenRCX extracts and vias
@@ -101,7 +104,7 @@ Targets not yet met or not yet measured
    * - gate-level test
      - ``make gate-sim`` runs ``test_oc_slave_lock`` and
        ``test_oc_master_l2`` on the netlist of the OC test build, and both
-       pass on the UDP/IPv6 RTL. The BC top, the other top-level tests, timing and reset from X
+       pass on the UDP/IPv6 RTL. It was not run again on the ESMC RTL. The BC top, the other top-level tests, timing and reset from X
        are not covered at gate level (reset from X is ``make gate-reset``,
        which passes)
    * - sequenceId wrap of the block's own messages
@@ -190,6 +193,32 @@ Limitations of the units
    * - fault manager
      - phase jump and servo saturation count as loss of reference only in
        LOCKED. During acquisition the stage timeouts cover them
+   * - ESMC
+     - when the recovery port's link drops, ESMC_INELIGIBLE is logged only
+       if port selection still counts the port as the recovery port in the
+       cycle its eligibility falls, which depends on whether a comparison run
+       is in progress. The link-down and master-loss records are always
+       written, and the top-level tests accept the record either way
+   * - ESMC
+     - with ``QUALIFY`` set, clearing ``RX_ENABLE`` of the locked port gives
+       ``ESMC_QL.LOCKED_QL`` on the block QL for one cycle before the holdover
+       QL, because the eligibility falls a cycle after the enable. The model
+       goes to the holdover QL at once, and no test makes this change while
+       locked
+   * - ESMC
+     - the top-level tests cannot see the block's own periodic state
+       decision, so they place the QL-DNU PDUs at their distances from the
+       decision that the master's Announce starts (43 to 15,992 cycles).
+       The distances from the periodic decision itself (1, 4,000, 8,000 and
+       16,000 cycles) are run in the port selection unit tests. The BC test
+       reads the block state every 256 cycles, so its PDU check accepts the
+       QL of either neighbouring read or of a PDU that the port received
+       between them
+   * - ESMC
+     - the extended QL TLV of a forwarded chain keeps the received cascaded
+       EEC count and flags, and an originated TLV has flags 0. The mixed and
+       partial-chain flags are not set when the block is locked to a port
+       that receives no extended TLV
    * - RAM wrapper
      - the mapping onto SG13G2 macros (define ``SQ_SRAM_MACROS``) has been
        through place and route in the host units only. ``host_rx`` passes
