@@ -561,6 +561,24 @@ port, code, port and data word, in order.
        register read its reset value and the cut PDU was the one bad frame.
        49 PDUs exact and decoded, 37 ticks checked
 
+The boundary clock tests in ``dv/tests/top_esmc_bc`` check the PDUs of both
+ports in the same way, with one addition. A port that forwards the QL of the
+locked port can send a QL that no poll saw, because the partner of the locked
+port may change it twice between two polls. The QL of every PDU that this
+partner sent and the block accepted therefore also counts, when it may have
+been the received QL at some cycle from 207 to 7 cycles before the /S/ of the
+PDU. The 7 cycles run from the request to the first word (2), to the
+preamble (1) and through the PCS (4), and the 200 before them allow for a
+frame on the line. An accepted QL reaches the transmit QL 6 to 44 cycles
+after the last bit of its PDU at the SerDes, which is the receive path to
+``rx_accept`` (at most 40 cycles) and then the received, block and transmit
+QL registers (4). With ``QUALIFY`` set such a QL must still be acceptable,
+and otherwise it gives the holdover QL, as in the block QL table. A PDU with
+a QL that the locked port neither received in that span nor showed in a poll
+fails. In the failover run exactly one PDU needs this rule, a QL-SSU-A event
+PDU of port 1 at cycle 724,720 while the QL of master A flaps every 250
+words, and with that QL taken out of the accepted ones the same PDU fails.
+
 Power-up tests
 --------------
 

@@ -14,10 +14,11 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "top_esmc"))
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 from env import STAGES  # noqa: E402
-from esmcenv import EsmcTrack, esmc_records, reset_config, write_config  # noqa: E402
+from esmcenv import (EsmcTrack, arrival_fs, cycle_at, esmc_records, reset_config,  # noqa: E402
+                     write_config)
 from sqmodel import esmc  # noqa: E402
-from sqmodel.esmc import (QL_DNU, EsmcPort, ExtTlv, build_pdu, ql_name,  # noqa: E402
-                          transmit_tlv)
+from sqmodel.esmc import (QL_DNU, EsmcPort, ExtTlv, acceptable, build_pdu, parse,  # noqa: E402
+                          ql_name, transmit_tlv)
 
 PORTS = 2
 PS_PRE_MASTER = 5
@@ -34,6 +35,13 @@ EARLIEST_NEW = 150
 EVENT_LATENCY = 300
 # cycles from the tick to the first word of the information PDU it makes
 TICK_TO_WORD = 3
+# from the last bit of a PDU at the block's SerDes to its rx_accept, with margin
+ACCEPT_CYCLES = 40
+# rx_accept to the transmit QL: received QL 1, block QL 2, transmit QL 1
+ACCEPT_TO_TX_QL = 4
+# request taken to the /S/ sampled by the SerDes: first word on the bus 2,
+# preamble on txd 1, PCS transmit latency 4
+SNAPSHOT_TO_START = 7
 
 
 @dataclass(frozen=True)
@@ -76,6 +84,7 @@ class BcEsmc:
         self.polls = []
         self.paused = False
         self.task = None
+        self.from_accepted = {}
 
     # configuration
     def config(self, port):
@@ -158,14 +167,15 @@ class BcEsmc:
         return self.polls[low:min(len(self.polls), high + 1)]
 
     # model of what a port sends
-    def expected(self, poll, rx_poll, port, recovery_poll=None):
+    def expected(self, poll, rx_poll, port, recovery_poll=None, heard=None):
         """(block QL, transmit QL, forwarded TLV) of `port` for the stage of `poll`, the
         received QLs of `rx_poll` and the recovery port of `recovery_poll`.
 
         In LOCKED the block QL comes from the port the sequencer locked on, which is the
         recovery port of the poll that shows the stage. Its eligibility is taken from the
         poll of its received QL, as the fault manager pairs them, and its TLV is forwarded
-        only while the block QL is its received QL.
+        only while the block QL is its received QL. `heard` maps a locked port to a
+        (QL, TLV) of a PDU it accepted, which then stands for its polled QL and TLV.
         """
         recovery_poll = recovery_poll or poll
         cfg = self.config_at(poll.cycle, port)
@@ -176,6 +186,12 @@ class BcEsmc:
             rx_enable = self.config_at(poll.cycle, ref).rx_enable
             rx_valid, rx_ql, eligible = state.rx_valid, state.rx_ql, state.eligible
             ext = state.ext if state.ext_valid else None
+            if heard and ref in heard and rx_valid:
+                rx_ql, ext = heard[ref]
+                ref_cfg = self.config_at(poll.cycle, ref)
+                # the fault manager pairs the QL with the eligibility judged from it
+                if ref_cfg.qualify and not acceptable(rx_ql, True, ref_cfg.min_ql):
+                    eligible = False
         block, from_rx = esmc.block_state(poll.stage, poll.freq_mem_valid, rx_enable, rx_valid,
                                           rx_ql, eligible, cfg.locked_ql, cfg.holdover_ql,
                                           cfg.free_run_ql)
@@ -183,21 +199,57 @@ class BcEsmc:
         is_recovery = bool(recovery_poll.recovery_valid) and recovery_poll.recovery_port == port
         return block, esmc.transmit_ql(is_recovery, block), forward
 
-    def candidates(self, polls, port):
+    def candidates(self, polls, port, heard=None):
         """Every (transmit QL, forwarded TLV) that the polls allow.
 
         Between two polls the stage, the recovery port and the received QLs change in
         some order that no poll sees, so each of the three is taken from either poll of
-        every neighbouring pair.
+        every neighbouring pair. `heard` gives per port the (QL, TLV) of the PDUs that
+        port accepted meanwhile, each of which may stand for the polled received QL.
         """
         found = set()
         pairs = [(p, p) for p in polls] + list(zip(polls, polls[1:]))
+        choices = [None] + [{ref: h} for ref, got in (heard or {}).items() for h in got]
         for a, b in pairs:
             for stage in (a, b):
                 for recovery in (a, b):
                     for rx in (a, b):
-                        _, ql, forward = self.expected(stage, rx, port, recovery)
-                        found.add((ql, forward))
+                        for choice in choices:
+                            _, ql, forward = self.expected(stage, rx, port, recovery, choice)
+                            found.add((ql, forward))
+        return found
+
+    def accepted(self, port):
+        """(first, last cycle of its transmit QL, QL, TLV) of every PDU that the model
+        partner sent to `port` and the block accepted, in the order they arrived.
+
+        The partner's record gives the last bit at the SerDes. The receive path up to
+        rx_accept is bounded by ACCEPT_CYCLES, and the transmit QL follows at a fixed
+        distance after it.
+        """
+        partner = self.partners[port]
+        heard = []
+        for entry in partner.sent:
+            arrival = arrival_fs(partner.far, entry["number"])
+            parsed = parse(entry["frame"])
+            if arrival is None or entry["corrupt"] or not parsed.accepted:
+                continue
+            cycle = cycle_at(self.env, arrival)
+            if not self.config_at(cycle, port).rx_enable:
+                continue
+            heard.append((cycle + 2 + ACCEPT_TO_TX_QL, cycle + ACCEPT_CYCLES + ACCEPT_TO_TX_QL,
+                          parsed.ql, parsed.ext))
+        heard.sort(key=lambda h: h[0])
+        return heard
+
+    def heard_between(self, accepted, first, last):
+        """(QL, TLV) of every accepted PDU whose QL may be the transmit QL source at
+        some cycle from `first` to `last`, the one already in force at `first` included."""
+        found = []
+        for n, (earliest, _, ql, ext) in enumerate(accepted):
+            superseded = accepted[n + 1][1] if n + 1 < len(accepted) else None
+            if earliest <= last and (superseded is None or superseded > first):
+                found.append((ql, ext))
         return found
 
     def link_dropped(self, port, first, last):
@@ -216,6 +268,7 @@ class BcEsmc:
         previous = None
         checked = []
         failures = 0
+        accepted = {ref: self.accepted(ref) for ref in range(PORTS)}
         for start, received in self.stream(port):
             first = previous is None or self.link_dropped(port, previous[0], start) or any(
                 previous[0] < tick <= start and not self.configs[n][1][port].tx_enable
@@ -223,7 +276,13 @@ class BcEsmc:
             older = sum(1 for tick in ticks if tick + LATEST_OLD <= start)
             newer = sum(1 for tick in ticks if tick + EARLIEST_NEW <= start)
             polls = self.polls_around(start - SNAPSHOT_CYCLES, start)
-            options = self.candidates(polls, port)
+            # the snapshot is taken SNAPSHOT_TO_START before the /S/ unless a frame on
+            # the line held the PDU, for at most SNAPSHOT_CYCLES
+            taken = start - SNAPSHOT_TO_START
+            heard = {ref: self.heard_between(accepted[ref], taken - SNAPSHOT_CYCLES, taken)
+                     for ref in range(PORTS)}
+            polled = self.candidates(polls, port)
+            options = polled | self.candidates(polls, port, heard)
             matches = []
             for k in range(max(newer, current), older + 1):
                 cfg = self.configs[k][1][port]
@@ -233,20 +292,25 @@ class BcEsmc:
                     event = False if first else ql != previous[1]
                     ext = transmit_tlv(cfg.ext_enable, ql, cfg.clock_identity, forward)
                     if build_pdu(cfg.mac, ql, event, ext) == received.frame:
-                        matches.append((k, ql, event, ext))
+                        matches.append((k, ql, event, ext, (ql, forward) in polled))
             if not matches:
                 failures += 1
                 if failures <= 6:
                     states = sorted({(STAGES.get(p.stage, p.stage), p.recovery_valid, p.recovery_port,
                                       tuple(s.state for s in p.ports)) for p in polls})
+                    accepted_qls = {ref: sorted({ql_name(q) for q, _ in got})
+                                    for ref, got in heard.items()}
                     env.fail(f"{what}: port {port} PDU at cycle {start} "
                              f"({received.frame[:48].hex()}) is not the model's PDU for "
                              f"configurations {max(newer, current)} to {older}, the QLs "
                              f"{sorted(ql_name(q) for q, _ in options)} of the polled states "
-                             f"{states}, first in its stream {first}")
+                             f"{states} and the PDUs accepted before it {accepted_qls}, "
+                             f"first in its stream {first}")
                 previous = (start, received.parsed.ql)
                 continue
-            k, ql, event, ext = matches[0]
+            if not any(polled for *_, polled in matches):
+                self.from_accepted.setdefault(port, []).append((start, matches[0][1]))
+            k, ql, event, ext, _ = matches[0]
             current = k
             checked.append((start, ql, event, ext))
             previous = (start, ql)

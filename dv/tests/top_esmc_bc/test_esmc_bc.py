@@ -7,9 +7,9 @@ import cocotb
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
-from esmcbcenv import (PPS_CYCLES, PS_MASTER, PS_PASSIVE, PS_PRE_MASTER, PS_SLAVE,  # noqa: E402
-                       PS_UNCALIBRATED, BcEsmc, compare_records, split_records, steady_model,
-                       ticks_until_eligible, wait_state)
+from esmcbcenv import (ACCEPT_CYCLES, PPS_CYCLES, PS_MASTER, PS_PASSIVE,  # noqa: E402
+                       PS_PRE_MASTER, PS_SLAVE, PS_UNCALIBRATED, BcEsmc, compare_records,
+                       split_records, steady_model, ticks_until_eligible, wait_state)
 from bcenv import (failover, failover_env, make_env, program_port, return_to_first,  # noqa: E402
                    serve_before_failover)
 from env import STAGE_HOLDOVER, STAGE_LOCKED, now_fs  # noqa: E402
@@ -26,8 +26,6 @@ WAIT_TO_RESTORE = 3
 MAC_A = bytes.fromhex("001122334455")
 MAC_B = bytes.fromhex("0011223344aa")
 CRC_ERROR = 0x10
-# from the last bit of a PDU at the block's SerDes to its rx_accept, with margin
-ACCEPT_CYCLES = 40
 
 
 async def sent(env, partner, number, limit=20_000):
@@ -334,6 +332,8 @@ async def test_esmc_bc_failover(dut):
                                events=sum(1 for _, _, e, _ in c if e), timing=t,
                                list=[f"{n}:{q:x}{'e' if e else ''}" for n, q, e, _ in c])
                           for c, t in zip(checked, timing)]
+    results["from_accepted_pdus"] = {port: [(c, ql_name(q)) for c, q in got]
+                                      for port, got in track.from_accepted.items()}
     results["registers"] = track.check_registers("failover run")
     results["decoded"] = [track.check_decode(port, BUILD / f"esmc_bc_failover_port{port}.pcap",
                                              "failover run") for port in range(2)]
@@ -487,6 +487,8 @@ async def test_esmc_bc_holdover_ext(dut):
                                events=sum(1 for _, _, e, _ in c if e), timing=t,
                                list=[f"{n}:{q:x}{'e' if e else ''}" for n, q, e, _ in c])
                           for c, t in zip(checked, timing)]
+    results["from_accepted_pdus"] = {port: [(c, ql_name(q)) for c, q in got]
+                                      for port, got in track.from_accepted.items()}
     results["registers"] = track.check_registers("holdover run")
     results["decoded"] = [track.check_decode(port, BUILD / f"esmc_bc_holdover_port{port}.pcap",
                                              "holdover run") for port in range(2)]
