@@ -579,6 +579,51 @@ fails. In the failover run exactly one PDU needs this rule, a QL-SSU-A event
 PDU of port 1 at cycle 724,720 while the QL of master A flaps every 250
 words, and with that QL taken out of the accepted ones the same PDU fails.
 
+.. list-table::
+   :header-rows: 1
+
+   * - test (build)
+     - what it checks
+     - measured
+   * - ``test_esmc_bc_failover`` (``top_esmc_bc_failover``)
+     - one cold lock on master A (port 0), with master B on port 1, then
+       three scenarios in turn. QL fall: with ``QUALIFY`` set and
+       ``MIN_QL`` QL-SSU-A, A's QL goes from QL-PRC to QL-SSU-B, and the
+       block must log ESMC_QL_FALL and ESMC_INELIGIBLE with the model's data
+       word, fail over to B with the step checks of ``test_bc_failover``
+       (every ``clk_ref`` and PPS edge, time of day never decreasing), and
+       with ``WAIT_TO_RESTORE`` 3 return to A only after three PPS ticks.
+       Flapping QL: A's QL alternates between QL-SSU-A and QL-PRC every 250
+       words, 48 times, with one PDU sent with a bad CRC. Port 1 must send at
+       most 10 PDUs in every PPS period, the last one with the final QL, the
+       log must hold only the CRC record, and after A's link drops right
+       behind the ninth PDU of a period port 1 must send QL-DNU at once as
+       the tenth (ES-2, ES-3). QL-DNU at distances: A sends QL-DNU 0, 4,000,
+       8,000 and 16,000 words after an Announce, and each time the block
+       must fail over to B within two Sync intervals (ES-1)
+     - failover step -24.9 ps (``clk_ref`` phase) and -22.9 ps (PPS),
+       largest change 0.024 ps per ``clk_ref`` edge. Eligible again 3 ticks
+       (2.874 periods) after QL-PRC returned. 9 PDUs in each flapping
+       period, the final QL 2,839 cycles after the last change, QL-DNU 49
+       cycles after the link drop as the tenth PDU, one CRC record and no
+       ESMC record. Failover 50 to 144 cycles after each QL-DNU PDU, both
+       records 0.005 intervals after it. 196 PDUs of port 0 and 252 of
+       port 1 decoded
+   * - ``test_esmc_bc_holdover`` (``top_esmc_bc_holdover``)
+     - master B on port 1 is better than A but sends QL-DNU. Port 1 must
+       stay PASSIVE and B must receive no Sync, Follow_Up or Announce while
+       port 1 is ineligible (ES-7). When A's link drops the block must go to
+       HOLDOVER, not to port 1, and stay there until B sends QL-PRC, then
+       lock on B. Extended TLV: A sends a TLV with its own identity, counts
+       and flags, and port 1 must forward it with the eEEC count plus one
+       while locked on A, and send the originated TLV in free run and
+       holdover (ES-6), every PDU decoded by tshark
+     - port 1 PASSIVE in all 878 polls while ineligible, HOLDOVER 47 cycles
+       after the link drop, LOCKED on B 10.8 Sync intervals after its
+       QL-PRC. Forwarded TLV with the eEEC count 3 to 4 and every other
+       field as received, originated TLV with code 0x22 in free run and 0xFF
+       in holdover and on QL-DNU
+
 Power-up tests
 --------------
 
