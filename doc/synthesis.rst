@@ -424,77 +424,132 @@ Whole tops
 ~~~~~~~~~~
 
 Both tops were synthesized and timed with ``make synth`` (``syn/synth.sh
-oc`` and ``syn/synth.sh bc``) with the product parameters. The OC column
-and the BC column and the timing of both tops come from the RTL with
-UDP/IPv6 (revision c6a3d1b, whose RTL is that of this revision). Cells are counted per kept unit, as listed in ``units.txt``.
-The port wrapper ``sq_ptp_port`` and the top level itself are flattened and
-hold only the few cells outside any unit (the power-on reset synchronizers
-among them). The column of the units alone repeats the table above, from an
-earlier RTL.
+oc`` and ``syn/synth.sh bc``) with the product parameters, on the RTL with
+the ESMC (revision d334ea8, whose RTL is that of this revision). Cells are
+counted per kept unit, as listed in ``units.txt``. The port wrapper
+``sq_ptp_port`` and the top level itself are flattened and hold only the few
+cells outside any unit (the power-on reset synchronizers and the registers of
+the forwarded extended QL TLV among them). The column of the units alone
+repeats the table above, from an earlier RTL, and the UDP/IPv6 columns give
+the tops before the ESMC (revision c6a3d1b).
 
 .. list-table::
    :header-rows: 1
 
    * - unit
      - alone
-     - in the OC top
-     - in the BC top
+     - OC, UDP/IPv6
+     - OC, ESMC
+     - BC, UDP/IPv6
+     - BC, ESMC
    * - ``pcs``, per port
      - 5,065
      - 4,825
+     - 4,856
      - 4,814 and 4,872
+     - 4,930 and 4,859
    * - ``mac``, per port
      - 12,927
      - 13,181
+     - 13,210
      - 13,060 and 13,121
+     - 13,222 and 13,204
    * - ``ptp``, per port
      - 16,375
      - 23,507
+     - 23,507
      - 23,559 and 23,273
+     - 23,473 and 23,355
+   * - ``esmc``, per port
+     - not synthesized alone
+     - none
+     - 3,580
+     - none
+     - 3,580 and 3,665
    * - ``tod``
      - 9,950
      - 10,115
+     - 9,546
      - 10,060
+     - 10,265
    * - ``dmtd``
      - 4,573
      - 3,052
+     - 3,052
      - 4,560
+     - 4,452
    * - ``delay``
      - 38,805
      - 31,776
+     - 32,726
      - 38,691
+     - 38,480
    * - ``servo``
      - 15,464
      - 17,968
+     - 17,580
+     - 17,662
      - 17,662
    * - ``regs``
      - 17,505
      - 15,927
+     - 16,448
      - 19,619
+     - 20,993
    * - ``host_tx``
      - 6,801
      - 3,753
+     - 4,032
      - 6,080
+     - 6,176
    * - ``host_rx``
      - 8,562
      - 4,293
+     - 4,299
      - 8,503
+     - 8,554
    * - ``fault_mgr``
      - 20,630
      - 18,613
+     - 19,192
      - 20,695
+     - 28,458
    * - ``port_sel``
      - 31,483
      - 17,556
+     - 16,903
      - 32,064
+     - 32,194
    * - ``sq_xr_arbiter`` (top level)
      - not synthesized alone
      - 3,428
+     - 3,428
+     - 6,094
      - 6,094
    * - whole top
      - 188,140 (sum of the units alone)
      - 168,006 and 2 macros
+     - 172,571 and 2 macros
      - 246,749 and 4 macros
+     - 264,048 and 4 macros
+
+The worst setup slack at the slow corner is 1.444 ns for the OC top and
+1.139 ns for the BC top with the ESMC (1.25 ns and 1.42 ns before it). In
+both tops the worst path is the synchronous reset ``rst_ref`` to the
+falling-edge sampler of the MAC RX timestamp, which has half a cycle, and the
+worst path between registers of ``clk_ref`` runs from the sequencer stage to
+the time of day (3.278 ns OC, 3.063 ns BC).
+
+Each ESMC unit is about 3,600 cells, most of them the snapshot and word table
+of the builder and the captured extended TLV of the parser. The fault
+manager of the BC top grew by 7,763 cells with the ESMC, far more than in the
+OC top (579 cells). Its event log takes three more sources per port, each
+with a pending flag and a 32-bit data word, and the BC arbitration among the
+58 sources instead of 52 is wider. How the growth splits between the source
+table, the arbitration and the block QL was not traced. Some unit counts
+moved by a few hundred cells without an RTL change in that unit (``tod``,
+``host_tx``, ``delay`` in the OC top), which is the variation of the
+hierarchical run between revisions.
 
 The frame engine of the OC top grew from 16,238 cells in release 1.0 to
 23,507 with UDP/IPv6. Counted from the RTL, the builder now holds about 300
