@@ -1402,8 +1402,9 @@ Results
 ~~~~~~~
 
 The line and branch figures come from the ``make test`` and ``make coverage``
-of one ``.ci/run`` on a clean clone of revision cf15c09, over all 57 tests
-of the suite on their 36 builds, every one of which passed. No line or branch is excluded.
+of one ``.ci/run`` on a clean clone of revision 26939d8, with the ESMC,
+over all 62 tests of the suite on their 38 builds, every one of which
+passed. No line or branch is excluded.
 
 Coverage costs build time rather than simulation time. Built from scratch
 side by side under the same load, ``top_oc_master`` took 286 s with coverage
@@ -1425,10 +1426,10 @@ noise of the shared machine.
      - 56 of 56
      - 100.0 %
    * - ``rtl/ctrl``
-     - 619 of 621
+     - 667 of 669
      - 99.7 %
-     - 180 of 184
-     - 97.8 %
+     - 198 of 202
+     - 98.0 %
    * - ``rtl/delay``
      - 644 of 648
      - 99.4 %
@@ -1439,16 +1440,21 @@ noise of the shared machine.
      - 100.0 %
      - 48 of 48
      - 100.0 %
+   * - ``rtl/esmc``
+     - 301 of 301
+     - 100.0 %
+     - 91 of 94
+     - 96.8 %
    * - ``rtl/host``
      - 140 of 144
      - 97.2 %
      - 71 of 72
      - 98.6 %
    * - ``rtl/mac``
-     - 597 of 618
+     - 601 of 622
      - 96.6 %
-     - 152 of 162
-     - 93.8 %
+     - 164 of 174
+     - 94.3 %
    * - ``rtl/pcs``
      - 701 of 720
      - 97.4 %
@@ -1460,7 +1466,7 @@ noise of the shared machine.
      - 206 of 206
      - 100.0 %
    * - ``rtl/regs``
-     - 304 of 305
+     - 326 of 327
      - 99.7 %
      - 33 of 34
      - 97.1 %
@@ -1475,17 +1481,17 @@ noise of the shared machine.
      - 90 of 92
      - 97.8 %
    * - ``rtl/top``
-     - 28 of 28
+     - 37 of 37
      - 100.0 %
-     - 6 of 6
+     - 8 of 8
      - 100.0 %
    * - **total**
-     - 4596 of 4665
-     - 98.5 %
-     - 1341 of 1384
-     - 96.9 %
+     - 4980 of 5049
+     - 98.6 %
+     - 1464 of 1510
+     - 97.0 %
 
-All 149 cover point bins are hit, so ``dv/coverage_known_misses.txt`` is
+All 199 cover point bins are hit, so ``dv/coverage_known_misses.txt`` is
 empty.
 
 Diagnostic switch
