@@ -171,7 +171,7 @@ make lint test coverage elab formal mutants
 | `make formal` | runs every SymbiYosys task in `dv/formal` and fails on a failed, undecided or timed-out one |
 | `make mutants` | runs the 40 rows of `dv/mutants/mutants.csv`, each a one-line fault in a copy of the tree run against its unit test, and fails on a row that survives unless it is proved equivalent (`dv/mutants/known_survivors.txt`) |
 
-`.ci/run` installs what these need (tshark, cocotb) and runs the same
+`.ci/run` installs what these need (tshark, ccache, cocotb) and runs the same
 targets, with `make formal` running beside the others because most of its
 proof tasks use one core each.
 `make synth` synthesizes and times both tops, `make pnr` lays the block out
