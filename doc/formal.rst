@@ -471,13 +471,13 @@ reference model and immediate assertions of one expression.
 TX completions
 ^^^^^^^^^^^^^^
 
-``dv/formal/sq_mac_tx_props.sv`` drives MAC TX with free PTP and host
-sources, a free ``link_up`` and a free ``tod``. The sources keep the frame
+``dv/formal/sq_mac_tx_props.sv`` drives MAC TX with free PTP, ESMC and
+host sources, a free ``link_up`` and a free ``tod``. The sources keep the frame
 bus rules. A word that is not taken is held with its data and tag, ``first``
 is set exactly on the word after a ``last``, and only a last word may carry
 one octet. Gaps inside a frame are allowed, so underruns are part of the
-search. Both sources share the reset of MAC TX and forget their frame with
-it, as the frame engine does.
+search. All three sources share the reset of MAC TX and forget their frame
+with it, as the frame engine does.
 
 The wrapper keeps a queue of the tags whose first word was taken with
 ``s_ptp_tag_valid``, pops it on every ``tx_cpl_valid`` and empties it on a
