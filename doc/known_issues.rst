@@ -38,25 +38,29 @@ Failing or incomplete checks
        ``make mutants`` fails on any other row that is not killed or could
        not run
    * - CI time
-     - ``.ci/run`` on a clean clone of cf15c09 with an empty HOME passed in
-       23 min 52 s on the 8-core machine with only a synthesis beside it, so
-       the half-hour aim is met, but it used 9,339 s of user and 505 s of
-       system CPU time, 164 minutes in all, over the budget of 150 minutes.
-       On two cores that is at least 82 minutes, inside the two hours. The
-       same run on 051a5c1 with six layout runs beside it took 46 min 53 s
-       and 152 CPU minutes, and two proof tasks (``sq_async_fifo:cover`` and
-       ``sq_sync_handshake:powerup``) ran past their 600 s time-outs and
-       failed it. In the passing run they took 349 s and 256 s with eight
-       jobs, so on two cores, where the proofs share the cores with the
-       simulations, they may come near their time-outs. The simulations took
-       76 CPU minutes on 36 builds (the top-level tests share one build per
-       port count). The rest went to lint, elaboration, the mutant rows and the
-       proofs, which were not timed one by one. Since then the simulation
-       builds go through ccache and split the top's large functions, which
-       cut a unit build to about a third and the two-port build from 929 s
-       to 350 s of CPU time (Verification, section Builds and run order).
-       The whole run has not been timed again
-
+     - ``.ci/run`` on a clean clone of 26939d8 with an empty HOME passed on
+       six cores (``taskset -c 2-7``) in 31 min 31 s with 8,432 s of user
+       and 331 s of system CPU time (``/usr/bin/time -v``), 146 minutes in
+       all, inside the budget of 150 minutes. Of those, the 38 Verilator
+       builds took 27.6 minutes, the 62 simulations 63.9, the 23 proof tasks
+       14.1, and about 40 went to the 40 mutant rows, lint, elaboration,
+       coverage and the installs. The eight-core figure of this revision was
+       not taken, because the machine was shared: the two-core run below held
+       cores 0 and 1 and a synthesis ran beside the first 25 minutes. Six
+       cores in 31.5 minutes bound the eight-core time from above, so the
+       half-hour aim is met or missed by well under a minute.
+       On two cores (``taskset -c 0,1``) the run was made on 82ba2b8, whose
+       RTL and tests equal those of 26939d8 apart from the PDU check of
+       ``top_esmc_bc_failover``, which failed there on a QL that its polls
+       had missed and which the next commit fixed. ``make`` stopped after
+       ``make test``, at 49 min 21 s and 98 CPU minutes for lint, the tests
+       and the proofs beside them, and ``make coverage elab mutants`` then ran
+       on the same two cores in 21 min 31 s and 42 CPU minutes. The two-core
+       figure is therefore the sum of two runs, 70 min 52 s and 140 CPU
+       minutes, not one clean pass, and it is inside the 90 minutes. Before
+       the build cache, the split top builds, the shared BC locks and the
+       cheaper proofs, the same suite without the ESMC took 235 CPU minutes
+       on eight cores
 Targets not yet met or not yet measured
 ---------------------------------------
 
