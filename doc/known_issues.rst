@@ -61,6 +61,7 @@ Failing or incomplete checks
        the build cache, the split top builds, the shared BC locks and the
        cheaper proofs, the same suite without the ESMC took 235 CPU minutes
        on eight cores
+
 Targets not yet met or not yet measured
 ---------------------------------------
 
