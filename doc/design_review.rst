@@ -509,3 +509,14 @@ the top-level ESMC tests found in the first RTL.
      - ``fault_mgr_bc::qualified_fall_never_dnu``,
        ``fault_mgr_bc::block_ql_table``. Top level:
        ``top_esmc_bc_failover`` (QL fall on the locked port)
+   * - F-11
+     - An OC slave's coarse set of the time of day lands 230 cycles after a
+       PPS edge. The forward jump fires the internal PPS tick again, the
+       information timer counts it, and a second information PDU leaves in
+       the same period, which also opens a new period of the rate limit
+     - low
+     - with ``PPS_PERIOD_NS`` passed down, the ESMC timers count only a tick
+       at least half a period after the last counted one. The builder still
+       holds at every tick, because commits land on all of them
+     - ``esmc_jump``. Top level: ``top_esmc_slave::test_esmc_oc_slave``
+       (every tick checked from reset across the first lock)
