@@ -132,6 +132,22 @@ export CORE_MARGIN = 20
 # site and row grid (20.16, 22.68), which is also on these tracks.
 export MAKE_TRACKS = $(SQ_ROOT)/syn/make_tracks.tcl
 
+# Congestion of the large units. The platform sets its global routing layer
+# adjustment to 0.05, so the global router plans with 95 % of every routing
+# layer's tracks, finds no overflow, and leaves the congestion to the detailed
+# router: the layouts of ptp, regs, fault_mgr, port_sel and delay started its
+# second pass with 5,000 to 10,000 violations. For these units the global
+# router keeps back a quarter of the tracks, as the flow's other platforms
+# do, so that routability-driven placement sees the hot spots and spreads
+# them, and the placement density is lowered from 0.60 to 0.50.
+SQ_CONGESTED := ptp regs fault_mgr port_sel delay
+ifneq ($(filter $(DESIGN),$(SQ_CONGESTED)),)
+  export FASTROUTE_TCL =
+  export ROUTING_LAYER_ADJUSTMENT = 0.25
+  export PLACE_DENSITY = 0.50
+  SQ_UTILIZATION.default := 30
+endif
+
 # The register file has 4,545 ports. At two tracks per pin they need a die
 # perimeter of 4,363 um, more than 35 % utilization gives it.
 SQ_UTILIZATION.regs := 27
@@ -146,5 +162,5 @@ ifneq ($(filter $(DESIGN),host_tx host_rx),)
   export DIE_AREA = 0 0 1100 1000
   export CORE_AREA = 20 20 1080 980
 else
-  export CORE_UTILIZATION = $(or $(SQ_UTILIZATION.$(DESIGN)),35)
+  export CORE_UTILIZATION = $(or $(SQ_UTILIZATION.$(DESIGN)),$(SQ_UTILIZATION.default),35)
 endif
