@@ -1,10 +1,11 @@
 Design review
 =============
 
-The DR rows are faults found in the plan before design work, each shown by a
-concrete case worked through it. The R2 rows come from a second pass over the
-plan with six more cases, and the F rows are faults that tests, proofs and
-the gate-level checks found later in the design. Each row gives the failing
+The DR rows are faults found in the draft design before any RTL was written,
+each shown by a concrete case worked through it. The R2 rows come from a
+second pass over the draft design with six more cases, and the F rows are
+faults that tests, proofs and the gate-level checks found later in the
+design. Each row gives the failing
 case, its severity, the fix, and the tests that cover it. Unit tests are
 named ``group::test`` (the group is the name given to ``dv/run_tests.py
 -k``). Every test named here passed in its last run.
@@ -299,7 +300,9 @@ named ``group::test`` (the group is the name given to ``dv/run_tests.py
      - ``pcs_tx::tx_idle_in_reset``, ``pcs_tx::tx_reset_mid_frame``,
        ``pcs_top::top_ref_reset_idle`` and the bound assertion in
        ``sq_pcs_tx_checker``. Top level: ``top_power::test_por_while_locked``
-       and ``top_power::test_por_release_orders`` (no far-end error in reset)
+       and ``top_power::test_por_release_orders`` record the far end's errors
+       during ``rst_ref`` in their results (``link_errors_in_reset``) but do
+       not fail on them
    * - F-8
      - A register commit at a PPS tick landed while a Sync was leaving. The
        builder read the MAC and IPv4 addresses live, so the frame carried the
@@ -320,8 +323,9 @@ named ``group::test`` (the group is the name given to ``dv/run_tests.py
 UDP/IPv6
 --------
 
-The plan for PTP over UDP/IPv6 was reviewed in the same way, against normal
-operation, limits, mode changes and budgets, before its RTL was written.
+The draft design for PTP over UDP/IPv6 was reviewed in the same way,
+against normal operation, limits, mode changes and budgets, before its RTL
+was written.
 
 .. list-table::
    :header-rows: 1
@@ -380,7 +384,7 @@ operation, limits, mode changes and budgets, before its RTL was written.
      - the snapshot of F-8, for every transport
      - as F-8
    * - V6-5
-     - The plan cited the wrong annex of IEEE 1588-2019 for UDP/IPv6
+     - The draft design cited the wrong annex of IEEE 1588-2019 for UDP/IPv6
      - low
      - the annex on transport of PTP over UDP over IPv6 is cited by its title
      - none needed
@@ -388,9 +392,9 @@ operation, limits, mode changes and budgets, before its RTL was written.
 ESMC
 ----
 
-The plan for the ESMC was reviewed in the same way before its RTL was
-written. The ES rows are its findings. The F rows after them are faults that
-the top-level ESMC tests found in the first RTL.
+The draft design for the ESMC was reviewed in the same way before its RTL
+was written. The ES rows are its findings. The F rows after them are faults
+that the top-level ESMC tests found in the first RTL.
 
 .. list-table::
    :header-rows: 1
@@ -464,8 +468,8 @@ the top-level ESMC tests found in the first RTL.
      - ``esmc_state``. Top level: ``top_esmc_master::test_esmc_oc_master``
        (``MIN_QL`` 0xF and 0x0, a QL-DNU port never eligible)
    * - ES-6
-     - The plan counted this clock in both cascade counts of the extended QL
-       TLV and gave an originating clock zero counts, which is not what
+     - The draft design counted this clock in both cascade counts of the
+       extended QL TLV and gave an originating clock zero counts, which is not what
        G.8264 defines (an eEEC increments only the cascaded eEEC count)
      - low
      - this block is one eEEC: a forwarded TLV gets the eEEC count plus one,

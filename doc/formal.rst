@@ -37,7 +37,9 @@ five MAC RX tasks took 562 s of it and the two MAC TX tasks 110 s. The 16
 tasks of the common library and the event log took 203 s together, most of
 it the async FIFO's ``refill`` cover (99 s). CPU time grows with the load
 of the machine: ``bmc`` took 96 s run alone at a load of about 10 and 113 s
-in this run.
+in this run. The run was made before MAC TX gained its ESMC input, so the
+two MAC TX tasks ran on the earlier MAC TX with PTP and host sources only.
+All 23 tasks pass on the RTL of this tree, in the last ``.ci/run``.
 
 Method
 ------
@@ -66,9 +68,9 @@ domains.
   stay high until both copies are low. After that each reset rises and falls
   freely at edges of its own clock, for one edge or more: either side alone,
   both overlapping in either order, both at once, one nested in the other,
-  and a reset in any phase of a flush. (Earlier versions of this model let a
+  and a reset in any phase of a flush. An earlier version of this model let a
   reset start only when the other had been low for three edges of both
-  clocks, so resets never overlapped after start-up; that rule is gone.)
+  clocks, so resets never overlapped after start-up.
 * Every flop starts at zero, except in the ``powerup`` tasks, which start
   the design from random flop contents (RAM included) and prove the same
   properties after the power-on reset.
@@ -80,15 +82,16 @@ these proofs. The wrapper reads its own free-running domain module with
 ``read_verilog -formal`` because it uses ``$global_clock``, and every other
 file with ``read_slang``.
 
-Most proofs close by k-induction (``smtbmc yices``). Their wrappers also
-state helper invariants that tie the design's registers to the reference
-model: the toggle and handshake copies form a chain with at most one change
+Five of the proofs close by k-induction (``smtbmc yices``), the
+handshake's ``overlap`` and ``powerup``, the async FIFO's ``strict`` and
+``powerup`` and the event log's ``prove``. Their wrappers also state helper
+invariants that tie the design's registers to the reference model: the toggle and handshake copies form a chain with at most one change
 in it, each word or request has an age that matches the stage it has
 reached, the pointers of both sides and their synchronized copies are in
 order within one depth, a side that is inactive with pointers not yet
 cleared is in a flush that will clear them, and the stored words hold the
 tracked word where the model expects it. The helpers are proved with the
-properties, so they add nothing the proof assumes; they only make the set
+properties, so they add nothing the proof assumes. They only make the set
 inductive. The few bounds that need it (the handshake's ``src_ready`` delay
 and the async FIFO's activation delay, both counted in rounds) are proved by
 ``abc pdr`` in tasks of their own.
@@ -114,9 +117,9 @@ what three rounds give.
 Results
 -------
 
-Every result below was measured with ``make formal`` on the RTL of this
-tree, in the run above. The last column gives the CPU seconds of each task
-and, in parentheses, its wall clock seconds. "Depth" of a
+Every result below was measured with ``make formal`` in the run above. The
+last column gives the CPU seconds of each task and, in parentheses, its wall
+clock seconds. "Depth" of a
 k-induction proof is its induction length in solver steps, and the proof
 holds for every length of trace.
 
@@ -253,12 +256,13 @@ in the ``.sby`` file), and ``cover`` keeps the other six. The handshake's
 power-up proof closes at an induction depth of 2. The same proof on PDR
 without the helpers took about 140 s of CPU time.
 
-The tasks of the earlier tree map onto these as follows: the handshake's
-``run``, ``resets`` and ``overlap`` and the pulse's ``run`` and ``resets``
-are covered by the new ``overlap`` tasks, whose resets include all of theirs;
-the async FIFO's ``resets`` and ``strict`` by ``strict`` and ``live``; the
-event log's bounded ``bmc`` by ``prove``. The event log keeps its depth of 32
-(``ADDR_W`` is fixed in the RTL), which k-induction does not need to reach.
+Earlier versions of the proofs had other tasks. The ``overlap`` tasks cover
+the handshake's former ``run``, ``resets`` and ``overlap`` and the pulse's
+former ``run`` and ``resets``, because their resets include all of those.
+The async FIFO's former ``resets`` and ``strict`` are covered by ``strict``
+and ``live``, and the event log's bounded ``bmc`` by ``prove``. The event
+log keeps its depth of 32 (``ADDR_W`` is fixed in the RTL), which
+k-induction does not need to reach.
 
 The event log proof reads two internal signals, the pending flags to count
 the events that are still waiting and the grant to time each source. Its
@@ -332,7 +336,7 @@ Findings
    sides were in reset, each side judging the other's reset through a
    synchronized copy. When the source was reset again while the destination
    was still in reset, the source's stale copy let it clear its request
-   after the destination had left reset; the destination saw the request
+   after the destination had left reset, and the destination saw the request
    move twice. The same stale copy on the destination side lost a word when
    a destination reset began just after a source reset ended. Fixed in the
    RTL: no reset moves a toggle. The request moves only on a take, and the
@@ -359,7 +363,7 @@ Findings
    cleared its copies of the other side's handshake, the write side took
    the old acknowledge for the new request after its reset, became active
    for a few cycles while the read side still acknowledged, wrote a word,
-   and dropped out again without clearing it; the read side then read that
+   and dropped out again without clearing it. The read side then read that
    word after both sides had been inactive, so a user that flushes its own
    state when its side goes inactive (the MAC RX numbering) would see a
    word from before the flush. Fixed in the RTL: a request rises only once the acknowledge of
@@ -582,7 +586,7 @@ Results
      - ``late``
      - abc bmc3 with CaDiCaL after scorr and dc2
      - 40
-     - pass (finding 6, fixed)
+     - pass (finding 7, fixed)
      - 209 (359)
    * - ``sq_mac_rx_ts``
      - ``cover``
@@ -701,7 +705,7 @@ frame (the tests catch it on host frames through their counters).
 Finding
 ^^^^^^^
 
-6. ``sq_mac_rx_ts`` could bind a frame to the capture of a later SFD event
+7. ``sq_mac_rx_ts`` could bind a frame to the capture of a later SFD event
    when a frame reached its lookup more than three events late (task
    ``late``). In the trace the queue was full and the oldest capture, that of
    frame 0, had been pushed out. Frame 0 then missed, which is right, but the

@@ -187,7 +187,8 @@ that a test programs. The testbench takes every parameter, the gain, slew,
 deglitch and frequency memory values included, from the test build's file
 list (``rtl/sq_ptp_test.f``), and the tests read the reset values they depend
 on from the same list. The list leaves out ``NUM_PORTS``, which the runner
-sets to 1 for the OC builds and 2 for the ``top_bc_*`` builds.
+sets to 1 for the OC builds and 2 for the boundary clock builds
+(``top_bc_*``, ``top_esmc_bc_*`` and ``top_ipv6_bc*``).
 
 The lock link has these delays (beyond the SerDes ports): own TX 20.5 ns, own
 RX 31.25 ns, master TX 12.75 ns, master RX 17 ns, fiber 487.3 ns slave to
@@ -397,7 +398,7 @@ simulation time at which the testbench drove it.
        ``test_oc_cold_start_one_pass`` (build ``top_oc_cold_start``) repeats
        the first case and also fails on a lock-lost record (0x79), so the
        sequencer must go through the stages exactly once
-     - none
+     - F-1, F-2
    * - ``test_oc_relink_stale_delay`` (build ``top_oc_relink``)
      - a master whose Follow_Up timestamp is t1 rounded up by 7 ns, with a Sync
        correctionField of +2.5 ns and a negative Follow_Up correctionField
@@ -435,7 +436,7 @@ fails the test.
      - measured
    * - ``test_ipv6_slave_lock`` (``top_ipv6_slave``)
      - the checks of ``test_oc_slave_lock`` over UDP/IPv6, with the master's sequenceId wrap and a second rollover inside the 64-interval accuracy run. Every Delay_Req must equal the model frame and ``CNT_RX_IP6_ERR`` must stay 0
-     - PPS mean 17.5 ps, RMS 27.8 ps over 65 edges, LOCKED at cycle 90,737, ``DELAY`` 533.238 ns against 533.249 ns, 77 Delay_Req frames exact
+     - PPS mean 17.3 ps, RMS 27.7 ps over 65 edges, LOCKED at cycle 90,737, ``DELAY`` 533.238 ns against 533.249 ns, 77 Delay_Req frames exact
    * - ``test_ipv6_master`` (``top_ipv6_master``)
      - the block as master over UDP/IPv6. The source address and scope are chosen through the model so that the checksum of the third Sync computes to zero, and that Sync must leave with 0xFFFF and be paired with its Follow_Up by the model slave. Sync and Announce fall due in the same cycle, and the idle time between them on the line is measured
      - 23 frames exact and clean in tshark, the zero-checksum Sync sent as 0xFFFF, 6 cycles from /T/ to /S/ between the Sync and the Announce (the MAC's 12 idle octets, as on Layer 2). Worst t4 90 ps
@@ -609,7 +610,7 @@ words, and with that QL taken out of the accepted ones the same PDU fails.
        ESMC record. Failover 50 to 144 cycles after each QL-DNU PDU, both
        records 0.005 intervals after it. 196 PDUs of port 0 and 252 of
        port 1 decoded
-   * - ``test_esmc_bc_holdover`` (``top_esmc_bc_holdover``)
+   * - ``test_esmc_bc_holdover_ext`` (``top_esmc_bc_holdover``)
      - master B on port 1 is better than A but sends QL-DNU. Port 1 must
        stay PASSIVE and B must receive no Sync, Follow_Up or Announce while
        port 1 is ineligible (ES-7). When A's link drops the block must go to
@@ -701,8 +702,7 @@ reported, not failed.
      - first lock 86,467 cycles after the power-up, again 60,908 cycles
        after ``rst_por`` (release order rx-dmtd-ref), no event but the cold
        start ones, worst PPS edge 68.8 ps. 15 Delay_Reqs before the reset and
-       17 after it, from 0. The master saw invalid code groups only while
-       ``rst_ref`` was high
+       17 after it, from 0
    * - ``test_por_release_orders`` (seed 304)
      - the six orders of the ref, rx and dmtd resets, the first one out at
        the minimum, with the peer's link connected at the assertion and a
@@ -956,11 +956,11 @@ case. A run of a build writes its figures to ``build/<build>/results.json``.
      - test (build)
    * - PPS time error over 64 Sync intervals after lock
      - mean within +/-150 ps, RMS at most 100 ps
-     - 10.5 ps mean, 29.6 ps RMS (65 edges), across a second of the master
+     - 12.2 ps mean, 31.3 ps RMS (65 edges), across a second of the master
      - ``test_oc_slave_lock`` (``top_oc_slave``)
    * - PPS time error over 64 Sync intervals after lock, over UDP/IPv6
      - mean within +/-150 ps, RMS at most 100 ps
-     - 17.5 ps mean, 27.8 ps RMS (65 edges), with the master's sequenceId
+     - 17.3 ps mean, 27.7 ps RMS (65 edges), with the master's sequenceId
        wrap and a second rollover inside the run
      - ``test_ipv6_slave_lock`` (``top_ipv6_slave``)
    * - Sync sequenceId wrap and seconds rollover of the master
@@ -982,7 +982,7 @@ case. A run of a build writes its figures to ``build/<build>/results.json``.
      - ``test_oc_slave_lock``
    * - re-lock after a link drop, bit-slide 9 to 16
      - 32 Sync intervals, time never decreasing
-     - 13.9 intervals, ``BITSLIDE`` 16, PPS mean -3.3 ps over the next 16 intervals
+     - 13.9 intervals, ``BITSLIDE`` 16, PPS mean -2.5 ps over the next 16 intervals
      - ``test_oc_relock_faults`` (``top_oc_slave``)
    * - re-lock after holdover that ended 20 ns ahead
      - slew time plus 36 intervals (132 intervals)
@@ -998,7 +998,7 @@ case. A run of a build writes its figures to ``build/<build>/results.json``.
      - ``test_oc_relock_faults``
    * - t1 of every Follow_Up, t4 of every Delay_Resp
      - t1 exact, t4 within 1 ns, message counts of the run length
-     - t1 exact, worst t4 28.7 ps (L2), 64.7 ps (UDP), 44.9 ps (L2, auto-negotiation off), 20 frames each decoded by tshark, all of them PTP. 6 Follow_Up, 6 Delay_Resp and 2 Announce messages within 90,731 cycles of link-up (88,669 with auto-negotiation off), where at least 4, 2 (1) and 1 are required
+     - t1 exact, worst t4 28.8 ps (L2), 64.7 ps (UDP), 44.9 ps (L2, auto-negotiation off), 20 frames each decoded by tshark, all of them PTP. 6 Follow_Up, 6 Delay_Resp and 2 Announce messages within 90,731 cycles of link-up (88,669 with auto-negotiation off), where at least 4, 2 (1) and 1 are required
      - ``test_oc_master_l2``, ``test_oc_master_udp``, ``test_oc_master_l2_an_off`` (``top_oc_master``)
    * - ``TOD_NS`` snapshot against the next PPS edge
      - no residual
@@ -1111,8 +1111,8 @@ Builds and run order
 ``dv/run_tests.py`` builds each Verilator model once and runs every test that
 needs it on that build. Two entries of the runners share a build when their
 toplevel, sources, file lists, parameters, build arguments and time scale are
-the same, so the sixteen top-level entries need two builds (one port and two
-ports) and the 57 entries of the suite 36. A build goes to
+the same, so the seventeen top-level entries need two builds (one port and
+two ports) and the 62 entries of the suite 38. A build goes to
 ``build/sim/<toplevel>_<hash>`` and is made, with its own ``build.log``,
 before the first test that uses it starts. Each test keeps its results,
 ``coverage.dat``, ``results.json`` and ``run.log`` in ``build/<test>``, and
@@ -1135,7 +1135,8 @@ functions of about 13,000 lines each, and GCC needs minutes for each of them
 (338 s, 213 s and 102 s of the 889 s of C++ compile of the two-port build), so
 the top-level builds split functions at 2,000 statements
 (``--output-split-cfuncs 2000``). The compile then took 333 s, and
-``top_bc_utc`` wrote the same ``coverage.dat``, byte for byte, on both
+``top_bc_utc``, the UTC switch scenario when it was still an entry with a
+lock of its own, wrote the same ``coverage.dat``, byte for byte, on both
 builds. The construction code keeps Verilator's unoptimized default, because
 its symbol table for the cocotb access is a single file of about 2 MB. The
 unit models compile at ``-O1``, which takes about 60 % of the ``-Os`` time
@@ -1223,7 +1224,7 @@ load of 10 to 30, with a cold cache at the start of each run:
    * - first five unit builds (``common`` to ``delay_oc``)
      - 286 s
      - 123 s
-   * - the 41 unit tests and their 34 builds
+   * - the 41 unit tests before the ESMC and their 34 builds
      - not measured
      - 1,020 s (builds 721 s, runs 299 s)
    * - mutant row M01 (``pcs``, four builds, five tests)
@@ -1232,7 +1233,7 @@ load of 10 to 30, with a cold cache at the start of each run:
    * - mutant row M08 (``pcs``) after M01
      - not measured
      - 62 s
-   * - all 34 mutant rows, two at a time
+   * - all 34 mutant rows before the ESMC draw, two at a time
      - not measured
      - 1,723 s (31 killed, M11, M27 and M34 survive as known)
 
@@ -1292,8 +1293,11 @@ The test plan's cover points are covergroups in bound files listed in
 ``rtl/sva/cover.f``, which ``dv/sim.py`` adds to every coverage build. A
 file binds only to the modules it names, so a unit test picks up the cover
 points of its own unit. Each file binds to the ports of a unit documented in
-the unit descriptions, and the fault manager's file also reads the
-``written`` outputs of its event log. Hits are summed over all tests.
+the unit descriptions. The fault manager's file also reads the ``written``
+outputs of its event log and the eligibility and received QL state of the
+locked port, and the ESMC file reads internal registers of the received QL
+state, the transmit scheduler and the PDU builder. Hits are summed over all
+tests.
 
 .. list-table::
    :header-rows: 1
@@ -1304,12 +1308,12 @@ the unit descriptions, and the fault manager's file also reads the
      - result
    * - PTP messages received, per transport
      - ``sq_ptp_engine`` RX stream
-     - Sync, Delay_Req, Follow_Up, Delay_Resp and Announce with a good FCS, each over L2 and over UDP/IPv4
-     - all 10 hit
+     - Sync, Delay_Req, Follow_Up, Delay_Resp and Announce with a good FCS, each over L2, UDP/IPv4 and UDP/IPv6
+     - all 15 hit
    * - PTP messages sent, per transport
      - ``sq_ptp_engine`` TX stream
-     - the same ten
-     - all 10 hit
+     - the same 15
+     - all 15 hit
    * - negative correctionField
      - ``sq_ptp_engine`` RX and TX streams
      - a Delay_Req and a Delay_Resp received, a Delay_Resp sent
@@ -1318,10 +1322,18 @@ the unit descriptions, and the fault manager's file also reads the
      - ``sq_ptp_engine`` RX stream
      - a Sync with sequenceId 0 after one with 65535
      - hit
+   * - UDP/IPv6 receive rules
+     - ``sq_ptp_engine`` RX stream
+     - a frame sent to the host by each of the nine rules (checksum, zero
+       checksum, next header, version, UDP port, UDP length, payload length,
+       frame length and messageLength), and accepted frames of odd length,
+       with trailing bytes, with and without an Ethernet trailer, and of each
+       of the five message types (18)
+     - all 18 hit
    * - event log codes
      - ``sq_fault_mgr``, records written to its log
-     - every code of the fault manager's table (30)
-     - all 30 hit
+     - every code of the fault manager's table (33)
+     - all 33 hit
    * - sequencer stages
      - ``sq_fault_mgr`` ``stage``
      - the six stages
@@ -1336,8 +1348,8 @@ the unit descriptions, and the fault manager's file also reads the
      - all 9 hit
    * - 1588 port state transitions
      - ``sq_port_sel`` ``port_state``, every port
-     - the 17 transitions of the state decision and of the events between runs
-     - all 17 hit, slave_to_passive by ``portsel_oc`` and ``portsel_bc``
+     - the 18 transitions of the state decision and of the events between runs
+     - all 18 hit, slave_to_passive by ``portsel_oc`` and ``portsel_bc``
        (``slave_to_passive``)
    * - 1588 port state faults
      - ``sq_port_sel`` ``port_state``, every port
@@ -1353,9 +1365,8 @@ the unit descriptions, and the fault manager's file also reads the
      - hit by ``regs_oc`` and ``regs_bc`` (``commit_in_tick_cycle``)
    * - W1C clear with a new event on the same bit
      - ``sq_fault_mgr``
-     - each of the six IRQ_STATUS bits of the fault manager
-     - all 6 hit, four of them only by ``fault_mgr_oc`` and ``fault_mgr_bc``
-       (``irq_w1c_meets_condition``)
+     - each of the seven IRQ_STATUS bits of the fault manager
+     - all 7 hit
    * - counter clear with an increment
      - ``sq_event_log``
      - one
@@ -1389,6 +1400,18 @@ the unit descriptions, and the fault manager's file also reads the
      - a TX and an RX timestamp in the first 16 ns of a second
      - both hit, rx_capture by ``mac``
        (``rx_timestamp_first_ns_of_second``)
+   * - MAC TX arbitration
+     - ``sq_mac``
+     - a PTP frame chosen while an ESMC PDU waits, a PTP frame while a host
+       frame waits, an ESMC PDU while a host frame waits, and an ESMC PDU
+       discarded with the link down
+     - all 4 hit
+   * - block QL while LOCKED
+     - ``sq_fault_mgr``
+     - the locked port eligible and ineligible, and for an eligible port the
+       received QL, the locked QL (``RX_ENABLE`` clear) and the holdover QL
+       for a failed QL
+     - all 5 hit
    * - master switch with a different UTC offset
      - ``sq_ptp_top``
      - a UTC offset change after a master change
@@ -1396,6 +1419,43 @@ the unit descriptions, and the fault manager's file also reads the
    * - bit-slide change unnoticed until the next delay exchange
      - ``sq_ptp_top``
      - a delay pair record on a port after its bit-slide changed, with no link drop between
+     - hit
+   * - ESMC parser verdicts
+     - ``sq_esmc_rx``, with ``RX_ENABLE`` set
+     - another slow protocol, bad MAC status, wrong destination, no SSM
+       code, wrong OUI, ITU subtype or version, a bad QL TLV, a PDU without,
+       with and with a wrongly sized extended TLV, a PDU with another TLV
+       after the QL TLV, and a frame that is not a slow-protocol frame (13)
+     - all 13 hit
+   * - ESMC receive outcome
+     - ``sq_esmc_rx``
+     - an accepted PDU and a counted format error
+     - both hit
+   * - ESMC received QL
+     - ``sq_esmc_state``
+     - failed from reset, with the link down, out of sync and by timeout,
+       valid, and the port eligible and ineligible (7)
+     - all 7 hit
+   * - ESMC QL change events
+     - ``sq_esmc_state``
+     - a QL change with each of the three fault events and with none
+     - all 4 hit
+   * - ESMC transmit
+     - ``sq_esmc_tx``
+     - a PDU taken as recovery port and with the block QL, information and
+       event PDUs, and the tenth PDU of a period used for QL-DNU (5)
+     - all 5 hit
+   * - ESMC rate limit
+     - ``sq_esmc_tx``
+     - a PDU held back by the rate limit, and an event PDU held back
+     - both hit
+   * - ESMC extended QL TLV
+     - ``sq_esmc_build``, with the TLV enabled
+     - an originated and a forwarded TLV
+     - both hit
+   * - request held at a PPS tick
+     - ``sq_esmc_build``
+     - one
      - hit
 
 Results
@@ -1508,5 +1568,6 @@ These rows of the design review rest on the unit tests or proofs named
 there: DR-12 (the beat period), R2-2 (a master that announces but sends no
 Sync), R2-4 (a master that jumps far ahead while time is valid), R2-5 (a
 trim in holdover that leaves the edges off the grid), R2-6 (host frames for
-a port whose link is down) and F-5 (a frame that reaches the RX timestamp
-lookup late).
+a port whose link is down), F-5 (a frame that reaches the RX timestamp
+lookup late) and V6-1 (a UDP/IPv6 frame whose UDP length is shorter than
+its message).

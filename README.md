@@ -129,9 +129,8 @@ Each item is done by the RTL and checked by a test of `make test`.
   dataset comparison on one time-shared comparator, a staged re-lock
   sequencer that locks from a cold start in one pass, lock detectors and an
   event log with interrupts.
-- APB registers with double-buffered configuration, a sticky status bit for
-  a refused host time set or step, and a C header (`sw/sq_ptp_regs.h`)
-  generated from the register tables, and AXI4-Stream host streams with
+- APB registers with double-buffered configuration and a sticky status bit
+  for a refused host time set or step, and AXI4-Stream host streams with
   store-and-forward FIFOs.
 - Clock-domain crossings behind common wrappers (level synchronizer, pulse,
   held-word handshake, Gray-coded async FIFO with a reset handshake). A
@@ -153,6 +152,10 @@ asserted together with the domain resets and released before them, as the
 interface specification describes under Resets. The ports, registers,
 resets and timing are given in the interface specification and the design
 in the architecture, both in `doc/`.
+
+The C header `sw/sq_ptp_regs.h` is generated from the register tables by
+`sw/gen_regs.py`, and `sw/gen_regs.py --check` fails when the header is out
+of date. No make target runs that check.
 
 ## Checks
 
@@ -193,7 +196,7 @@ top-level tests of `make test`, from one run of each test on fixed seeds.
 | re-lock after a link drop and re-link with a changed bit-slide | back inside the lock bound within 32 Sync intervals, time never backwards | OC 13.9 Sync intervals (bit-slide 9 to 16), PPS mean -2.5 ps afterwards; BC 10.1 intervals (bit-slide 12), 4.7 ps; time never decreased | `make test` (`top_oc_slave`, `test_oc_relock_faults`; `top_bc_service`, `test_bc_relink`) |
 | fault detection: corrupt CRC, lost Follow_Up, sequence gap, timestamp outlier, DDMTD glitch, master loss | each detected and logged within two Sync intervals (131 us), zero events in the clean run | 1.3 us, 66.9 us, 1.4 us, 2.8 us, 2.8 us and 99.7 us; no event in the clean run | `make test` (`top_oc_slave`, `test_oc_relock_faults`) |
 | boundary-clock failover step | no time step larger than one detector LSB (62.5 ps) | mean `clk_ref` phase step -6.9 ps, PPS step -5.4 ps; largest change of time error 0.029 ps between two `clk_ref` edges and 57.3 ps between two PPS edges, against a bound of one LSB plus the link noise (147.4 ps); no step of the time of day | `make test` (`top_bc_failover`, `test_bc_failover`) |
-| ESMC: holdover when the master's QL falls to QL-DNU or its PDUs stop (OC, qualification on) | within two Sync intervals, the receive timeout between 4 and 5 PPS periods | QL-DNU PDUs 43, 3,992, 7,992 and 15,992 cycles after the decision that an Announce starts: both fault records 0.005 and HOLDOVER 0.031 to 0.058 Sync intervals after the PDU; PDUs stopped: timeout 4.31 PPS periods after the last PDU, HOLDOVER 0.059 intervals later; re-lock 5.0 to 6.0 intervals after they return | `make test` (`top_esmc_slave`, `test_esmc_oc_slave`) |
+| ESMC: holdover when the master's QL falls to QL-DNU or its PDUs stop (OC, qualification on) | within two Sync intervals, the receive timeout between 4 and 5 PPS periods | For QL-DNU PDUs 43, 3,992, 7,992 and 15,992 cycles after the decision that an Announce starts, both fault records came 0.005 and HOLDOVER 0.031 to 0.058 Sync intervals after the PDU. With the PDUs stopped, the timeout came 4.31 PPS periods after the last PDU and HOLDOVER 0.059 intervals later. Re-lock took 5.0 to 6.0 intervals after a usable QL returned | `make test` (`top_esmc_slave`, `test_esmc_oc_slave`) |
 | ESMC: re-lock with ESMC and qualification on at the reset values of the timers | within 32 Sync intervals, as the re-lock target | 10.05 Sync intervals (bit-slide 16), PPS mean 16.4 ps afterwards; 13.92 intervals when the first PDU arrives 1,992 cycles after the first Announce | `make test` (`top_esmc_slave`, `test_esmc_oc_slave`) |
 | ESMC: BC failover on a QL below the minimum, and return | no step larger than one detector LSB, return only after the wait-to-restore | `clk_ref` phase step -24.9 ps, PPS step -22.9 ps; eligible again 3 PPS ticks (2.874 periods) after the QL returned, with `WAIT_TO_RESTORE` 3 | `make test` (`top_esmc_bc_failover`, `test_esmc_bc_failover`) |
 | ESMC: rate limit | at most 10 PDUs per PPS period, the tenth kept for QL-DNU | 9 PDUs per period under a QL that changes every 250 cycles, the final QL at the next tick; after a failover behind the ninth PDU, QL-DNU 49 cycles after the link drop as the tenth | `make test` (`top_esmc_bc_failover`, `test_esmc_bc_failover`) |
