@@ -20,6 +20,8 @@ lint:
 	  echo "slang $$b"; \
 	  slang --quiet -Irtl/common -f rtl/sq_ptp_$$b.f --top sq_ptp_top || exit 1; \
 	done
+	@echo "register header"
+	$(PYTHON) sw/gen_regs.py --check
 
 test:
 	$(PYTHON) dv/run_tests.py -j $(JOBS)

@@ -154,8 +154,8 @@ resets and timing are given in the interface specification and the design
 in the architecture, both in `doc/`.
 
 The C header `sw/sq_ptp_regs.h` is generated from the register tables by
-`sw/gen_regs.py`, and `sw/gen_regs.py --check` fails when the header is out
-of date. No make target runs that check.
+`sw/gen_regs.py`, and `make lint` fails when the header is out of date
+(`sw/gen_regs.py --check`).
 
 ## Checks
 
@@ -167,7 +167,7 @@ make lint test coverage elab formal mutants
 
 | target | what it does |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on both shipped builds |
+| `make lint` | Verilator `-Wall` and slang on both shipped builds, and the register header against the register tables |
 | `make test` | every cocotb unit and top-level test on Verilator, with the bound assertions of every unit on, collecting line, branch and covergroup coverage |
 | `make coverage` | merges the coverage of the last `make test` and fails below 90 % of the RTL's lines or branches, or on a cover point that is not hit and not listed in `dv/coverage_known_misses.txt` |
 | `make elab` | reads both builds with Yosys and fails on a latch, a combinational loop, or an undriven or multiply driven net |
