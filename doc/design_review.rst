@@ -28,7 +28,9 @@ named ``group::test`` (the group is the name given to ``dv/run_tests.py
        latched at engagement, and the correction and accumulator clear at
        every engagement
      - ``servo_unit::relink_no_drag_back``. Top level:
-       ``top_oc_slave::test_oc_relock_faults``, ``top_bc_failover::test_bc_failover``
+       ``top_oc_slave::test_oc_relock_faults``, ``top_bc_service::test_bc_relink``
+       (re-link with a changed bit-slide), ``top_bc_failover::test_bc_failover``
+       (phase step at failover)
    * - DR-2
      - Valid time, holdover leaves the clock 20 ns ahead. Backward steps are
        forbidden and the slew range was under one cycle, so acquisition
@@ -50,8 +52,8 @@ named ``group::test`` (the group is the name given to ``dv/run_tests.py
        until it completes
      - ``common_wrappers::sync_pulse_resets``, ``::sync_handshake_resets``,
        ``::async_fifo_traffic_and_resets``, ``mac::rx_sfd_guard_after_flush``,
-       ``mac::rx_reset_rx_domain``, ``mac::rx_reset_ref_domain``,
-       ``pcs_top::top_resets``. Top level: ``top_oc_master::test_oc_domain_resets``,
+       ``mac::rx_reset_rx_domain``, ``mac::rx_reset_ref_domain``. Top level:
+       ``top_oc_master::test_oc_domain_resets``,
        ``top_bc_service::test_bc_domain_resets``
    * - DR-4
      - After reset the time of day is 0 s and the master is at 1.8 x 10^9 s.
@@ -239,9 +241,10 @@ named ``group::test`` (the group is the name given to ``dv/run_tests.py
        only when the destination also sees the source in reset
      - formal ``sq_sync_handshake:overlap``, ``:powerup``, ``:stall``,
        ``sq_sync_pulse:overlap``; ``common_reset_orders`` (random resets in
-       every order against a scoreboard), ``common_wrappers::sync_handshake_resets``.
-       Top level: ``top_oc_master::test_oc_domain_resets``,
-       ``top_bc_service::test_bc_domain_resets``
+       every order against a scoreboard). Only these overlap the resets of
+       the two sides. ``common_wrappers::sync_handshake_resets`` and, at the
+       top level, ``top_oc_master::test_oc_domain_resets`` and
+       ``top_bc_service::test_bc_domain_resets`` reset one side at a time
    * - F-4
      - A write reset of the async FIFO while the read side is still finishing
        the previous flush. The write side took the old acknowledge for its
@@ -252,10 +255,12 @@ named ``group::test`` (the group is the name given to ``dv/run_tests.py
        again, a hold level tells the other side of a reset at once, the
        acknowledge follows the request also in reset, and the handshake
        synchronizers are never reset
-     - formal ``sq_async_fifo:strict``, ``:live``, ``:cover``;
-       ``common_reset_orders``, ``common_wrappers::async_fifo_traffic_and_resets``,
-       ``mac::rx_reset_rx_domain``, ``mac::rx_reset_ref_domain``. Top level:
-       ``top_oc_master::test_oc_domain_resets``
+     - formal ``sq_async_fifo:strict``, ``:live``, ``:cover`` and
+       ``common_reset_orders``, which reset the write side during a flush.
+       ``common_wrappers::async_fifo_traffic_and_resets``,
+       ``mac::rx_reset_rx_domain``, ``mac::rx_reset_ref_domain`` and, at the
+       top level, ``top_oc_master::test_oc_domain_resets`` space their resets
+       apart
    * - F-5
      - A frame reaches the RX timestamp lookup more than three SFD events
        late (a burst of runts or false carriers). Its capture has left the
@@ -279,12 +284,11 @@ named ``group::test`` (the group is the name given to ``dv/run_tests.py
      - a power-on reset ``rst_por``, synchronized into every domain, clears
        the request toggles, acknowledges, last-seen toggles and the async
        FIFO flush channels. Domain resets keep their rules
-     - ``make gate-reset``; formal ``sq_sync_handshake:powerup``,
-       ``sq_sync_pulse:powerup``, ``sq_async_fifo:powerup``, ``:strict``;
-       ``common_wrappers``, ``common_reset_orders``. Top level:
-       ``top_power`` (three power-ups from random contents, every release
-       order), ``top_oc_master::test_oc_domain_resets``,
-       ``top_bc_service::test_bc_domain_resets``
+     - ``make gate-reset``, the only check that starts from X. The formal
+       ``powerup`` tasks of ``sq_sync_handshake``, ``sq_sync_pulse`` and
+       ``sq_async_fifo`` start from any 0/1 state, and ``top_power`` runs
+       three power-ups from random contents in every release order. They
+       show that the crossings recover from a random start, not from X
    * - F-7
      - A reset of the ref domain drove all-zero 20-bit words on
        ``serdes_tx_data[p]``. They are not valid code groups, so the link
