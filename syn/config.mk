@@ -148,9 +148,9 @@ ifneq ($(filter $(DESIGN),$(SQ_CONGESTED)),)
   SQ_UTILIZATION.default := 30
 endif
 
-# The register file has 4,545 ports. At two tracks per pin they need a die
-# perimeter of 4,363 um, more than 35 % utilization gives it.
-SQ_UTILIZATION.regs := 27
+# The register file has 5,472 ports. At two tracks per pin they need a die
+# perimeter of 5,253 um, which 27 % utilization no longer gives.
+SQ_UTILIZATION.regs := 22
 
 # Designs with SRAM macros get a fixed floorplan and the macro straps of
 # syn/pdn.tcl. Two macros of 685 x 385 um sit above each other.
