@@ -70,6 +70,31 @@ Parameters
      - 6
      - log2 of the number of main DAC codes averaged by the frequency memory
 
+Three reset values of the register tables are not parameters. They are worked
+out from the parameters above, with N the DDMTD divisor.
+
+.. list-table::
+   :header-rows: 1
+
+   * - reset value
+     - product
+     - test build
+     - rule
+   * - ``HELPER_TIMEOUT_RESET``
+     - 1,048,640
+     - 16,448
+     - 64 x (N + 1) cycles
+   * - ``MAIN_TIMEOUT_RESET``
+     - 2,097,280
+     - 32,896
+     - 128 x (N + 1) cycles
+   * - ``TIME_TIMEOUT_RESET``
+     - 1,125,000,000
+     - 253,952
+     - (16 + ceil(9 x 2^16 / ``SLEW_LIMIT_RESET``)) x
+       ``SYNC_INTERVAL_RESET`` cycles, with ``SLEW_LIMIT_RESET`` taken as
+       524,287 above that value and as 1 at 0
+
 Ports
 -----
 
@@ -501,7 +526,9 @@ Access types:
    * - W1C
      - a sticky bit, cleared by writing 1
    * - WO
-     - a command bit that acts in the cycle of the write and reads as 0
+     - a command bit, which reads as 0. Writing 1 starts the command, and
+       the unit sees it as a one-cycle pulse in the cycle after the access
+       phase
 
 Shadowed configuration is double-buffered. Writing ``CTRL.COMMIT`` sets
 ``STATUS.COMMIT_PENDING``. At the first internal PPS tick after that, the whole
@@ -511,7 +538,9 @@ clears. The internal tick fires once per ``PPS_PERIOD_NS`` whether or not
 the one given in the tables, and where that names a parameter the field
 resets to the build's value, so the test build runs from reset.
 
-Requests that can meet on one register or resource resolve as follows.
+Requests that can meet on one register or resource resolve as follows. A
+W1C clear, a shadow write and ``CTRL.COMMIT`` count in the cycle of their
+access phase, and every other command in the cycle of its pulse.
 
 .. list-table::
    :header-rows: 1
@@ -526,7 +555,13 @@ Requests that can meet on one register or resource resolve as follows.
    * - W1C clear in the cycle a new event sets the same bit
      - the bit stays set
    * - counter clear in the cycle of an increment
-     - the counter reads 1 afterwards
+     - the counter holds the increment of that cycle, which is 1 except for
+       ``CNT_PCS_CODE_ERR``, ``CNT_PCS_DISP_ERR``, ``CNT_LOSS_OF_SYNC`` and
+       ``CNT_EVT_COALESCED``, which can add several events in one cycle
+   * - ``CTRL.EXT_OVF_CLEAR`` in the cycle an external event is lost
+     - ``EXT_STATUS.OVERFLOW`` stays set
+   * - ``CTRL.TIME_INVALIDATE`` in the cycle a set of the time of day lands
+     - ``STATUS.TIME_VALID`` is cleared, the invalidate wins
    * - ``CTRL.EVT_POP`` in the cycle an event is written to a full log
      - the pop frees a slot and the new record is kept, nothing is dropped
    * - host set or step in the cycle of a servo step or set
@@ -537,6 +572,8 @@ Requests that can meet on one register or resource resolve as follows.
        step while time is valid
      - refused, and ``IRQ_STATUS.TIME_REFUSED`` is set. Write
        ``CTRL.TIME_INVALIDATE`` first
+   * - host set with ``TOD_SET_NS`` at 10^9 or above
+     - refused, and ``IRQ_STATUS.TIME_REFUSED`` is set
    * - host set or step while an earlier set or step has not yet landed
        (at most 33 + R cycles, see the time of day description)
      - refused, and ``IRQ_STATUS.TIME_REFUSED`` is set
@@ -555,14 +592,30 @@ Requests that can meet on one register or resource resolve as follows.
        ``TOD_SEC_LO``, ``TOD_SEC_HI`` and ``TOD_FRAC``, which keep it until
        the next read of ``TOD_NS``
 
+The set and step operands are taken in the cycle of the ``TOD_CMD`` pulse,
+so they can be written again at once.
+
+Every counter is 32 bits wide, resets to 0 and stops at 0xFFFF_FFFF.
+``CTRL.CNT_CLEAR`` clears all of them, global and per port, together with
+``EVT_STATUS.OVERFLOW``. The three PCS counters add their events a few cycles
+after they are received, so events from just before a clear can be counted
+after it.
+
+The block holds up to four external event timestamps. An event is stamped
+with the time of day of the first ``clk_ref`` edge that samples
+``ext_event_in`` high. While ``EXT_STATUS.VALID`` is set, the ``EXT_TS_*``
+registers show the oldest stamp, and ``CTRL.EXT_POP`` removes it. An event
+that finds four stamps held is lost and sets ``EXT_STATUS.OVERFLOW``, which
+holds until ``CTRL.EXT_OVF_CLEAR``.
+
 The event log holds up to 32 records. ``EVT_DATA``, ``EVT_NS``,
 ``EVT_SEC_LO`` and ``EVT_CODE`` show the oldest record and ``CTRL.EVT_POP``
-removes it. Codes below 0x80 are faults, codes from 0x80 up are
-informational, and the code table with the meaning of each data word is in
-the fault manager description (Event codes). A source that fires again before
-its record is written is counted in ``CNT_EVT_COALESCED``, and a record that
-finds the log full is counted in ``CNT_EVT_DROP`` and sets
-``EVT_STATUS.OVERFLOW``.
+removes it. A pop on an empty log is ignored. Codes below 0x80 are faults,
+codes from 0x80 up are informational, and the code table with the meaning of
+each data word is in the fault manager description (Event codes). A source
+that fires again before its record is written is counted in
+``CNT_EVT_COALESCED``, and a record that finds the log full is counted in
+``CNT_EVT_DROP`` and sets ``EVT_STATUS.OVERFLOW``.
 
 The ESMC registers follow the same rules. ``ESMC_CTRL``, ``ESMC_TIMERS`` and
 ``ESMC_QL`` are shadowed, so a new enable or QL takes effect at the PPS tick

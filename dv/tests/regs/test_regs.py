@@ -165,6 +165,10 @@ async def reset_values_and_access(dut):
     dut.evt_empty.value = 1
     dut.sts_main_dac.value = 0x8000
     dut.sts_helper_dac.value = 0x8000
+    dut.sts_on_grid.value = int(table_row("registers.csv", "STATUS", "ON_GRID")["reset"], 0)
+    state = table_row("registers_port.csv", "PORT_STATUS", "STATE")
+    dut.sts_port_state.value = sum(int(state["reset"], 0) << (row_width(state) * p)
+                                   for p in range(num_ports))
     drive_esmc_status(dut, num_ports, esmc_status_resets(num_ports))
     await start(dut)
     apb = Apb(dut)
