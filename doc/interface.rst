@@ -604,13 +604,15 @@ after it.
 The block holds up to four external event timestamps. An event is stamped
 with the time of day of the first ``clk_ref`` edge that samples
 ``ext_event_in`` high. While ``EXT_STATUS.VALID`` is set, the ``EXT_TS_*``
-registers show the oldest stamp, and ``CTRL.EXT_POP`` removes it. An event
-that finds four stamps held is lost and sets ``EXT_STATUS.OVERFLOW``, which
-holds until ``CTRL.EXT_OVF_CLEAR``.
+registers show the oldest stamp, and ``CTRL.EXT_POP`` removes it. While it
+is clear they read 0, and a pop is ignored. An event that finds four stamps
+held is lost and sets ``EXT_STATUS.OVERFLOW``, which holds until
+``CTRL.EXT_OVF_CLEAR``.
 
 The event log holds up to 32 records. ``EVT_DATA``, ``EVT_NS``,
 ``EVT_SEC_LO`` and ``EVT_CODE`` show the oldest record and ``CTRL.EVT_POP``
-removes it. A pop on an empty log is ignored. Codes below 0x80 are faults,
+removes it. While the log is empty the four registers read 0, and a pop is
+ignored. Codes below 0x80 are faults,
 codes from 0x80 up are informational, and the code table with the meaning of
 each data word is in the fault manager description (Event codes). A source
 that fires again before its record is written is counted in

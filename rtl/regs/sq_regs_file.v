@@ -203,8 +203,9 @@ module sq_regs_file #(
       commit_reg <= 1'b0;
     end else begin
       commit_reg <= 1'b0;
+      // a commit written in the tick cycle waits for the next tick
       if (commit_pending_reg && pps_tick) begin
-        commit_pending_reg <= 1'b0;
+        commit_pending_reg <= commit_request;
         commit_reg <= 1'b1;
       end else if (commit_request) begin
         commit_pending_reg <= 1'b1;

@@ -164,12 +164,20 @@ module sq_regs_read #(
     endcase
   end
 
+  // The event log and the stamp FIFO sit in RAM without reset, so their
+  // heads read as zero while they hold nothing.
+  wire [        `SQ_TS_W-1:0] ext_shown = ext_valid ? ext_ts : {`SQ_TS_W{1'b0}};
+  /* verilator lint_off UNUSEDSIGNAL */
+  // reserved record bits
+  wire [`SQ_EVT_RECORD_W-1:0] evt_shown = evt_empty ? {`SQ_EVT_RECORD_W{1'b0}} : evt_head;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // global registers other than slots
-  reg [  `SQ_SEC_W-1:0] snapshot_sec_reg;
-  reg [           15:0] snapshot_frac_reg;
-  reg [`SQ_EPOCH_W-1:0] snapshot_epoch_reg;
-  reg [           31:0] global_data;
-  reg                   global_error;
+  reg  [       `SQ_SEC_W-1:0] snapshot_sec_reg;
+  reg  [                15:0] snapshot_frac_reg;
+  reg  [     `SQ_EPOCH_W-1:0] snapshot_epoch_reg;
+  reg  [                31:0] global_data;
+  reg                         global_error;
 
   always @(*) begin
     global_data  = 32'd0;
@@ -207,19 +215,20 @@ module sq_regs_read #(
       ADDR_TOD_STEP_HI: global_data = step_ns[63:32];
       ADDR_TOD_CMD: global_data = 32'd0;
       ADDR_EXT_STATUS: global_data[1:0] = {ext_overflow, ext_valid};
-      ADDR_EXT_TS_NS: global_data[29:0] = ext_ts[45:16];
-      ADDR_EXT_TS_SEC_LO: global_data = ext_ts[77:46];
-      ADDR_EXT_TS_SEC_HI: global_data[15:0] = ext_ts[93:78];
-      ADDR_EXT_TS_FRAC: global_data[15:0] = ext_ts[15:0];
+      ADDR_EXT_TS_NS: global_data[29:0] = ext_shown[45:16];
+      ADDR_EXT_TS_SEC_LO: global_data = ext_shown[77:46];
+      ADDR_EXT_TS_SEC_HI: global_data[15:0] = ext_shown[93:78];
+      ADDR_EXT_TS_FRAC: global_data[15:0] = ext_shown[15:0];
       ADDR_EVT_STATUS: begin
         global_data[5:0] = evt_level;
         global_data[8]   = evt_empty;
         global_data[9]   = evt_overflow;
       end
-      ADDR_EVT_DATA: global_data = evt_head[31:0];
-      ADDR_EVT_NS: global_data = evt_head[63:32];
-      ADDR_EVT_SEC_LO: global_data = evt_head[95:64];
-      ADDR_EVT_CODE: global_data = {evt_head[127:120], evt_head[119:116], 4'd0, evt_head[111:96]};
+      ADDR_EVT_DATA: global_data = evt_shown[31:0];
+      ADDR_EVT_NS: global_data = evt_shown[63:32];
+      ADDR_EVT_SEC_LO: global_data = evt_shown[95:64];
+      ADDR_EVT_CODE:
+      global_data = {evt_shown[127:120], evt_shown[119:116], 4'd0, evt_shown[111:96]};
       ADDR_CNT_EVT_COALESCED: global_data = cnt_evt_coalesced;
       ADDR_CNT_EVT_DROP: global_data = cnt_evt_drop;
       ADDR_CNT_HOST_TX_DROP_PORT: global_data = cnt_host_tx_drop_port;

@@ -5,6 +5,7 @@ module sq_regs_file_checker #(
     input wire                    clk,
     input wire                    rst,
     input wire                    pps_tick,
+    input wire                    commit_request,
     input wire                    commit_pending,
     input wire                    commit,
     input wire [NUM_SLOTS*32-1:0] active
@@ -21,6 +22,8 @@ module sq_regs_file_checker #(
   ) |-> commit);
   pending_until_tick :
   assert property (@(posedge clk) disable iff (rst) commit_pending && !pps_tick |=> commit_pending);
+  request_pending :
+  assert property (@(posedge clk) disable iff (rst) commit_request |=> commit_pending);
 
 endmodule
 
@@ -30,6 +33,7 @@ bind sq_regs_file sq_regs_file_checker #(
     .clk           (clk),
     .rst           (rst),
     .pps_tick      (pps_tick),
+    .commit_request(commit_request),
     .commit_pending(commit_pending),
     .commit        (commit),
     .active        (active)
