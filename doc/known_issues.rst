@@ -3,8 +3,9 @@ Known issues
 
 This list holds every missed target, failing check and feature not yet
 built, a line and a reason each. Tests listed in ``dv/known_failures.txt``
-run in ``make test`` and are reported without failing it. That list has no
-entry, because every test passed in its last run.
+run in ``make test`` and are reported without failing it. That list holds
+the two unit checks at the head of the first table, each in its BC and OC
+build, and every other test passed in its last run.
 
 Failing or incomplete checks
 ----------------------------
@@ -14,6 +15,22 @@ Failing or incomplete checks
 
    * - check
      - status and reason
+   * - ``fault_mgr_rx_enable_bc``, ``fault_mgr_rx_enable_oc``
+     - ``qualified_rx_enable_clear`` fails. With ``QUALIFY`` set, clearing
+       ``RX_ENABLE`` of the locked port puts ``ESMC_QL.LOCKED_QL`` on the
+       block QL in the second cycle after the clear, one cycle before the
+       holdover QL. The fault manager sees the clear one cycle before the
+       eligibility that ``sq_esmc`` judges from the failed QL, so the table
+       meets a clear ``RX_ENABLE`` beside a port that is still eligible. The
+       model and the test expect the holdover QL in that cycle, because a
+       qualified port with ``RX_ENABLE`` clear is never eligible
+   * - ``portsel_run_eligible_bc``, ``portsel_run_eligible_oc``
+     - ``link_drop_in_run_ineligible`` fails. When the link of the SLAVE
+       port drops inside a comparison run and its eligibility falls before
+       the run ends, the port goes to PASSIVE in the cycle after the run is
+       applied and to FAULTY one cycle later, and no master loss is
+       reported. FAULTY comes before PASSIVE among the rules between runs,
+       and the link drop of a SLAVE port is a master loss with cause 3
    * - formal depth
      - the three MAC RX timestamp binding tasks are bounded (40 cycles, and
        64 half cycles for the task with both sampling edges), and they take
@@ -201,15 +218,23 @@ Limitations of the units
    * - ESMC
      - when the recovery port's link drops, ESMC_INELIGIBLE is logged only
        if port selection still counts the port as the recovery port in the
-       cycle its eligibility falls, which depends on whether a comparison run
-       is in progress. The link-down and master-loss records are always
-       written, and the top-level tests accept the record either way
+       cycle its received QL fails, one cycle before its eligibility falls
+       (``esmc_state::recovery_link_drop_timing``). Port selection drops a
+       port whose link falls between runs in the next cycle and keeps it
+       until the end of a run in progress
+       (``portsel_run_bc::recovery_link_drop``), so the record depends on
+       whether a comparison run is in progress. The ESMC description does
+       not say in which cycle the port must be the recovery port. The PCS
+       link-down record is always written. The master-loss record is
+       written for a drop between runs only, which is the failing check
+       ``link_drop_in_run_ineligible`` above, and the top-level tests accept
+       the ESMC record either way
    * - ESMC
      - with ``QUALIFY`` set, clearing ``RX_ENABLE`` of the locked port gives
        ``ESMC_QL.LOCKED_QL`` on the block QL for one cycle before the holdover
        QL, because the eligibility falls a cycle after the enable. The model
-       goes to the holdover QL at once, and no test makes this change while
-       locked
+       goes to the holdover QL at once, and ``qualified_rx_enable_clear``
+       fails on it (failing checks above)
    * - ESMC
      - the top-level tests cannot see the block's own periodic state
        decision, so they place the QL-DNU PDUs at their distances from the

@@ -721,11 +721,30 @@ The tests are in ``dv/tests/fault`` and run with
        recovery port, a pulse of another port changes nothing, and a
        failover to the other port re-engages the main loop with time steps
        held until LOCKED
+   * - ``rx_enable_clear_without_loss``
+     - BC and OC
+     - ``RX_ENABLE`` cleared beside a valid QL, every cycle against the
+       model with the timing of ``sq_esmc``. Without qualification the
+       locked port stays LOCKED and the block QL takes the locked QL two
+       cycles after the clear, and with qualification a clear on the port
+       that is not the recovery port (BC) changes nothing. No record is
+       written and QL_CHANGE is set
+   * - ``qualified_rx_enable_clear``
+     - BC and OC
+     - ``RX_ENABLE`` of the qualified locked port cleared, every cycle
+       against the model on every port, with and without frequency memory.
+       The block QL must go from the received QL to the holdover QL two
+       cycles after the clear and then to the QL of the fallback stage, with
+       one ESMC_INELIGIBLE record, the lock-lost record with cause bit 1 and
+       QL_CHANGE
 
 The re-lock bound is checked by the testbench on every acquisition and by
 the bound assertion. ``sq_lock_detect_checker`` is bound to every lock
 detector and asserts that lock is gained only on an in-window sample and lost
-only on an out-of-window sample, a restart or a reset. All tests pass. The servo, time of day, port selection
+only on an out-of-window sample, a restart or a reset. The last row runs as
+``fault_mgr_rx_enable_bc`` and ``fault_mgr_rx_enable_oc`` and fails, because
+the block QL shows the locked QL in the second cycle (Known issues). All other
+tests pass. The servo, time of day, port selection
 and DDMTD inputs are driven by the testbench, so these runs say nothing about
 the loop dynamics. Re-lock time with the real loops is measured by the
 top-level tests.

@@ -496,9 +496,26 @@ written from 9.3.3 and 9.3.4 of the standard. Intervals are shortened
        in progress must decide on the old tables and the next run on the new
        ones, within 2 runs and 8 cycles of the landing, against the model.
        At least a third of the cases must change the outcome
+   * - ``recovery_link_drop``
+     - BC and OC
+     - the SLAVE port's link drops between runs, with its eligibility
+       falling two cycles later, and it is FAULTY and no longer the recovery
+       port from the next cycle. Dropped inside a run with its eligibility
+       kept, it stays SLAVE until the run has been applied and then goes to
+       FAULTY. Both give one master loss with cause 3
+   * - ``link_drop_in_run_ineligible``
+     - BC and OC
+     - the SLAVE port's link drops early and late in a run and its
+       eligibility falls two cycles later. It must stay the recovery port
+       until the run has been applied, go to FAULTY without passing through
+       PASSIVE and report one master loss with cause 3
 
-The first fourteen rows run as ``portsel_bc`` and ``portsel_oc``, the last
-as ``portsel_run_bc`` and ``portsel_run_oc``. All pass. Three bound checkers
+``portsel_compare`` runs on its own. The rows from ``state_decisions`` to
+``decision_after_periodic_run`` run as ``portsel_bc`` and ``portsel_oc``, the
+next two as ``portsel_run_bc`` and ``portsel_run_oc``, and the last as
+``portsel_run_eligible_bc`` and ``portsel_run_eligible_oc``. All pass except
+the last, in which the port passes through PASSIVE for one cycle and no
+master loss is reported (Known issues). Three bound checkers
 are compiled into every run. ``sq_port_sel_checker`` covers the single
 recovery port, the state codes, the Announce spacing, and that a port starts
 to track only when it is eligible and stops within 15 cycles when it is

@@ -273,3 +273,117 @@ async def random_lockstep(dut):
     assert codes == {esmc.EVT_ESMC_TIMEOUT, esmc.EVT_ESMC_QL_FALL, esmc.EVT_ESMC_INELIGIBLE}, codes
     assert h.model.counters["timeout"] > 3 and h.model.counters["rx"] > 200, h.model.counters
     assert h.ql_changes > 100
+
+
+def status(dut):
+    """(sts_rx_ql, sts_rx_valid, sts_eligible, sts_tx_ql, ql_change, evt_timeout, evt_ql_fall,
+    evt_ineligible) of the cycle."""
+    return (int(dut.sts_rx_ql.value), int(dut.sts_rx_valid.value), int(dut.sts_eligible.value),
+            int(dut.sts_tx_ql.value), int(dut.ql_change.value), int(dut.evt_timeout.value),
+            int(dut.evt_ql_fall.value), int(dut.evt_ineligible.value))
+
+
+async def clear_of_ticks(h, cycles):
+    while h.near_tick(h.cycle + cycles, before=cycles + 4, after=4):
+        await h.step()
+
+
+@cocotb.test()
+async def rx_enable_clear_timing(dut):
+    """RX_ENABLE cleared with a valid, acceptable QL, with and without qualification, on the recovery port
+    and on another port. Every cycle from the clear follows the pipeline table: the QL fails one cycle after
+    the clear and keeps its code, and the eligibility, ql_change and the events of the model come one cycle
+    after that. Only a qualified recovery port raises an event, ESMC_INELIGIBLE alone, and the transmit QL
+    does not move."""
+    h = await start(dut, 18)
+    block = QL_SSU_A
+    h.set_block(block)
+    for qualify, recovery in ((True, True), (True, False), (False, True), (False, False)):
+        # qualification first, so that a fall of eligibility it causes is not a recovery port's
+        h.set_config(rx_enable=True, qualify=qualify)
+        await h.run(6)
+        h.set_recovery(recovery)
+        await h.run(6)
+        await receive(h, QL_PRC)
+        await clear_of_ticks(h, 12)
+        m = h.model
+        events = len(m.events)
+        assert (m.rx_valid, m.eligible) == (True, True)
+        h.set_config(rx_enable=False)
+        seen = []
+        data = []
+        for _ in range(6):
+            await h.step()
+            seen.append(status(dut))
+            data.append(int(dut.evt_data.value))
+        raised = m.events[events:]
+        codes = {e.code for e in raised}
+        tx_ql = QL_DNU if recovery else block
+        old = (QL_PRC, 1, 1, tx_ql, 0, 0, 0, 0)
+        failed = (QL_PRC, 0, 1, tx_ql, 0, 0, 0, 0)
+        settled = (QL_PRC, 0, int(m.eligible), tx_ql, 0, 0, 0, 0)
+        changed = (QL_PRC, 0, int(m.eligible), tx_ql, 1, int(esmc.EVT_ESMC_TIMEOUT in codes),
+                   int(esmc.EVT_ESMC_QL_FALL in codes), int(esmc.EVT_ESMC_INELIGIBLE in codes))
+        want = [old, failed, changed] + [settled] * 3
+        case = f"qualify {int(qualify)}, recovery {int(recovery)}"
+        assert seen == want, f"{case}: by cycle from the clear got {seen}, want {want}"
+        assert [e.code for e in raised] == ([esmc.EVT_ESMC_INELIGIBLE] if qualify and recovery else []), \
+            f"{case}: model events {raised}"
+        if raised:
+            assert data[2] == raised[0].data == esmc.event_data(QL_PRC, 0, QL_PRC, 1, 0, 1), \
+                f"{case}: data word {data[2]:#x}, model {raised[0].data:#x}"
+        await h.run(6)
+        h.check()
+
+
+@cocotb.test()
+async def recovery_link_drop_timing(dut):
+    """The link of a qualified recovery port drops in cycle 0 while is_recovery falls in cycle d. The QL
+    fails in cycle 1 and the eligibility falls with ql_change in cycle 2, whatever d. A port that is the
+    recovery port from the drop through the cycle its eligibility falls (d of 3 or more, or never) raises
+    ESMC_INELIGIBLE in cycle 2 with its data word, and one that stopped being the recovery port before the
+    drop (d = -1) raises nothing. For d of 0 to 2 the description names no cycle in which the port must
+    be the recovery port, so those outcomes are logged beside the model's."""
+    h = await start(dut, 19, qualify=True)
+    # the model takes is_recovery and the link in the same step, so its events are logged, not compared
+    h.check_settled = False
+    undecided = []
+    for offset in (-1, 0, 1, 2, 3, None):
+        h.set_link(True)
+        h.set_recovery(True)
+        await h.run(6)
+        await receive(h, QL_PRC)
+        await clear_of_ticks(h, 12)
+        assert int(dut.sts_eligible.value) == 1 and int(dut.sts_rx_valid.value) == 1
+        events = len(h.events)
+        model_events = len(h.model.events)
+        if offset == -1:
+            h.set_recovery(False)
+            await h.step()
+        h.set_link(False)
+        if offset == 0:
+            h.set_recovery(False)
+        seen = []
+        for cycle in range(7):
+            await h.step()
+            seen.append(status(dut)[1:3] + (int(dut.ql_change.value),))
+            if offset is not None and cycle + 1 == offset:
+                h.set_recovery(False)
+        raised = [(n - h.cycle + 6, code, data) for n, code, data in h.events[events:]]
+        modelled = [e.code for e in h.model.events[model_events:]]
+        want = [(1, 1, 0), (0, 1, 0), (0, 0, 1)] + [(0, 0, 0)] * 4
+        assert seen == want, f"d {offset}: (rx_valid, eligible, ql_change) by cycle got {seen}, want {want}"
+        data = esmc.event_data(QL_PRC, 0, QL_PRC, 1, 0, 1)
+        if offset is None or offset >= 3:
+            assert raised == [(2, esmc.EVT_ESMC_INELIGIBLE, data)], f"d {offset}: events {raised}"
+        elif offset == -1:
+            assert raised == [], f"d {offset}: events {raised}"
+        else:
+            undecided.append((offset, [code for _, code, _ in raised], modelled))
+            assert all(c == 2 and code == esmc.EVT_ESMC_INELIGIBLE and d == data for c, code, d in raised), \
+                f"d {offset}: events {raised}"
+        await h.run(6)
+    for offset, codes, modelled in undecided:
+        dut._log.info(f"is_recovery low from cycle {offset}: events {[hex(c) for c in codes]}, model "
+                      f"{[hex(c) for c in modelled]}")
+    h.check()

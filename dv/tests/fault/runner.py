@@ -12,6 +12,12 @@ TESTS += [
     dict(name="fault_mgr_oc", toplevel="sq_fault_mgr", sources=[], filelists=FILELISTS,
          test_module="test_fault_mgr,test_fault_esmc", parameters={"NUM_PORTS": 1}),
 ]
+# RX_ENABLE cleared on a qualified locked port, on the builds above
+TESTS += [
+    dict(name=f"fault_mgr_rx_enable_{kind}", toplevel="sq_fault_mgr", sources=[], filelists=FILELISTS,
+         test_module="test_fault_rx_enable", parameters={"NUM_PORTS": ports})
+    for kind, ports in (("bc", 2), ("oc", 1))
+]
 TESTS += [
     dict(name=f"fault_lock_detect_{width}", toplevel="sq_lock_detect",
          sources=["rtl/ctrl/sq_lock_detect.v", "rtl/sva/sq_lock_detect_checker.sv"],

@@ -1,10 +1,15 @@
 """Fault manager, ESMC: block QL, the three ESMC events, IRQ_STATUS.QL_CHANGE and loss of eligibility."""
 
 import random
+import sys
+from pathlib import Path
 
 import cocotb
 from cocotb.triggers import FallingEdge, ReadOnly
 
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+
+from sqmodel import esmc  # noqa: E402
 from test_fault_mgr import (BOUND, CAUSE_MASTER_LOSS, FREE_RUN, HELPER_ACQUIRE, HELPER_TIMEOUT, HOLDOVER, LOCKED,
                             MAIN_ACQUIRE, STAGES, TIME_ACQUIRE, Bench, check_w1c_sweep, clear_irq_status,
                             lock_up, w1c_trial)
@@ -14,6 +19,7 @@ QL_PRC, QL_SSU_A, QL_SSU_B, QL_SEC, QL_DNU = 0x2, 0x4, 0x8, 0xB, 0xF
 LOCKED_QL, HOLDOVER_QL, FREE_RUN_QL = QL_SSU_A, QL_SSU_B, QL_SEC
 ESMC_CODES = {"esmc_timeout": 0x24, "esmc_ql_fall": 0x25, "esmc_ineligible": 0x26}
 QL_CHANGE_BIT = 7
+PARTNER = bytes.fromhex("001122334455")
 
 
 def expected_block_ql(stage, freq_mem, eligible, rx_enable, rx_valid, rx_ql):
@@ -632,3 +638,149 @@ async def ineligible_is_loss(dut):
                                                             bench.rx_ql[1])
     assert not bench.mismatches, bench.mismatches
     assert not bench.bound_errors, bench.bound_errors
+
+
+async def relock_with_model(bench, port, qualify, freq_mem):
+    """LOCKED on port with QL-PRC there and QL-SSU-A on the other port, every port eligible. Returns the
+    model of every port's ESMC unit and of the block QL in the same state."""
+    dut = bench.dut
+    ports = bench.ports
+    dut.freq_mem_valid.value = freq_mem
+    dut.recovery_valid.value = 0
+    bench.rx_enable = [1] * ports
+    bench.rx_valid = [1] * ports
+    bench.rx_ql = [QL_PRC if p == port else QL_SSU_A for p in range(ports)]
+    bench.eligible = [1] * ports
+    bench.drive_rx()
+    await bench.wait(4)
+    bench.recovery = port
+    await lock_up(bench, port)
+    await bench.wait(4)
+
+    units = []
+    for p in range(ports):
+        unit = esmc.EsmcPort(p, esmc.EsmcConfig(rx_enable=True, qualify=qualify))
+        unit.set_link(True)
+        unit.receive(esmc.build_pdu(PARTNER, bench.rx_ql[p]))
+        units.append(unit)
+    block = esmc.EsmcBlock(units, stage=LOCKED, freq_mem_valid=bool(freq_mem), recovery_valid=True,
+                           recovery_port=port, ref_port=port, locked_ql=LOCKED_QL, holdover_ql=HOLDOVER_QL,
+                           free_run_ql=FREE_RUN_QL)
+    block.update()
+    assert [int(u.eligible) for u in units] == bench.eligible
+    assert block.block_state() == (QL_PRC, True)
+    assert (int(dut.block_ql.value), int(dut.block_from_rx.value)) == (QL_PRC, 1)
+    return block
+
+
+async def clear_rx_enable(bench, block, port, cycles=8):
+    """RX_ENABLE of one port is cleared in cycle 0, as the top drives it (esmc_rx_valid falls with it),
+    and the port's sq_esmc answers with the timing of its pipeline table: the QL fails in cycle 1, and the
+    eligibility, ql_change and the events of the model fall and pulse in cycle 2. The model takes the
+    change at once, and the block QL follows RX_ENABLE two cycles later and the stage one cycle later.
+
+    Returns the observed and the expected (block_ql, block_from_rx, stage, irq) of cycles 0 to cycles - 1,
+    with the interrupt masked to QL_CHANGE, the model's events and whether the sequencer must fall back."""
+    dut = bench.dut
+    unit = block.ports[port]
+    before = block.block_state()
+    events = len(unit.events)
+    changes = unit.ql_changes
+    unit.set_config(rx_enable=False)
+    raised = unit.events[events:]
+    changed = unit.ql_changes > changes
+    after = block.block_state()
+    lost = port == block.recovery_port and any(e.code == esmc.EVT_ESMC_INELIGIBLE for e in raised)
+    fallback = HOLDOVER if block.freq_mem_valid else FREE_RUN
+    if lost:
+        block.stage = fallback
+    fallen = block.block_state()
+
+    want = []
+    for cycle in range(cycles):
+        state = before if cycle < 2 else after if cycle < 4 or not lost else fallen
+        stage = fallback if lost and cycle >= 3 else LOCKED
+        irq = int(cycle >= 3 and (changed or bool(raised)))
+        want.append((state[0], int(state[1]), stage, irq))
+
+    dut.cfg_irq_mask.value = 1 << QL_CHANGE_BIT
+    dut.sts_w1c_value.value = 0xFF
+    dut.sts_w1c_strobe.value = 1
+    await bench.wait(1)
+    dut.sts_w1c_strobe.value = 0
+    dut.sts_w1c_value.value = 0
+    await bench.wait(2)
+    seen = []
+    bench.rx_enable[port] = 0
+    bench.drive_rx()
+    for cycle in range(cycles):
+        seen.append((int(dut.block_ql.value), int(dut.block_from_rx.value), bench.stage(), int(dut.irq.value)))
+        if cycle == 2:
+            bench.eligible[port] = int(unit.eligible)
+            bench.drive_rx()
+            dut.esmc_ql_change.value = int(changed) << port
+            for name, code in ESMC_CODES.items():
+                getattr(dut, f"evt_{name}").value = int(any(e.code == code for e in raised)) << port
+            dut.evt_esmc_data.value = (raised[0].data if raised else 0) << (32 * port)
+        else:
+            dut.esmc_ql_change.value = 0
+            for name in ESMC_CODES:
+                getattr(dut, f"evt_{name}").value = 0
+            dut.evt_esmc_data.value = 0
+        await bench.wait(1)
+    dut.cfg_irq_mask.value = 0
+    return seen, want, raised, lost
+
+
+def check_rx_enable_records(bench, since, port, raised, lost, freq_mem):
+    """The records written since a clear of RX_ENABLE: the port's ESMC events from the model, and for a
+    loss of the locked port the lock lost record with cause bit 1 and the holdover entry with memory."""
+    esmc_records = [(e["code"], e["port"], e["data"]) for c, e in bench.log
+                    if c >= since and e["code"] in ESMC_CODES.values()]
+    want = [(e.code, port, e.data) for e in raised]
+    problems = []
+    if sorted(esmc_records) != sorted(want):
+        problems.append(f"ESMC records {esmc_records}, want {want}")
+    lost_records = bench.events("lock_lost", since)
+    if lost:
+        if [(e["data"] & 0xFF, (e["data"] >> 8) & 7, (e["data"] >> 16) & 1) for e in lost_records] != \
+                [(CAUSE_MASTER_LOSS, LOCKED, port)]:
+            problems.append(f"lock lost records {lost_records}")
+    elif lost_records:
+        problems.append(f"lock lost without a loss: {lost_records}")
+    entries = len(bench.events("holdover_entry", since))
+    if entries != int(lost and bool(freq_mem)):
+        problems.append(f"{entries} holdover entries")
+    faults = {e["code"] for c, e in bench.log if c >= since and e["code"] < 0x80}
+    if faults - {0x26, 0x79}:
+        problems.append(f"other fault records {sorted(faults)}")
+    return problems
+
+
+@cocotb.test()
+async def rx_enable_clear_without_loss(dut):
+    """RX_ENABLE cleared where it costs no eligibility of the locked port. Without qualification the locked
+    port keeps LOCKED, and the block QL goes from its received QL to the locked QL two cycles after the
+    clear. With qualification, a clear on the port that is not the recovery port changes neither the block
+    QL nor the stage in any cycle. Neither writes a record, and both set QL_CHANGE."""
+    bench = QlBench(dut)
+    await bench.start()
+    ports = bench.ports
+    dut.time_valid.value = 1
+    cases = [(port, port, False) for port in range(ports)]
+    cases += [(port, 1 - port, True) for port in range(ports) if ports > 1]
+    for locked, cleared, qualify in cases:
+        block = await relock_with_model(bench, locked, qualify, freq_mem=1)
+        since = bench.cycle
+        seen, want, raised, lost = await clear_rx_enable(bench, block, cleared)
+        await bench.wait(3 * ports * 2 + 8)
+        case = f"locked on {locked}, RX_ENABLE cleared on {cleared}, qualify {int(qualify)}"
+        assert not lost and not raised, f"{case}: the model raised {raised}"
+        assert seen == want, f"{case}: (block QL, from_rx, stage, irq) got {seen}, want {want}"
+        assert [w[0] for w in want] == [QL_PRC] * 2 + [QL_PRC if qualify else LOCKED_QL] * 6
+        problems = check_rx_enable_records(bench, since, cleared, raised, lost, 1)
+        assert not problems, f"{case}: {problems}"
+        assert not [e for c, e in bench.log if c >= since], f"{case}: records {bench.log}"
+        assert bench.stage() == LOCKED
+        assert int(dut.sts_irq_status.value) >> QL_CHANGE_BIT & 1
+    assert not bench.mismatches, bench.mismatches

@@ -26,3 +26,9 @@ TESTS += [
     dict(name="portsel_run_oc", toplevel="sq_port_sel", sources=PORT_SEL, test_module="test_run",
          parameters={"NUM_PORTS": 1}),
 ]
+# the recovery port's link drops inside a run and its eligibility falls before the run ends
+TESTS += [
+    dict(name=f"portsel_run_eligible_{kind}", toplevel="sq_port_sel", sources=PORT_SEL,
+         test_module="test_run_eligible", parameters={"NUM_PORTS": ports})
+    for kind, ports in (("bc", 2), ("oc", 1))
+]

@@ -10,8 +10,10 @@ from cocotb.triggers import FallingEdge
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 
 from sqmodel.bmca import Dataset, best, own_dataset, state_decision  # noqa: E402
-from test_portsel import (ANNOUNCE_INTERVAL, ANNOUNCE_TIMEOUT, LISTENING, MASTER, OWN_ID, PASSIVE, PRE_MASTER,
-                          STATE_NAMES, UNCALIBRATED, Bench, Master, master_ds, unique_best)
+from test_eligible import set_eligible
+from test_portsel import (ANNOUNCE_INTERVAL, ANNOUNCE_TIMEOUT, LISTENING, LOSS_LINK, MASTER, OWN_ID, PASSIVE,
+                          PRE_MASTER, SLAVE, STATE_NAMES, UNCALIBRATED, Bench, Master, master_ds, simple_master,
+                          unique_best)
 
 # spacing the testbench keeps between Announces of one port, above the 16 the unit needs
 SPACING = 20
@@ -258,3 +260,99 @@ async def no_run_without_cause(dut):
         busy_last = busy
     assert starts <= intervals + 1, f"{starts} runs in {intervals} announce intervals with nothing changing"
     assert bench.states() == [LISTENING] * ports, describe(observed(bench))
+
+
+def changes(trace):
+    """The cycles of a trace in which anything changed."""
+    return [entry for n, entry in enumerate(trace) if n == 0 or entry[1:] != trace[n - 1][1:]]
+
+
+async def slave_on(bench, master):
+    bench.masters[0] = [master]
+    await bench.wait_for(lambda: bench.state(0) == UNCALIBRATED, 4 * ANNOUNCE_INTERVAL, "UNCALIBRATED")
+    await bench.wait(4)
+    bench.locked = 1
+    await bench.wait_for(lambda: bench.state(0) == SLAVE, 16, "SLAVE")
+    await bench.wait(8)
+
+
+async def drop_slave_link(bench, step, falls):
+    """The link of the SLAVE port 0 drops in cycle 0, between runs (step None) or at a step of a run, and
+    with falls its eligibility falls in cycle 2, as the ESMC unit of a qualified port drops it. Returns a
+    description of the case and what went against the rules between runs: FAULTY in the next cycle between
+    runs, and inside a run SLAVE and the recovery port through the cycle in which the run is applied, FAULTY
+    from the second cycle after it and never PASSIVE, because FAULTY comes first among those rules. The
+    link drop of a SLAVE port is one master loss with the link-down cause."""
+    dut = bench.dut
+    ports = bench.ports
+    run_steps = 14 if ports > 1 else 11
+    all_ports = (1 << ports) - 1
+    since = bench.cycle
+    if step is None:
+        while int(dut.u_run.busy.value) or any(bench.ann_queue):
+            await FallingEdge(dut.clk)
+    else:
+        await run_step(bench, step)
+    busy = int(dut.u_run.busy.value)
+    assert busy == int(step is not None), f"step {step}: busy {busy} in the cycle of the drop"
+    bench.link[0] = 0
+    dut.link_up.value = all_ports & ~1
+    trace = []
+    apply = None
+    for cycle in range(1, 3 * run_steps):
+        await FallingEdge(dut.clk)
+        if cycle == 2 and falls:
+            set_eligible(bench, [0] + [1] * (ports - 1))
+        recovery = int(dut.recovery_valid.value) and int(dut.recovery_port.value) == 0
+        trace.append((cycle, STATE_NAMES[bench.state(0)], int(recovery)))
+        if apply is None and step is not None and int(dut.u_run.apply.value):
+            apply = cycle
+    bench.locked = 0
+    await bench.wait(4)
+    losses = [(e[2], e[3]) for e in bench.events_of("loss", since)]
+    set_eligible(bench, [1] * ports)
+    bench.link[0] = 1
+    dut.link_up.value = all_ports
+
+    case = f"drop {'between runs' if step is None else f'at run step {step}'}, " \
+           f"eligibility {'falls in cycle 2' if falls else 'kept'}"
+    dut._log.info(f"{case}: run applied in cycle {apply}, (cycle, state, recovery port) {changes(trace)}, "
+                  f"master losses {losses}")
+    problems = []
+    if step is None:
+        want = [(c, "FAULTY", 0) for c, _, _ in trace]
+        if trace != want:
+            problems.append(f"(cycle, state, recovery port) got {changes(trace)}, want {changes(want)}")
+    else:
+        assert apply is not None and apply > 2, f"{case}: run applied in cycle {apply}"
+        for cycle, state, recovery in trace:
+            if cycle <= apply:
+                good = (state, recovery) == ("SLAVE", 1)
+            elif cycle == apply + 1:
+                good = (state, recovery) in (("SLAVE", 1), ("FAULTY", 0))
+            else:
+                good = (state, recovery) == ("FAULTY", 0)
+            if not good:
+                problems.append(f"cycle {cycle}, run applied in cycle {apply}: {state}, recovery port {recovery}")
+                break
+    if losses != [(0, LOSS_LINK)]:
+        problems.append(f"master loss events {losses}")
+    return case, [f"{case}: {p}" for p in problems], trace
+
+
+@cocotb.test()
+async def recovery_link_drop(dut):
+    """The link of the SLAVE port drops between runs, with its eligibility falling two cycles later, and
+    inside a run with its eligibility kept. Between runs the port is FAULTY in the next cycle, so it is no
+    longer the recovery port in the cycle its eligibility falls. Inside a run it stays the recovery port
+    until the run has been applied."""
+    ports = int(dut.NUM_PORTS.value)
+    bench = Bench(dut, ports)
+    await bench.start()
+    master = simple_master(0, 0x7100, priority1=100)
+    failures = []
+    for step, falls in ((None, True), (1, False)):
+        await slave_on(bench, master)
+        _, problems, _ = await drop_slave_link(bench, step, falls)
+        failures += problems
+    assert not failures, "\n".join(failures)
