@@ -92,6 +92,7 @@ module sq_ptp_top #(
   localparam integer COLD_SLEW_SYNCS = (COLD_SLEW_SUBNS + SLEW_UNITS_RESET - 1) / SLEW_UNITS_RESET;
   localparam [31:0] TIME_TIMEOUT_RESET = (16 + COLD_SLEW_SYNCS) * SYNC_INTERVAL_RESET;
   localparam integer PORT_COUNTERS = 30;
+  localparam integer MASTER_TS_W = SQ_SEC_W + SQ_NS_W;
 
   // ---------------------------------------------------------------------
   // configuration and commands from the registers
@@ -213,7 +214,7 @@ module sq_ptp_top #(
   wire                                  xr_valid;
   wire                                  xr_port;
   wire                                  xr_kind;
-  wire [                          77:0] xr_master_ts;
+  wire [               MASTER_TS_W-1:0] xr_master_ts;
   wire [                   SQ_TS_W-1:0] xr_slave_ts;
   wire [                SQ_EPOCH_W-1:0] xr_slave_epoch;
   wire [                   SQ_TI_W-1:0] xr_correction;
@@ -335,10 +336,10 @@ module sq_ptp_top #(
 
   wire [                 NUM_PORTS-1:0] port_xr_valid;
   wire [                 NUM_PORTS-1:0] port_xr_kind;
-  wire [              NUM_PORTS*78-1:0] port_xr_master_ts;
-  wire [              NUM_PORTS*94-1:0] port_xr_slave_ts;
-  wire [               NUM_PORTS*4-1:0] port_xr_slave_epoch;
-  wire [              NUM_PORTS*64-1:0] port_xr_correction;
+  wire [     NUM_PORTS*MASTER_TS_W-1:0] port_xr_master_ts;
+  wire [         NUM_PORTS*SQ_TS_W-1:0] port_xr_slave_ts;
+  wire [      NUM_PORTS*SQ_EPOCH_W-1:0] port_xr_slave_epoch;
+  wire [         NUM_PORTS*SQ_TI_W-1:0] port_xr_correction;
 
   wire [                 NUM_PORTS-1:0] ann_valid;
   wire [        NUM_PORTS*SQ_ANN_W-1:0] ann_record;
@@ -596,10 +597,10 @@ module sq_ptp_top #(
           .host_fwd                 (host_fwd[port]),
           .xr_valid                 (port_xr_valid[port]),
           .xr_kind                  (port_xr_kind[port]),
-          .xr_master_ts             (port_xr_master_ts[port*78+:78]),
-          .xr_slave_ts              (port_xr_slave_ts[port*94+:94]),
-          .xr_slave_epoch           (port_xr_slave_epoch[port*4+:4]),
-          .xr_correction            (port_xr_correction[port*64+:64]),
+          .xr_master_ts             (port_xr_master_ts[port*MASTER_TS_W+:MASTER_TS_W]),
+          .xr_slave_ts              (port_xr_slave_ts[port*SQ_TS_W+:SQ_TS_W]),
+          .xr_slave_epoch           (port_xr_slave_epoch[port*SQ_EPOCH_W+:SQ_EPOCH_W]),
+          .xr_correction            (port_xr_correction[port*SQ_TI_W+:SQ_TI_W]),
           .sts_link_up              (link_up[port]),
           .sts_sync                 (sts_sync[port]),
           .sts_bitslide             (sts_bitslide[port*5+:5]),
