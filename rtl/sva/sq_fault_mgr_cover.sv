@@ -2,20 +2,20 @@
 `include "sq_widths.vh"
 
 module sq_fault_mgr_cover (
-    input wire       clk,
-    input wire       rst,
-    input wire [2:0] stage,
-    input wire       written,
-    input wire [7:0] written_code,
-    input wire       dropped,
-    input wire       evt_ext_event,
-    input wire       pps_tick,
-    input wire       ql_change,
-    input wire       ref_eligible,
-    input wire       ref_rx_valid,
-    input wire       ref_rx_enable,
+    input wire                 clk,
+    input wire                 rst,
+    input wire [          2:0] stage,
+    input wire                 written,
+    input wire [          7:0] written_code,
+    input wire                 dropped,
+    input wire                 evt_ext_event,
+    input wire                 pps_tick,
+    input wire                 ql_change,
+    input wire                 ref_eligible,
+    input wire                 ref_rx_valid,
+    input wire                 ref_rx_enable,
     input wire [`SQ_IRQ_W-1:0] sts_w1c_value,
-    input wire       sts_w1c_strobe
+    input wire                 sts_w1c_strobe
 );
 
   logic [2:0] stage_last;
@@ -77,7 +77,9 @@ module sq_fault_mgr_cover (
       bins locked = {3'd4};
       bins holdover = {3'd5};
     }
-    transition: coverpoint {stage_last, stage} iff (stage_known && stage_last != stage) {
+    stage_change: coverpoint {
+      stage_last, stage
+    } iff (stage_known && stage_last != stage) {
       bins free_run_to_helper_acquire = {{3'd0, 3'd1}};
       bins holdover_to_helper_acquire = {{3'd5, 3'd1}};
       bins helper_acquire_to_main_acquire = {{3'd1, 3'd2}};
@@ -99,8 +101,16 @@ module sq_fault_mgr_cover (
   logic [7:0] irq_collision;
 
   always_comb begin
-    irq_condition = {ql_change, 1'b0, pps_tick, evt_ext_event, stage_known && stage != stage_last,
-                     dropped, written && written_code < 8'h80, written};
+    irq_condition = {
+      ql_change,
+      1'b0,
+      pps_tick,
+      evt_ext_event,
+      stage_known && stage != stage_last,
+      dropped,
+      written && written_code < 8'h80,
+      written
+    };
     irq_collision = sts_w1c_strobe ? (sts_w1c_value & irq_condition) : 8'd0;
   end
 
@@ -117,6 +127,8 @@ module sq_fault_mgr_cover (
   // LOCKED on a port that has lost eligibility, the cycle before the fall back,
   // and the three sources of the block QL on an eligible locked port
   covergroup cg_block_ql @(posedge clk iff (!rst && stage == 3'd4));
+    // the formatter would join the bins of each coverpoint onto one line
+    // verilog_format: off
     locked_port: coverpoint ref_eligible {
       bins eligible = {1'b1};
       bins ineligible = {1'b0};
@@ -126,6 +138,7 @@ module sq_fault_mgr_cover (
       bins locked_ql = {2'b00};
       bins failed_holdover = {2'b10};
     }
+    // verilog_format: on
   endgroup
 
   cg_event_code    event_code = new();
@@ -136,14 +149,14 @@ module sq_fault_mgr_cover (
 endmodule
 
 module sq_event_log_cover (
-    input wire       clk,
-    input wire       rst,
-    input wire       evt_pop,
-    input wire [5:0] evt_level,
-    input wire       cnt_clear,
+    input wire        clk,
+    input wire        rst,
+    input wire        evt_pop,
+    input wire [ 5:0] evt_level,
+    input wire        cnt_clear,
     input wire [31:0] cnt_evt_coalesced,
     input wire [31:0] cnt_evt_drop,
-    input wire       written
+    input wire        written
 );
 
   // The log reports a write one cycle after it, so the pop and the clear are
@@ -168,19 +181,19 @@ module sq_event_log_cover (
 endmodule
 
 bind sq_fault_mgr sq_fault_mgr_cover cover_inst (
-    .clk           (clk),
-    .rst           (rst),
-    .stage         (stage),
-    .written       (u_event_log.written),
-    .written_code  (u_event_log.written_code),
-    .dropped       (u_event_log.dropped),
-    .evt_ext_event (evt_ext_event),
-    .pps_tick      (pps_tick),
-    .ql_change     ((esmc_ql_change | evt_esmc_timeout | evt_esmc_ql_fall | evt_esmc_ineligible) != 0),
-    .ref_eligible  (ref_eligible),
-    .ref_rx_valid  (ref_rx_valid),
-    .ref_rx_enable (ref_rx_enable),
-    .sts_w1c_value (sts_w1c_value),
+    .clk(clk),
+    .rst(rst),
+    .stage(stage),
+    .written(u_event_log.written),
+    .written_code(u_event_log.written_code),
+    .dropped(u_event_log.dropped),
+    .evt_ext_event(evt_ext_event),
+    .pps_tick(pps_tick),
+    .ql_change((esmc_ql_change | evt_esmc_timeout | evt_esmc_ql_fall | evt_esmc_ineligible) != 0),
+    .ref_eligible(ref_eligible),
+    .ref_rx_valid(ref_rx_valid),
+    .ref_rx_enable(ref_rx_enable),
+    .sts_w1c_value(sts_w1c_value),
     .sts_w1c_strobe(sts_w1c_strobe)
 );
 

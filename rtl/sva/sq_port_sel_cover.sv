@@ -29,7 +29,9 @@ module sq_port_sel_cover #(
       bins uncalibrated = {4'd8};
       bins slave = {4'd9};
     }
-    transition: coverpoint {last, now} iff (changed) {
+    state_change: coverpoint {
+      last, now
+    } iff (changed) {
       bins faulty_to_initializing = {{4'd2, 4'd1}};
       bins disabled_to_initializing = {{4'd3, 4'd1}};
       bins initializing_to_listening = {{4'd1, 4'd4}};
@@ -49,10 +51,13 @@ module sq_port_sel_cover #(
       bins slave_to_passive = {{4'd9, 4'd7}};
       bins uncalibrated_to_passive = {{4'd8, 4'd7}};
     }
+    // the formatter would join these two bins onto one line
+    // verilog_format: off
     entered: coverpoint now iff (changed) {
       bins faulty = {4'd2};
       bins disabled = {4'd3};
     }
+    // verilog_format: on
   endgroup
   /* verilator lint_on VARHIDDEN */
 
