@@ -212,7 +212,7 @@ Per-port vectors pack port 0 in the low bits.
    * - ``xr_*``
      - in
      - as in the internal interfaces
-     - exchange record without ``xr_seq_id``
+     - exchange record of the port given by ``xr_port``
    * - ``cfg_tx_delay_local``, ``cfg_rx_delay_local``, ``cfg_tx_delay_peer``,
        ``cfg_rx_delay_peer``
      - in
