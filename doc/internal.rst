@@ -213,6 +213,15 @@ A Sync pair is only sent when the Sync's RX timestamp was bound
 (``ts_valid``). A delay pair is only sent when the Delay_Req's completion
 was a timestamp.
 
+The records of the ports reach the delay engine through ``sq_xr_arbiter``,
+which gives each port a queue of two records and sends one record per cycle,
+lowest port first, three cycles after its pulse at the earliest. A port makes
+at most one record per received frame, and a frame without error takes at
+least 30 cycles on the frame bus, so a queue never holds more than one
+record. The top leaves the arbiter's ``overflow`` output open for that
+reason, and ``sq_xr_arbiter_checker`` asserts that it stays low and that
+every record leaves once, unchanged and in its port's order.
+
 Delay engine outputs
 --------------------
 

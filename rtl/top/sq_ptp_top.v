@@ -755,7 +755,7 @@ module sq_ptp_top #(
       .m_xr_correction (xr_correction),
       /* verilator lint_off PINCONNECTEMPTY */
       // A port makes at most one record per received frame and a record leaves
-      // every cycle, so no queue can fill.
+      // every cycle, so no queue can fill. The arbiter's bound checker asserts it.
       .overflow        ()
       /* verilator lint_on PINCONNECTEMPTY */
   );
