@@ -4,8 +4,8 @@ Known issues
 This list holds every missed target, failing check and feature not yet
 built, a line and a reason each. Tests listed in ``dv/known_failures.txt``
 run in ``make test`` and are reported without failing it. That list holds
-the two unit checks at the head of the first table, each in its BC and OC
-build, and every other test passed in its last run.
+the unit check at the head of the first table, in its BC and OC build, and
+every other test passed in its last run.
 
 Failing or incomplete checks
 ----------------------------
@@ -24,13 +24,6 @@ Failing or incomplete checks
        meets a clear ``RX_ENABLE`` beside a port that is still eligible. The
        model and the test expect the holdover QL in that cycle, because a
        qualified port with ``RX_ENABLE`` clear is never eligible
-   * - ``portsel_run_eligible_bc``, ``portsel_run_eligible_oc``
-     - ``link_drop_in_run_ineligible`` fails. When the link of the SLAVE
-       port drops inside a comparison run and its eligibility falls before
-       the run ends, the port goes to PASSIVE in the cycle after the run is
-       applied and to FAULTY one cycle later, and no master loss is
-       reported. FAULTY comes before PASSIVE among the rules between runs,
-       and the link drop of a SLAVE port is a master loss with cause 3
    * - formal depth
      - the three MAC RX timestamp binding tasks are bounded (40 cycles, and
        64 half cycles for the task with both sampling edges), and they take
@@ -225,10 +218,9 @@ Limitations of the units
        (``portsel_run_bc::recovery_link_drop``), so the record depends on
        whether a comparison run is in progress. The ESMC description does
        not say in which cycle the port must be the recovery port. The PCS
-       link-down record is always written. The master-loss record is
-       written for a drop between runs only, which is the failing check
-       ``link_drop_in_run_ineligible`` above, and the top-level tests accept
-       the ESMC record either way
+       link-down record and the master-loss record (cause 3) are always
+       written, inside a run as well as between runs, and the top-level
+       tests accept the ESMC record either way
    * - ESMC
      - with ``QUALIFY`` set, clearing ``RX_ENABLE`` of the locked port gives
        ``ESMC_QL.LOCKED_QL`` on the block QL for one cycle before the holdover

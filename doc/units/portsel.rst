@@ -169,6 +169,14 @@ Between runs the following happen, in this priority:
    to UNCALIBRATED when it drops.
 6. PRE_MASTER becomes MASTER when its qualification time is over.
 
+A port whose link is down in the last cycle of a run takes no decision. It
+keeps its state and goes to FAULTY in the next cycle by rule 1, so a port
+whose link drops while it is UNCALIBRATED or SLAVE always reports master
+loss with cause 3 and goes to FAULTY, also when it loses its eligibility
+before the run in progress ends. For example, a SLAVE port whose link drops
+at cycle 1 of a BC run is still SLAVE in the cycle after the decision and
+FAULTY from the one after that, and it never passes through PASSIVE.
+
 After a change of parent, UNCALIBRATED waits for ``locked`` to be seen low
 once before it moves to SLAVE. The sequencer drops ``locked`` on every master
 change, so a lock on the previous master never counts for the new one.
@@ -513,9 +521,8 @@ written from 9.3.3 and 9.3.4 of the standard. Intervals are shortened
 ``portsel_compare`` runs on its own. The rows from ``state_decisions`` to
 ``decision_after_periodic_run`` run as ``portsel_bc`` and ``portsel_oc``, the
 next two as ``portsel_run_bc`` and ``portsel_run_oc``, and the last as
-``portsel_run_eligible_bc`` and ``portsel_run_eligible_oc``. All pass except
-the last, in which the port passes through PASSIVE for one cycle and no
-master loss is reported (Known issues). Three bound checkers
+``portsel_run_eligible_bc`` and ``portsel_run_eligible_oc``, and all pass.
+Three bound checkers
 are compiled into every run. ``sq_port_sel_checker`` covers the single
 recovery port, the state codes, the Announce spacing, and that a port starts
 to track only when it is eligible and stops within 15 cycles when it is
