@@ -169,11 +169,12 @@ Between runs the following happen, in this priority:
    to UNCALIBRATED when it drops.
 6. PRE_MASTER becomes MASTER when its qualification time is over.
 
-A port whose link is down in the last cycle of a run takes no decision. It
-keeps its state and goes to FAULTY in the next cycle by rule 1, so a port
-whose link drops while it is UNCALIBRATED or SLAVE always reports master
-loss with cause 3 and goes to FAULTY, also when it loses its eligibility
-before the run in progress ends. For example, a SLAVE port whose link drops
+A port that is disabled or whose link is down in the last cycle of a run
+takes no decision. It keeps its state and goes to DISABLED or FAULTY in the
+next cycle by rule 1, so a port that is disabled or loses its link while it
+is UNCALIBRATED or SLAVE always reports master loss (cause 4 or 3) and never
+passes through PASSIVE, also when it loses its eligibility before the run in
+progress ends. For example, a SLAVE port whose link drops
 at cycle 1 of a BC run is still SLAVE in the cycle after the decision and
 FAULTY from the one after that, and it never passes through PASSIVE.
 
@@ -517,10 +518,15 @@ written from 9.3.3 and 9.3.4 of the standard. Intervals are shortened
        eligibility falls two cycles later. It must stay the recovery port
        until the run has been applied, go to FAULTY without passing through
        PASSIVE and report one master loss with cause 3
+   * - ``disable_in_run_ineligible``
+     - BC and OC
+     - as the row above with the SLAVE port disabled instead, between runs
+       and early and late in a run. It must go to DISABLED without passing
+       through PASSIVE and report one master loss with cause 4
 
 ``portsel_compare`` runs on its own. The rows from ``state_decisions`` to
 ``decision_after_periodic_run`` run as ``portsel_bc`` and ``portsel_oc``, the
-next two as ``portsel_run_bc`` and ``portsel_run_oc``, and the last as
+next two as ``portsel_run_bc`` and ``portsel_run_oc``, and the last two as
 ``portsel_run_eligible_bc`` and ``portsel_run_eligible_oc``, and all pass.
 Three bound checkers
 are compiled into every run. ``sq_port_sel_checker`` covers the single

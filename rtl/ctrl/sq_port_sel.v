@@ -301,9 +301,10 @@ module sq_port_sel #(
         exclude           = 1'b0;
 
         if (apply) begin
-          // A port whose link is down keeps its state, so it goes to FAULTY
-          // in the next cycle and a tracking port reports its master loss.
-          if (operational && link_up[port]) begin
+          // A port that is disabled or whose link is down keeps its state,
+          // so it leaves by the rules between runs in the next cycle and a
+          // tracking port reports its master loss.
+          if (operational && cfg_port_enable[port] && link_up[port]) begin
             if (decide_slave && eligible_now) begin
               if (!tracking || (parent_reg != ebest_sender)) begin
                 state_next        = SQ_PS_UNCALIBRATED;

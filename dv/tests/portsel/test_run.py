@@ -11,7 +11,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 
 from sqmodel.bmca import Dataset, best, own_dataset, state_decision  # noqa: E402
 from test_eligible import set_eligible
-from test_portsel import (ANNOUNCE_INTERVAL, ANNOUNCE_TIMEOUT, LISTENING, LOSS_LINK, MASTER, OWN_ID, PASSIVE,
+from test_portsel import (ANNOUNCE_INTERVAL, ANNOUNCE_TIMEOUT, LISTENING, LOSS_DISABLED, LOSS_LINK, MASTER, OWN_ID, PASSIVE,
                           PRE_MASTER, SLAVE, STATE_NAMES, UNCALIBRATED, Bench, Master, master_ds, simple_master,
                           unique_best)
 
@@ -276,13 +276,15 @@ async def slave_on(bench, master):
     await bench.wait(8)
 
 
-async def drop_slave_link(bench, step, falls):
+async def drop_slave_link(bench, step, falls, disable=False):
     """The link of the SLAVE port 0 drops in cycle 0, between runs (step None) or at a step of a run, and
     with falls its eligibility falls in cycle 2, as the ESMC unit of a qualified port drops it. Returns a
     description of the case and what went against the rules between runs: FAULTY in the next cycle between
     runs, and inside a run SLAVE and the recovery port through the cycle in which the run is applied, FAULTY
     from the second cycle after it and never PASSIVE, because FAULTY comes first among those rules. The
-    link drop of a SLAVE port is one master loss with the link-down cause."""
+    link drop of a SLAVE port is one master loss with the link-down cause. With disable the port is
+    disabled instead of losing its link, and DISABLED and the disabled cause take the place of FAULTY and
+    the link-down cause."""
     dut = bench.dut
     ports = bench.ports
     run_steps = 14 if ports > 1 else 11
@@ -295,8 +297,12 @@ async def drop_slave_link(bench, step, falls):
         await run_step(bench, step)
     busy = int(dut.u_run.busy.value)
     assert busy == int(step is not None), f"step {step}: busy {busy} in the cycle of the drop"
-    bench.link[0] = 0
-    dut.link_up.value = all_ports & ~1
+    left, cause = ("DISABLED", LOSS_DISABLED) if disable else ("FAULTY", LOSS_LINK)
+    if disable:
+        dut.cfg_port_enable.value = all_ports & ~1
+    else:
+        bench.link[0] = 0
+        dut.link_up.value = all_ports & ~1
     trace = []
     apply = None
     for cycle in range(1, 3 * run_steps):
@@ -313,14 +319,15 @@ async def drop_slave_link(bench, step, falls):
     set_eligible(bench, [1] * ports)
     bench.link[0] = 1
     dut.link_up.value = all_ports
+    dut.cfg_port_enable.value = all_ports
 
-    case = f"drop {'between runs' if step is None else f'at run step {step}'}, " \
+    case = f"{'disable' if disable else 'drop'} {'between runs' if step is None else f'at run step {step}'}, " \
            f"eligibility {'falls in cycle 2' if falls else 'kept'}"
     dut._log.info(f"{case}: run applied in cycle {apply}, (cycle, state, recovery port) {changes(trace)}, "
                   f"master losses {losses}")
     problems = []
     if step is None:
-        want = [(c, "FAULTY", 0) for c, _, _ in trace]
+        want = [(c, left, 0) for c, _, _ in trace]
         if trace != want:
             problems.append(f"(cycle, state, recovery port) got {changes(trace)}, want {changes(want)}")
     else:
@@ -329,13 +336,13 @@ async def drop_slave_link(bench, step, falls):
             if cycle <= apply:
                 good = (state, recovery) == ("SLAVE", 1)
             elif cycle == apply + 1:
-                good = (state, recovery) in (("SLAVE", 1), ("FAULTY", 0))
+                good = (state, recovery) in (("SLAVE", 1), (left, 0))
             else:
-                good = (state, recovery) == ("FAULTY", 0)
+                good = (state, recovery) == (left, 0)
             if not good:
                 problems.append(f"cycle {cycle}, run applied in cycle {apply}: {state}, recovery port {recovery}")
                 break
-    if losses != [(0, LOSS_LINK)]:
+    if losses != [(0, cause)]:
         problems.append(f"master loss events {losses}")
     return case, [f"{case}: {p}" for p in problems], trace
 
