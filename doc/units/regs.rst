@@ -176,6 +176,12 @@ registers), the csv files that also generate the C header. Both builds,
      - a commit written with the tick one cycle before or in its access
        phase waits for the next tick, and one with the tick in the cycle
        after copies at that tick
+   * - ``commit_in_tick_cycle_with_pending``
+     - a commit written one cycle before, in and one cycle after the access
+       phase of a tick, with and without a commit pending. The pending one
+       copies at that tick, a commit from the tick cycle on stays pending and
+       copies at the next tick with the shadow writes made in between, and
+       ``cfg_commit`` pulses once per copy
    * - ``irq_status_and_mask``
      - IRQ_STATUS read, the W1C strobe and value, IRQ_MASK
    * - ``irq_time_refused_bit``
@@ -183,6 +189,10 @@ registers), the csv files that also generate the C header. Both builds,
        gives it
    * - ``irq_ql_change_bit``
      - QL_CHANGE at bit 7 with W1C access, IRQ_MASK 8 bits wide
+   * - ``empty_log_and_stamp_read_zero``
+     - the ``EVT_*`` and ``EXT_TS_*`` registers read 0 while the log is empty
+       or no stamp is valid, with all ones and random records and stamps on
+       the inputs, and each field reads its part once they are held
    * - ``commands_and_snapshot``
      - command pulses once, step value, TOD snapshot
    * - ``port_counters_and_status``

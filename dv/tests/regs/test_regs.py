@@ -776,3 +776,200 @@ async def irq_ql_change_bit(dut):
     await apb.write(0x014, 0xFFFF_FF7F)
     rdata, _ = await apb.read(0x014)
     assert rdata == 0x7F and int(dut.cfg_irq_mask.value) == 0x7F
+
+
+def register_address(register):
+    return int(next(r for r in load_table("registers.csv") if r["register"] == register)["offset"], 16)
+
+
+def field_value(register, field, rdata):
+    row = table_row("registers.csv", register, field)
+    return rdata >> int(row["lsb"]) & ((1 << row_width(row)) - 1)
+
+
+async def write_with_tick(dut, addr, data, tick_at):
+    """APB write with a one-cycle PPS tick `tick_at` cycles from its access phase."""
+    await FallingEdge(dut.clk)
+    dut.s_apb_psel.value = 1
+    dut.s_apb_penable.value = 0
+    dut.s_apb_pwrite.value = 1
+    dut.s_apb_paddr.value = addr
+    dut.s_apb_pwdata.value = data
+    dut.pps_tick.value = int(tick_at == -1)
+    await FallingEdge(dut.clk)
+    dut.s_apb_penable.value = 1
+    dut.pps_tick.value = int(tick_at == 0)
+    await FallingEdge(dut.clk)
+    dut.s_apb_psel.value = 0
+    dut.s_apb_penable.value = 0
+    dut.pps_tick.value = int(tick_at == 1)
+    await FallingEdge(dut.clk)
+    dut.pps_tick.value = 0
+
+
+@cocotb.test()
+async def commit_in_tick_cycle_with_pending(dut):
+    """A commit in the tick cycle waits for the next tick, also with a commit pending.
+
+    With nothing pending and with a commit already pending, CTRL.COMMIT is
+    written one cycle before, in and one cycle after the access phase of a
+    tick. The pending commit copies at that tick. A commit written in the
+    tick cycle or after it stays pending and copies at the next tick,
+    together with the shadow writes made between the two ticks.
+    """
+    setup_params(dut)
+    await start(dut)
+    apb = Apb(dut)
+    sync_addr = register_address("SYNC_INTERVAL")
+    ctrl_addr = register_address("CTRL")
+    status_addr = register_address("STATUS")
+    commit_bit = 1 << int(table_row("registers.csv", "CTRL", "COMMIT")["lsb"])
+    commits = []
+
+    async def watch():
+        while True:
+            await RisingEdge(dut.clk)
+            if int(dut.cfg_commit.value):
+                commits.append(1)
+    cocotb.start_soon(watch())
+
+    async def pending():
+        rdata, _ = await apb.read(status_addr)
+        return field_value("STATUS", "COMMIT_PENDING", rdata)
+
+    active = PARAMS["SYNC_INTERVAL_RESET"]
+    value = active
+    for already_pending in (False, True):
+        for tick_at in (1, 0, -1):
+            case = f"pending {int(already_pending)}, tick {tick_at} cycles from the commit write"
+            value += 4096
+            await apb.write(sync_addr, value)
+            if already_pending:
+                await apb.write(ctrl_addr, commit_bit)
+                assert await pending() == 1, f"{case}: first commit not pending"
+            await ClockCycles(dut.clk, 3)
+            before = len(commits)
+
+            # tick with the commit write around it
+            await write_with_tick(dut, ctrl_addr, commit_bit, tick_at)
+            await ClockCycles(dut.clk, 3)
+            copied = already_pending or tick_at == 1
+            if copied:
+                active = value
+            left_pending = tick_at != 1
+            got = int(dut.cfg_sync_interval.value)
+            assert got == active, f"{case}: SYNC_INTERVAL {got} after the tick, expected {active}"
+            assert len(commits) - before == int(copied), \
+                f"{case}: {len(commits) - before} cfg_commit pulses at the tick"
+            assert await pending() == int(left_pending), \
+                f"{case}: COMMIT_PENDING after the tick, expected {int(left_pending)}"
+
+            # shadow write between the two ticks
+            value += 4096
+            await apb.write(sync_addr, value)
+            await ClockCycles(dut.clk, 3)
+            assert int(dut.cfg_sync_interval.value) == active, f"{case}: changed between ticks"
+            before = len(commits)
+            await pulse_pps(dut)
+            await ClockCycles(dut.clk, 3)
+            if left_pending:
+                active = value
+            got = int(dut.cfg_sync_interval.value)
+            assert got == active, f"{case}: SYNC_INTERVAL {got} after the next tick, expected {active}"
+            assert len(commits) - before == int(left_pending), \
+                f"{case}: {len(commits) - before} cfg_commit pulses at the next tick"
+            assert await pending() == 0, f"{case}: COMMIT_PENDING after the next tick"
+
+            # leave every case with the shadow and active sets equal
+            if not left_pending:
+                await apb.write(ctrl_addr, commit_bit)
+                await pulse_pps(dut)
+                await ClockCycles(dut.clk, 3)
+                active = value
+                assert int(dut.cfg_sync_interval.value) == active, f"{case}: final commit"
+
+
+EVENT_LOG_FIELDS = [
+    ("EVT_DATA", "DATA", "data"), ("EVT_NS", "NS", "ns"), ("EVT_SEC_LO", "SEC_LO", "sec_lo"),
+    ("EVT_CODE", "SEC_HI", "sec_hi"), ("EVT_CODE", "PORT", "port"), ("EVT_CODE", "CODE", "code"),
+]
+EXT_STAMP_FIELDS = [
+    ("EXT_TS_NS", "NS", "ns"), ("EXT_TS_SEC_LO", "SEC_LO", "sec_lo"),
+    ("EXT_TS_SEC_HI", "SEC_HI", "sec_hi"), ("EXT_TS_FRAC", "FRAC", "frac"),
+]
+
+
+def event_record(code, port, sec, ns, data):
+    """Event log record as the fault manager writes it."""
+    return code << 120 | port << 116 | sec << 64 | ns << 34 | data
+
+
+def time_stamp(sec, ns, frac):
+    return sec << 46 | ns << 16 | frac
+
+
+@cocotb.test()
+async def empty_log_and_stamp_read_zero(dut):
+    """EVT_* read 0 while the log is empty and EXT_TS_* while no stamp is valid.
+
+    The record and stamp behind them are RAM without reset, so they are
+    driven with nonzero patterns throughout. Once the log holds a record and
+    a stamp is valid, every field reads its part of them.
+    """
+    setup_params(dut)
+    await start(dut)
+    apb = Apb(dut)
+    rng = random.Random(6120)
+    event_regs = sorted({register_address(r) for r, _, _ in EVENT_LOG_FIELDS})
+    stamp_regs = sorted({register_address(r) for r, _, _ in EXT_STAMP_FIELDS})
+    assert len(event_regs) == 4 and len(stamp_regs) == 4
+    dut.evt_overflow.value = 0
+    dut.ext_overflow.value = 0
+
+    for round_index in range(6):
+        event = dict(code=rng.randrange(1, 256), port=rng.randrange(1, 16),
+                     sec=rng.randrange(1, 1 << 48), ns=rng.randrange(1, 10**9),
+                     data=rng.randrange(1, 1 << 32))
+        stamp = dict(sec=rng.randrange(1, 1 << 48), ns=rng.randrange(1, 10**9),
+                     frac=rng.randrange(1, 1 << 16))
+        if round_index == 0:
+            held_record, held_stamp = (1 << 128) - 1, (1 << 94) - 1
+        else:
+            held_record = event_record(**event)
+            held_stamp = time_stamp(**stamp)
+
+        # empty log, no valid stamp
+        dut.evt_head.value = held_record
+        dut.evt_empty.value = 1
+        dut.evt_level.value = 0
+        dut.ext_ts.value = held_stamp
+        dut.ext_valid.value = 0
+        rdata, _ = await apb.read(register_address("EVT_STATUS"))
+        assert field_value("EVT_STATUS", "EMPTY", rdata) == 1
+        rdata, _ = await apb.read(register_address("EXT_STATUS"))
+        assert field_value("EXT_STATUS", "VALID", rdata) == 0
+        for addr in event_regs + stamp_regs:
+            rdata, err = await apb.read(addr)
+            assert err == 0 and rdata == 0, \
+                f"round {round_index}: 0x{addr:03X} reads 0x{rdata:08X} while empty or invalid"
+
+        # one record held, one stamp valid
+        dut.evt_head.value = event_record(**event)
+        dut.evt_empty.value = 0
+        dut.evt_level.value = 1 + round_index
+        dut.ext_ts.value = time_stamp(**stamp)
+        dut.ext_valid.value = 1
+        rdata, _ = await apb.read(register_address("EVT_STATUS"))
+        assert field_value("EVT_STATUS", "EMPTY", rdata) == 0
+        assert field_value("EVT_STATUS", "LEVEL", rdata) == 1 + round_index
+        rdata, _ = await apb.read(register_address("EXT_STATUS"))
+        assert field_value("EXT_STATUS", "VALID", rdata) == 1
+        expected_event = dict(event, sec_lo=event["sec"] & 0xFFFF_FFFF, sec_hi=event["sec"] >> 32)
+        expected_stamp = dict(stamp, sec_lo=stamp["sec"] & 0xFFFF_FFFF, sec_hi=stamp["sec"] >> 32)
+        for fields, expected in ((EVENT_LOG_FIELDS, expected_event),
+                                 (EXT_STAMP_FIELDS, expected_stamp)):
+            for register, field, key in fields:
+                rdata, err = await apb.read(register_address(register))
+                got = field_value(register, field, rdata)
+                assert err == 0 and got == expected[key], \
+                    f"round {round_index}: {register}.{field} 0x{got:X}, expected 0x{expected[key]:X}"
