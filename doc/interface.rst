@@ -551,7 +551,9 @@ access phase, and every other command in the cycle of its pulse.
      - the copy takes the old shadow value, the write lands in the shadow set
        after it and waits for the next commit
    * - ``CTRL.COMMIT`` written in the cycle of a PPS tick
-     - the commit waits for the next tick
+     - the commit waits for the next tick. A commit already pending is
+       copied at this tick, and ``STATUS.COMMIT_PENDING`` stays 1 for the
+       new one
    * - W1C clear in the cycle a new event sets the same bit
      - the bit stays set
    * - counter clear in the cycle of an increment

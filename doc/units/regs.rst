@@ -47,7 +47,8 @@ its shadow bit in one cycle, the flag clears and ``cfg_commit`` pulses in the
 following cycle. A shadow write in the cycle of the copy is not copied, it
 lands after the copy and waits for the next commit. A commit request in the
 cycle of a tick waits for the next tick, because the flag is only seen from
-the cycle after the write.
+the cycle after the write. If a commit is already pending at that tick, the
+tick copies it and the flag stays set for the new request.
 
 Access timing
 -------------
