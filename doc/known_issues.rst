@@ -4,8 +4,8 @@ Known issues
 This list holds every missed target, failing check and feature not yet
 built, a line and a reason each. Tests listed in ``dv/known_failures.txt``
 run in ``make test`` and are reported without failing it. That list holds
-the two unit checks at the head of the first table, each in its BC and OC
-build, and every other test passed in its last run.
+the unit check at the head of the first table, in its BC and OC build, and
+every other test passed in its last run.
 
 Failing or incomplete checks
 ----------------------------
@@ -15,15 +15,6 @@ Failing or incomplete checks
 
    * - check
      - status and reason
-   * - ``fault_mgr_rx_enable_bc``, ``fault_mgr_rx_enable_oc``
-     - ``qualified_rx_enable_clear`` fails. With ``QUALIFY`` set, clearing
-       ``RX_ENABLE`` of the locked port puts ``ESMC_QL.LOCKED_QL`` on the
-       block QL in the second cycle after the clear, one cycle before the
-       holdover QL. The fault manager sees the clear one cycle before the
-       eligibility that ``sq_esmc`` judges from the failed QL, so the table
-       meets a clear ``RX_ENABLE`` beside a port that is still eligible. The
-       model and the test expect the holdover QL in that cycle, because a
-       qualified port with ``RX_ENABLE`` clear is never eligible
    * - ``portsel_run_eligible_bc``, ``portsel_run_eligible_oc``
      - ``link_drop_in_run_ineligible`` fails. When the link of the SLAVE
        port drops inside a comparison run and its eligibility falls before
@@ -229,12 +220,6 @@ Limitations of the units
        written for a drop between runs only, which is the failing check
        ``link_drop_in_run_ineligible`` above, and the top-level tests accept
        the ESMC record either way
-   * - ESMC
-     - with ``QUALIFY`` set, clearing ``RX_ENABLE`` of the locked port gives
-       ``ESMC_QL.LOCKED_QL`` on the block QL for one cycle before the holdover
-       QL, because the eligibility falls a cycle after the enable. The model
-       goes to the holdover QL at once, and ``qualified_rx_enable_clear``
-       fails on it (failing checks above)
    * - ESMC
      - the top-level tests cannot see the block's own periodic state
        decision, so they place the QL-DNU PDUs at their distances from the

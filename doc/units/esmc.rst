@@ -149,12 +149,14 @@ block QL from the fault manager:
    * - LOCKED with the locked port (``ref_port``) eligible and its received
        QL valid
      - the received QL of the locked port
-   * - LOCKED with the locked port eligible and its ``RX_ENABLE`` clear
+   * - LOCKED with the locked port eligible and its ``RX_ENABLE`` and
+       ``QUALIFY`` clear
      - ``ESMC_QL.LOCKED_QL``
    * - LOCKED with the locked port eligible, its ``RX_ENABLE`` set and its
-       QL FAILED, LOCKED with the locked port not eligible (the sequencer is
-       about to leave LOCKED), HOLDOVER, or an acquiring stage with the
-       frequency memory valid
+       QL FAILED, LOCKED with the locked port eligible, its ``RX_ENABLE``
+       clear and ``QUALIFY`` set, LOCKED with the locked port not eligible
+       (the sequencer is about to leave LOCKED), HOLDOVER, or an acquiring
+       stage with the frequency memory valid
      - ``ESMC_QL.HOLDOVER_QL``
    * - FREE_RUN, or an acquiring stage without a valid frequency memory
      - ``ESMC_QL.FREE_RUN_QL``
@@ -174,16 +176,20 @@ straight to the holdover QL and never shows the locked QL in between, so
 the other ports send no needless event PDU.
 
 The eligibility of a port changes one cycle after the received QL it is
-judged from, so the fault manager registers the received QL, its valid
-flag and ``RX_ENABLE`` once before the table. In every cycle the table then
-sees a received QL together with the eligibility judged from it. When the
-QL of a qualified locked port falls (for example to QL-DNU), the block QL
-keeps the old QL for the cycle in which the new one arrives and then takes
-the holdover QL while the sequencer leaves LOCKED. The fallen QL never
-leaves the block, because a qualified clock downstream would take even a
-transient QL-DNU as a fault and fail over. With qualification off a port
-is always eligible and the block QL passes on any valid QL the locked port
-receives, QL-DNU included.
+judged from, so the fault manager registers the received QL, its valid flag,
+``RX_ENABLE`` and ``QUALIFY`` once before the table. In every cycle the
+table then sees a received QL together with the eligibility judged from it.
+``RX_ENABLE`` reaches the table one cycle ahead of the eligibility that
+follows from it, so the locked QL also needs ``QUALIFY`` clear, and a
+qualified locked port whose ``RX_ENABLE`` is cleared takes the block QL from
+its received QL straight to the holdover QL (fault manager description,
+Block QL). When the QL of a qualified locked port falls (for example to
+QL-DNU), the block QL keeps the old QL for the cycle in which the new one
+arrives and then takes the holdover QL while the sequencer leaves LOCKED.
+The fallen QL never leaves the block, because a qualified clock downstream
+would take even a transient QL-DNU as a fault and fail over. With
+qualification off a port is always eligible and the block QL passes on any
+valid QL the locked port receives, QL-DNU included.
 
 The block QL is registered in the fault manager and the transmit QL in
 ``sq_esmc``, so a change reaches the transmit QL two cycles after the stage,
@@ -664,6 +670,7 @@ Changes to the other units
      - inputs ``cfg_locked_ql``, ``cfg_holdover_ql``, ``cfg_free_run_ql``,
        per port ``esmc_rx_ql``, ``esmc_rx_valid`` (valid and ``RX_ENABLE``
        set), ``cfg_esmc_rx_enable`` (``ESMC_CTRL.RX_ENABLE`` in force),
+       ``cfg_esmc_qualify`` (``ESMC_CTRL.QUALIFY`` in force),
        ``esmc_ql_change``, ``evt_esmc_timeout``, ``evt_esmc_ql_fall``,
        ``evt_esmc_ineligible`` and ``evt_esmc_data``, and outputs
        ``block_ql`` and ``block_from_rx``. ``evt_esmc_ineligible`` of the recovery port also enters

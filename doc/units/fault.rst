@@ -426,12 +426,14 @@ port that is not the recovery port sends it in its ESMC PDUs.
      - ``block_ql``
    * - LOCKED with ``ref_port`` eligible and its received QL valid
      - the received QL of ``ref_port``
-   * - LOCKED with ``ref_port`` eligible and its ``RX_ENABLE`` clear
+   * - LOCKED with ``ref_port`` eligible and its ``RX_ENABLE`` and
+       ``QUALIFY`` clear
      - ``cfg_locked_ql``
    * - LOCKED with ``ref_port`` eligible, its ``RX_ENABLE`` set and its QL
-       FAILED, LOCKED with ``ref_port`` not eligible (the sequencer is about
-       to leave LOCKED), HOLDOVER, or an acquiring stage with
-       ``freq_mem_valid`` high
+       FAILED, LOCKED with ``ref_port`` eligible, its ``RX_ENABLE`` clear
+       and ``QUALIFY`` set, LOCKED with ``ref_port`` not eligible (the
+       sequencer is about to leave LOCKED), HOLDOVER, or an acquiring stage
+       with ``freq_mem_valid`` high
      - ``cfg_holdover_ql``
    * - FREE_RUN, or an acquiring stage with ``freq_mem_valid`` low
      - ``cfg_free_run_ql``
@@ -450,9 +452,10 @@ received QL to the holdover QL, and the locked QL never shows.
 
 ``esmc_eligible`` is the eligibility that ``sq_esmc`` judges from its
 received QL, and it changes one cycle after that QL. We register
-``esmc_rx_ql``, ``esmc_rx_valid`` and ``cfg_esmc_rx_enable`` once before the
-table, so the received QL used in a cycle is the one the eligibility of that
-cycle was judged from.
+``esmc_rx_ql``, ``esmc_rx_valid``, ``cfg_esmc_rx_enable`` and
+``cfg_esmc_qualify`` once before the table, so the received QL used in a
+cycle is the one the eligibility of that cycle was judged from.
+
 When the QL of a qualified locked port falls to QL-DNU or below the minimum,
 or fails, the old QL is still used in the cycle the new one arrives, and in
 the next cycle the eligibility is low and the holdover QL is used. The
@@ -462,15 +465,27 @@ matters because a qualified clock downstream would take even one PDU of
 QL-DNU as a fault and fail over. Without qualification the port stays
 eligible and the block QL passes on any valid QL the locked port receives.
 
+``RX_ENABLE`` runs one cycle ahead of the received QL and its eligibility.
+``sq_esmc`` fails the QL one cycle after a clear and drops the eligibility
+of a qualified port one cycle after that, so for one cycle the table sees
+the clear beside an eligibility that is still high. With ``QUALIFY`` set
+such a port cannot stay eligible, so it gets the holdover QL in that cycle,
+not the locked QL. For example, with ``QUALIFY`` set, clearing ``RX_ENABLE``
+of the locked port in cycle 0 gives the received QL on ``block_ql`` in
+cycles 0 and 1, the holdover QL in cycles 2 and 3 and the QL of the fallback
+stage from cycle 4, and the locked QL appears in no cycle. With ``QUALIFY``
+clear the port stays eligible and LOCKED, and ``block_ql`` is the locked QL
+from cycle 2.
+
 ``block_from_rx`` is registered beside ``block_ql`` and is high exactly when
 ``block_ql`` is the received QL of ``ref_port`` (the first row of the
 table). ``sq_ptp_top`` forwards the extended QL TLV of ``ref_port`` only
 while it is high, with the TLV delayed by the same two registers.
 
 ``block_ql`` and ``block_from_rx`` are registered, so they follow the stage,
-``freq_mem_valid`` and the eligibility one cycle later and the received QL
-and ``cfg_esmc_rx_enable`` two cycles later. Reset gives QL-SEC and
-``block_from_rx`` low until the first cycle after it.
+``freq_mem_valid`` and the eligibility one cycle later and the received QL,
+``cfg_esmc_rx_enable`` and ``cfg_esmc_qualify`` two cycles later. Reset
+gives QL-SEC and ``block_from_rx`` low until the first cycle after it.
 
 Ports
 -----
@@ -537,6 +552,10 @@ ones are single pulses, and DDMTD events are ``evt_dmtd_glitch`` and
      - in
      - P
      - ``ESMC_CTRL.RX_ENABLE`` of every port, as in force
+   * - ``cfg_esmc_qualify``
+     - in
+     - P
+     - ``ESMC_CTRL.QUALIFY`` of every port, as in force
    * - ``esmc_eligible``
      - in
      - P
@@ -672,13 +691,14 @@ The tests are in ``dv/tests/fault`` and run with
      - BC and OC
      - every cycle, ``block_ql`` and ``block_from_rx`` against the block QL
        table, worked from the stage, frequency memory and eligibility of the
-       cycle before and the received QL and ``RX_ENABLE`` of the cycle
-       before that, with random received QLs, ``RX_ENABLE``, eligibility
-       and frequency memory, each held for one to four cycles, in every
-       acquiring stage, LOCKED, HOLDOVER and FREE_RUN, on each recovery
-       port. Every stage is seen with the frequency memory valid and not,
-       and LOCKED with both eligibilities and each of ``RX_ENABLE`` clear,
-       set with the QL failed and set with the QL valid
+       cycle before and the received QL, ``RX_ENABLE`` and ``QUALIFY`` of
+       the cycle before that, with random received QLs, ``RX_ENABLE``,
+       ``QUALIFY``, eligibility and frequency memory, each held for one to
+       four cycles, in every acquiring stage, LOCKED, HOLDOVER and
+       FREE_RUN, on each recovery port. Every stage is seen with the
+       frequency memory valid and not, and LOCKED with both eligibilities
+       and each of ``RX_ENABLE`` clear, set with the QL failed and set with
+       the QL valid, each with ``QUALIFY`` set and clear
    * - ``block_ql_follows_recovery_port``
      - BC and OC
      - in LOCKED the block QL follows the locked port's QL two cycles later
@@ -725,16 +745,15 @@ The tests are in ``dv/tests/fault`` and run with
      - BC and OC
      - ``RX_ENABLE`` cleared beside a valid QL, every cycle against the
        model with the timing of ``sq_esmc``. Without qualification the
-       locked port stays LOCKED and the block QL takes the locked QL two
-       cycles after the clear, and with qualification a clear on the port
+       locked port stays LOCKED and the block QL takes the locked QL in the
+       cycle given under Block QL, and with qualification a clear on the port
        that is not the recovery port (BC) changes nothing. No record is
        written and QL_CHANGE is set
    * - ``qualified_rx_enable_clear``
      - BC and OC
      - ``RX_ENABLE`` of the qualified locked port cleared, every cycle
        against the model on every port, with and without frequency memory.
-       The block QL must go from the received QL to the holdover QL two
-       cycles after the clear and then to the QL of the fallback stage, with
+       The block QL must follow the sequence given under Block QL, with
        one ESMC_INELIGIBLE record, the lock-lost record with cause bit 1 and
        QL_CHANGE
 
@@ -742,9 +761,7 @@ The re-lock bound is checked by the testbench on every acquisition and by
 the bound assertion. ``sq_lock_detect_checker`` is bound to every lock
 detector and asserts that lock is gained only on an in-window sample and lost
 only on an out-of-window sample, a restart or a reset. The last row runs as
-``fault_mgr_rx_enable_bc`` and ``fault_mgr_rx_enable_oc`` and fails, because
-the block QL shows the locked QL in the second cycle (Known issues). All other
-tests pass. The servo, time of day, port selection
-and DDMTD inputs are driven by the testbench, so these runs say nothing about
+``fault_mgr_rx_enable_bc`` and ``fault_mgr_rx_enable_oc``. All the tests
+pass. The servo, time of day, port selection and DDMTD inputs are driven by the testbench, so these runs say nothing about
 the loop dynamics. Re-lock time with the real loops is measured by the
 top-level tests.

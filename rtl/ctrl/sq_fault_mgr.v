@@ -42,6 +42,7 @@ module sq_fault_mgr #(
     input wire [NUM_PORTS*`SQ_QL_W-1:0] esmc_rx_ql,
     input wire [NUM_PORTS-1:0] esmc_rx_valid,
     input wire [NUM_PORTS-1:0] cfg_esmc_rx_enable,
+    input wire [NUM_PORTS-1:0] cfg_esmc_qualify,
     input wire [NUM_PORTS-1:0] esmc_eligible,
     input wire [NUM_PORTS-1:0] esmc_ql_change,
     // the log keeps seconds and nanoseconds, not the fraction
@@ -442,26 +443,30 @@ module sq_fault_mgr #(
   reg [NUM_PORTS*SQ_QL_W-1:0] rx_ql_reg;
   reg [NUM_PORTS-1:0] rx_valid_reg;
   reg [NUM_PORTS-1:0] rx_enable_reg;
+  reg [NUM_PORTS-1:0] qualify_reg;
   wire [SQ_QL_W-1:0] ref_rx_ql;
   wire ref_rx_valid;
   wire ref_rx_enable;
+  wire ref_qualify;
   wire ref_eligible;
   reg [SQ_QL_W-1:0] block_ql_reg;
   reg block_from_rx_reg;
 
   // Eligibility in sq_esmc follows its received QL one cycle later. Delay the
   // QL by the same cycle, so that a qualified port's QL that has just become
-  // unacceptable never meets its eligibility still high. RX_ENABLE goes
-  // through the same register, so the table sees all three of one cycle.
+  // unacceptable never meets its eligibility still high. RX_ENABLE and
+  // QUALIFY go through the same register, so the table sees all of one cycle.
   always @(posedge clk) begin
     if (rst) begin
       rx_ql_reg     <= {(NUM_PORTS * SQ_QL_W) {1'b0}};
       rx_valid_reg  <= {NUM_PORTS{1'b0}};
       rx_enable_reg <= {NUM_PORTS{1'b0}};
+      qualify_reg   <= {NUM_PORTS{1'b0}};
     end else begin
       rx_ql_reg     <= esmc_rx_ql;
       rx_valid_reg  <= esmc_rx_valid;
       rx_enable_reg <= cfg_esmc_rx_enable;
+      qualify_reg   <= cfg_esmc_qualify;
     end
   end
 
@@ -471,20 +476,26 @@ module sq_fault_mgr #(
       assign ref_rx_valid  = ref_port ? rx_valid_reg[1] : rx_valid_reg[0];
       assign ref_rx_enable = ref_port ? rx_enable_reg[1] : rx_enable_reg[0];
       assign ref_eligible  = ref_port ? esmc_eligible[1] : esmc_eligible[0];
+      assign ref_qualify   = ref_port ? qualify_reg[1] : qualify_reg[0];
     end else begin : g_ref_ql_one
       assign ref_rx_ql     = rx_ql_reg;
       assign ref_rx_valid  = rx_valid_reg;
       assign ref_rx_enable = rx_enable_reg;
       assign ref_eligible  = esmc_eligible;
+      assign ref_qualify   = qualify_reg;
     end
   endgenerate
 
   // A locked port that receives ESMC but has no valid QL gives the holdover
   // QL, because we no longer know the quality of what we follow. The locked
-  // QL is only for a port with RX_ENABLE clear. LOCKED on a port that has
-  // lost eligibility falls back at the next edge.
+  // QL is only for a port with RX_ENABLE and QUALIFY clear. A qualified port
+  // is still eligible in the cycle the table sees its RX_ENABLE clear, as
+  // sq_esmc drops the eligibility one cycle later, so it takes the holdover
+  // QL there. LOCKED on a port that has lost eligibility falls back at the
+  // next edge.
   wire locked_on_eligible = (stage == SQ_STAGE_LOCKED) && ref_eligible;
   wire from_rx = locked_on_eligible && ref_rx_valid;
+  wire locked_without_esmc = locked_on_eligible && !ref_rx_enable && !ref_qualify;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -494,7 +505,7 @@ module sq_fault_mgr #(
       block_from_rx_reg <= from_rx;
       if (from_rx) begin
         block_ql_reg <= ref_rx_ql;
-      end else if (locked_on_eligible && !ref_rx_enable) begin
+      end else if (locked_without_esmc) begin
         block_ql_reg <= cfg_locked_ql;
       end else if ((stage == SQ_STAGE_LOCKED) || (stage == SQ_STAGE_HOLDOVER) ||
                    (acquiring && freq_mem_valid)) begin

@@ -1014,6 +1014,7 @@ module sq_ptp_top #(
       .esmc_rx_ql                (sts_esmc_rx_ql),
       .esmc_rx_valid             (sts_esmc_rx_valid & cfg_esmc_rx_enable),
       .cfg_esmc_rx_enable        (cfg_esmc_rx_enable),
+      .cfg_esmc_qualify          (cfg_esmc_qualify),
       .esmc_eligible             (sts_esmc_eligible),
       .esmc_ql_change            (esmc_ql_change),
       .tod                       (tod),

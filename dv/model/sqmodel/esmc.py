@@ -196,19 +196,22 @@ def host_gets(parsed, rx_enable, status, length_ok=True):
 # Block QL and transmit QL
 
 def block_state(stage, freq_mem_valid, rx_enable, rx_valid, rx_ql, eligible=True,
-                locked_ql=QL_SEC, holdover_ql=QL_SEC, free_run_ql=QL_SEC):
+                locked_ql=QL_SEC, holdover_ql=QL_SEC, free_run_ql=QL_SEC, qualify=False):
     """(block_ql, block_from_rx) of the fault manager.
 
-    `rx_enable`, `rx_valid`, `rx_ql` and `eligible` belong to the locked port
-    (ref_port), the eligibility judged from that same received QL. A locked
-    port that is not eligible is about to take the sequencer out of LOCKED, and
-    one with RX_ENABLE set whose QL has failed gives no known quality, so both
-    give the holdover QL. The locked QL is for a port with RX_ENABLE clear.
+    `rx_enable`, `rx_valid`, `rx_ql`, `qualify` and `eligible` belong to the
+    locked port (ref_port), the eligibility judged from that same received QL.
+    A locked port that is not eligible is about to take the sequencer out of
+    LOCKED, and one with RX_ENABLE set whose QL has failed gives no known
+    quality, so both give the holdover QL. The locked QL is for a port with
+    RX_ENABLE and QUALIFY clear. A qualified port with RX_ENABLE clear is
+    eligible only in the cycle before its eligibility follows the clear, and
+    gives the holdover QL.
     """
     if stage == LOCKED and eligible:
         if rx_enable and rx_valid:
             return rx_ql, True
-        if not rx_enable:
+        if not rx_enable and not qualify:
             return locked_ql, False
         return holdover_ql, False
     if stage == LOCKED or stage == HOLDOVER or (
@@ -687,7 +690,7 @@ class EsmcBlock:
                                self.locked_ql, self.holdover_ql, self.free_run_ql)
         return block_state(self.stage, self.freq_mem_valid, port.cfg.rx_enable, port.rx_valid,
                            port.rx_ql, port.eligible, self.locked_ql, self.holdover_ql,
-                           self.free_run_ql)
+                           self.free_run_ql, port.cfg.qualify)
 
     def block_ql(self):
         return self.block_state()[0]

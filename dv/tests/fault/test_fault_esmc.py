@@ -22,14 +22,15 @@ QL_CHANGE_BIT = 7
 PARTNER = bytes.fromhex("001122334455")
 
 
-def expected_block_ql(stage, freq_mem, eligible, rx_enable, rx_valid, rx_ql):
+def expected_block_ql(stage, freq_mem, eligible, rx_enable, rx_valid, rx_ql, qualify):
     """Block QL of the ESMC description, Transmit. eligible is the locked port's eligibility in the cycle,
-    rx_enable, rx_valid and rx_ql its RX_ENABLE and received QL one cycle earlier, the QL that eligibility
-    was judged from."""
+    rx_enable, rx_valid, rx_ql and qualify its RX_ENABLE, received QL and QUALIFY one cycle earlier, the QL
+    that eligibility was judged from. The locked QL is for a port without qualification, because a
+    qualified port with RX_ENABLE clear is eligible only until its eligibility catches up with the clear."""
     if stage == LOCKED and eligible:
         if rx_valid:
             return rx_ql
-        return HOLDOVER_QL if rx_enable else LOCKED_QL
+        return HOLDOVER_QL if rx_enable or qualify else LOCKED_QL
     if stage in (LOCKED, HOLDOVER) or (stage in (HELPER_ACQUIRE, MAIN_ACQUIRE, TIME_ACQUIRE) and freq_mem):
         return HOLDOVER_QL
     return FREE_RUN_QL
@@ -55,6 +56,7 @@ class QlBench(Bench):
         dut.cfg_holdover_ql.value = HOLDOVER_QL
         dut.cfg_free_run_ql.value = FREE_RUN_QL
         self.rx_enable = [1] * self.ports
+        self.qualify = [0] * self.ports
         self.rx_valid = [0] * self.ports
         self.rx_ql = [QL_DNU] * self.ports
         self.eligible = [1] * self.ports
@@ -68,14 +70,15 @@ class QlBench(Bench):
         """The received QL is valid only with RX_ENABLE set, as the top drives it."""
         dut = self.dut
         dut.cfg_esmc_rx_enable.value = sum(e << p for p, e in enumerate(self.rx_enable))
+        dut.cfg_esmc_qualify.value = sum(q << p for p, q in enumerate(self.qualify))
         dut.esmc_rx_valid.value = sum((v & e) << p for p, (v, e) in enumerate(zip(self.rx_valid, self.rx_enable)))
         dut.esmc_rx_ql.value = sum(q << (4 * p) for p, q in enumerate(self.rx_ql))
         dut.esmc_eligible.value = sum(e << p for p, e in enumerate(self.eligible))
 
     async def watch_block_ql(self):
         """Samples after every falling edge, once the testbench has driven the inputs of the next rising edge.
-        The received QL and RX_ENABLE are taken from the sample before, and the port from ref_port, the port
-        locked on."""
+        The received QL, RX_ENABLE and QUALIFY are taken from the sample before, and the port from ref_port,
+        the port locked on."""
         dut = self.dut
         last = None
         rx_before = None
@@ -84,32 +87,33 @@ class QlBench(Bench):
             await ReadOnly()
             if last is not None:
                 got = (int(dut.block_ql.value), int(dut.block_from_rx.value))
-                want = (expected_block_ql(*last[:6]), expected_from_rx(last[0], last[2], last[4]))
+                want = (expected_block_ql(*last[:7]), expected_from_rx(last[0], last[2], last[4]))
                 if got != want and len(self.mismatches) < 10:
                     self.mismatches.append((self.cycle, STAGES[last[0]], last[1:], got, want))
-                self.seen.add((last[0], last[1], last[2:5] if last[0] == LOCKED else None, last[6]))
+                self.seen.add((last[0], last[1], last[2:5] + last[6:7] if last[0] == LOCKED else None, last[7]))
             ref = int(dut.ref_port.value)
-            rx_now = (int(dut.cfg_esmc_rx_enable.value), int(dut.esmc_rx_valid.value), int(dut.esmc_rx_ql.value))
+            rx_now = (int(dut.cfg_esmc_rx_enable.value), int(dut.esmc_rx_valid.value), int(dut.esmc_rx_ql.value),
+                      int(dut.cfg_esmc_qualify.value))
             if rx_before is not None:
                 last = (int(dut.stage.value), int(dut.freq_mem_valid.value), int(dut.esmc_eligible.value) >> ref & 1,
                         rx_before[0] >> ref & 1, rx_before[1] >> ref & 1, rx_before[2] >> (4 * ref) & 0xF,
-                        int(dut.recovery_port.value))
+                        rx_before[3] >> ref & 1, int(dut.recovery_port.value))
             rx_before = rx_now
 
 
 @cocotb.test()
 async def block_ql_table(dut):
-    """Block QL and block_from_rx in every stage, with and without frequency memory, received QL, RX_ENABLE
-    and eligibility, on every recovery port. Each input moves on its own, so the one-cycle delay of the
-    received QL and RX_ENABLE is checked too."""
+    """Block QL and block_from_rx in every stage, with and without frequency memory, received QL, RX_ENABLE,
+    QUALIFY and eligibility, on every recovery port. Each input moves on its own, so the one-cycle delay of
+    the received QL, RX_ENABLE and QUALIFY is checked too."""
     bench = QlBench(dut)
     await bench.start()
     rng = random.Random(8264)
     ports = bench.ports
 
     async def wander(cycles):
-        """Random received QLs, RX_ENABLE and eligibility on every port and a random frequency memory flag,
-        each held for one to four cycles."""
+        """Random received QLs, RX_ENABLE, QUALIFY and eligibility on every port and a random frequency
+        memory flag, each held for one to four cycles."""
         left = cycles
         while left > 0:
             for p in range(ports):
@@ -117,6 +121,7 @@ async def block_ql_table(dut):
                 bench.rx_valid[p] = rng.randrange(2)
                 bench.rx_ql[p] = rng.choice([QL_PRC, QL_SSU_A, QL_SSU_B, QL_SEC, QL_DNU, 0x0, 0x7])
                 bench.eligible[p] = int(rng.random() < 0.75)
+                bench.qualify[p] = rng.randrange(2)
             bench.drive_rx()
             dut.freq_mem_valid.value = rng.randrange(2)
             hold = rng.randint(1, 4)
@@ -165,15 +170,16 @@ async def block_ql_table(dut):
         for stage in (HELPER_ACQUIRE, MAIN_ACQUIRE, TIME_ACQUIRE, HOLDOVER):
             for freq_mem in (0, 1):
                 assert (stage, freq_mem, None, port) in bench.seen, (STAGES[stage], freq_mem, port)
-        # RX_ENABLE clear, set with the QL failed, set with the QL valid
+        # RX_ENABLE clear, set with the QL failed, set with the QL valid, each with and without QUALIFY
         for eligible in (0, 1):
             for rx_enable, rx_valid in ((0, 0), (1, 0), (1, 1)):
-                assert any(s[0] == LOCKED and s[2] == (eligible, rx_enable, rx_valid) and s[3] == port
-                           for s in bench.seen), (eligible, rx_enable, rx_valid, port)
+                for qualify in (0, 1):
+                    assert any(s[0] == LOCKED and s[2] == (eligible, rx_enable, rx_valid, qualify) and s[3] == port
+                               for s in bench.seen), (eligible, rx_enable, rx_valid, qualify, port)
     assert any(s[0] == FREE_RUN and s[1] == 1 for s in bench.seen)
     assert any(s[0] == FREE_RUN and s[1] == 0 for s in bench.seen)
     dut._log.info(f"{len(bench.seen)} combinations of stage, frequency memory, eligibility, RX_ENABLE, "
-                  f"received QL and port")
+                  f"received QL, QUALIFY and port")
 
 
 @cocotb.test()
@@ -635,7 +641,7 @@ async def ineligible_is_loss(dut):
         await bench.wait(2)
         assert int(dut.step_allow.value) == 1
         assert int(dut.block_ql.value) == expected_block_ql(LOCKED, 1, 1, bench.rx_enable[1], bench.rx_valid[1],
-                                                            bench.rx_ql[1])
+                                                            bench.rx_ql[1], bench.qualify[1])
     assert not bench.mismatches, bench.mismatches
     assert not bench.bound_errors, bench.bound_errors
 
@@ -648,6 +654,7 @@ async def relock_with_model(bench, port, qualify, freq_mem):
     dut.freq_mem_valid.value = freq_mem
     dut.recovery_valid.value = 0
     bench.rx_enable = [1] * ports
+    bench.qualify = [int(qualify)] * ports
     bench.rx_valid = [1] * ports
     bench.rx_ql = [QL_PRC if p == port else QL_SSU_A for p in range(ports)]
     bench.eligible = [1] * ports

@@ -77,8 +77,8 @@ class Bench:
                      "main_err_valid", "main_err", "helper_sat", "main_sat", "freq_mem_valid", "off_valid",
                      "off_port", "off_value", "off_outlier", "time_valid", "on_grid", "pps_tick",
                      "cnt_clear", "sts_w1c_value", "sts_w1c_strobe", "evt_pop", "tod",
-                     "slew_progress", "esmc_rx_ql", "esmc_rx_valid", "cfg_esmc_rx_enable", "esmc_ql_change",
-                     "evt_esmc_timeout", "evt_esmc_ql_fall", "evt_esmc_ineligible", "evt_esmc_data"):
+                     "slew_progress", "esmc_rx_ql", "esmc_rx_valid", "cfg_esmc_rx_enable", "cfg_esmc_qualify",
+                     "esmc_ql_change", "evt_esmc_timeout", "evt_esmc_ql_fall", "evt_esmc_ineligible", "evt_esmc_data"):
             getattr(dut, name).value = 0
         for name in ("cfg_locked_ql", "cfg_holdover_ql", "cfg_free_run_ql"):
             getattr(dut, name).value = QL_SEC

@@ -177,6 +177,10 @@ def test_block_ql_of_the_locked_port():
     assert esmc.block_ql(esmc.LOCKED, True, True, True, QL_PRC, False, **cfg) == QL_SSU_B
     assert esmc.block_ql(esmc.LOCKED, False, False, False, 0, False, **cfg) == QL_SSU_B
     assert esmc.block_ql(esmc.LOCKED, False, True, True, QL_PRC, True, **cfg) == QL_PRC
+    # the locked QL needs QUALIFY clear as well as RX_ENABLE clear
+    assert esmc.block_ql(esmc.LOCKED, False, False, False, 0, True, qualify=False, **cfg) == QL_SSU_A
+    assert esmc.block_ql(esmc.LOCKED, False, False, False, 0, True, qualify=True, **cfg) == QL_SSU_B
+    assert esmc.block_ql(esmc.LOCKED, False, True, True, QL_PRC, True, qualify=True, **cfg) == QL_PRC
     assert esmc.block_ql(esmc.FREE_RUN, False, False, False, 0, False, **cfg) == QL_DNU
 
     ext = ExtTlv(0x20, 9, 0, 2, 0)
