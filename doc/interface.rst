@@ -481,7 +481,9 @@ The time of day counts 48-bit seconds, 30-bit nanoseconds and a 16-bit fraction
 of a nanosecond. It advances by 16 ns on every ``clk_ref`` edge, plus the rate
 trim while the main loop is not engaged. ``pps_out`` rises at the ``clk_ref``
 edge that starts the first cycle whose time of day is at or after a multiple of
-``PPS_PERIOD_NS``.
+``PPS_PERIOD_NS``, and stays high for ``PPS_WIDTH`` cycles. A committed
+change of ``PPS_CTRL.ENABLE`` or ``PPS_WIDTH`` acts from the next pulse, so a
+pulse is never started late or cut short by it.
 
 TX and RX timestamps are taken at the SerDes parallel ports, as if the 20 bits
 of a word were sent one after another, bit 0 first, 800 ps apart. A TX

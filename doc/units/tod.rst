@@ -111,9 +111,11 @@ crosses a boundary.
 
 ``pps_out`` rises together with ``pps_tick`` and stays high for
 ``cfg_pps_width`` cycles (a width of zero gives no pulse). A tick during a
-pulse restarts the count. ``cfg_pps_enable`` gates the output only, so a
-change cuts or starts a pulse at once, and ``pps_tick`` keeps running for the
-register commit.
+pulse restarts the count. ``cfg_pps_enable`` gates the output only, and
+``pps_tick`` keeps running for the register commit. Both the enable and the
+width are taken in the cycle the tick fires, so a change acts from the next
+pulse. The register commit lands a few cycles after its own tick, and a live
+enable would have started that pulse late or cut it short.
 
 External events
 ---------------
@@ -218,6 +220,9 @@ epoch moves exactly when a jump lands, and a bound on ``sts_busy``.
      - forward and backward steps across a second, valid and not, refusals
    * - ``test_pps_edges``, ``test_set_near_second``
      - tick period and width, gating, sets landing just before a second
+   * - ``test_pps_enable_whole_pulses``
+     - the enable changed around ticks and in mid-pulse, every pulse whole
+       and from a tick, none from a tick that saw the enable low
    * - ``test_short_backward_step_pps``
      - a -16 ns step at +8 ns trim that still crosses a boundary
    * - ``test_trim_and_engaged``

@@ -51,6 +51,7 @@ class TodModel:
         self.pps_tick = 0
         self.pps_out = 0
         self.pps_count = 0
+        self.pps_enable = 0
         self.busy_until = None    # last busy cycle
         self.pending = None       # (apply cycle, kind, data, from_host)
         self.cycle = 0
@@ -175,13 +176,15 @@ class TodModel:
             self.valid = 1
 
         # PPS
+        # enable and width are taken at the tick and act from that pulse on
         if fire:
             count = inp.cfg_pps_width & 0xFFFFFFFF
+            self.pps_enable = int(bool(inp.cfg_pps_enable))
         else:
             count = max(self.pps_count - 1, 0)
         self.pps_count = count
         self.pps_tick = fire
-        self.pps_out = int(bool(inp.cfg_pps_enable) and count != 0)
+        self.pps_out = int(self.pps_enable and count != 0)
 
         self.pending = pending
         self.servo_step_refused = servo_refused

@@ -199,6 +199,45 @@ async def test_pps_edges(dut):
 
 
 @cocotb.test()
+async def test_pps_enable_whole_pulses(dut):
+    """The enable changes one and two cycles after a tick, in mid-pulse, and one and two cycles before a
+    tick, as a register commit lands a few cycles after its tick. Every pulse must start at a tick and last
+    the width, and a pulse whose tick saw the enable low must not appear at all."""
+    bench = await setup(dut)
+    period = bench.period_ns // 16
+    width = 5
+    bench.base.update(cfg_pps_width=width)
+    await bench.run(period + 2)
+    start = bench.ticks[-1][0]
+    # (cycle, enable from that cycle on), the enable starting high
+    plan = [(start + period + 1, 0), (start + 2 * period + 2, 1), (start + 3 * period + 3, 0),
+            (start + 4 * period - 1, 1), (start + 5 * period - 2, 0), (start + 6 * period + 1, 1)]
+    for cycle, enable in plan:
+        bench.at(cycle, base=dict(cfg_pps_enable=enable))
+    high = set()
+    for _ in range(7 * period):
+        await bench.run(1)
+        if bench.last_pps:
+            high.add(bench.cycle - 1)
+    ticks = [c for c, _ in bench.ticks if c > start]
+
+    # the enable driven in the cycle before a tick is the one its edge takes
+    want = set()
+    seen = []
+    for tick in ticks:
+        enable = ([1] + [e for c, e in plan if c < tick])[-1]
+        seen.append(enable)
+        if enable:
+            want.update(range(tick, tick + width))
+    assert 0 in seen and 1 in seen, seen
+    # the pulse of the start tick and the end of the run are left out
+    end = bench.cycle
+    high = {c for c in high if c >= start + width}
+    want = {c for c in want if c < end}
+    assert high == want, f"pps_out high in {sorted(high)}, want {sorted(want)}, ticks {ticks}"
+
+
+@cocotb.test()
 async def test_set_near_second(dut):
     """Sets landing a few cycles before the second: the PPS fires on the boundary."""
     bench = await setup(dut)
