@@ -179,7 +179,12 @@ All per-port vectors pack port 0 in the low bits. ``[P]`` stands for
      - in
      - 1
      - async
-     - external event, timestamped on its rising edge
+     - external event, stamped on its rising edge. To be stamped once for
+       certain it must stay high for more than one ``clk_ref`` cycle
+       (16 ns) and then low for more than one cycle, each plus the setup
+       and hold time of a flop. A shorter high pulse is either stamped once
+       or not seen at all, and a shorter low gap can merge two pulses into
+       one event
    * - ``s_apb_psel``, ``s_apb_penable``, ``s_apb_pwrite``
      - in
      - 1 each
@@ -481,9 +486,12 @@ The time of day counts 48-bit seconds, 30-bit nanoseconds and a 16-bit fraction
 of a nanosecond. It advances by 16 ns on every ``clk_ref`` edge, plus the rate
 trim while the main loop is not engaged. ``pps_out`` rises at the ``clk_ref``
 edge that starts the first cycle whose time of day is at or after a multiple of
-``PPS_PERIOD_NS``, and stays high for ``PPS_WIDTH`` cycles. A committed
-change of ``PPS_CTRL.ENABLE`` or ``PPS_WIDTH`` acts from the next pulse, so a
-pulse is never started late or cut short by it.
+``PPS_PERIOD_NS``, and stays high for ``PPS_WIDTH`` cycles.
+``PPS_CTRL.ENABLE`` and ``PPS_WIDTH`` are taken at the edge where a pulse
+would rise, so a pulse is never started late or cut short by a change. A
+commit lands just after the pulse of its own tick has started, so that pulse
+keeps the old enable and width and the new values act from the pulse of the
+following tick.
 
 TX and RX timestamps are taken at the SerDes parallel ports, as if the 20 bits
 of a word were sent one after another, bit 0 first, 800 ps apart. A TX
@@ -512,6 +520,19 @@ with ``s_apb_pready`` high in its access phase, so there are no wait states.
 An address that is not in the map, or a port register of a port the build
 does not have, completes with ``s_apb_pslverr`` high, writes nothing and reads
 zero. Bits 1:0 of the address are ignored and every access is 32 bits wide.
+Every bit outside the fields of the tables reads 0, in read-only registers as
+in the others.
+
+A read returns the values of its setup cycle (``s_apb_psel`` high,
+``s_apb_penable`` low), which are registered at the edge that ends it, and a
+change in the access phase is not seen. For example, a read of ``EVT_DATA``
+returns 0 when the log is empty in the setup cycle, even if a record arrives
+before the access phase. A command acts at the end of its pulse cycle at the
+earliest, and that cycle is also the setup cycle of a read that follows the
+write with no idle cycle. Such a read still sees the state from before the
+command, so right after ``CTRL.EVT_POP`` it returns the record just removed.
+One idle cycle, or any other transfer, between the two is enough for the
+pops of the event log and the stamp FIFO.
 
 Access types:
 
@@ -568,6 +589,13 @@ access phase, and every other command in the cycle of its pulse.
      - ``STATUS.TIME_VALID`` is cleared, the invalidate wins
    * - ``CTRL.EVT_POP`` in the cycle an event is written to a full log
      - the pop frees a slot and the new record is kept, nothing is dropped
+   * - ``CTRL.EXT_POP`` in the cycle an external event is written to a
+       full stamp FIFO
+     - the pop removes the oldest stamp, but the event is lost and
+       ``EXT_STATUS.OVERFLOW`` is set, because the FIFO is judged full
+       before the pop. Unlike the event log, no slot is freed for it
+   * - ``CTRL.CNT_CLEAR`` in the cycle a record is dropped from a full log
+     - ``EVT_STATUS.OVERFLOW`` stays set and ``CNT_EVT_DROP`` reads 1
    * - host set or step in the cycle of a servo step or set
      - the host request is applied, the servo request is dropped and logged
    * - host set and host step written in the same ``TOD_CMD`` write
@@ -607,7 +635,9 @@ after it.
 
 The block holds up to four external event timestamps. An event is stamped
 with the time of day of the first ``clk_ref`` edge that samples
-``ext_event_in`` high. While ``EXT_STATUS.VALID`` is set, the ``EXT_TS_*``
+``ext_event_in`` high. With that edge numbered 0, the event is written in the
+cycle that edge 1 starts, and into an empty FIFO its stamp is shown from the
+cycle that edge 3 starts. While ``EXT_STATUS.VALID`` is set, the ``EXT_TS_*``
 registers show the oldest stamp, and ``CTRL.EXT_POP`` removes it. While it
 is clear they read 0, and a pop is ignored. An event that finds four stamps
 held is lost and sets ``EXT_STATUS.OVERFLOW``, which holds until
@@ -616,10 +646,12 @@ held is lost and sets ``EXT_STATUS.OVERFLOW``, which holds until
 The event log holds up to 32 records. ``EVT_DATA``, ``EVT_NS``,
 ``EVT_SEC_LO`` and ``EVT_CODE`` show the oldest record and ``CTRL.EVT_POP``
 removes it. While the log is empty the four registers read 0, and a pop is
-ignored. Codes below 0x80 are faults,
-codes from 0x80 up are informational, and the code table with the meaning of
-each data word is in the fault manager description (Event codes). A source
-that fires again before its record is written is counted in
+ignored. ``EVT_NS.NS`` holds the nanoseconds themselves (0 to 999,999,999),
+not a quarter of them. Because the field starts at bit 2, the whole register
+reads four times the nanoseconds, with bits 1:0 at 0. Codes below 0x80 are
+faults, codes from 0x80 up are informational, and the code table with the
+meaning of each data word is in the fault manager description (Event codes).
+A source that fires again before its record is written is counted in
 ``CNT_EVT_COALESCED``, and a record that finds the log full is counted in
 ``CNT_EVT_DROP`` and sets ``EVT_STATUS.OVERFLOW``.
 

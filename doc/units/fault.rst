@@ -196,8 +196,9 @@ A source that fires again while its flag is set is counted in
 cycle its pending event is written starts a new pending event with the new
 data. When the FIFO is full the granted record is dropped, its flag is
 cleared, ``cnt_evt_drop`` counts it and ``sts_evt_overflow`` is set until
-the next ``cnt_clear``. A pop and a push in the same cycle on a full FIFO
-are both done, so the record is kept and nothing is dropped.
+the next ``cnt_clear``. A drop in the cycle of a ``cnt_clear`` leaves the
+flag set. A pop and a push in the same cycle on a full FIFO are both done,
+so the record is kept and nothing is dropped.
 
 ``evt_head`` is the oldest record and is valid while ``evt_empty`` is low.
 ``evt_pop`` removes it, and the next record appears in the following cycle.

@@ -54,13 +54,15 @@ Access timing
 -------------
 
 We decode the address in the setup phase (``s_apb_psel`` high,
-``s_apb_penable`` low) and register the read data and the error flag, so
-both are valid throughout the access phase. ``s_apb_pready`` is high from
-the first cycle after reset. A write acts in its access phase: a shadow
-write or a command lands at the end of that cycle and a command pulse is
-seen by the units in the next cycle. ``irq_w1c_strobe`` and
-``irq_w1c_value`` go to the fault manager in the access phase itself, because
-IRQ_STATUS lives there.
+``s_apb_penable`` low) and register the read data and the error flag, so both
+are valid throughout the access phase and hold the values of the setup cycle.
+``s_apb_pready`` is high from the first cycle after reset. A write acts in its
+access phase: a shadow write or a command lands at the end of that cycle and a
+command pulse is seen by the units in the next cycle. That cycle is the setup
+cycle of a read that follows with no idle cycle, so such a read still returns
+the state from before the command. ``irq_w1c_strobe`` and ``irq_w1c_value`` go
+to the fault manager in the access phase itself, because IRQ_STATUS lives
+there.
 
 Reading ``TOD_NS`` returns the nanoseconds of the setup cycle and latches the
 seconds, epoch and fraction of that cycle for ``TOD_SEC_LO``, ``TOD_SEC_HI``
