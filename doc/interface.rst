@@ -527,12 +527,10 @@ A read returns the values of its setup cycle (``s_apb_psel`` high,
 ``s_apb_penable`` low), which are registered at the edge that ends it, and a
 change in the access phase is not seen. For example, a read of ``EVT_DATA``
 returns 0 when the log is empty in the setup cycle, even if a record arrives
-before the access phase. A command acts at the end of its pulse cycle at the
-earliest, and that cycle is also the setup cycle of a read that follows the
-write with no idle cycle. Such a read still sees the state from before the
-command, so right after ``CTRL.EVT_POP`` it returns the record just removed.
-One idle cycle, or any other transfer, between the two is enough for the
-pops of the event log and the stamp FIFO.
+before the access phase. A command acts at the edge that completes its
+write, so a read that follows the write with no idle cycle already sees its
+effect. Right after ``CTRL.EVT_POP``, for example, ``EVT_STATUS`` and
+``EVT_DATA`` show the log without the popped record.
 
 Access types:
 
@@ -550,8 +548,8 @@ Access types:
      - a sticky bit, cleared by writing 1
    * - WO
      - a command bit, which reads as 0. Writing 1 starts the command, and
-       the unit sees it as a one-cycle pulse in the cycle after the access
-       phase
+       the unit sees it as a one-cycle pulse in the access phase of the
+       write
 
 Shadowed configuration is double-buffered. Writing ``CTRL.COMMIT`` sets
 ``STATUS.COMMIT_PENDING``. At the first internal PPS tick after that, the whole
@@ -562,8 +560,8 @@ the one given in the tables, and where that names a parameter the field
 resets to the build's value, so the test build runs from reset.
 
 Requests that can meet on one register or resource resolve as follows. A
-W1C clear, a shadow write and ``CTRL.COMMIT`` count in the cycle of their
-access phase, and every other command in the cycle of its pulse.
+W1C clear, a shadow write and every command, ``CTRL.COMMIT`` among them,
+count in the cycle of their access phase.
 
 .. list-table::
    :header-rows: 1

@@ -56,13 +56,13 @@ Access timing
 We decode the address in the setup phase (``s_apb_psel`` high,
 ``s_apb_penable`` low) and register the read data and the error flag, so both
 are valid throughout the access phase and hold the values of the setup cycle.
-``s_apb_pready`` is high from the first cycle after reset. A write acts in its
-access phase: a shadow write or a command lands at the end of that cycle and a
-command pulse is seen by the units in the next cycle. That cycle is the setup
-cycle of a read that follows with no idle cycle, so such a read still returns
-the state from before the command. ``irq_w1c_strobe`` and ``irq_w1c_value`` go
-to the fault manager in the access phase itself, because IRQ_STATUS lives
-there.
+``s_apb_pready`` is high from the first cycle after reset. A write acts at the
+end of its access phase. A shadow write lands there, and a command pulse is
+registered from the setup phase, so the units see it in the access phase and
+act at the same edge. A read that follows with no idle cycle then already
+returns the state after the command, for example the next record after
+``CTRL.EVT_POP``. ``irq_w1c_strobe`` and ``irq_w1c_value`` go to the fault
+manager in the access phase as well, because IRQ_STATUS lives there.
 
 Reading ``TOD_NS`` returns the nanoseconds of the setup cycle and latches the
 seconds, epoch and fraction of that cycle for ``TOD_SEC_LO``, ``TOD_SEC_HI``
@@ -196,6 +196,10 @@ registers), the csv files that also generate the C header. Both builds,
      - the ``EVT_*`` and ``EXT_TS_*`` registers read 0 while the log is empty
        or no stamp is valid, with all ones and random records and stamps on
        the inputs, and each field reads its part once they are held
+   * - ``command_acts_with_write``
+     - ``evt_pop`` pulses in the access phase of the ``CTRL.EVT_POP`` write,
+       and reads of ``EVT_STATUS`` and ``EVT_DATA`` right behind it show the
+       log after the pop
    * - ``commands_and_snapshot``
      - command pulses once, step value, TOD snapshot
    * - ``port_counters_and_status``

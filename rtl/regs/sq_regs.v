@@ -211,6 +211,7 @@ module sq_regs #(
   // APB phases
   wire                  setup_phase = s_apb_psel && !s_apb_penable;
   wire                  write_access = s_apb_psel && s_apb_penable && s_apb_pwrite && !rst;
+  wire                  write_setup = setup_phase && s_apb_pwrite && !rst;
   wire [          11:0] word_addr = {s_apb_paddr[11:2], 2'b00};
 
   // address decode
@@ -312,24 +313,34 @@ module sq_regs #(
       set_pulse_reg  <= 1'b0;
       step_pulse_reg <= 1'b0;
       an_restart_reg <= {NUM_PORTS{1'b0}};
-      if (write_access) begin
+
+      // Command pulses are taken from the setup phase, so that they act at
+      // the edge that completes the write. A read right behind the write
+      // then sees their effect, a popped log head among them.
+      if (write_setup) begin
         case (word_addr)
           ADDR_CTRL: ctrl_pulse_reg <= s_apb_pwdata[CTRL_EVT_POP:0];
+          ADDR_TOD_CMD: begin
+            set_pulse_reg  <= s_apb_pwdata[TOD_CMD_SET];
+            step_pulse_reg <= s_apb_pwdata[TOD_CMD_STEP];
+          end
+          default:   ;
+        endcase
+        if (port_exists && (port_offset == PADDR_AN_CMD)) begin
+          an_restart_reg[port_sel] <= s_apb_pwdata[AN_CMD_RESTART];
+        end
+      end
+
+      if (write_access) begin
+        case (word_addr)
           ADDR_IRQ_MASK: irq_mask_reg <= s_apb_pwdata[IRQ_BITS-1:0];
           ADDR_TOD_SET_NS: set_ns_reg <= s_apb_pwdata[`SQ_NS_W-1:0];
           ADDR_TOD_SET_SEC_LO: set_sec_reg[31:0] <= s_apb_pwdata;
           ADDR_TOD_SET_SEC_HI: set_sec_reg[47:32] <= s_apb_pwdata[15:0];
           ADDR_TOD_STEP_LO: step_ns_reg[31:0] <= s_apb_pwdata;
           ADDR_TOD_STEP_HI: step_ns_reg[63:32] <= s_apb_pwdata;
-          ADDR_TOD_CMD: begin
-            set_pulse_reg  <= s_apb_pwdata[TOD_CMD_SET];
-            step_pulse_reg <= s_apb_pwdata[TOD_CMD_STEP];
-          end
           default: ;
         endcase
-        if (port_exists && (port_offset == PADDR_AN_CMD)) begin
-          an_restart_reg[port_sel] <= s_apb_pwdata[AN_CMD_RESTART];
-        end
       end
     end
   end

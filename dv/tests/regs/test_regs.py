@@ -973,3 +973,70 @@ async def empty_log_and_stamp_read_zero(dut):
                 got = field_value(register, field, rdata)
                 assert err == 0 and got == expected[key], \
                     f"round {round_index}: {register}.{field} 0x{got:X}, expected 0x{expected[key]:X}"
+
+
+@cocotb.test()
+async def command_acts_with_write(dut):
+    """A command acts at the edge that completes its write, so a read whose setup
+    phase follows the write's access phase at once sees its effect. Here the
+    testbench holds a log of three records that pops at the edge where evt_pop
+    is high, and EVT_POP is followed back to back by reads of EVT_STATUS and
+    EVT_DATA, which must show the second record and a level of two."""
+    setup_params(dut)
+    await start(dut)
+    ctrl = register_address("CTRL")
+    records = [0x1111_0001, 0x2222_0002, 0x3333_0003]
+    level = len(records)
+
+    def show():
+        dut.evt_level.value = level
+        dut.evt_empty.value = int(level == 0)
+        dut.evt_head.value = records[len(records) - level] if level else 0
+
+    show()
+
+    async def log():
+        nonlocal level
+        while True:
+            await FallingEdge(dut.clk)
+            pop = int(dut.evt_pop.value)
+            await RisingEdge(dut.clk)
+            if pop and level:
+                level -= 1
+                show()
+    cocotb.start_soon(log())
+
+    async def phase(addr, write, data, enable):
+        dut.s_apb_psel.value = 1
+        dut.s_apb_penable.value = enable
+        dut.s_apb_pwrite.value = write
+        dut.s_apb_paddr.value = addr
+        dut.s_apb_pwdata.value = data
+
+    pulses = []
+    await FallingEdge(dut.clk)
+    await phase(ctrl, 1, 1 << 5, 0)
+    await FallingEdge(dut.clk)
+    await phase(ctrl, 1, 1 << 5, 1)
+    await ReadOnly()
+    pulses.append(int(dut.evt_pop.value))
+    await FallingEdge(dut.clk)
+    pulses.append(int(dut.evt_pop.value))
+    await phase(register_address("EVT_STATUS"), 0, 0, 0)
+    await FallingEdge(dut.clk)
+    await phase(register_address("EVT_STATUS"), 0, 0, 1)
+    await ReadOnly()
+    status = int(dut.s_apb_prdata.value)
+    await FallingEdge(dut.clk)
+    await phase(register_address("EVT_DATA"), 0, 0, 0)
+    await FallingEdge(dut.clk)
+    await phase(register_address("EVT_DATA"), 0, 0, 1)
+    await ReadOnly()
+    data = int(dut.s_apb_prdata.value)
+    await FallingEdge(dut.clk)
+    dut.s_apb_psel.value = 0
+    dut.s_apb_penable.value = 0
+    assert pulses == [1, 0], f"evt_pop in the access phase and the cycle after: {pulses}"
+    assert field_value("EVT_STATUS", "LEVEL", status) == 2 and \
+        field_value("EVT_STATUS", "EMPTY", status) == 0, f"EVT_STATUS 0x{status:X} right after the pop"
+    assert data == records[1], f"EVT_DATA 0x{data:X} right after the pop, want 0x{records[1]:X}"

@@ -471,15 +471,15 @@ class Jumps:
                      epoch_step=(epoch - self.epoch) % 16 if self.epoch is not None else None)
         if set_ns is not None:
             # a set is the time of the cycle after its request, and the command pulse
-            # reaches the time of day in the cycle after the TOD_CMD access
+            # reaches the time of day in the TOD_CMD access cycle itself
             offset = got - set_ns
             request = cycle - 1 - offset // 16
             latency = request - set_access
             entry["set_latency"] = latency
-            if offset % 16 or ts.frac or latency != 1:
+            if offset % 16 or ts.frac or latency != 0:
                 env.fail(f"{what}: snapshot {ts} at cycle {cycle} is not the set value "
-                         f"{split(set_ns)} run on from a request in the cycle after the "
-                         f"TOD_CMD access at cycle {set_access}")
+                         f"{split(set_ns)} run on from a request in the TOD_CMD access "
+                         f"cycle {set_access}")
             else:
                 self.latencies.add(latency)
         else:
