@@ -171,7 +171,7 @@ class EsmcTrack:
         longer eligible, both of which give the holdover QL."""
         is_recovery = bool(poll.recovery_valid) and poll.recovery_port == self.port
         block = esmc.block_ql(poll.stage, poll.freq_mem_valid, cfg.rx_enable, False, 0, True,
-                              cfg.locked_ql, cfg.holdover_ql, cfg.free_run_ql)
+                              cfg.locked_ql, cfg.holdover_ql, cfg.free_run_ql, cfg.qualify)
         return esmc.transmit_ql(is_recovery, block)
 
     def polls_around(self, first, last):

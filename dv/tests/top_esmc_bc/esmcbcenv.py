@@ -180,10 +180,11 @@ class BcEsmc:
         recovery_poll = recovery_poll or poll
         cfg = self.config_at(poll.cycle, port)
         ref = poll.recovery_port if poll.recovery_valid else None
-        rx_enable, rx_valid, rx_ql, eligible, ext = False, False, 0, True, None
+        rx_enable, qualify, rx_valid, rx_ql, eligible, ext = False, False, False, 0, True, None
         if poll.stage == esmc.LOCKED and ref is not None:
             state = rx_poll.ports[ref]
             rx_enable = self.config_at(poll.cycle, ref).rx_enable
+            qualify = self.config_at(poll.cycle, ref).qualify
             rx_valid, rx_ql, eligible = state.rx_valid, state.rx_ql, state.eligible
             ext = state.ext if state.ext_valid else None
             if heard and ref in heard and rx_valid:
@@ -194,7 +195,7 @@ class BcEsmc:
                     eligible = False
         block, from_rx = esmc.block_state(poll.stage, poll.freq_mem_valid, rx_enable, rx_valid,
                                           rx_ql, eligible, cfg.locked_ql, cfg.holdover_ql,
-                                          cfg.free_run_ql)
+                                          cfg.free_run_ql, qualify)
         forward = ext if from_rx else None
         is_recovery = bool(recovery_poll.recovery_valid) and recovery_poll.recovery_port == port
         return block, esmc.transmit_ql(is_recovery, block), forward
