@@ -1408,10 +1408,11 @@ tests.
      - all 4 hit
    * - block QL while LOCKED
      - ``sq_fault_mgr``
-     - the locked port eligible and ineligible, and for an eligible port the
+     - the locked port eligible and ineligible, for an eligible port the
        received QL, the locked QL (``RX_ENABLE`` clear) and the holdover QL
-       for a failed QL
-     - all 5 hit
+       for a failed QL, and an eligible port with ``RX_ENABLE`` clear and
+       ``QUALIFY`` set or clear
+     - all 7 hit
    * - master switch with a different UTC offset
      - ``sq_ptp_top``
      - a UTC offset change after a master change
@@ -1551,8 +1552,9 @@ noise of the shared machine.
      - 1464 of 1510
      - 97.0 %
 
-All 199 cover point bins are hit, so ``dv/coverage_known_misses.txt`` is
-empty.
+All 201 cover point bins are hit, so ``dv/coverage_known_misses.txt`` is
+empty. The two ``QUALIFY`` bins of the block QL were added after that run
+and are hit by the fault manager unit tests.
 
 Diagnostic switch
 -----------------
