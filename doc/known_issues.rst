@@ -195,6 +195,11 @@ Limitations of the units
      - a full foreign-master table drops a new master's Announce until an
        entry ages out. The flags sent as grandmaster come from the
        ``GM_FLAGS`` parameter, there is no register for them
+   * - port selection
+     - a link that drops and comes back inside one comparison run (14
+       cycles in the BC, 11 in the OC) is not seen by port selection, so
+       the port neither goes to FAULTY nor reports a master loss. The PCS
+       link-down record is still written. No test makes such a short drop
    * - fault manager
      - phase jump and servo saturation count as loss of reference only in
        LOCKED. During acquisition the stage timeouts cover them
