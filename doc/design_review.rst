@@ -5,8 +5,8 @@ The DR rows are faults found in the draft design before any RTL was written,
 each shown by a concrete case worked through it. The R2 rows come from a
 second pass over the draft design with six more cases, and the F rows are
 faults that tests, proofs and the gate-level checks found later in the
-design. Each row gives the failing
-case, its severity, the fix, and the tests that cover it. Unit tests are
+design. Each row gives the failing case, its severity, the fix, and the
+tests that cover it. Unit tests are
 named ``group::test`` (the group is the name given to ``dv/run_tests.py
 -k``). Every test named here passed in its last run.
 

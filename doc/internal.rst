@@ -407,7 +407,7 @@ Counters, status and configuration
 ----------------------------------
 
 Units take their configuration as ``cfg_*`` inputs from the active register
-set and give ``sts_*`` status outputs. Counters are 32-bit, saturate at their
-maximum and live in the unit that counts. A ``cnt_clear`` pulse in the same
-cycle as an increment leaves the counter at 1, so no increment is lost.
+set and give ``sts_*`` status outputs. Counters live in the unit that
+counts, and their width, saturation and clear are given in the interface
+specification under Registers.
 Events are ``evt_*`` pulses with an optional ``evt_*_data[31:0]``.

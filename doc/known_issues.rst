@@ -196,9 +196,9 @@ Limitations of the units
        entry ages out. The flags sent as grandmaster come from the
        ``GM_FLAGS`` parameter, there is no register for them
    * - port selection
-     - a link that drops and comes back inside one comparison run (14
-       cycles in the BC, 11 in the OC) is not seen by port selection, so
-       the port neither goes to FAULTY nor reports a master loss. The PCS
+     - a link that drops and comes back inside one comparison run is not
+       seen by port selection, so the port neither goes to FAULTY nor
+       reports a master loss. The PCS
        link-down record is still written. No test makes such a short drop
    * - fault manager
      - phase jump and servo saturation count as loss of reference only in
@@ -213,8 +213,9 @@ Limitations of the units
        (``portsel_run_bc::recovery_link_drop``), so the record depends on
        whether a comparison run is in progress. The ESMC description does
        not say in which cycle the port must be the recovery port. The PCS
-       link-down record and the master-loss record (cause 3) are always
-       written, inside a run as well as between runs, and the top-level
+       link-down record is always written. The master-loss record (cause 3)
+       is written inside a run as well as between runs, unless the link comes
+       back within the run (see the port selection row above). The top-level
        tests accept the ESMC record either way
    * - ESMC
      - the top-level tests cannot see the block's own periodic state

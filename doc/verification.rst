@@ -654,9 +654,9 @@ The time of day restarts at zero in the last cycle of ``rst_ref`` and counts
 2,000 cycles after that (``PPS_WIDTH``). Each DAC is sent code 32,768 before
 any loop update. Every register reads its reset value from the register
 tables, except the live fields and the record registers that hold nothing
-while their valid bit is low. Two stage timeouts have no value of their own
-in the specification, so the sweep checks ``TIME_TIMEOUT`` (253,952) and the
-sum of the three (303,296). The log stays empty until link-up, and a cold
+while their valid bit is low. The sweep checks ``TIME_TIMEOUT`` and the sum
+of the three stage timeouts against the reset values given in the interface
+specification under Parameters. The log stays empty until link-up, and a cold
 start may then log only link-up, the bit-slide change to the divider phase,
 the master change, LOCKED reached and one DDMTD glitch from the recovered
 clock jumping onto the line. While ``rst_ref`` is high the block's TX words
@@ -1409,9 +1409,9 @@ tests.
    * - block QL while LOCKED
      - ``sq_fault_mgr``
      - the locked port eligible and ineligible, for an eligible port the
-       received QL, the locked QL (``RX_ENABLE`` clear) and the holdover QL
-       for a failed QL, and an eligible port with ``RX_ENABLE`` clear and
-       ``QUALIFY`` set or clear
+       received QL, ``RX_ENABLE`` clear and the holdover QL for a failed QL,
+       and an eligible port with ``RX_ENABLE`` clear and ``QUALIFY`` set or
+       clear
      - all 7 hit
    * - master switch with a different UTC offset
      - ``sq_ptp_top``

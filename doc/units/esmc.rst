@@ -179,12 +179,10 @@ The eligibility of a port changes one cycle after the received QL it is
 judged from, so the fault manager registers the received QL, its valid flag,
 ``RX_ENABLE`` and ``QUALIFY`` once before the table. In every cycle the
 table then sees a received QL together with the eligibility judged from it.
-``RX_ENABLE`` reaches the table one cycle ahead of the eligibility that
-follows from it, so the locked QL also needs ``QUALIFY`` clear, and a
-qualified locked port whose ``RX_ENABLE`` is cleared takes the block QL from
-its received QL straight to the holdover QL (fault manager description,
-Block QL). When the QL of a qualified locked port falls (for example to
-QL-DNU), the block QL keeps the old QL for the cycle in which the new one
+The locked QL also needs ``QUALIFY`` clear, because ``RX_ENABLE`` reaches
+the table one cycle ahead of the eligibility that follows from it (fault
+manager description, Block QL). When the QL of a qualified locked port
+falls (for example to QL-DNU), the block QL keeps the old QL for the cycle in which the new one
 arrives and then takes the holdover QL while the sequencer leaves LOCKED.
 The fallen QL never leaves the block, because a qualified clock downstream
 would take even a transient QL-DNU as a fault and fail over. With

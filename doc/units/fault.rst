@@ -148,11 +148,10 @@ credited slewing cycles, and that TIME_ACQUIRE never lasts longer than
 ``cfg_time_timeout`` past its entry or its last pulse.
 
 The reset value of ``cfg_time_timeout`` is chosen so that a cold start does
-not need the credit. It is ``16 + ceil(9 ns / SLEW_LIMIT_RESET)`` Sync
-intervals, which covers a slew of 9 ns, the largest a cold start leaves
-after its steps, and 16 intervals to lock. With the reset values a cold
-start therefore reaches LOCKED within the sum of the three timeouts. The test
-build has 62 intervals (253,952 cycles) and the product 18. The credit
+not need the credit. It covers a slew of 9 ns, the largest a cold start
+leaves after its steps, and 16 Sync intervals to lock (interface
+specification, Parameters). With the reset values a cold start therefore
+reaches LOCKED within the sum of the three timeouts. The credit
 matters for longer slews, such as a holdover that ends ahead of the master
 or a slew limit set below its reset value. A holdover that ends 20 ns ahead
 slews for about 100 Sync intervals in the test build and locks in one pass
@@ -196,9 +195,9 @@ A source that fires again while its flag is set is counted in
 cycle its pending event is written starts a new pending event with the new
 data. When the FIFO is full the granted record is dropped, its flag is
 cleared, ``cnt_evt_drop`` counts it and ``sts_evt_overflow`` is set until
-the next ``cnt_clear``. A drop in the cycle of a ``cnt_clear`` leaves the
-flag set. A pop and a push in the same cycle on a full FIFO are both done,
-so the record is kept and nothing is dropped.
+the next ``cnt_clear``. A drop in the cycle of a ``cnt_clear``, and a pop
+and a push in the same cycle on a full FIFO, resolve as the interface
+specification gives under Registers.
 
 ``evt_head`` is the oldest record and is valid while ``evt_empty`` is low.
 ``evt_pop`` removes it, and the next record appears in the following cycle.
@@ -763,6 +762,6 @@ the bound assertion. ``sq_lock_detect_checker`` is bound to every lock
 detector and asserts that lock is gained only on an in-window sample and lost
 only on an out-of-window sample, a restart or a reset. The last row runs as
 ``fault_mgr_rx_enable_bc`` and ``fault_mgr_rx_enable_oc``. All the tests
-pass. The servo, time of day, port selection and DDMTD inputs are driven by the testbench, so these runs say nothing about
-the loop dynamics. Re-lock time with the real loops is measured by the
+pass. The servo, time of day, port selection and DDMTD inputs are driven by
+the testbench, so these runs say nothing about the loop dynamics. Re-lock time with the real loops is measured by the
 top-level tests.

@@ -171,12 +171,12 @@ Between runs the following happen, in this priority:
 
 A port that is disabled or whose link is down in the last cycle of a run
 takes no decision. It keeps its state and goes to DISABLED or FAULTY in the
-next cycle by rule 1, so a port that is disabled or loses its link while it
-is UNCALIBRATED or SLAVE always reports master loss (cause 4 or 3) and never
-passes through PASSIVE, also when it loses its eligibility before the run in
-progress ends. For example, a SLAVE port whose link drops
-at cycle 1 of a BC run is still SLAVE in the cycle after the decision and
-FAULTY from the one after that, and it never passes through PASSIVE.
+next cycle by rule 1. A port in UNCALIBRATED or SLAVE that is disabled or
+without link at the end of a run therefore reports master loss (cause 4 or
+3) and never passes through PASSIVE, even when it has lost its eligibility
+during the run. For example, a SLAVE port whose link drops at cycle 1 of a
+BC run is still SLAVE in the cycle after the decision and FAULTY from the
+one after that.
 
 After a change of parent, UNCALIBRATED waits for ``locked`` to be seen low
 once before it moves to SLAVE. The sequencer drops ``locked`` on every master
@@ -528,14 +528,13 @@ written from 9.3.3 and 9.3.4 of the standard. Intervals are shortened
 ``decision_after_periodic_run`` run as ``portsel_bc`` and ``portsel_oc``, the
 next two as ``portsel_run_bc`` and ``portsel_run_oc``, and the last two as
 ``portsel_run_eligible_bc`` and ``portsel_run_eligible_oc``, and all pass.
-Three bound checkers
-are compiled into every run. ``sq_port_sel_checker`` covers the single
-recovery port, the state codes, the Announce spacing, and that a port starts
-to track only when it is eligible and stops within 15 cycles when it is
-not. ``sq_port_sel_run_checker``
-covers the run length, the frozen tables, and a run that starts after every
-change within the run length plus 8 cycles. ``sq_port_sel_table_checker``
-checks that a held Announce is never overwritten.
+Three bound checkers are compiled into every run. ``sq_port_sel_checker``
+covers the single recovery port, the state codes, the Announce spacing, and
+that a port starts to track only when it is eligible and stops within 15
+cycles when it is not. ``sq_port_sel_run_checker`` covers the run length,
+the frozen tables, and a run that starts after every change within the run
+length plus 8 cycles. ``sq_port_sel_table_checker`` checks that a held
+Announce is never overwritten.
 Error results of Figure 35 are reached in the comparator test only, because
 the table never holds two entries with the same sender. The frame engine and
 the sequencer are replaced by the testbench, which sends Announces, Syncs

@@ -46,23 +46,21 @@ Writing ``CTRL.COMMIT`` sets the pending flag, which reads as
 its shadow bit in one cycle, the flag clears and ``cfg_commit`` pulses in the
 following cycle. A shadow write in the cycle of the copy is not copied, it
 lands after the copy and waits for the next commit. A commit request in the
-cycle of a tick waits for the next tick, because the flag is only seen from
-the cycle after the write. If a commit is already pending at that tick, the
-tick copies it and the flag stays set for the new request.
+cycle of a tick sets the flag at the same edge at which the tick acts on the
+old flag, which gives the outcomes listed in the interface specification
+under Registers.
 
 Access timing
 -------------
 
 We decode the address in the setup phase (``s_apb_psel`` high,
 ``s_apb_penable`` low) and register the read data and the error flag, so both
-are valid throughout the access phase and hold the values of the setup cycle.
-``s_apb_pready`` is high from the first cycle after reset. A write acts at the
-end of its access phase. A shadow write lands there, and a command pulse is
-registered from the setup phase, so the units see it in the access phase and
-act at the same edge. A read that follows with no idle cycle then already
-returns the state after the command, for example the next record after
-``CTRL.EVT_POP``. ``irq_w1c_strobe`` and ``irq_w1c_value`` go to the fault
-manager in the access phase as well, because IRQ_STATUS lives there.
+are valid throughout the access phase. ``s_apb_pready`` is high from the first
+cycle after reset. A write acts at the end of its access phase. A shadow write
+lands there, and a command pulse is registered from the setup phase, so the
+units see it in the access phase and act at the same edge.
+``irq_w1c_strobe`` and ``irq_w1c_value`` go to the fault manager in the access
+phase as well, because IRQ_STATUS lives there.
 
 Reading ``TOD_NS`` returns the nanoseconds of the setup cycle and latches the
 seconds, epoch and fraction of that cycle for ``TOD_SEC_LO``, ``TOD_SEC_HI``

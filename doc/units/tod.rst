@@ -112,11 +112,10 @@ crosses a boundary.
 ``pps_out`` rises together with ``pps_tick`` and stays high for
 ``cfg_pps_width`` cycles (a width of zero gives no pulse). A tick during a
 pulse restarts the count. ``cfg_pps_enable`` gates the output only, and
-``pps_tick`` keeps running for the register commit. Both the enable and the
-width are taken in the cycle the tick fires, so a change acts from the next
-pulse. The register commit reaches the unit in the cycle after ``pps_tick``,
-and a live enable would have started that pulse late or cut it short. The
-pulse of the commit's own tick therefore keeps the old enable and width.
+``pps_tick`` keeps running for the register commit. The enable and the width
+are sampled at the edge that starts the ``pps_tick`` cycle and held for the
+whole pulse, so a change acts from the next pulse (interface specification,
+Timestamps and PPS).
 
 External events
 ---------------
@@ -126,10 +125,10 @@ synchronizer output is stamped with the time of the ``clk_ref`` edge that
 first sampled the input high, which is the time of day two cycles before the
 edge is seen. The stamps wait in a 4-entry ``sq_sync_fifo``. ``ext_pop``
 removes the oldest one. An edge that finds the FIFO full is lost and sets
-``ext_overflow``, which holds until ``ext_overflow_clear``. An overflow in the
-clear cycle keeps the flag set. The FIFO takes fullness from its level before
-a pop, so an edge in the cycle of ``ext_pop`` on a full FIFO is still lost
-while the pop goes ahead.
+``ext_overflow``, which holds until ``ext_overflow_clear``. The FIFO judges
+fullness before a pop. An edge in the cycle of ``ext_overflow_clear``, or of
+``ext_pop`` on a full FIFO, resolves as the interface specification gives
+under Registers.
 
 Ports
 -----

@@ -154,8 +154,7 @@ resets and timing are given in the interface specification and the design
 in the architecture, both in `doc/`.
 
 The C header `sw/sq_ptp_regs.h` is generated from the register tables by
-`sw/gen_regs.py`, and `make lint` fails when the header is out of date
-(`sw/gen_regs.py --check`).
+`sw/gen_regs.py`.
 
 ## Checks
 
