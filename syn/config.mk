@@ -132,25 +132,30 @@ export CORE_MARGIN = 20
 # site and row grid (20.16, 22.68), which is also on these tracks.
 export MAKE_TRACKS = $(SQ_ROOT)/syn/make_tracks.tcl
 
-# Congestion of the large units. The platform sets its global routing layer
-# adjustment to 0.05, so the global router plans with 95 % of every routing
-# layer's tracks, finds no overflow, and leaves the congestion to the detailed
-# router: the layouts of ptp, regs, fault_mgr, port_sel and delay started its
-# second pass with 5,000 to 10,000 violations. For these units the global
-# router keeps back a quarter of the tracks, as the flow's other platforms
-# do, so that routability-driven placement sees the hot spots and spreads
-# them, and the placement density is lowered from 0.60 to 0.50.
+# Congestion of the large units. With the platform's global routing layer
+# adjustment (0.05) the global router finds no overflow, yet detailed routing
+# of ptp, regs, fault_mgr, port_sel and delay started its second pass with
+# 5,000 to 10,000 violations. A uniform adjustment of 0.25 and a density of
+# 0.50 did not change that: ptp still ended the first pass with 9,514, three
+# quarters of them shorts and spacing on Metal2, while the global routes put
+# 97 % of the wire on Metal2 and Metal3 and left Metal4 and Metal5 nearly
+# empty. For these units syn/fastroute.tcl holds back Metal2 and Metal3 so
+# that long wires move up, and placement spreads the cells close to the
+# core utilization, so that fewer pins compete for each Metal2 track.
 SQ_CONGESTED := ptp regs fault_mgr port_sel delay
 ifneq ($(filter $(DESIGN),$(SQ_CONGESTED)),)
-  export FASTROUTE_TCL =
-  export ROUTING_LAYER_ADJUSTMENT = 0.25
-  export PLACE_DENSITY = 0.50
+  export FASTROUTE_TCL = $(SQ_ROOT)/syn/fastroute.tcl
+  export PLACE_DENSITY = 0.40
   SQ_UTILIZATION.default := 30
 endif
+SQ_DENSITY.regs := 0.30
 
 # The register file has 5,472 ports. At two tracks per pin they need a die
 # perimeter of 5,253 um, which 27 % utilization no longer gives.
 SQ_UTILIZATION.regs := 22
+ifneq ($(SQ_DENSITY.$(DESIGN)),)
+  export PLACE_DENSITY = $(SQ_DENSITY.$(DESIGN))
+endif
 
 # Designs with SRAM macros get a fixed floorplan and the macro straps of
 # syn/pdn.tcl. Two macros of 685 x 385 um sit above each other.
