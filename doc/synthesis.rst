@@ -657,15 +657,18 @@ sets what a layout needs:
    * - floorplan
      - ``CORE_UTILIZATION`` 35 % with ``CORE_MARGIN`` 20 um for the power
        ring, so even the smallest unit gets a core well over 100 um, and
-       30 % for the large units below. The register file gets 22 %, because
+       30 % for the large units (``ptp``, ``regs``, ``fault_mgr``,
+       ``port_sel`` and ``delay``). The register file gets 22 %, because
        its 5,472 ports need a die perimeter of at least 5,253 um at two
        tracks per pin. The host units get a fixed die of 1,100 x 1,000 um
        instead, for their two 685 x 385 um macros
    * - placement density
-     - ``PLACE_DENSITY`` 0.60, and 0.50 for the large units
+     - ``PLACE_DENSITY`` 0.60, and for the large units 0.40 (0.30 for the
+       register file)
    * - global routing
-     - the platform's layer adjustment of 0.05, and 0.25 for the large
-       units (see below)
+     - the platform's layer adjustment of 0.05 on every layer, and for the
+       large units ``syn/fastroute.tcl`` with 0.50 on Metal2, 0.30 on
+       Metal3 and 0.10 on Metal4 and Metal5 (see congestion below)
    * - routing tracks
      - ``syn/make_tracks.tcl`` through ``MAKE_TRACKS``, on the pitches of
        the tech LEF (see below)
