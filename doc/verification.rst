@@ -1112,7 +1112,7 @@ Builds and run order
 needs it on that build. Two entries of the runners share a build when their
 toplevel, sources, file lists, parameters, build arguments and time scale are
 the same, so the seventeen top-level entries need two builds (one port and
-two ports) and the 62 entries of the suite 38. A build goes to
+two ports) and the 66 entries of the suite 38. A build goes to
 ``build/sim/<toplevel>_<hash>`` and is made, with its own ``build.log``,
 before the first test that uses it starts. Each test keeps its results,
 ``coverage.dat``, ``results.json`` and ``run.log`` in ``build/<test>``, and
@@ -1465,7 +1465,10 @@ Results
 The line and branch figures come from the ``make test`` and ``make coverage``
 of one ``.ci/run`` on a clean clone of revision 26939d8, with the ESMC,
 over all 62 tests of the suite on their 38 builds, every one of which
-passed. No line or branch is excluded.
+passed. No line or branch is excluded. The RTL of the fault manager, port
+selection, registers, time of day and top level has changed since that
+revision, and the four unit entries added since (``fault_mgr_rx_enable_*``
+and ``portsel_run_eligible_*``) are not in these figures.
 
 Coverage costs build time rather than simulation time. Built from scratch
 side by side under the same load, ``top_oc_master`` took 286 s with coverage
