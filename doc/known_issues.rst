@@ -60,7 +60,8 @@ Failing or incomplete checks
        minutes, not one clean pass, and it is inside the 90 minutes. Before
        the build cache, the split top builds, the shared BC locks and the
        cheaper proofs, the same suite without the ESMC took 235 CPU minutes
-       on eight cores
+       on eight cores. The four unit test entries added since run on builds
+       the suite already had and are not in these figures
 
 Targets not yet met or not yet measured
 ---------------------------------------
@@ -102,8 +103,10 @@ Targets not yet met or not yet measured
        to 18,000, with ``NUM_CORES=2`` on a shared machine
    * - 62.5 MHz on the whole tops
      - both tops meet 16 ns on a pre-placement netlist estimate at the slow
-       corner (worst setup slack 1.25 ns OC and 1.42 ns BC, both with UDP/IPv6,
-       ``make synth``).
+       corner (worst setup slack 1.444 ns OC and 1.139 ns BC, both with the
+       ESMC, ``make synth`` on revision d334ea8). These figures predate the
+       later changes to the fault manager, port selection, registers, time of
+       day and top level.
        The tops are laid out only unit by unit, so no figure includes the
        wires between units
    * - gate-level test
