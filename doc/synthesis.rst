@@ -93,6 +93,9 @@ larger form.
    * - ``port_sel``
      - ``sq_port_sel``
      - ``NUM_PORTS`` 2
+   * - ``esmc``
+     - ``sq_esmc``
+     - defaults
 
 Everything lands in ``build/syn_<design>/``. The flow keeps its own
 ``results``, ``logs`` and ``reports`` folders there, and the timing step
@@ -425,8 +428,10 @@ Whole tops
 
 Both tops were synthesized and timed with ``make synth`` (``syn/synth.sh
 oc`` and ``syn/synth.sh bc``) with the product parameters, on the RTL with
-the ESMC (revision d334ea8, whose RTL is that of this revision). Cells are
-counted per kept unit, as listed in ``units.txt``. The port wrapper
+the ESMC (revision d334ea8). The RTL of the fault manager, port selection,
+registers, time of day and top level has changed since, and these figures
+predate those changes. Cells are counted per kept unit, as listed in
+``units.txt``. The port wrapper
 ``sq_ptp_port`` and the top level itself are flattened and hold only the few
 cells outside any unit (the power-on reset synchronizers and the registers of
 the forwarded extended QL TLV among them). The column of the units alone
@@ -563,7 +568,7 @@ The per-port tables of port selection, the host queues, the registers, the
 delay engine and the DDMTD all shrink. The column of the units alone is
 older than UDP/IPv6, so the frame engine and the register file stand above
 it in both tops. Of the other units, the servo is larger in both tops than
-alone by about 2,300 cells, because it gets product parameters there that
+alone by 2,100 to 2,500 cells, because it gets product parameters there that
 differ from its defaults (which of them costs the cells was not traced).
 
 A flat synthesis of the OC top (``SYNTH_HIERARCHICAL=0``) on an earlier RTL
@@ -575,7 +580,8 @@ not because of logic. Which pass of the flat run inserts them was not
 traced. The hierarchical netlist is the one timed, simulated and reported
 here.
 
-Worst setup slack at the slow corner in ns, from ``make synth``:
+Worst setup slack at the slow corner in ns for each clock, from ``make
+synth`` on the UDP/IPv6 revision c6a3d1b, before the ESMC:
 
 .. list-table::
    :header-rows: 1
@@ -632,12 +638,13 @@ Worst setup slack at the slow corner in ns, from ``make synth``:
      -
      - ``rst_dmtd`` to the DDMTD reset synchronizer in ``clk_ref`` (6)
 
-Both tops meet 62.5 MHz in every domain with this estimate, and no path
-needed an RTL change. The tightest path in both is the half-cycle path from
-``rst_ref`` to the falling-edge sampler of the MAC, as in the MAC alone. The
-worst internal path of both tops runs from the host TX SRAM read data into
-the MAC FCS register. The internal paths of the rx domains run from the PCS receive
-pipeline into the auto-negotiation word. ``timing_domains.txt`` of both tops
+Both tops meet 62.5 MHz in every domain with this estimate, in that run and
+with the ESMC, and no path needed an RTL change. The tightest path in both is
+the half-cycle path from ``rst_ref`` to the falling-edge sampler of the MAC,
+as in the MAC alone. In that run the worst internal path of both tops runs
+from the host TX SRAM read data into the MAC FCS register, and the internal
+paths of the rx domains run from the PCS receive pipeline into the
+auto-negotiation word. ``timing_domains.txt`` of both tops
 lists only reset synchronizers, and ``check_setup`` finds nothing.
 
 Layout
