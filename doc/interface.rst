@@ -517,6 +517,10 @@ Registers
 
 The registers sit on APB in the ``clk_ref`` domain. Every access completes
 with ``s_apb_pready`` high in its access phase, so there are no wait states.
+While ``rst_ref`` is high ``s_apb_pready`` is low. A transfer whose setup cycle
+falls in reset, or whose access phase meets it, is refused. It completes
+with ``s_apb_pslverr`` high once ``rst_ref`` is low, writes nothing, starts no
+command and reads zero.
 An address that is not in the map, or a port register of a port the build
 does not have, completes with ``s_apb_pslverr`` high, writes nothing and reads
 zero. Bits 1:0 of the address are ignored and every access is 32 bits wide.

@@ -59,6 +59,14 @@ are valid throughout the access phase. ``s_apb_pready`` is high from the first
 cycle after reset. A write acts at the end of its access phase. A shadow write
 lands there, and a command pulse is registered from the setup phase, so the
 units see it in the access phase and act at the same edge.
+
+Because the pulse comes from the setup phase and the write from the access
+phase, a transfer that meets reset could do half of its work. We therefore
+keep one flag, set by a setup phase outside reset, and an access phase
+without it (its setup fell in reset, or reset came in between) answers with
+``s_apb_pslverr``, writes nothing and reads zero. The command outputs are
+gated with the reset, so a pulse registered before reset rose never
+reaches a unit.
 ``irq_w1c_strobe`` and ``irq_w1c_value`` go to the fault manager in the access
 phase as well, because IRQ_STATUS lives there.
 
@@ -212,6 +220,10 @@ registers), the csv files that also generate the C header. Both builds,
        ones, ``PORT_CTRL`` bit 1 among them
    * - ``access_right_after_reset``
      - an access in the first cycle after reset
+   * - ``transfer_meeting_reset_refused``
+     - a ``CTRL`` write with ``COMMIT`` and ``EVT_POP`` set up in the last
+       reset cycle, and another whose access phase sees reset rise, both end
+       with ``s_apb_pslverr`` once reset is low and neither commits nor pops
    * - ``esmc_shadow_commit``
      - every ESMC configuration output at its table reset, then random
        values in ``ESMC_TIMERS``, ``ESMC_QL`` and each port's ``ESMC_CTRL``
@@ -228,5 +240,6 @@ registers), the csv files that also generate the C header. Both builds,
 
 ``sq_regs_checker`` and ``sq_regs_file_checker`` are bound in every run. They
 assert that an access phase never waits and is the only phase that can raise
-``s_apb_pslverr``, and that the active configuration changes only with a
+``s_apb_pslverr``, that an access phase in the first cycle after reset is
+refused, and that the active configuration changes only with a
 commit, which lands on a PPS tick.

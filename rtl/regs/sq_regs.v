@@ -209,8 +209,15 @@ module sq_regs #(
   localparam integer PORT_SEL_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
 
   // APB phases
+  //
+  // A transfer whose setup cycle fell in reset, or whose access phase met
+  // it, is refused with PSLVERR. Without that its command pulses, taken
+  // from the setup cycle, and its register write could split apart.
+  reg                   setup_seen_reg;
+  reg  [CTRL_EVT_POP:0] ctrl_pulse_reg;
   wire                  setup_phase = s_apb_psel && !s_apb_penable;
-  wire                  write_access = s_apb_psel && s_apb_penable && s_apb_pwrite && !rst;
+  wire                  access_phase = s_apb_psel && s_apb_penable;
+  wire                  write_access = access_phase && s_apb_pwrite && setup_seen_reg && !rst;
   wire                  write_setup = setup_phase && s_apb_pwrite && !rst;
   wire [          11:0] word_addr = {s_apb_paddr[11:2], 2'b00};
 
@@ -271,7 +278,7 @@ module sq_regs #(
       .write_data    (s_apb_pwdata),
       .read_slot     (slot),
       .read_data     (slot_data),
-      .commit_request(write_access && (word_addr == ADDR_CTRL) && s_apb_pwdata[CTRL_COMMIT]),
+      .commit_request(ctrl_pulse_reg[CTRL_COMMIT] && !rst),
       .pps_tick      (pps_tick),
       .commit_pending(commit_pending),
       .commit        (cfg_commit),
@@ -288,15 +295,14 @@ module sq_regs #(
   endgenerate
 
   // registers that act at once, and commands
-  reg  [  IRQ_BITS-1:0] irq_mask_reg;
-  reg  [  `SQ_NS_W-1:0] set_ns_reg;
-  reg  [ `SQ_SEC_W-1:0] set_sec_reg;
-  reg  [          63:0] step_ns_reg;
-  reg  [CTRL_EVT_POP:0] ctrl_pulse_reg;
-  reg                   set_pulse_reg;
-  reg                   step_pulse_reg;
-  reg  [ NUM_PORTS-1:0] an_restart_reg;
-  wire                  pslverr_setup;
+  reg  [ IRQ_BITS-1:0] irq_mask_reg;
+  reg  [ `SQ_NS_W-1:0] set_ns_reg;
+  reg  [`SQ_SEC_W-1:0] set_sec_reg;
+  reg  [         63:0] step_ns_reg;
+  reg                  set_pulse_reg;
+  reg                  step_pulse_reg;
+  reg  [NUM_PORTS-1:0] an_restart_reg;
+  wire                 pslverr_setup;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -345,17 +351,15 @@ module sq_regs #(
     end
   end
 
-  // read path
-  reg ready_reg;
-
   always @(posedge clk) begin
     if (rst) begin
-      ready_reg <= 1'b0;
+      setup_seen_reg <= 1'b0;
     end else begin
-      ready_reg <= 1'b1;
+      setup_seen_reg <= setup_phase;
     end
   end
 
+  // read path
   sq_regs_read #(
       .NUM_PORTS    (NUM_PORTS),
       .DMTD_LOG2N   (DMTD_LOG2N),
@@ -438,21 +442,21 @@ module sq_regs #(
       .cnt_port             (cnt_port)
   );
 
-  assign s_apb_pready = ready_reg && !rst;
-  assign s_apb_pslverr = pslverr_setup && s_apb_psel && s_apb_penable;
+  assign s_apb_pready = !rst;
+  assign s_apb_pslverr = access_phase && (pslverr_setup || !setup_seen_reg);
 
-  // commands
-  assign cnt_clear = ctrl_pulse_reg[CTRL_CNT_CLEAR];
-  assign time_invalidate = ctrl_pulse_reg[CTRL_TIME_INVALIDATE];
-  assign ext_pop = ctrl_pulse_reg[CTRL_EXT_POP];
-  assign ext_overflow_clear = ctrl_pulse_reg[CTRL_EXT_OVF_CLEAR];
-  assign evt_pop = ctrl_pulse_reg[CTRL_EVT_POP];
-  assign host_set_valid = set_pulse_reg;
+  // commands, dropped when reset meets the access phase
+  assign cnt_clear = ctrl_pulse_reg[CTRL_CNT_CLEAR] && !rst;
+  assign time_invalidate = ctrl_pulse_reg[CTRL_TIME_INVALIDATE] && !rst;
+  assign ext_pop = ctrl_pulse_reg[CTRL_EXT_POP] && !rst;
+  assign ext_overflow_clear = ctrl_pulse_reg[CTRL_EXT_OVF_CLEAR] && !rst;
+  assign evt_pop = ctrl_pulse_reg[CTRL_EVT_POP] && !rst;
+  assign host_set_valid = set_pulse_reg && !rst;
   assign host_set_sec = set_sec_reg;
   assign host_set_ns = set_ns_reg;
-  assign host_step_valid = step_pulse_reg;
+  assign host_step_valid = step_pulse_reg && !rst;
   assign host_step_ns = step_ns_reg;
-  assign an_restart = an_restart_reg;
+  assign an_restart = an_restart_reg & {NUM_PORTS{!rst}};
   assign irq_w1c_value = s_apb_pwdata[IRQ_BITS-1:0];
   assign irq_w1c_strobe = write_access && (word_addr == ADDR_IRQ_STATUS);
   assign cfg_irq_mask = irq_mask_reg;

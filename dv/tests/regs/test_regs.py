@@ -1040,3 +1040,80 @@ async def command_acts_with_write(dut):
     assert field_value("EVT_STATUS", "LEVEL", status) == 2 and \
         field_value("EVT_STATUS", "EMPTY", status) == 0, f"EVT_STATUS 0x{status:X} right after the pop"
     assert data == records[1], f"EVT_DATA 0x{data:X} right after the pop, want 0x{records[1]:X}"
+
+
+@cocotb.test()
+async def transfer_meeting_reset_refused(dut):
+    """A transfer that meets rst is refused with PSLVERR and has no effect:
+    first a CTRL write set up in the last reset cycle, then one whose access
+    phase sees rst rise. Neither may commit or pop."""
+    setup_params(dut)
+    cocotb.start_soon(Clock(dut.clk, 16, unit="ns").start())
+    for name in ("s_apb_psel", "s_apb_penable", "s_apb_pwrite", "s_apb_paddr", "s_apb_pwdata",
+                 "pps_tick", "sts_irq_status"):
+        getattr(dut, name).value = 0
+    ctrl = register_address("CTRL")
+    commit_bit = 1 << int(table_row("registers.csv", "CTRL", "COMMIT")["lsb"])
+    pop_bit = 1 << int(table_row("registers.csv", "CTRL", "EVT_POP")["lsb"])
+    pops = 0
+
+    # sampled late in the cycle, as the event log sees it at the next edge
+    async def count_pops():
+        nonlocal pops
+        while True:
+            await FallingEdge(dut.clk)
+            await ReadOnly()
+            pops += int(dut.evt_pop.value)
+    cocotb.start_soon(count_pops())
+
+    async def finish_access():
+        for _ in range(8):
+            await ReadOnly()
+            ready = int(dut.s_apb_pready.value)
+            err = int(dut.s_apb_pslverr.value)
+            await FallingEdge(dut.clk)
+            if ready:
+                dut.s_apb_psel.value = 0
+                dut.s_apb_penable.value = 0
+                return err
+        raise AssertionError("the access phase never completed")
+
+    async def check_no_effect(case):
+        await ClockCycles(dut.clk, 3)
+        status, _ = await Apb(dut).read(register_address("STATUS"))
+        pending = field_value("STATUS", "COMMIT_PENDING", status)
+        assert pending == 0 and pops == 0, \
+            f"{case}: COMMIT_PENDING {pending}, evt_pop pulses {pops}"
+
+    # setup cycle in the last reset cycle
+    dut.rst.value = 1
+    await ClockCycles(dut.clk, 3)
+    await FallingEdge(dut.clk)
+    dut.s_apb_psel.value = 1
+    dut.s_apb_penable.value = 0
+    dut.s_apb_pwrite.value = 1
+    dut.s_apb_paddr.value = ctrl
+    dut.s_apb_pwdata.value = commit_bit | pop_bit
+    await FallingEdge(dut.clk)
+    dut.rst.value = 0
+    dut.s_apb_penable.value = 1
+    assert await finish_access() == 1, "a write set up in reset was not refused"
+    await check_no_effect("write set up in reset")
+
+    # reset rises in the access phase
+    await FallingEdge(dut.clk)
+    dut.s_apb_psel.value = 1
+    dut.s_apb_penable.value = 0
+    dut.s_apb_pwrite.value = 1
+    dut.s_apb_paddr.value = ctrl
+    dut.s_apb_pwdata.value = commit_bit | pop_bit
+    await FallingEdge(dut.clk)
+    dut.s_apb_penable.value = 1
+    dut.rst.value = 1
+    await ReadOnly()
+    assert int(dut.s_apb_pready.value) == 0, "PREADY high while rst is high"
+    await FallingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    dut.rst.value = 0
+    assert await finish_access() == 1, "a write whose access phase met reset was not refused"
+    await check_no_effect("write whose access phase met reset")
