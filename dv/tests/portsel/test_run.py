@@ -280,11 +280,11 @@ async def drop_slave_link(bench, step, falls, disable=False):
     """The link of the SLAVE port 0 drops in cycle 0, between runs (step None) or at a step of a run, and
     with falls its eligibility falls in cycle 2, as the ESMC unit of a qualified port drops it. Returns a
     description of the case and what went against the rules between runs: FAULTY in the next cycle between
-    runs, and inside a run SLAVE and the recovery port through the cycle in which the run is applied, FAULTY
-    from the second cycle after it and never PASSIVE, because FAULTY comes first among those rules. The
-    link drop of a SLAVE port is one master loss with the link-down cause. With disable the port is
-    disabled instead of losing its link, and DISABLED and the disabled cause take the place of FAULTY and
-    the link-down cause."""
+    runs, and inside a run SLAVE and the recovery port through the cycle after the one in which the run is
+    applied, the last of the run, then FAULTY from the second cycle after it and never PASSIVE, because
+    FAULTY comes first among those rules. The link drop of a SLAVE port is one master loss with the
+    link-down cause. With disable the port is disabled instead of losing its link, and DISABLED and the
+    disabled cause take the place of FAULTY and the link-down cause."""
     dut = bench.dut
     ports = bench.ports
     run_steps = 14 if ports > 1 else 11
@@ -331,12 +331,12 @@ async def drop_slave_link(bench, step, falls, disable=False):
         if trace != want:
             problems.append(f"(cycle, state, recovery port) got {changes(trace)}, want {changes(want)}")
     else:
-        assert apply is not None and apply > 2, f"{case}: run applied in cycle {apply}"
+        # the drop is in run cycle `step`, and the decision lands in the last cycle of the run
+        assert apply == run_steps - step, f"{case}: run applied in cycle {apply}, want {run_steps - step}"
+        assert apply > 2, f"{case}: run applied in cycle {apply}, before the eligibility falls"
         for cycle, state, recovery in trace:
-            if cycle <= apply:
+            if cycle <= apply + 1:
                 good = (state, recovery) == ("SLAVE", 1)
-            elif cycle == apply + 1:
-                good = (state, recovery) in (("SLAVE", 1), (left, 0))
             else:
                 good = (state, recovery) == (left, 0)
             if not good:

@@ -1040,3 +1040,87 @@ async def command_acts_with_write(dut):
     assert field_value("EVT_STATUS", "LEVEL", status) == 2 and \
         field_value("EVT_STATUS", "EMPTY", status) == 0, f"EVT_STATUS 0x{status:X} right after the pop"
     assert data == records[1], f"EVT_DATA 0x{data:X} right after the pop, want 0x{records[1]:X}"
+
+
+# command fields and the pulse each one gives, in the order of the port list of the registers description
+COMMAND_PULSES = [
+    ("CTRL", "CNT_CLEAR", "cnt_clear"), ("CTRL", "TIME_INVALIDATE", "time_invalidate"),
+    ("CTRL", "EXT_POP", "ext_pop"), ("CTRL", "EXT_OVF_CLEAR", "ext_overflow_clear"),
+    ("CTRL", "EVT_POP", "evt_pop"), ("TOD_CMD", "SET", "host_set_valid"), ("TOD_CMD", "STEP", "host_step_valid"),
+]
+
+
+@cocotb.test()
+async def every_command_in_access_phase(dut):
+    """Every WO bit of both tables, and the IRQ_STATUS W1C strobe, pulses in exactly the access phase of a
+    write that sets it, and in no other cycle. The bits are written one at a time, all at once, and back to
+    back with no idle cycle, between writes to other registers and writes of zeros."""
+    setup_params(dut)
+    await start(dut)
+    num_ports = PARAMS["NUM_PORTS"]
+    rng = random.Random(4417)
+    table = load_table("registers.csv") + load_table("registers_port.csv")
+    assert sorted((r["register"], r["field"]) for r in table if r["access"] == "WO") == \
+        sorted([(r, f) for r, f, _ in COMMAND_PULSES] + [("CTRL", "COMMIT"), ("AN_CMD", "RESTART")])
+    an_offset = int(table_row("registers_port.csv", "AN_CMD", "RESTART")["offset"], 16)
+    an_bit = 1 << int(table_row("registers_port.csv", "AN_CMD", "RESTART")["lsb"])
+    irq_addr = register_address("IRQ_STATUS")
+
+    # (output, bit within it, address, data bit)
+    pulses = [(name, 0, register_address(register), 1 << int(table_row("registers.csv", register, field)["lsb"]))
+              for register, field, name in COMMAND_PULSES]
+    pulses += [("an_restart", port, PORT_BASE + PORT_STRIDE * port + an_offset, an_bit) for port in range(num_ports)]
+    outputs = sorted({name for name, _, _, _ in pulses} | {"irq_w1c_strobe"})
+
+    writes = [(addr, data) for _, _, addr, data in pulses]
+    for register in ("CTRL", "TOD_CMD"):
+        writes.append((register_address(register), sum(d for _, _, a, d in pulses if a == register_address(register))))
+    # a W1C write of zeros may or may not strobe, so IRQ_STATUS is written with ones only
+    writes += [(irq_addr, 0x01), (irq_addr, 0x80), (register_address("CTRL"), 0), (register_address("TOD_CMD"), 0)]
+    writes += [(register_address("IRQ_MASK"), 0xFF), (register_address("IRQ_MASK"), 0)]
+    # port 1 of the OC build is beyond NUM_PORTS, so this write must do nothing there
+    writes.append((PORT_BASE + PORT_STRIDE + an_offset, an_bit))
+    writes += [rng.choice(writes) for _ in range(40)]
+
+    got = []
+    want = []
+
+    async def sample():
+        while True:
+            await FallingEdge(dut.clk)
+            await ReadOnly()
+            values = {name: int(getattr(dut, name).value) for name in outputs}
+            access = int(dut.s_apb_psel.value) and int(dut.s_apb_penable.value) and int(dut.s_apb_pwrite.value)
+            addr, data = int(dut.s_apb_paddr.value), int(dut.s_apb_pwdata.value)
+            expected = {name: 0 for name in outputs}
+            if access:
+                for name, bit, pulse_addr, pulse_bit in pulses:
+                    if addr == pulse_addr and data & pulse_bit:
+                        expected[name] |= 1 << bit
+                expected["irq_w1c_strobe"] = int(addr == irq_addr)
+            got.append(values)
+            want.append(expected)
+    cocotb.start_soon(sample())
+
+    # each write with an idle cycle after it, then all of them back to back
+    apb = Apb(dut)
+    for addr, data in writes:
+        await apb.write(addr, data)
+    for addr, data in writes:
+        await FallingEdge(dut.clk)
+        dut.s_apb_psel.value = 1
+        dut.s_apb_penable.value = 0
+        dut.s_apb_pwrite.value = 1
+        dut.s_apb_paddr.value = addr
+        dut.s_apb_pwdata.value = data
+        await FallingEdge(dut.clk)
+        dut.s_apb_penable.value = 1
+    await FallingEdge(dut.clk)
+    dut.s_apb_psel.value = 0
+    dut.s_apb_penable.value = 0
+    await ClockCycles(dut.clk, 4)
+
+    wrong = [(n, want[n], got[n]) for n in range(len(got)) if got[n] != want[n]]
+    assert not wrong, f"{len(wrong)} cycles with the wrong pulses, first (cycle, want, got) {wrong[:3]}"
+    for name in outputs:
+        assert sum(w[name] != 0 for w in want) >= 2, f"{name} never pulsed"

@@ -200,36 +200,46 @@ async def test_pps_edges(dut):
 
 @cocotb.test()
 async def test_pps_enable_whole_pulses(dut):
-    """The enable changes one and two cycles after a tick, in mid-pulse, and one and two cycles before a
-    tick, as a register commit lands a few cycles after its tick. Every pulse must start at a tick and last
-    the width, and a pulse whose tick saw the enable low must not appear at all."""
+    """The enable changes one and two cycles after a tick, in mid-pulse, one and two cycles before a tick,
+    and in the tick cycle itself, as a register commit lands a few cycles after its tick. The width changes
+    in mid-pulse and in a tick cycle. Every pulse must start at a tick and last the width its tick saw, and
+    a pulse whose tick saw the enable low must not appear at all."""
     bench = await setup(dut)
     period = bench.period_ns // 16
     width = 5
     bench.base.update(cfg_pps_width=width)
     await bench.run(period + 2)
     start = bench.ticks[-1][0]
-    # (cycle, enable from that cycle on), the enable starting high
-    plan = [(start + period + 1, 0), (start + 2 * period + 2, 1), (start + 3 * period + 3, 0),
-            (start + 4 * period - 1, 1), (start + 5 * period - 2, 0), (start + 6 * period + 1, 1)]
-    for cycle, enable in plan:
-        bench.at(cycle, base=dict(cfg_pps_enable=enable))
+
+    # (tick number, cycles from that tick, inputs from that cycle on), the enable starting high
+    plan = [(1, 1, dict(cfg_pps_enable=0)), (2, 2, dict(cfg_pps_enable=1)), (3, 3, dict(cfg_pps_enable=0)),
+            (4, -1, dict(cfg_pps_enable=1)), (5, -2, dict(cfg_pps_enable=0)), (6, 1, dict(cfg_pps_enable=1)),
+            (7, 0, dict(cfg_pps_enable=0)), (8, 0, dict(cfg_pps_enable=1)), (9, 2, dict(cfg_pps_width=3)),
+            (10, 0, dict(cfg_pps_width=9)), (12, -1, dict(cfg_pps_width=2))]
+    changes = [(start + number * period + offset, inputs) for number, offset, inputs in plan]
+    for cycle, inputs in changes:
+        bench.at(cycle, base=inputs)
     high = set()
-    for _ in range(7 * period):
+    for _ in range(13 * period):
         await bench.run(1)
         if bench.last_pps:
             high.add(bench.cycle - 1)
     ticks = [c for c, _ in bench.ticks if c > start]
+    # with no trim the ticks are a period apart, so each change sits where the plan puts it
+    assert ticks[:12] == [start + n * period for n in range(1, 13)], ticks
 
-    # the enable driven in the cycle before a tick is the one its edge takes
+    # the inputs driven in the cycle before a tick are the ones its edge takes
     want = set()
-    seen = []
+    seen = set()
     for tick in ticks:
-        enable = ([1] + [e for c, e in plan if c < tick])[-1]
-        seen.append(enable)
-        if enable:
-            want.update(range(tick, tick + width))
-    assert 0 in seen and 1 in seen, seen
+        inputs = dict(cfg_pps_enable=1, cfg_pps_width=width)
+        for cycle, change in changes:
+            if cycle < tick:
+                inputs.update(change)
+        seen.add((inputs["cfg_pps_enable"], inputs["cfg_pps_width"]))
+        if inputs["cfg_pps_enable"]:
+            want.update(range(tick, tick + inputs["cfg_pps_width"]))
+    assert {(0, 5), (1, 5), (1, 3), (1, 9), (1, 2)} <= seen, seen
     # the pulse of the start tick and the end of the run are left out
     end = bench.cycle
     high = {c for c in high if c >= start + width}
