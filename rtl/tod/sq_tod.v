@@ -78,7 +78,6 @@ module sq_tod #(
   reg                           valid_reg;
   reg                           pps_tick_reg;
   reg                           pps_out_reg;
-  reg                           pps_enable_reg;
   reg         [           31:0] pps_count_reg;
   reg         [    SQ_TS_W-1:0] tod_prev_reg;
   reg                           ext_level_reg;
@@ -120,7 +119,6 @@ module sq_tod #(
   wire                          res_wrapped_twice;
   wire                          fire;
   wire        [           31:0] pps_count_next;
-  wire                          pps_enable_next;
 
   wire                          ext_level;
   wire                          ext_rise;
@@ -206,33 +204,30 @@ module sq_tod #(
   assign res_wrapped_twice = !res_less_two[SUM_W-1];
   assign fire = !jump_apply ? res_wrapped :
       jump_forward ? (jump_large || res_wrapped) : (jump_short_back && res_wrapped_twice);
-  assign pps_count_next = fire ? cfg_pps_width :
-      (pps_count_reg != 32'd0) ? (pps_count_reg - 32'd1) : 32'd0;
 
-  // The enable is taken at the tick like the width. A commit lands a few
-  // cycles after its tick, and a live enable would start that pulse late or
-  // cut it short.
-  assign pps_enable_next = fire ? cfg_pps_enable : pps_enable_reg;
+  // The enable is taken at the tick like the width. A commit lands just
+  // after the tick it waits for, and a live enable would start that pulse
+  // late or cut it short.
+  assign pps_count_next = fire ? (cfg_pps_enable ? cfg_pps_width : 32'd0) :
+      (pps_count_reg != 32'd0) ? (pps_count_reg - 32'd1) : 32'd0;
 
   always @(posedge clk) begin
     if (rst) begin
-      sec_reg        <= {SQ_SEC_W{1'b0}};
-      low_reg        <= {LOW_W{1'b0}};
-      res_reg        <= {LOW_W{1'b0}};
-      epoch_reg      <= {SQ_EPOCH_W{1'b0}};
-      valid_reg      <= 1'b0;
-      pps_tick_reg   <= 1'b0;
-      pps_out_reg    <= 1'b0;
-      pps_enable_reg <= 1'b0;
-      pps_count_reg  <= 32'd0;
+      sec_reg       <= {SQ_SEC_W{1'b0}};
+      low_reg       <= {LOW_W{1'b0}};
+      res_reg       <= {LOW_W{1'b0}};
+      epoch_reg     <= {SQ_EPOCH_W{1'b0}};
+      valid_reg     <= 1'b0;
+      pps_tick_reg  <= 1'b0;
+      pps_out_reg   <= 1'b0;
+      pps_count_reg <= 32'd0;
     end else begin
-      sec_reg        <= sec_next;
-      low_reg        <= low_next;
-      res_reg        <= res_next;
-      pps_tick_reg   <= fire;
-      pps_count_reg  <= pps_count_next;
-      pps_enable_reg <= pps_enable_next;
-      pps_out_reg    <= pps_enable_next && (pps_count_next != 32'd0);
+      sec_reg       <= sec_next;
+      low_reg       <= low_next;
+      res_reg       <= res_next;
+      pps_tick_reg  <= fire;
+      pps_count_reg <= pps_count_next;
+      pps_out_reg   <= pps_count_next != 32'd0;
       if (jump_apply) begin
         epoch_reg <= epoch_reg + 1'b1;
       end
