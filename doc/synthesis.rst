@@ -699,10 +699,19 @@ above. The macros are placed by the flow's macro placer with its default
 After the flow, ``pnr.sh`` reads the flow's results and fails if any figure
 is missing or does not parse. It then fails on any of the following:
 
-* a signal net with two or more pins and no wire in ``6_final.odb``,
+* a net other than a supply net with two or more pins and no wire in
+  ``6_final.odb`` (clock tree nets included),
 * a nonzero final violation count of the detailed router in
   ``5_2_route.log``,
-* negative setup or hold slack at the slow or the fast corner.
+* a net with an antenna violation in ``6_final.odb``,
+* negative setup or hold slack at the slow or the fast corner,
+* a data port without a clocked minimum and maximum delay, an unclocked
+  register, an unconstrained endpoint or a combinational loop,
+* a clock period other than 16 ns (16.001 ns for ``clk_dmtd``).
+
+An endpoint that only ``ext_event_in`` or ``rst_por`` reach is expected to be
+unconstrained, because the SDC cuts these inputs. ``unchecked.txt`` in the
+sign-off folder lists every other port or endpoint that was not timed.
 
 The slack comes from ``syn/signoff.tcl``, which reads ``6_final.odb``, the
 parasitics that the flow extracted with OpenRCX (``6_final.spef``), the
@@ -771,7 +780,9 @@ Results per unit
 ~~~~~~~~~~~~~~~~
 
 Every row comes from ``NUM_CORES=2 syn/pnr.sh <unit>``, which is what
-``make pnr PNR_UNITS=<unit>`` runs, with the routing tracks above. The runs
+``make pnr PNR_UNITS=<unit>`` runs, with the routing tracks above. These runs
+predate the antenna, port and endpoint checks, and their routed nets are the
+nets of type SIGNAL only, without the nets of the clock tree. The runs
 went up to six at a time on a machine shared with other jobs, so the minutes
 vary with the load. Cells are the instances of the netlist that the run
 synthesized, and slack is in ns. The second column gives the revision whose

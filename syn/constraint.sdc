@@ -48,7 +48,10 @@ set_clock_transition 0.2 [all_clocks]
 
 # port domains
 # Ports of the rx and dmtd domains are listed with the bits per port of
-# each name. Every other port belongs to the reference clock.
+# each name. Every other port belongs to the reference clock, and so does
+# every port of a unit with a single clock (rx_sync of the ESMC unit is the
+# PCS status in the reference domain). A port whose clock is missing would
+# keep its delay without a clock and never be timed, so that is an error.
 set rx_port_bits {
   rst_rx 1 por_rx 1 serdes_rx_data 20 serdes_rx_bitslip 1
   rx_dv 2 rx_er 2 rxd 16 rx_bitslide 5 rx_sync 1
@@ -62,12 +65,19 @@ proc port_clock {port} {
   set index 0
   regexp {^(.*)\[([0-9]+)\]$} $name -> base index
   if {[lsearch -exact $dmtd_port_names $base] >= 0} {
-    return clk_dmtd
+    set clock clk_dmtd
+  } elseif {[dict exists $rx_port_bits $base]} {
+    set clock clk_rx[expr {$index / [dict get $rx_port_bits $base]}]
+  } else {
+    return clk_ref
   }
-  if {[dict exists $rx_port_bits $base]} {
-    return clk_rx[expr {$index / [dict get $rx_port_bits $base]}]
+  if {[llength [all_clocks]] == 1} {
+    return clk_ref
   }
-  return clk_ref
+  if {[llength [get_clocks -quiet $clock]] != 1} {
+    error "port $name of [current_design] has no clock $clock"
+  }
+  return $clock
 }
 
 # Ports face other units or the pads. Each side gets 30 % of the cycle, and

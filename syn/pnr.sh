@@ -26,6 +26,15 @@ reports=$(setting REPORTS_DIR)
 logs=$(setting LOG_DIR)
 export SLOW_LIB_FILES=$(setting SLOW_LIB_FILES)
 export FAST_LIB_FILES=$(setting FAST_LIB_FILES)
+
+# A corner without its own Liberty files would be timed with the other's.
+for corner in slow fast; do
+  files=$(setting ${corner^^}_LIB_FILES)
+  [[ -n $files ]] || fail "no $corner Liberty files"
+  for lib in $files; do
+    [[ $(basename "$lib") == *_${corner}_* ]] || fail "$lib is not a $corner corner library"
+  done
+done
 export SQ_RESULTS=$results
 export SQ_SDC=$PWD/syn/constraint.sdc
 export SQ_SIGNOFF_DIR=build/syn_$design/signoff
@@ -59,6 +68,8 @@ read_figure() {
 }
 read_figure nets
 read_figure unrouted
+read_figure antenna
+read_figure unchecked
 for check in setup hold; do
   for corner in slow fast; do
     read_figure $check $corner
@@ -66,8 +77,15 @@ for check in setup hold; do
 done
 grep -q '^clock ' "$SQ_SIGNOFF" || fail "no clock in $SQ_SIGNOFF"
 
+# Every domain runs at 62.5 MHz, the DDMTD helper 1 ps per cycle slower.
+clock_errors=$(awk '$1 == "clock" {
+    period = ($2 == "clk_dmtd") ? "16.001" : "16.000"
+    if ($3 != period) print $2 " " $3 " ns"
+  }' "$SQ_SIGNOFF")
+
 {
-  echo "design $design nets ${figure[nets]} unrouted ${figure[unrouted]} drc $drc minutes $minutes"
+  echo "design $design nets ${figure[nets]} unrouted ${figure[unrouted]} drc $drc" \
+    "antenna ${figure[antenna]} unchecked ${figure[unchecked]} minutes $minutes"
   grep '^clock ' "$SQ_SIGNOFF"
   for check in setup hold; do
     for corner in slow fast; do
@@ -79,6 +97,10 @@ grep -q '^clock ' "$SQ_SIGNOFF" || fail "no clock in $SQ_SIGNOFF"
 status=0
 [[ ${figure[unrouted]} -eq 0 ]] || { echo "pnr.sh: $design: ${figure[unrouted]} unrouted nets" >&2; status=2; }
 [[ $drc -eq 0 ]] || { echo "pnr.sh: $design: $drc router violations" >&2; status=2; }
+[[ ${figure[antenna]} -eq 0 ]] || { echo "pnr.sh: $design: ${figure[antenna]} nets with antenna violations" >&2; status=2; }
+[[ ${figure[unchecked]} -eq 0 ]] ||
+  { echo "pnr.sh: $design: ${figure[unchecked]} untimed ports or endpoints, see $SQ_SIGNOFF_DIR/unchecked.txt" >&2; status=2; }
+[[ -z $clock_errors ]] || { echo "pnr.sh: $design: clock period not 16 ns: $clock_errors" >&2; status=2; }
 for check in setup hold; do
   for corner in slow fast; do
     slack=${figure[$check $corner]}

@@ -20,24 +20,29 @@ foreach clock [all_clocks] {
   puts $out [format "clock %s %.3f" [get_name $clock] [get_property $clock period]]
 }
 
-# Signal nets with more than one pin must carry wires.
-set signal_nets 0
+# Every net with more than one pin must carry wires, apart from the supplies.
+# Clock tree synthesis marks its nets CLOCK, so those are counted as well.
+set routed_nets 0
 set unrouted 0
 foreach net [[ord::get_db_block] getNets] {
-  if {[$net getSigType] ne "SIGNAL"} {
+  if {[$net getSigType] in {POWER GROUND}} {
     continue
   }
   set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
   if {$pins < 2} {
     continue
   }
-  incr signal_nets
+  incr routed_nets
   if {[$net getWire] eq "NULL"} {
     incr unrouted
   }
 }
-puts $out "nets $signal_nets"
+puts $out "nets $routed_nets"
 puts $out "unrouted $unrouted"
+
+# antenna violations left by the router's repair
+set antenna [check_antennas -report_file $::env(SQ_SIGNOFF_DIR)/antenna.txt]
+puts $out "antenna $antenna"
 
 # worst slack per corner, left out when no path is found
 proc worst_slack {corner delay} {
@@ -59,6 +64,93 @@ foreach corner {slow fast} {
     }
   }
 }
+
+# Every data port needs a clocked minimum and maximum delay. A port whose
+# clock the SDC did not find keeps its delay without a clock, and paths from
+# it are then never timed, so we read the delays back as the timer holds them.
+set sdc_file $::env(SQ_SIGNOFF_DIR)/timing.sdc
+write_sdc -no_timestamp $sdc_file
+set port_delays [dict create]
+set file [open $sdc_file]
+foreach line [split [read $file] "\n"] {
+  if {![regexp {^set_(input|output)_delay \S+ (.*)\[get_ports \{(.*)\}\]$} \
+      $line -> direction options names]} {
+    continue
+  }
+  if {[string first "-clock " $options] < 0} {
+    continue
+  }
+  set kinds {}
+  foreach kind {min max} {
+    if {[string first "-$kind" $options] >= 0} {
+      lappend kinds $kind
+    }
+  }
+  if {$kinds eq ""} {
+    set kinds {min max}
+  }
+  foreach name $names {
+    dict lappend port_delays $name {*}$kinds
+  }
+}
+close $file
+
+set unchecked_file [open $::env(SQ_SIGNOFF_DIR)/unchecked.txt w]
+set unchecked 0
+foreach port [concat [all_inputs -no_clocks] [all_outputs]] {
+  set name [get_full_name $port]
+  set kinds {}
+  if {[dict exists $port_delays $name]} {
+    set kinds [dict get $port_delays $name]
+  }
+  if {"min" ni $kinds || "max" ni $kinds} {
+    puts $unchecked_file "port without clocked min and max delay: $name"
+    incr unchecked
+  }
+}
+
+# Unclocked registers, unconstrained endpoints and loops. The SDC cuts the
+# asynchronous inputs, so an endpoint that only they reach is expected.
+set async_ports {}
+foreach port [get_ports -quiet {ext_event_in rst_por}] {
+  lappend async_ports [get_full_name $port]
+}
+set setup_file $::env(SQ_SIGNOFF_DIR)/check_setup.txt
+check_setup -verbose -no_clock -unconstrained_endpoints -loops -generated_clocks > $setup_file
+set file [open $setup_file]
+set section ""
+foreach line [split [read $file] "\n"] {
+  if {[regexp {^Warning: (.*)$} $line -> section]} {
+    continue
+  }
+  if {![regexp {^\s+(\S.*)$} $line -> name]} {
+    continue
+  }
+  if {[string match "*unconstrained endpoint*" $section]} {
+    set object [get_pins -quiet $name]
+    if {$object eq ""} {
+      set object [get_ports -quiet $name]
+    }
+    if {$object ne ""} {
+      set starts 0
+      set others 0
+      foreach start [get_fanin -to $object -startpoints_only] {
+        incr starts
+        if {[get_full_name $start] ni $async_ports} {
+          incr others
+        }
+      }
+      if {$starts > 0 && $others == 0} {
+        continue
+      }
+    }
+  }
+  puts $unchecked_file "$section $name"
+  incr unchecked
+}
+close $file
+close $unchecked_file
+puts $out "unchecked $unchecked"
 close $out
 
 foreach corner {slow fast} {
