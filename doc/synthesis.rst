@@ -40,6 +40,7 @@ One design at a time, from the repository root:
    syn/synth.sh oc          # whole block, ordinary clock
    syn/synth.sh delay       # one unit
    NUM_CORES=2 syn/pnr.sh dmtd
+   syn/pnr.sh dmtd --check  # the sign-off checks again, on the layout in build/
    make pnr PNR_UNITS="dmtd pcs"
 
 The argument selects the design. The top-level builds read

@@ -1,9 +1,11 @@
 #!/usr/bin/env bash
 # Layout of one design with the stock flow and its sign-off checks: syn/pnr.sh UNIT
+# With --check, the checks run again on the layout already in build/syn_UNIT.
 set -uo pipefail
 
 cd "$(dirname "$0")/.."
-design=${1:?usage: syn/pnr.sh UNIT}
+design=${1:?usage: syn/pnr.sh UNIT [--check]}
+mode=${2:-}
 : "${FLOW_HOME:?FLOW_HOME must point at the OpenROAD flow}"
 export TMPDIR=/tmp
 
@@ -13,9 +15,15 @@ flow=(env SQ_OUTPUT_HOLD_GUARD=0.3 make -f "$FLOW_HOME/Makefile"
   DESIGN_CONFIG=syn/config.mk DESIGN="$design" NUM_CORES="${NUM_CORES:-4}")
 fail() { echo "pnr.sh: $design: $*" >&2; exit 1; }
 
-start=$(date +%s)
-"${flow[@]}" finish || fail "flow did not finish"
-minutes=$(( ($(date +%s) - start + 59) / 60 ))
+case $mode in
+  "")
+    start=$(date +%s)
+    "${flow[@]}" finish || fail "flow did not finish"
+    minutes=$(( ($(date +%s) - start + 59) / 60 ))
+    ;;
+  --check) minutes=- ;;
+  *) fail "unknown option $mode" ;;
+esac
 
 settings=$("${flow[@]}" -s print-RESULTS_DIR print-REPORTS_DIR print-LOG_DIR \
   print-SLOW_LIB_FILES print-FAST_LIB_FILES) || fail "no flow settings"
