@@ -203,6 +203,14 @@ Limitations of the units
        seen by port selection, so the port neither goes to FAULTY nor
        reports a master loss. The PCS
        link-down record is still written. No test makes such a short drop
+   * - port selection
+     - eligibility for Ebest is taken when a comparison run starts, so a
+       port whose link drops inside a run still offers its master as Ebest
+       in that run. The port itself takes no decision and goes to FAULTY in
+       the next cycle, but in a boundary clock the other port decides on the
+       lost master once more and moves to SLAVE only in the next run. This
+       delays a failover by one run and was found by reading the design, no
+       test shows it
    * - fault manager
      - phase jump and servo saturation count as loss of reference only in
        LOCKED. During acquisition the stage timeouts cover them

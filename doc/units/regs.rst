@@ -206,6 +206,11 @@ registers), the csv files that also generate the C header. Both builds,
      - ``evt_pop`` pulses in the access phase of the ``CTRL.EVT_POP`` write,
        and reads of ``EVT_STATUS`` and ``EVT_DATA`` right behind it show the
        log after the pop
+   * - ``every_command_in_access_phase``
+     - every write-only bit of both register tables and the ``IRQ_STATUS``
+       clear strobe pulse exactly in the access phase of a write that sets
+       them, written singly, all at once, back to back and as zeros, and
+       ``AN_CMD`` of port 1 does nothing in the one-port build
    * - ``commands_and_snapshot``
      - command pulses once, step value, TOD snapshot
    * - ``port_counters_and_status``

@@ -223,8 +223,11 @@ epoch moves exactly when a jump lands, and a bound on ``sts_busy``.
    * - ``test_pps_edges``, ``test_set_near_second``
      - tick period and width, gating, sets landing just before a second
    * - ``test_pps_enable_whole_pulses``
-     - the enable changed around ticks and in mid-pulse, every pulse whole
-       and from a tick, none from a tick that saw the enable low
+     - the enable changed around ticks, in the tick cycle itself and in
+       mid-pulse, and the width changed in mid-pulse, at a tick and one cycle
+       before it. Every pulse is whole, from a tick and as wide as the width
+       taken at that tick, none comes from a tick that saw the enable low,
+       and the ticks are exactly one period apart
    * - ``test_short_backward_step_pps``
      - a -16 ns step at +8 ns trim that still crosses a boundary
    * - ``test_trim_and_engaged``
