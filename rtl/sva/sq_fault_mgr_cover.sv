@@ -125,14 +125,6 @@ module sq_fault_mgr_cover (
     ql_change_bit: coverpoint irq_collision[7] {bins w1c_with_set = {1'b1};}
   endgroup
 
-  // The table takes QUALIFY registered beside RX_ENABLE, so it is delayed here
-  // by the same register.
-  logic ref_qualify_last;
-
-  always_ff @(posedge clk) begin
-    ref_qualify_last <= ref_qualify;
-  end
-
   // LOCKED on a port that has lost eligibility, the cycle before the fall back,
   // the three sources of the block QL on an eligible locked port, and QUALIFY
   // choosing between the locked and the holdover QL once RX_ENABLE is clear
@@ -148,7 +140,7 @@ module sq_fault_mgr_cover (
       bins locked_ql = {2'b00};
       bins failed_holdover = {2'b10};
     }
-    rx_disabled: coverpoint ref_qualify_last iff (ref_eligible && !ref_rx_enable) {
+    rx_disabled: coverpoint ref_qualify iff (ref_eligible && !ref_rx_enable) {
       bins qualify_set = {1'b1};
       bins qualify_clear = {1'b0};
     }
@@ -207,7 +199,7 @@ bind sq_fault_mgr sq_fault_mgr_cover cover_inst (
     .ref_eligible(ref_eligible),
     .ref_rx_valid(ref_rx_valid),
     .ref_rx_enable(ref_rx_enable),
-    .ref_qualify(cfg_esmc_qualify[ref_port]),
+    .ref_qualify(ref_qualify),
     .sts_w1c_value(sts_w1c_value),
     .sts_w1c_strobe(sts_w1c_strobe)
 );
