@@ -8,6 +8,7 @@
 `define SQ_NS_W 30
 `define SQ_FRAC_W 16
 `define SQ_TS_W (`SQ_SEC_W + `SQ_NS_W + `SQ_FRAC_W)
+`define SQ_MASTER_TS_W (`SQ_SEC_W + `SQ_NS_W)
 `define SQ_EPOCH_W 4
 `define SQ_TI_W 64
 

@@ -4,26 +4,25 @@
 module sq_xr_arbiter_checker #(
     parameter integer NUM_PORTS = 1
 ) (
-    input logic                                      clk,
-    input logic                                      rst,
-    input logic [                     NUM_PORTS-1:0] s_xr_valid,
-    input logic [                     NUM_PORTS-1:0] s_xr_kind,
-    input logic [NUM_PORTS*(`SQ_SEC_W+`SQ_NS_W)-1:0] s_xr_master_ts,
-    input logic [            NUM_PORTS*`SQ_TS_W-1:0] s_xr_slave_ts,
-    input logic [         NUM_PORTS*`SQ_EPOCH_W-1:0] s_xr_slave_epoch,
-    input logic [            NUM_PORTS*`SQ_TI_W-1:0] s_xr_correction,
-    input logic                                      m_xr_valid,
-    input logic                                      m_xr_port,
-    input logic                                      m_xr_kind,
-    input logic [          `SQ_SEC_W + `SQ_NS_W-1:0] m_xr_master_ts,
-    input logic [                      `SQ_TS_W-1:0] m_xr_slave_ts,
-    input logic [                   `SQ_EPOCH_W-1:0] m_xr_slave_epoch,
-    input logic [                      `SQ_TI_W-1:0] m_xr_correction,
-    input logic [                     NUM_PORTS-1:0] overflow
+    input logic                                 clk,
+    input logic                                 rst,
+    input logic [                NUM_PORTS-1:0] s_xr_valid,
+    input logic [                NUM_PORTS-1:0] s_xr_kind,
+    input logic [NUM_PORTS*`SQ_MASTER_TS_W-1:0] s_xr_master_ts,
+    input logic [       NUM_PORTS*`SQ_TS_W-1:0] s_xr_slave_ts,
+    input logic [    NUM_PORTS*`SQ_EPOCH_W-1:0] s_xr_slave_epoch,
+    input logic [       NUM_PORTS*`SQ_TI_W-1:0] s_xr_correction,
+    input logic                                 m_xr_valid,
+    input logic                                 m_xr_port,
+    input logic                                 m_xr_kind,
+    input logic [          `SQ_MASTER_TS_W-1:0] m_xr_master_ts,
+    input logic [                 `SQ_TS_W-1:0] m_xr_slave_ts,
+    input logic [              `SQ_EPOCH_W-1:0] m_xr_slave_epoch,
+    input logic [                 `SQ_TI_W-1:0] m_xr_correction,
+    input logic [                NUM_PORTS-1:0] overflow
 );
 
-  localparam int MASTER_TS_W = `SQ_SEC_W + `SQ_NS_W;
-  localparam int RECORD_W = 1 + MASTER_TS_W + `SQ_TS_W + `SQ_EPOCH_W + `SQ_TI_W;
+  localparam int RECORD_W = 1 + `SQ_MASTER_TS_W + `SQ_TS_W + `SQ_EPOCH_W + `SQ_TI_W;
 
   // queue write, head fetch and output register
   localparam int LATENCY = 3;
@@ -45,7 +44,7 @@ module sq_xr_arbiter_checker #(
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_record
     assign in_record[port] = {
       s_xr_kind[port],
-      s_xr_master_ts[port*MASTER_TS_W+:MASTER_TS_W],
+      s_xr_master_ts[port*`SQ_MASTER_TS_W+:`SQ_MASTER_TS_W],
       s_xr_slave_ts[port*`SQ_TS_W+:`SQ_TS_W],
       s_xr_slave_epoch[port*`SQ_EPOCH_W+:`SQ_EPOCH_W],
       s_xr_correction[port*`SQ_TI_W+:`SQ_TI_W]

@@ -120,12 +120,12 @@ module sq_ptp_port #(
     output wire                       host_fwd,
 
     // exchange records
-    output wire                            xr_valid,
-    output wire                            xr_kind,
-    output wire [`SQ_SEC_W + `SQ_NS_W-1:0] xr_master_ts,
-    output wire [            `SQ_TS_W-1:0] xr_slave_ts,
-    output wire [         `SQ_EPOCH_W-1:0] xr_slave_epoch,
-    output wire [            `SQ_TI_W-1:0] xr_correction,
+    output wire                       xr_valid,
+    output wire                       xr_kind,
+    output wire [`SQ_MASTER_TS_W-1:0] xr_master_ts,
+    output wire [       `SQ_TS_W-1:0] xr_slave_ts,
+    output wire [    `SQ_EPOCH_W-1:0] xr_slave_epoch,
+    output wire [       `SQ_TI_W-1:0] xr_correction,
 
     // status
     output wire                   sts_link_up,

@@ -92,7 +92,6 @@ module sq_ptp_top #(
   localparam integer COLD_SLEW_SYNCS = (COLD_SLEW_SUBNS + SLEW_UNITS_RESET - 1) / SLEW_UNITS_RESET;
   localparam [31:0] TIME_TIMEOUT_RESET = (16 + COLD_SLEW_SYNCS) * SYNC_INTERVAL_RESET;
   localparam integer PORT_COUNTERS = 30;
-  localparam integer MASTER_TS_W = SQ_SEC_W + SQ_NS_W;
 
   // ---------------------------------------------------------------------
   // configuration and commands from the registers
@@ -214,7 +213,7 @@ module sq_ptp_top #(
   wire                                  xr_valid;
   wire                                  xr_port;
   wire                                  xr_kind;
-  wire [               MASTER_TS_W-1:0] xr_master_ts;
+  wire [           `SQ_MASTER_TS_W-1:0] xr_master_ts;
   wire [                   SQ_TS_W-1:0] xr_slave_ts;
   wire [                SQ_EPOCH_W-1:0] xr_slave_epoch;
   wire [                   SQ_TI_W-1:0] xr_correction;
@@ -225,8 +224,8 @@ module sq_ptp_top #(
   wire                                  off_outlier;
   wire [                SQ_EPOCH_W-1:0] off_epoch;
   wire [                 NUM_PORTS-1:0] delay_valid;
-  wire [              NUM_PORTS*64-1:0] delay_ms;
-  wire [              NUM_PORTS*64-1:0] sts_offset;
+  wire [         NUM_PORTS*SQ_TI_W-1:0] delay_ms;
+  wire [         NUM_PORTS*SQ_TI_W-1:0] sts_offset;
   wire                                  coarse_set_valid;
   wire [                  SQ_SEC_W-1:0] coarse_set_sec;
   wire [                   SQ_NS_W-1:0] coarse_set_ns;
@@ -264,7 +263,7 @@ module sq_ptp_top #(
   wire                                  evt_backward_slew;
   wire                                  slew_progress;
 
-  wire [                           2:0] stage;
+  wire [                SQ_STAGE_W-1:0] stage;
   wire                                  helper_ref_rx;
   wire                                  ref_port;
   wire                                  helper_run;
@@ -314,7 +313,7 @@ module sq_ptp_top #(
   wire [                 NUM_PORTS-1:0] link_up;
   wire [                 NUM_PORTS-1:0] sts_sync;
   wire [                 NUM_PORTS-1:0] sts_an_complete;
-  wire [               NUM_PORTS*5-1:0] sts_bitslide;
+  wire [      NUM_PORTS*SQ_SLIDE_W-1:0] sts_bitslide;
   wire [              NUM_PORTS*16-1:0] sts_an_partner;
   wire [NUM_PORTS*PORT_COUNTERS*32-1:0] cnt_port;
 
@@ -336,7 +335,7 @@ module sq_ptp_top #(
 
   wire [                 NUM_PORTS-1:0] port_xr_valid;
   wire [                 NUM_PORTS-1:0] port_xr_kind;
-  wire [     NUM_PORTS*MASTER_TS_W-1:0] port_xr_master_ts;
+  wire [ NUM_PORTS*`SQ_MASTER_TS_W-1:0] port_xr_master_ts;
   wire [         NUM_PORTS*SQ_TS_W-1:0] port_xr_slave_ts;
   wire [      NUM_PORTS*SQ_EPOCH_W-1:0] port_xr_slave_epoch;
   wire [         NUM_PORTS*SQ_TI_W-1:0] port_xr_correction;
@@ -597,13 +596,13 @@ module sq_ptp_top #(
           .host_fwd                 (host_fwd[port]),
           .xr_valid                 (port_xr_valid[port]),
           .xr_kind                  (port_xr_kind[port]),
-          .xr_master_ts             (port_xr_master_ts[port*MASTER_TS_W+:MASTER_TS_W]),
+          .xr_master_ts             (port_xr_master_ts[port*`SQ_MASTER_TS_W+:`SQ_MASTER_TS_W]),
           .xr_slave_ts              (port_xr_slave_ts[port*SQ_TS_W+:SQ_TS_W]),
           .xr_slave_epoch           (port_xr_slave_epoch[port*SQ_EPOCH_W+:SQ_EPOCH_W]),
           .xr_correction            (port_xr_correction[port*SQ_TI_W+:SQ_TI_W]),
           .sts_link_up              (link_up[port]),
           .sts_sync                 (sts_sync[port]),
-          .sts_bitslide             (sts_bitslide[port*5+:5]),
+          .sts_bitslide             (sts_bitslide[port*SQ_SLIDE_W+:SQ_SLIDE_W]),
           .sts_an_complete          (sts_an_complete[port]),
           .sts_an_partner           (sts_an_partner[port*16+:16]),
           .evt_link_down            (evt_link_down[port]),

@@ -10,46 +10,45 @@ module sq_xr_arbiter #(
     input wire clk,
     input wire rst,
 
-    input wire [                     NUM_PORTS-1:0] s_xr_valid,
-    input wire [                     NUM_PORTS-1:0] s_xr_kind,
-    input wire [NUM_PORTS*(`SQ_SEC_W+`SQ_NS_W)-1:0] s_xr_master_ts,
-    input wire [            NUM_PORTS*`SQ_TS_W-1:0] s_xr_slave_ts,
-    input wire [         NUM_PORTS*`SQ_EPOCH_W-1:0] s_xr_slave_epoch,
-    input wire [            NUM_PORTS*`SQ_TI_W-1:0] s_xr_correction,
+    input wire [                NUM_PORTS-1:0] s_xr_valid,
+    input wire [                NUM_PORTS-1:0] s_xr_kind,
+    input wire [NUM_PORTS*`SQ_MASTER_TS_W-1:0] s_xr_master_ts,
+    input wire [       NUM_PORTS*`SQ_TS_W-1:0] s_xr_slave_ts,
+    input wire [    NUM_PORTS*`SQ_EPOCH_W-1:0] s_xr_slave_epoch,
+    input wire [       NUM_PORTS*`SQ_TI_W-1:0] s_xr_correction,
 
-    output wire                            m_xr_valid,
-    output wire                            m_xr_port,
-    output wire                            m_xr_kind,
-    output wire [`SQ_SEC_W + `SQ_NS_W-1:0] m_xr_master_ts,
-    output wire [            `SQ_TS_W-1:0] m_xr_slave_ts,
-    output wire [         `SQ_EPOCH_W-1:0] m_xr_slave_epoch,
-    output wire [            `SQ_TI_W-1:0] m_xr_correction,
+    output wire                       m_xr_valid,
+    output wire                       m_xr_port,
+    output wire                       m_xr_kind,
+    output wire [`SQ_MASTER_TS_W-1:0] m_xr_master_ts,
+    output wire [       `SQ_TS_W-1:0] m_xr_slave_ts,
+    output wire [    `SQ_EPOCH_W-1:0] m_xr_slave_epoch,
+    output wire [       `SQ_TI_W-1:0] m_xr_correction,
 
     output wire [NUM_PORTS-1:0] overflow
 );
 
-  localparam integer MASTER_TS_W = `SQ_SEC_W + `SQ_NS_W;
-  localparam integer RECORD_W = 1 + MASTER_TS_W + `SQ_TS_W + `SQ_EPOCH_W + `SQ_TI_W;
+  localparam integer RECORD_W = 1 + `SQ_MASTER_TS_W + `SQ_TS_W + `SQ_EPOCH_W + `SQ_TI_W;
 
-  reg  [            `SQ_TI_W-1:0] m_xr_correction_reg;
-  reg                             m_xr_kind_reg;
-  reg  [`SQ_SEC_W + `SQ_NS_W-1:0] m_xr_master_ts_reg;
-  reg                             m_xr_port_reg;
-  reg  [         `SQ_EPOCH_W-1:0] m_xr_slave_epoch_reg;
-  reg  [            `SQ_TS_W-1:0] m_xr_slave_ts_reg;
-  reg                             m_xr_valid_reg;
+  reg  [          `SQ_TI_W-1:0] m_xr_correction_reg;
+  reg                           m_xr_kind_reg;
+  reg  [   `SQ_MASTER_TS_W-1:0] m_xr_master_ts_reg;
+  reg                           m_xr_port_reg;
+  reg  [       `SQ_EPOCH_W-1:0] m_xr_slave_epoch_reg;
+  reg  [          `SQ_TS_W-1:0] m_xr_slave_ts_reg;
+  reg                           m_xr_valid_reg;
 
-  wire [           NUM_PORTS-1:0] queue_ready;
-  wire [           NUM_PORTS-1:0] queue_valid;
-  wire [  NUM_PORTS*RECORD_W-1:0] queue_data;
-  reg  [           NUM_PORTS-1:0] queue_pop;
+  wire [         NUM_PORTS-1:0] queue_ready;
+  wire [         NUM_PORTS-1:0] queue_valid;
+  wire [NUM_PORTS*RECORD_W-1:0] queue_data;
+  reg  [         NUM_PORTS-1:0] queue_pop;
 
   genvar port;
   generate
     for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_queue
       wire [RECORD_W-1:0] record = {
         s_xr_kind[port],
-        s_xr_master_ts[port*MASTER_TS_W+:MASTER_TS_W],
+        s_xr_master_ts[port*`SQ_MASTER_TS_W+:`SQ_MASTER_TS_W],
         s_xr_slave_ts[port*`SQ_TS_W+:`SQ_TS_W],
         s_xr_slave_epoch[port*`SQ_EPOCH_W+:`SQ_EPOCH_W],
         s_xr_correction[port*`SQ_TI_W+:`SQ_TI_W]
@@ -98,7 +97,7 @@ module sq_xr_arbiter #(
       m_xr_valid_reg       <= 1'b0;
       m_xr_port_reg        <= 1'b0;
       m_xr_kind_reg        <= 1'b0;
-      m_xr_master_ts_reg   <= {MASTER_TS_W{1'b0}};
+      m_xr_master_ts_reg   <= {`SQ_MASTER_TS_W{1'b0}};
       m_xr_slave_ts_reg    <= {`SQ_TS_W{1'b0}};
       m_xr_slave_epoch_reg <= {`SQ_EPOCH_W{1'b0}};
       m_xr_correction_reg  <= {`SQ_TI_W{1'b0}};
