@@ -33,7 +33,7 @@ LINK_UP, SLIDE_CHANGE, MASTER_CHANGE, LOCKED_REACHED = 0x80, 0x81, 0xB0, 0xC1
 DMTD_GLITCH = 0x50
 
 # Fields that move on their own after reset are left out of the reset value sweep, and
-# so are the record registers, which hold nothing while their valid bit is low.
+# so are the time of day snapshot and the event log, which fills with link events.
 LIVE = {("STATUS", "ON_GRID"), ("STATUS", "HELPER_LOCK"), ("SERVO_DAC", "MAIN"),
         ("SERVO_DAC", "HELPER"), ("HELPER_ERR", "ERR"), ("MAIN_ERR", "ERR"),
         ("IRQ_STATUS", "PPS"), ("PORT_STATUS", "STATE")}
@@ -47,8 +47,7 @@ HELPER_AND_MAIN_TIMEOUT = 303_296 - 253_952
 LINKED = {("PORT_STATUS", "SYNC"), ("PORT_STATUS", "BITSLIDE"), ("PORT_STATUS", "LINK_UP"),
           ("PORT_STATUS", "AN_COMPLETE"), ("AN_PARTNER", "ABILITY"), ("IRQ_STATUS", "EVENT"),
           ("EVT_STATUS", "LEVEL"), ("EVT_STATUS", "EMPTY")}
-SKIPPED = {"TOD_NS", "EVT_DATA", "EVT_NS", "EVT_SEC_LO", "EVT_CODE", "EXT_TS_NS",
-           "EXT_TS_SEC_LO", "EXT_TS_SEC_HI", "EXT_TS_FRAC"}
+SKIPPED = {"TOD_NS", "EVT_DATA", "EVT_NS", "EVT_SEC_LO", "EVT_CODE"}
 
 
 def signal(env, domain):
