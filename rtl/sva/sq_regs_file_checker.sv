@@ -25,6 +25,11 @@ module sq_regs_file_checker #(
   request_pending :
   assert property (@(posedge clk) disable iff (rst) commit_request |=> commit_pending);
 
+  // the copy clears the flag unless a new request meets the tick
+  pending_clears_at_tick :
+  assert property (@(posedge clk) disable iff (rst)
+      commit_pending && pps_tick && !commit_request |=> !commit_pending);
+
 endmodule
 
 bind sq_regs_file sq_regs_file_checker #(
