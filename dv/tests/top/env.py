@@ -335,12 +335,15 @@ class Env:
         return await self.regs.field("PORT_STATUS", "STATE", port)
 
     async def commit(self, timeout_cycles=20000):
+        """Write CTRL.COMMIT and wait until it lands. Returns the access cycle of the write."""
         await self.regs.update("CTRL", COMMIT=1)
+        access = self.apb.access_cycle
         start = self.cycles()
         while (await self.status())["COMMIT_PENDING"]:
             if self.cycles() - start > timeout_cycles:
                 raise AssertionError("configuration commit never applied")
             await self.wait_cycles(200)
+        return access
 
     async def wait_cycles(self, n):
         """About n clk_ref cycles, without a Python callback per edge."""

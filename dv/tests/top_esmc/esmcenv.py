@@ -49,6 +49,22 @@ def pps_edge_cycles(env, after_fs, until_fs):
     return [cycle_at(env, t) for t in env.pps_times if after_fs < t <= until_fs]
 
 
+async def commit_tick(env, access):
+    """clk_ref cycle of the tick that took a commit written in cycle `access`.
+
+    pps_out rises at the edge that starts a tick's cycle, so the first edge later
+    than the access cycle's own is that tick. A commit written in a tick's cycle
+    waits for the next tick, and the read of the read-modify-write can span a tick.
+    """
+    access_fs = await env.edge_time(access)
+    later = [t for t in env.pps_times if t > access_fs]
+    if not later:
+        raise AssertionError(f"no PPS edge after the COMMIT write of cycle {access}")
+    while env.clock.edges[-1] < later[0]:
+        await env.wait_cycles(16)
+    return env.clock.cycle_of(later[0])
+
+
 def pdu_line_fs():
     return PDU_LINE_BYTES * 8 * FS_PER_NS
 
@@ -112,13 +128,7 @@ class EsmcTrack:
         env = self.env
         cfg = replace(self.config, **changes)
         await write_config(env, cfg, self.port)
-        count = len(env.pps_times)
-        await env.commit()
-        # the commit lands on the first PPS edge after the write
-        tick = env.pps_times[count] if len(env.pps_times) > count else env.pps_times[-1]
-        while env.clock.edges[-1] < tick:
-            await env.wait_cycles(16)
-        cycle = env.clock.cycle_of(tick)
+        cycle = await commit_tick(env, await env.commit())
         self.configs.append((cycle, cfg))
         return cycle
 

@@ -14,8 +14,8 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "top_esmc"))
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 from env import STAGES  # noqa: E402
-from esmcenv import (EsmcTrack, arrival_fs, cycle_at, esmc_records, reset_config,  # noqa: E402
-                     write_config)
+from esmcenv import (EsmcTrack, arrival_fs, commit_tick, cycle_at, esmc_records,  # noqa: E402
+                     reset_config, write_config)
 from sqmodel import esmc  # noqa: E402
 from sqmodel.esmc import (QL_DNU, EsmcPort, ExtTlv, acceptable, build_pdu, parse,  # noqa: E402
                           ql_name, transmit_tlv)
@@ -102,12 +102,7 @@ class BcEsmc:
             cfgs.append(replace(self.config(port), **changes, **extra))
         for port in range(PORTS):
             await write_config(env, cfgs[port], port)
-        count = len(env.pps_times)
-        await env.commit()
-        tick = env.pps_times[count] if len(env.pps_times) > count else env.pps_times[-1]
-        while env.clock.edges[-1] < tick:
-            await env.wait_cycles(16)
-        cycle = env.clock.cycle_of(tick)
+        cycle = await commit_tick(env, await env.commit())
         self.configs.append((cycle, cfgs))
         return cycle
 
