@@ -208,18 +208,19 @@ Limitations of the units
        LOCKED. During acquisition the stage timeouts cover them
    * - ESMC
      - when the recovery port's link drops, ESMC_INELIGIBLE is logged only
-       if port selection still counts the port as the recovery port in the
-       cycle its received QL fails, one cycle before its eligibility falls
-       (``esmc_state::recovery_link_drop_timing``). Port selection drops a
-       port whose link falls between runs in the next cycle and keeps it
-       until the end of a run in progress
+       if the port is still the recovery port in the cycle after the drop,
+       in which its received QL fails (ESMC description, Events and
+       interrupt). Port selection drops a port whose link falls between runs
+       in the next cycle and keeps it until the end of a run in progress
        (``portsel_run_bc::recovery_link_drop``), so the record depends on
-       whether a comparison run is in progress. The ESMC description does
-       not say in which cycle the port must be the recovery port. The PCS
-       link-down record is always written. The master-loss record (cause 3)
-       is written inside a run as well as between runs, unless the link comes
-       back within the run (see the port selection row above). The top-level
-       tests accept the ESMC record either way
+       whether a comparison run is in progress. The top-level tests accept
+       the ESMC record either way, because they cannot see the comparison
+       runs and their model port takes no cycle times, so it always expects
+       the record. The unit test ``esmc_state::recovery_judged_before_the_fall``
+       checks the rule cycle by cycle. The PCS link-down record is always
+       written. The master-loss record (cause 3) is written inside a run as
+       well as between runs, unless the link comes back within the run (see
+       the port selection row above)
    * - ESMC
      - the top-level tests cannot see the block's own periodic state
        decision, so they place the QL-DNU PDUs at their distances from the

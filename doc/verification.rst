@@ -934,7 +934,7 @@ pytest.
    * - word exchange
      - a word written at a batch strobe is driven after exactly the edge the model meant, a bit-slip pulse reaches the model with the number of the edge that sampled it, and ``rst_rx`` reaches it with every edge that sampled it high, a pulse in reset not counted
    * - ESMC
-     - the QL ranks and the minimum, the PDU bytes written out from the PDU table, every parser rule and tshark decoding the model's PDUs. The block QL comes from the locked port, also in the cycles where the recovery port has already changed. It is the holdover QL while that port is not eligible or has ``RX_ENABLE`` set with its QL failed (before its first PDU, after a timeout, with its link down), and the locked QL only with ``RX_ENABLE`` and ``QUALIFY`` clear. The forwarded TLV is used only while the block QL is the locked port's received QL, so a port waiting to restore or fallen below the minimum gets the holdover QL with our own TLV, and each PDU's TLV goes out beside its own QL. The transmit QL and the forwarded TLV pass one register, so a request taken in the cycle of a block or recovery input carries the pair of the cycle before. A PDU carries the fields of the cycle the builder took its request, and its first word counts it, charges the rate limit and restarts the information timer. A PDU taken before a link drop or a ``TX_ENABLE`` clear is counted and the next link-up still sends its own first PDU. No request is taken in a PPS tick cycle or the two cycles after it, so a commit at a tick gives one PDU with every new field, and with the PPS period given a tick less than half a period after the last counted one (a jump of the time of day) counts for no timer, also in the model port that the top-level tests build with the test build's period. A PPS tick in the cycle of an accepted PDU does not time the QL out. The stream checks of the top-level tests are quiet on a model stream and loud on each fault
+     - the QL ranks and the minimum, the PDU bytes written out from the PDU table, every parser rule and tshark decoding the model's PDUs. The block QL comes from the locked port, also in the cycles where the recovery port has already changed. It is the holdover QL while that port is not eligible or has ``RX_ENABLE`` set with its QL failed (before its first PDU, after a timeout, with its link down), and the locked QL only with ``RX_ENABLE`` and ``QUALIFY`` clear. The forwarded TLV is used only while the block QL is the locked port's received QL, so a port waiting to restore or fallen below the minimum gets the holdover QL with our own TLV, and each PDU's TLV goes out beside its own QL. The transmit QL and the forwarded TLV pass one register, so a request taken in the cycle of a block or recovery input carries the pair of the cycle before. A PDU carries the fields of the cycle the builder took its request, and its first word counts it, charges the rate limit and restarts the information timer. A PDU taken before a link drop or a ``TX_ENABLE`` clear is counted and the next link-up still sends its own first PDU. No request is taken in a PPS tick cycle or the two cycles after it, so a commit at a tick gives one PDU with every new field, and with the PPS period given a tick less than half a period after the last counted one (a jump of the time of day) counts for no timer, also in the model port that the top-level tests build with the test build's period. A PPS tick in the cycle of an accepted PDU does not time the QL out. ESMC_INELIGIBLE follows the recovery input of the cycle before the eligibility falls, one cycle after a link drop, a PDU or a timeout and in the cycle of a new minimum. The stream checks of the top-level tests are quiet on a model stream and loud on each fault
    * - plant
      - the VCXO and helper periods for three DAC codes to 2 fs over 4,000 cycles, refused SPI frames, the recovered clock on its grid, 20 ps of noise measured as 18 to 22 ps RMS, the free-running CDR and a relock without a runt pulse
 

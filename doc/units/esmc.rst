@@ -397,6 +397,20 @@ sets ``IRQ_STATUS.QL_CHANGE``, and so do the three faults. The first PDU after
 link up, a change between acceptable codes and any change on a port without
 qualification therefore never write the log.
 
+A port raises ESMC_INELIGIBLE only when it is the recovery port
+(``is_recovery`` high) in the cycle before its eligibility falls. That is the
+first cycle in which ``sts_rx_ql`` and ``sts_rx_valid`` show the received QL
+that costs the eligibility, or the first cycle in which a new ``MIN_QL`` or
+``QUALIFY`` is in force. The value of ``is_recovery`` in the other cycles does not count.
+For example, when ``link_up`` of a qualified recovery port falls in cycle 0,
+the received QL fails in cycle 1, and the eligibility, ``ql_change`` and the
+event follow in cycle 2. The event is logged when ``is_recovery`` is still high
+in cycle 1, so a port that stops being the recovery port in cycle 0 or 1 logs
+nothing and one that stops in cycle 2 or later logs 0x26. A PDU with QL-DNU and
+a receive timeout behave in the same way, with cycle 0 the cycle of
+``rx_accept`` or of the PPS tick. At the block level the record of a link drop
+therefore depends on whether port selection has already moved off the port.
+
 Counters
 --------
 

@@ -302,6 +302,13 @@ class EsmcPort:
     recovery or block input still sees both as they were before it. Without
     times the builder's hold after a tick is not modelled, and recovery and
     block inputs reach the builder at once.
+
+    ESMC_INELIGIBLE follows the recovery input of the cycle before the
+    eligibility falls. That is the cycle after the call that changes the
+    received QL (link, sync, RX_ENABLE, timeout or PDU), and the cycle of a
+    MIN_QL or QUALIFY change. With times, a `set_recovery` up to that cycle
+    still adds or removes the event. Without times the recovery input at the
+    call decides.
     """
 
     LIMIT = 10
@@ -338,6 +345,8 @@ class EsmcPort:
         self.events = []
         self.ql_changes = 0
         self.sent_pdus = []
+        # last fall of eligibility with times: (cycle judged, data, time, its INELIGIBLE)
+        self._fall = None
         self.eligible = self._eligibility()
         self._before_tick = None
         self._tick_timeout = None
@@ -385,13 +394,34 @@ class EsmcPort:
             self._event(EVT_ESMC_TIMEOUT, data, time)
         if fall_check and self.cfg.qualify and old_acceptable and not self.acceptable:
             self._event(EVT_ESMC_QL_FALL, data, time)
-        if self.is_recovery and old_eligible and not self.eligible:
-            self._event(EVT_ESMC_INELIGIBLE, data, time)
+        fell = old_eligible and not self.eligible
+        event = None
+        if fell and self.is_recovery:
+            event = self._event(EVT_ESMC_INELIGIBLE, data, time)
+        if fell and time is not None:
+            # the unit takes is_recovery in the cycle before the eligibility falls, which
+            # is one cycle after this call when the received QL itself changed
+            judged = time + int((self.rx_ql, self.rx_valid) != (old_ql, old_valid))
+            self._fall = (judged, data, time, event)
         if self._snapshot() != before:
             self.ql_changes += 1
 
     def _event(self, code, data, time):
-        self.events.append(EsmcEvent(code, self.port, data, time))
+        event = EsmcEvent(code, self.port, data, time)
+        self.events.append(event)
+        return event
+
+    def _judge_fall(self, time):
+        """A recovery input up to the cycle a fall is judged in decides its ESMC_INELIGIBLE."""
+        if self._fall is None or time is None or time > self._fall[0]:
+            return
+        judged, data, fall_time, event = self._fall
+        if self.is_recovery and event is None:
+            event = self._event(EVT_ESMC_INELIGIBLE, data, fall_time)
+        elif not self.is_recovery and event is not None:
+            self.events = [e for e in self.events if e is not event]
+            event = None
+        self._fall = (judged, data, fall_time, event)
 
     def _count(self, name):
         self.counters[name] = min(MAX32, self.counters[name] + 1)
@@ -448,6 +478,7 @@ class EsmcPort:
         self._tx_input(time)
         before = self._snapshot()
         self.is_recovery = is_recovery
+        self._judge_fall(time)
         self._settle(before, time)
 
     def set_block(self, block, forward=None, time=None):

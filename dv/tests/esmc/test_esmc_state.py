@@ -337,53 +337,72 @@ async def rx_enable_clear_timing(dut):
 
 
 @cocotb.test()
-async def recovery_link_drop_timing(dut):
-    """The link of a qualified recovery port drops in cycle 0 while is_recovery falls in cycle d. The QL
-    fails in cycle 1 and the eligibility falls with ql_change in cycle 2, whatever d. A port that is the
-    recovery port from the drop through the cycle its eligibility falls (d of 3 or more, or never) raises
-    ESMC_INELIGIBLE in cycle 2 with its data word, and one that stopped being the recovery port before the
-    drop (d = -1) raises nothing. For d of 0 to 2 the description names no cycle in which the port must
-    be the recovery port, so those outcomes are logged beside the model's."""
+async def recovery_judged_before_the_fall(dut):
+    """A qualified recovery port loses its eligibility with the cause in cycle 0: link_up low, the
+    rx_accept of a QL-DNU PDU, the PPS tick of a timeout, or a MIN_QL above its QL. The QL changes in
+    cycle 1 for the first three, and the eligibility falls with ql_change and the events in the cycle
+    after the QL or the minimum. ESMC_INELIGIBLE is raised exactly when is_recovery is high in the cycle
+    before the eligibility falls, whatever it is in the other cycles, and the model agrees on every
+    event."""
     h = await start(dut, 19, qualify=True)
-    # the model takes is_recovery and the link in the same step, so its events are logged, not compared
-    h.check_settled = False
-    undecided = []
-    for offset in (-1, 0, 1, 2, 3, None):
-        h.set_link(True)
-        h.set_recovery(True)
-        await h.run(6)
-        await receive(h, QL_PRC)
-        await clear_of_ticks(h, 12)
-        assert int(dut.sts_eligible.value) == 1 and int(dut.sts_rx_valid.value) == 1
-        events = len(h.events)
-        model_events = len(h.model.events)
-        if offset == -1:
-            h.set_recovery(False)
-            await h.step()
-        h.set_link(False)
-        if offset == 0:
-            h.set_recovery(False)
-        seen = []
-        for cycle in range(7):
-            await h.step()
-            seen.append(status(dut)[1:3] + (int(dut.ql_change.value),))
-            if offset is not None and cycle + 1 == offset:
-                h.set_recovery(False)
-        raised = [(n - h.cycle + 6, code, data) for n, code, data in h.events[events:]]
-        modelled = [e.code for e in h.model.events[model_events:]]
-        want = [(1, 1, 0), (0, 1, 0), (0, 0, 1)] + [(0, 0, 0)] * 4
-        assert seen == want, f"d {offset}: (rx_valid, eligible, ql_change) by cycle got {seen}, want {want}"
-        data = esmc.event_data(QL_PRC, 0, QL_PRC, 1, 0, 1)
-        if offset is None or offset >= 3:
-            assert raised == [(2, esmc.EVT_ESMC_INELIGIBLE, data)], f"d {offset}: events {raised}"
-        elif offset == -1:
-            assert raised == [], f"d {offset}: events {raised}"
-        else:
-            undecided.append((offset, [code for _, code, _ in raised], modelled))
-            assert all(c == 2 and code == esmc.EVT_ESMC_INELIGIBLE and d == data for c, code, d in raised), \
-                f"d {offset}: events {raised}"
-        await h.run(6)
-    for offset, codes, modelled in undecided:
-        dut._log.info(f"is_recovery low from cycle {offset}: events {[hex(c) for c in codes]}, model "
-                      f"{[hex(c) for c in modelled]}")
-    h.check()
+    # is_recovery before the cause, then {cycle: new value}
+    schedules = [(True, {}), (True, {-1: False}), (True, {0: False}), (True, {1: False}),
+                 (True, {2: False}), (True, {3: False}), (False, {0: True}), (False, {1: True}),
+                 (False, {2: True}), (True, {0: False, 1: True}), (True, {1: False, 2: True})]
+    # (received QL before, QL after, valid after, cycle the eligibility falls, first events)
+    causes = {"link": (QL_PRC, QL_PRC, 0, 2, []),
+              "pdu": (QL_PRC, QL_DNU, 1, 2, [esmc.EVT_ESMC_QL_FALL]),
+              "timeout": (QL_PRC, QL_PRC, 0, 2, [esmc.EVT_ESMC_TIMEOUT]),
+              "minimum": (QL_SSU_A, QL_SSU_A, 1, 1, [])}
+    for cause, (old_ql, new_ql, new_valid, fall, first) in causes.items():
+        h.set_config(timeout=1 if cause == "timeout" else 5)
+        data = esmc.event_data(new_ql, new_valid, old_ql, 1, 0, 1)
+        for before, changes in schedules:
+            case = f"{cause}, is_recovery {int(before)} then {changes}"
+            h.set_link(True)
+            h.set_config(min_ql=QL_SEC)
+            h.set_recovery(before)
+            await h.run(6)
+            # no PPS tick but the one of the timeout cause
+            h.ticks = False
+            await receive(h, old_ql)
+            assert int(dut.sts_eligible.value) == 1 and int(dut.sts_rx_valid.value) == 1, case
+            events = len(h.events)
+            seen = []
+
+            # step to cycle -2, so that each change is requested one step ahead
+            if cause == "pdu":
+                h.rx_send(build_pdu(PARTNER, QL_DNU))
+                await h.run_until(lambda: h.cycle + 2 in h.decisions, 60, "the last word")
+            for cycle in range(-1, 7):
+                if cycle in changes:
+                    h.set_recovery(changes[cycle])
+                if cycle == 0:
+                    if cause == "link":
+                        h.set_link(False)
+                    elif cause == "timeout":
+                        h.tick_now()
+                    elif cause == "minimum":
+                        h.set_config(min_ql=QL_PRC)
+                await h.step()
+                if cycle == 0:
+                    start_cycle = h.cycle
+                    if cause == "pdu":
+                        assert int(dut.rx_accept.value) == 1, case
+                if cycle >= 0:
+                    seen.append(status(dut)[:3] + (int(dut.ql_change.value),))
+
+            want = [(old_ql, 1, 1, 0)] * (fall - 1) + [(new_ql, new_valid, 1, 0), (new_ql, new_valid, 0, 1)]
+            want += [(new_ql, new_valid, 0, 0)] * (7 - len(want))
+            assert seen == want, f"{case}: (rx_ql, rx_valid, eligible, ql_change) by cycle {seen}"
+            recovery = before
+            for cycle in sorted(changes):
+                if cycle <= fall - 1:
+                    recovery = changes[cycle]
+            codes = first + ([esmc.EVT_ESMC_INELIGIBLE] if recovery else [])
+            raised = [(n - start_cycle, code, word) for n, code, word in h.events[events:]]
+            assert raised == [(fall, code, data) for code in codes], \
+                f"{case}: events (cycle, code, data) {raised}, want codes {codes} in cycle {fall}"
+            h.ticks = True
+            await h.run(6)
+            h.check()

@@ -480,6 +480,49 @@ def test_eligibility_and_events():
             assert not port.eligible
 
 
+def test_ineligible_judged_the_cycle_before_the_fall():
+    def fall(cause, recovery):
+        """Cause in cycle 0, recovery input changes as {cycle: value}; the codes raised."""
+        port = up_port(rx_enable=True, qualify=True)
+        port.receive(build_pdu(PARTNER, QL_SSU_A), time=-20)
+        port.set_recovery(recovery.pop("before"), time=-10)
+        for cycle in sorted(c for c in recovery if c < 0):
+            port.set_recovery(recovery.pop(cycle), time=cycle)
+        if cause == "link":
+            port.set_link(False, time=0)
+        elif cause == "pdu":
+            port.receive(build_pdu(PARTNER, QL_DNU), time=0)
+        else:
+            port.set_config(min_ql=QL_PRC, time=0)
+        for cycle in sorted(recovery):
+            port.set_recovery(recovery[cycle], time=cycle)
+        return [e.code for e in port.events if e.code == esmc.EVT_ESMC_INELIGIBLE]
+
+    ineligible = [esmc.EVT_ESMC_INELIGIBLE]
+    # a fall of the received QL is judged one cycle after its cause
+    for cause in ("link", "pdu"):
+        assert fall(cause, {"before": True}) == ineligible
+        assert fall(cause, {"before": True, -1: False}) == []
+        assert fall(cause, {"before": True, 0: False}) == []
+        assert fall(cause, {"before": True, 1: False}) == []
+        assert fall(cause, {"before": True, 2: False}) == ineligible
+        assert fall(cause, {"before": False, 1: True}) == ineligible
+        assert fall(cause, {"before": False, 2: True}) == []
+        assert fall(cause, {"before": True, 0: False, 1: True}) == ineligible
+    # a new minimum takes the eligibility in the next cycle, so it is judged at once
+    assert fall("minimum", {"before": True}) == ineligible
+    assert fall("minimum", {"before": True, 0: False}) == []
+    assert fall("minimum", {"before": True, 1: False}) == ineligible
+    assert fall("minimum", {"before": False, 0: True}) == ineligible
+    # without times the recovery input at the call decides
+    port = up_port(rx_enable=True, qualify=True)
+    port.receive(build_pdu(PARTNER, QL_PRC))
+    port.set_recovery(True)
+    port.set_link(False)
+    port.set_recovery(False)
+    assert [e.code for e in port.events] == ineligible
+
+
 def test_wait_to_restore():
     port = up_port(rx_enable=True, qualify=True, wait_to_restore=3)
     port.receive(build_pdu(PARTNER, QL_PRC))
