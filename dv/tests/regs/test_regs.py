@@ -288,21 +288,7 @@ async def commit_in_tick_cycle(dut):
         await apb.write(0x294, value)
         await ClockCycles(dut.clk, 3)
         before = int(dut.cfg_sync_interval.value)
-        await FallingEdge(dut.clk)
-        dut.s_apb_psel.value = 1
-        dut.s_apb_pwrite.value = 1
-        dut.s_apb_paddr.value = 0x008
-        dut.s_apb_pwdata.value = 1
-        dut.pps_tick.value = int(tick_at == -1)
-        await FallingEdge(dut.clk)
-        dut.s_apb_penable.value = 1
-        dut.pps_tick.value = int(tick_at == 0)
-        await FallingEdge(dut.clk)
-        dut.s_apb_psel.value = 0
-        dut.s_apb_penable.value = 0
-        dut.pps_tick.value = int(tick_at == 1)
-        await FallingEdge(dut.clk)
-        dut.pps_tick.value = 0
+        await write_with_tick(dut, 0x008, 1, tick_at)
         await ClockCycles(dut.clk, 3)
         status, _ = await apb.read(0x00C)
         got = int(dut.cfg_sync_interval.value)
