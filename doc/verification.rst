@@ -1299,6 +1299,14 @@ locked port, and the ESMC file reads internal registers of the received QL
 state, the transmit scheduler and the PDU builder. Hits are summed over all
 tests.
 
+A covergroup that compares a register of its own cover module with the
+unit's registers (the sequencer transitions, the IRQ and log collisions, the
+ESMC receive state and the transmit source) is sampled from an always block
+through ``sample()``, as the port state covergroup is. Clocked on the edge
+instead, Verilator sampled it in one build after the cover module's
+registers had moved but before the unit's had, and every sequencer
+transition read as not hit in the fault manager unit tests.
+
 .. list-table::
    :header-rows: 1
 

@@ -160,16 +160,20 @@ module sq_esmc_state_cover (
     else rx_state = FAILED_AWAITING;
   end
 
-  covergroup cg_esmc_rx_state @(posedge clk iff (!rst));
-    state: coverpoint rx_state {
+  // Sampled from an always block, because the state mixes the copies held
+  // here with the unit's registers (see the fault manager cover).
+  /* verilator lint_off VARHIDDEN */
+  covergroup cg_esmc_rx_state with function sample (rx_state_t state_now, logic eligible_now);
+    state: coverpoint state_now {
       bins failed_reset = {FAILED_RESET};
       bins failed_link_down = {FAILED_LINK_DOWN};
       bins failed_out_of_sync = {FAILED_OUT_OF_SYNC};
       bins failed_timeout = {FAILED_TIMEOUT};
       bins valid = {VALID};
     }
-    eligible: coverpoint eligible_reg {bins lost = {1'b0}; bins held = {1'b1};}
+    eligible: coverpoint eligible_now {bins lost = {1'b0}; bins held = {1'b1};}
   endgroup
+  /* verilator lint_on VARHIDDEN */
 
   covergroup cg_esmc_events @(posedge clk iff (!rst && ql_change));
     timeout: coverpoint evt_timeout {bins raised = {1'b1};}
@@ -180,6 +184,12 @@ module sq_esmc_state_cover (
 
   cg_esmc_rx_state rx_state_cover = new();
   cg_esmc_events   events = new();
+
+  always @(posedge clk) begin
+    if (!rst) begin
+      rx_state_cover.sample(rx_state, eligible_reg);
+    end
+  end
 
 endmodule
 
@@ -205,13 +215,16 @@ module sq_esmc_tx_cover (
     recovery_last <= is_recovery;
   end
 
-  covergroup cg_esmc_tx @(posedge clk iff (!rst && taken));
-    source: coverpoint recovery_last {bins dnu_as_recovery = {1'b1}; bins block_ql = {1'b0};}
-    kind: coverpoint event_due {bins information_pdu = {1'b0}; bins event_pdu = {1'b1};}
-    tenth_for_dnu: coverpoint rate_count_reg == RATE_OPEN && tx_ql_reg == QL_DNU {
-      bins used = {1'b1};
-    }
+  // sampled from an always block, as the receive state above
+  /* verilator lint_off VARHIDDEN */
+  covergroup cg_esmc_tx with function sample (
+      logic from_recovery, logic event_pdu, logic tenth_dnu
+  );
+    source: coverpoint from_recovery {bins dnu_as_recovery = {1'b1}; bins block_ql = {1'b0};}
+    kind: coverpoint event_pdu {bins information_pdu = {1'b0}; bins event_pdu = {1'b1};}
+    tenth_for_dnu: coverpoint tenth_dnu {bins used = {1'b1};}
   endgroup
+  /* verilator lint_on VARHIDDEN */
 
   covergroup cg_esmc_rate @(posedge clk iff (!rst && due));
     held: coverpoint slot_open {bins held_back = {1'b0};}
@@ -220,6 +233,12 @@ module sq_esmc_tx_cover (
 
   cg_esmc_tx   tx = new();
   cg_esmc_rate rate = new();
+
+  always @(posedge clk) begin
+    if (!rst && taken) begin
+      tx.sample(recovery_last, event_due, rate_count_reg == RATE_OPEN && tx_ql_reg == QL_DNU);
+    end
+  end
 
 endmodule
 

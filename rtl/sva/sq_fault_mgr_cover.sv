@@ -69,8 +69,13 @@ module sq_fault_mgr_cover (
     }
   endgroup
 
-  covergroup cg_sequencer @(posedge clk iff (!rst));
-    stage: coverpoint stage {
+  // The covergroups that compare a copy held here with the unit's own
+  // registers are sampled from an always block. Verilator may sample a
+  // clocked covergroup after this module's registers have moved but before
+  // the unit's have, and a transition then never shows.
+  /* verilator lint_off VARHIDDEN */
+  covergroup cg_sequencer with function sample (logic [2:0] now, logic [2:0] last, logic changed);
+    stage: coverpoint now {
       bins free_run = {3'd0};
       bins helper_acquire = {3'd1};
       bins main_acquire = {3'd2};
@@ -79,8 +84,8 @@ module sq_fault_mgr_cover (
       bins holdover = {3'd5};
     }
     stage_change: coverpoint {
-      stage_last, stage
-    } iff (stage_known && stage_last != stage) {
+      last, now
+    } iff (changed) {
       bins free_run_to_helper_acquire = {{3'd0, 3'd1}};
       bins holdover_to_helper_acquire = {{3'd5, 3'd1}};
       bins helper_acquire_to_main_acquire = {{3'd1, 3'd2}};
@@ -115,15 +120,16 @@ module sq_fault_mgr_cover (
     irq_collision = sts_w1c_strobe ? (sts_w1c_value & irq_condition) : 8'd0;
   end
 
-  covergroup cg_irq_collision @(posedge clk iff (!rst && irq_collision != 8'd0));
-    event_bit: coverpoint irq_collision[0] {bins w1c_with_set = {1'b1};}
-    fault_bit: coverpoint irq_collision[1] {bins w1c_with_set = {1'b1};}
-    overflow_bit: coverpoint irq_collision[2] {bins w1c_with_set = {1'b1};}
-    stage_bit: coverpoint irq_collision[3] {bins w1c_with_set = {1'b1};}
-    ext_event_bit: coverpoint irq_collision[4] {bins w1c_with_set = {1'b1};}
-    pps_bit: coverpoint irq_collision[5] {bins w1c_with_set = {1'b1};}
-    ql_change_bit: coverpoint irq_collision[7] {bins w1c_with_set = {1'b1};}
+  covergroup cg_irq_collision with function sample (logic [7:0] collision);
+    event_bit: coverpoint collision[0] {bins w1c_with_set = {1'b1};}
+    fault_bit: coverpoint collision[1] {bins w1c_with_set = {1'b1};}
+    overflow_bit: coverpoint collision[2] {bins w1c_with_set = {1'b1};}
+    stage_bit: coverpoint collision[3] {bins w1c_with_set = {1'b1};}
+    ext_event_bit: coverpoint collision[4] {bins w1c_with_set = {1'b1};}
+    pps_bit: coverpoint collision[5] {bins w1c_with_set = {1'b1};}
+    ql_change_bit: coverpoint collision[7] {bins w1c_with_set = {1'b1};}
   endgroup
+  /* verilator lint_on VARHIDDEN */
 
   // LOCKED on a port that has lost eligibility, the cycle before the fall back,
   // the three sources of the block QL on an eligible locked port, and QUALIFY
@@ -152,6 +158,15 @@ module sq_fault_mgr_cover (
   cg_irq_collision irq_collision_cover = new();
   cg_block_ql      block_ql_cover = new();
 
+  always @(posedge clk) begin
+    if (!rst) begin
+      sequencer.sample(stage, stage_last, stage_known && stage != stage_last);
+      if (irq_collision != 8'd0) begin
+        irq_collision_cover.sample(irq_collision);
+      end
+    end
+  end
+
 endmodule
 
 module sq_event_log_cover (
@@ -175,14 +190,22 @@ module sq_event_log_cover (
     clear_last    <= !rst && cnt_clear;
   end
 
-  covergroup cg_log_collision @(posedge clk iff (!rst));
-    pop_on_full_write: coverpoint pop_full_last && written {bins kept = {1'b1};}
-    clear_with_increment: coverpoint clear_last && (cnt_evt_coalesced != 32'd0 || cnt_evt_drop != 32'd0) {
-      bins counted = {1'b1};
-    }
+  // sampled from an always block, as in the fault manager cover
+  /* verilator lint_off VARHIDDEN */
+  covergroup cg_log_collision with function sample (logic pop_on_full, logic clear_with_count);
+    pop_on_full_write: coverpoint pop_on_full {bins kept = {1'b1};}
+    clear_with_increment: coverpoint clear_with_count {bins counted = {1'b1};}
   endgroup
+  /* verilator lint_on VARHIDDEN */
 
   cg_log_collision log_collision = new();
+
+  always @(posedge clk) begin
+    if (!rst) begin
+      log_collision.sample(pop_full_last && written,
+                           clear_last && (cnt_evt_coalesced != 32'd0 || cnt_evt_drop != 32'd0));
+    end
+  end
 
 endmodule
 
