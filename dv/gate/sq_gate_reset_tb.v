@@ -126,6 +126,7 @@ module sq_gate_reset_tb;
     input [11:0] address;
     input [31:0] wdata;
     output [31:0] rdata;
+    output error;
     begin
       @(negedge clk_ref);
       apb_psel = 1'b1;
@@ -137,6 +138,7 @@ module sq_gate_reset_tb;
       @(posedge clk_ref);
       while (s_apb_pready !== 1'b1) @(posedge clk_ref);
       rdata = s_apb_prdata;
+      error = s_apb_pslverr;
       @(negedge clk_ref);
       apb_psel = 1'b0;
       apb_penable = 1'b0;
@@ -148,16 +150,18 @@ module sq_gate_reset_tb;
     input [11:0] address;
     input [31:0] expected;
     reg [31:0] value;
+    reg        error;
     begin
-      apb_transfer(1'b0, address, 32'h0, value);
-      if (value !== expected || s_apb_pslverr !== 1'b0) begin
+      apb_transfer(1'b0, address, 32'h0, value, error);
+      if (value !== expected || error !== 1'b0) begin
         errors = errors + 1;
-        $display("read 0x%03h: %h, expected %h", address, value, expected);
+        $display("read 0x%03h: %h, expected %h, pslverr %b", address, value, expected, error);
       end
     end
   endtask
 
   reg [31:0] unused;
+  reg        write_error;
 
   // All resets are held together for the specified minimum of 8 cycles of the
   // slowest clock. The power-on reset is released first, and the domain resets
@@ -190,7 +194,11 @@ module sq_gate_reset_tb;
     // ID, BUILD (one port, DDMTD divisor 2^14) and a read-back of TOD_SET_SEC_LO
     apb_expect(12'h000, 32'h5351_0100);
     apb_expect(12'h004, 32'h0000_0E01);
-    apb_transfer(1'b1, 12'h054, 32'hA5C3_3C5A, unused);
+    apb_transfer(1'b1, 12'h054, 32'hA5C3_3C5A, unused, write_error);
+    if (write_error !== 1'b0) begin
+      errors = errors + 1;
+      $display("write 0x054: pslverr %b", write_error);
+    end
     apb_expect(12'h054, 32'hA5C3_3C5A);
 
     if (errors == 0) begin
