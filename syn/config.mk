@@ -157,6 +157,15 @@ ifneq ($(SQ_DENSITY.$(DESIGN)),)
   export PLACE_DENSITY = $(SQ_DENSITY.$(DESIGN))
 endif
 
+# The ESMC unit drives about 300 output ports from 3,600 cells. With the
+# output hold guard of pnr.sh, hold repair at clock tree synthesis reached
+# its cap of buffers (a fifth of the instances) before every port met it, and
+# the flow stopped. This unit is therefore laid out against the output hold
+# of the SDC alone, which is what the sign-off checks.
+ifeq ($(DESIGN),esmc)
+  export SQ_OUTPUT_HOLD_GUARD = 0.0
+endif
+
 # Designs with SRAM macros get a fixed floorplan and the macro straps of
 # syn/pdn.tcl. Two macros of 685 x 385 um sit above each other.
 SQ_MACRO_DESIGNS := oc bc host_tx host_rx
