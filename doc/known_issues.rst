@@ -103,18 +103,16 @@ Targets not yet met or not yet measured
        to 18,000, with ``NUM_CORES=2`` on a shared machine
    * - 62.5 MHz on the whole tops
      - both tops meet 16 ns on a pre-placement netlist estimate at the slow
-       corner (worst setup slack 1.444 ns OC and 1.139 ns BC, both with the
-       ESMC, ``make synth`` on revision d334ea8). These figures predate the
-       later changes to the fault manager, port selection, registers, time of
-       day and top level.
-       The tops are laid out only unit by unit, so no figure includes the
-       wires between units
+       corner (worst setup slack 1.529 ns OC and 1.386 ns BC, ``make synth``
+       on the RTL that lands). The tops are laid out only unit by unit, so no
+       figure includes the wires between units
    * - gate-level test
      - ``make gate-sim`` runs ``test_oc_slave_lock`` and
        ``test_oc_master_l2`` on the netlist of the OC test build, and both
-       pass on the UDP/IPv6 RTL. It was not run again on the ESMC RTL. The BC top, the other top-level tests, timing and reset from X
-       are not covered at gate level (reset from X is ``make gate-reset``,
-       which passes)
+       pass on the RTL that lands with the figures of the RTL run. The BC
+       top, the other top-level tests and timing are not covered at gate
+       level. Reset from X is ``make gate-reset``, which passes on the same
+       RTL
    * - sequenceId wrap of the block's own messages
      - the block's own Sync and Delay_Req sequenceId counters never wrap in a
        top-level run, because 65,536 Syncs take 268 million cycles. The wrap

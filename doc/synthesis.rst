@@ -430,8 +430,8 @@ Whole tops
 Both tops were synthesized and timed with ``make synth`` (``syn/synth.sh
 oc`` and ``syn/synth.sh bc``) with the product parameters, on the RTL with
 the ESMC (revision d334ea8). The RTL of the fault manager, port selection,
-registers, time of day and top level has changed since, and these figures
-predate those changes. Cells are counted per kept unit, as listed in
+registers, time of day and top level has changed since, and the run on the
+RTL that lands is given after the table. Cells are counted per kept unit, as listed in
 ``units.txt``. The port wrapper
 ``sq_ptp_port`` and the top level itself are flattened and hold only the few
 cells outside any unit (the power-on reset synchronizers and the registers of
@@ -545,6 +545,17 @@ both tops the worst path is the synchronous reset ``rst_ref`` to the
 falling-edge sampler of the MAC RX timestamp, which has half a cycle, and the
 worst path between registers of ``clk_ref`` runs from the sequencer stage to
 the time of day (3.278 ns OC, 3.063 ns BC).
+
+``make synth`` on the RTL that lands (revision bf6aad8) gave 173,216 cells
+and 2 macros for the OC top and 263,975 cells and 4 macros for the BC top,
+with a worst setup slack of 1.529 ns and 1.386 ns on the same half-cycle
+path. Between registers of ``clk_ref`` the worst OC path runs from the host
+TX SRAM read data into the MAC FCS register (4.063 ns, 20 levels) and the
+worst BC path from the sequencer stage to the PPS counter of the time of day
+(3.177 ns, 62 levels). The ``clk_rx`` and ``clk_dmtd`` domains keep more
+than 7.6 ns, and the worst crossing is the DDMTD reset synchronizer
+(2.403 ns OC, 2.364 ns BC). Both tops took 51 minutes together on two cores
+beside the layout runs.
 
 Each ESMC unit is about 3,600 cells, most of them the snapshot and word table
 of the builder and the captured extended TLV of the parser. The fault
@@ -686,7 +697,10 @@ sets what a layout needs:
      - ``HOLD_SLACK_MARGIN`` 0.2 ns, the target of the flow's hold repair
    * - output hold during the flow
      - 0.3 ns above the 0.5 ns of the SDC (``SQ_OUTPUT_HOLD_GUARD``, set by
-       ``pnr.sh``, see hold after routing)
+       ``pnr.sh``, see hold after routing), except for ``esmc``. That unit
+       drives about 300 output ports from 3,600 cells, and with the guard
+       the hold repair at clock tree synthesis stopped at its cap of
+       buffers, a fifth of the instances
    * - wire RC of the estimates
      - ``syn/layer_rc.tcl`` through ``LAYER_PARASITICS_FILE``, fitted to
        OpenRCX instead of the platform's values (see hold after routing)
@@ -1152,10 +1166,19 @@ word count only while ``s_apb_pready`` or ``m_axis_tvalid`` is high.
      - result
    * - ``make gate-reset``
      - OC, product parameters
-     - passes, 8 minutes with the synthesis
+     - passes, 56 s on the netlist of ``make synth``
    * - ``make gate-sim``
      - OC, test parameters
-     - both tests pass, 41 minutes with synthesis and two build jobs
+     - both tests pass, 48 minutes with synthesis and two build jobs
+
+Both rows come from the RTL that lands (revision bf6aad8, whose RTL later
+commits do not change), run on two cores beside the unit layouts. The first
+``make gate-reset`` on that netlist failed, because its testbench read
+``s_apb_pslverr`` at the falling edge after the access phase had completed.
+With the rule that an access phase without a setup phase of its own is
+refused, the register block answers that half cycle with PSLVERR. The
+testbench now takes PSLVERR with the read data at the edge that completes the
+transfer, as APB samples it, and checks the write as well.
 
 Gate-level test
 ~~~~~~~~~~~~~~~
@@ -1190,17 +1213,18 @@ script therefore passes ``--no-public-flat-rw`` after it, and
 ``dv/gate/sq_gate_public.vlt`` makes only the signals of ``sq_tb_top``
 public. The plant, SerDes and DAC models below it mark the signals the tests
 use in their own source. Verilator can then optimize the netlist like any
-other design and writes 98 files, which are compiled with four jobs.
+other design and writes about a hundred files (110 in the run below), which
+are compiled with four jobs unless ``SQ_GATE_JOBS`` says otherwise.
 
 The script fails if the netlist is missing, on any synthesis or build
 error, on a failed or skipped test, and when the build and the tests take
 longer than an hour (``SQ_GATE_TIME_LIMIT``, in seconds). It writes its
 times to ``build/gate_oc_test/gate_figures.json``.
 
-One run of ``make gate-sim`` on the OC test build, from the RTL of the
-UDP/IPv6 revision (78c6925), with two build jobs (``SQ_GATE_JOBS=2``) on a
-machine shared with six layout runs. Its slave test already holds the
-seconds rollover (at 4.0 ms) and the master's sequenceId wrap (at 4.3 ms):
+One run of ``make gate-sim`` on the OC test build, from the RTL that lands
+(revision bf6aad8), with two build jobs (``SQ_GATE_JOBS=2``) on two cores
+while six layout runs held the other six. Its slave test holds the seconds
+rollover (at 4.0 ms) and the master's sequenceId wrap (at 4.3 ms):
 
 .. list-table::
    :header-rows: 1
@@ -1208,34 +1232,28 @@ seconds rollover (at 4.0 ms) and the master's sequenceId wrap (at 4.3 ms):
    * - step
      - result
    * - synthesis of ``oc_test``
-     - 13.7 minutes, 168,643 cells and 2 macros
+     - 11.9 minutes
    * - Verilator, netlist to C++
-     - 11.8 minutes, 103 files
+     - 12.0 minutes, 110 files
    * - C++ compile, two jobs
-     - 11.2 minutes
+     - 17.9 minutes
    * - ``test_oc_master_l2``
-     - passes, 98,925 cycles in 48 s (2,053 cycles/s), 20 packets, worst
-       t4 error 28.8 ps
+     - passes, 98,925 cycles in 94 s (1,049 cycles/s), 20 packets, worst
+       t4 error 28.82 ps
    * - ``test_oc_slave_lock``
-     - passes, LOCKED at cycle 86,483, PPS error 12.2 ps mean and 31.3 ps
-       RMS over 65 edges, no sequence gap, 348,838 cycles in 215 s
-       (1,620 cycles/s)
+     - passes, LOCKED at cycle 86,483, PPS error 12.214 ps mean and
+       31.263 ps RMS over 65 edges, delay 533.238 ns, no sequence gap,
+       348,838 cycles in 283 s (1,232 cycles/s)
    * - whole target
-     - 41 minutes
+     - 48 minutes
 
-The netlist simulates about five times slower than the RTL, which runs the
-same tests at about 10,000 cycles/s in ``make test``. An earlier run, with the
-previous version of the slave test, found the RTL and the netlist a little
-apart (PPS error 12.9 ps mean and 38.6 ps RMS on the RTL, 14.4 ps and
-39.8 ps on the netlist), and the difference came from the testbench. The
-plant computes the first half period of ``clk_ref`` and ``clk_dmtd`` at time
-zero from the DAC codes, and whether the DAC model's initial code of 32,768
-has reached the plant by then depends on how Verilator schedules time zero,
-which differs between the two builds. In the RTL build the plant still sees
-0, so every clock edge there falls 80 fs later than in the netlist build.
-With the plant taking the mid-scale code for its first half period, the RTL
-and the netlist wrote identical results files and captures. The figures of
-the current slave test were not compared with an RTL run.
+The same two tests on the RTL, run with ``make test``'s runner in the
+``top_oc_slave`` and ``top_oc_master`` groups, give the same lock cycle, PPS
+mean and RMS, edge count, delay and worst t4 error, to the last digit
+written. Both runs use the cocotb seed 20261 and the tests' own seeds, the
+same testbench and parameters, and the plant's first half period from the
+DAC's power-up code, so they are expected to agree. The netlist simulates
+about eight times slower than the RTL.
 
 What was not run
 ----------------

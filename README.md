@@ -202,10 +202,10 @@ top-level tests of `make test`, from one run of each test on fixed seeds.
 | change of recovery port before the first lock, to a master 24 ns behind the time already set | lock or holdover within the sequencer bound, time never backwards | LOCKED after 488,497 cycles (119.3 Sync intervals, slewing) against the bound of 798,915 for that slew, no backward step | `make test` (`top_bc_behind`, `test_bc_failover_behind_before_lock`) |
 | re-lock sequencer bound | lock or holdover within a bound | cold start to LOCKED in one pass for seven offsets and word-divider phases, 30,399 to 144,534 cycles after HELPER_ACQUIRE, against the sum of the stage timeouts (303,296 cycles) | `make test` (`top_oc_cold_start`) |
 | power-up and power-on reset | every control output known and every register at its reset value, no phantom frame, event or host transfer, then lock | three power-ups from random contents and six release orders pass, LOCKED 84,160 to 92,610 cycles after power-up and 60,908 after a `rst_por` of a locked slave | `make test` (`top_power`) |
-| clock | 62.5 MHz at the stated clocks, every domain | both tops meet 16 ns on a pre-placement netlist estimate at the slow corner: OC 172,571 cells, worst setup slack 1.444 ns; BC 264,048 cells, 1.139 ns, both with the ESMC on revision d334ea8, before the later changes to the fault manager, port selection, registers, time of day and top level | `make synth` |
+| clock | 62.5 MHz at the stated clocks, every domain | both tops meet 16 ns on a pre-placement netlist estimate at the slow corner: OC 173,216 cells, worst setup slack 1.529 ns; BC 263,975 cells, 1.386 ns, on the RTL that lands (revision bf6aad8) | `make synth` |
 | layout | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | not met over the whole list. On the RTL that lands, host_rx (hold 0.139 / 0.170 ns slow / fast), servo (0.241 / 0.190 ns) and pcs pass with the flow's wire RC fitted to the extraction, and dmtd passes with the platform's RC. tod, host_tx, mac and ptp passed only in older runs (mac before the power-on reset, ptp before UDP/IPv6) and are not repeated on this RTL. regs, fault_mgr, port_sel and delay have no finished layout, and esmc, mac, fault_mgr, port_sel and regs have not been laid out on the ESMC RTL, see the known issues | `syn/pnr.sh <unit>` (`make pnr`) |
-| gate-level reset from X | the netlist, started from X in Icarus, leaves reset with every control output known | passes on the OC netlist of this RTL (revision d334ea8, with the ESMC, synthesized by `make synth`): every control output known for 256 cycles after the power-up sequence, and the registers read back | `make gate-reset` |
-| gate-level test | the netlist passes one top-level test | not run on the ESMC RTL. OC test-build netlist with UDP/IPv6 (revision f7bb2a2): `test_oc_slave_lock` and `test_oc_master_l2` pass, LOCKED at cycle 86,483, PPS 12.2 ps mean and 31.3 ps RMS over 65 edges with the seconds rollover and sequenceId wrap inside the run, worst t4 error 28.8 ps. Every figure both tests write equals that of the RTL run, apart from the simulation speed (about 1,000 cycles/s on the netlist). About 90 minutes with synthesis, on two build jobs of a machine shared with other runs | `make gate-sim` |
+| gate-level reset from X | the netlist, started from X in Icarus, leaves reset with every control output known | passes on the OC netlist of the RTL that lands (revision bf6aad8, synthesized by `make synth`): every control output known for 256 cycles after the power-up sequence, and the registers read back without PSLVERR | `make gate-reset` |
+| gate-level test | the netlist passes one top-level test | passes on the OC test-build netlist of the RTL that lands (revision bf6aad8): `test_oc_slave_lock` and `test_oc_master_l2`, LOCKED at cycle 86,483, PPS 12.214 ps mean and 31.263 ps RMS over 65 edges with the seconds rollover and sequenceId wrap inside the run, delay 533.238 ns, worst t4 error 28.82 ps, the same figures as the RTL run of both tests. About 1,000 to 1,200 cycles/s on the netlist, 48 minutes with synthesis on two cores | `make gate-sim` |
 | coverage | 90 % of lines and branches, and the test plan's cover points | 98.6 % of lines and 97.0 % of branches on revision 26939d8, before the same changes, and 201 of 201 cover point bins (the two `QUALIFY` bins of the block QL from the fault manager unit tests) | `make coverage` |
 | mutants | 30 mutants killed or proved equivalent, at most two waived | 40 rows (30 of the first draw, 4 of the UDP/IPv6 draw, 6 of the ESMC draw): 37 killed, M11, M27 and M34 proved equivalent with eqy, none waived | `make mutants` |
 | proofs | ordering, nothing lost or duplicated, progress, each bounded proof with its depth | 23 tasks pass: 11 unbounded proofs, 3 bounded checks of the MAC RX timestamp binding (40 cycles, 64 half cycles, and 40 cycles for a late frame) and 9 covers | `make formal` |
