@@ -72,35 +72,31 @@ Targets not yet met or not yet measured
    * - target
      - status
    * - layout of every unit (``make pnr``)
-     - not passed, so the release does not pass layout. In the third attempt
-       ``host_rx``, ``servo`` and ``pcs`` pass with the fitted wire RC and
-       ``dmtd`` passes, all four on the current RTL, at both corners, with
-       every net routed and no router violation. ``mac``, ``host_tx``,
-       ``tod`` and ``ptp`` pass only in older runs (``mac`` before the
-       power-on reset, ``host_tx`` on the platform's tracks, ``ptp`` before
-       UDP/IPv6). ``regs``, ``fault_mgr``, ``port_sel`` and
-       ``delay`` have no finished layout, because their runs were stopped in
-       detailed routing, far from its end, to free the machine for the final
-       CI run (layout results per unit), and no whole top is laid out. The
-       ESMC adds the unit ``esmc`` and changes ``mac``, ``fault_mgr``,
-       ``port_sel`` and ``regs``. None of them has been laid out on the ESMC
-       RTL, because ``make pnr`` was not run in the revision that added it
+     - not passed over the whole list in one pass, so the release does not
+       yet pass layout. On the RTL that lands, ``ptp``, ``regs``,
+       ``fault_mgr``, ``port_sel``, ``delay``, ``mac``, ``tod``, ``esmc``,
+       ``host_tx``, ``dmtd`` and ``pcs`` pass every check of ``pnr.sh`` at
+       both corners, with every net routed, no router or antenna violation and
+       no untimed port or endpoint (layout results per unit, in the synthesis
+       description). ``servo`` and ``host_rx`` were not laid out again on
+       that RTL for lack of machine time. Their RTL has not changed since
+       their last layouts, which passed with the fitted wire RC but with the
+       earlier sign-off, which did not yet check antennas, ports and
+       endpoints or count the clock nets. The worst hold slack of the passing
+       runs is 0.155 ns (``ptp``, slow corner) and the worst setup slack
+       0.612 ns (``regs``, slow corner). No whole top is laid out
    * - hold after layout
-     - the flow's estimates used the platform's wire RC, which has Metal2 and
-       Metal3 at 5.8 and 3.5 times the resistance OpenRCX extracts and vias
-       at a tenth. The clock of ``host_rx`` was estimated up to 0.42 ns late, and the
-       hold repair counted on skew that routing removed. ``syn/layer_rc.tcl``
-       now holds values fitted to OpenRCX, and the clock latency estimate of
-       ``host_rx`` is within 37 ps of the extraction. Its capacitance comes
-       from ``dmtd`` and is lower than that of ``host_rx``, so the hold at
-       the ``host_rx`` SRAM inputs is 50 ps less after routing than in the
-       estimate (0.139 ns against 0.189 ns). The flow still does not repair
-       after detailed routing. Only ``host_rx``, ``servo`` and ``pcs`` have
-       been laid out with the fitted values so far
+     - the flow still does not repair hold after detailed routing. With the
+       wire RC fitted to OpenRCX in ``syn/layer_rc.tcl``, every unit laid out
+       on the RTL that lands keeps at least 0.155 ns of hold at both corners,
+       but the fitted capacitance comes from ``dmtd``, and ``host_rx`` lost
+       50 ps of hold at its SRAM inputs between estimate and extraction
+       (0.189 ns against 0.139 ns)
    * - layout run time
-     - with the routing tracks on the pitches of the tech LEF, 14 to 28
-       minutes for 5,000 cells, about 46 for 10,000 and 50 to 53 for 16,000
-       to 18,000, with ``NUM_CORES=2`` on a shared machine
+     - with ``NUM_CORES=2`` and four runs on six cores, 15 to 26 minutes for
+       the units of 3,500 to 5,100 cells, 43 to 85 for 6,800 to 13,000 cells,
+       and 110 to 157 for the large units of 21,000 to 32,000 cells, most of
+       it in detailed routing (layout results per unit)
    * - 62.5 MHz on the whole tops
      - both tops meet 16 ns on a pre-placement netlist estimate at the slow
        corner (worst setup slack 1.529 ns OC and 1.386 ns BC, ``make synth``
@@ -243,9 +239,9 @@ Limitations of the units
        that receives no extended TLV
    * - RAM wrapper
      - the mapping onto SG13G2 macros (define ``SQ_SRAM_MACROS``) has been
-       through place and route in the host units only. ``host_rx`` passes
-       with the fitted wire RC, and ``host_tx`` was laid out only with the
-       platform's RC and tracks
+       through place and route in the host units only. ``host_tx`` passes
+       on the RTL that lands, and ``host_rx`` passed on the same RTL with the
+       earlier sign-off
    * - counters
      - the shared counter wrapper is tested to saturation at 2^WIDTH - 1
        (``counter_32`` with its state preloaded, ``counter_8`` counted

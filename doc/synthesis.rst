@@ -1258,18 +1258,16 @@ about eight times slower than the RTL.
 What was not run
 ----------------
 
-Layout was run for the units in the tables of layout results only, and
-both whole tops were not laid out. Of the runs on the current RTL, only
-``host_rx``, ``servo``, ``pcs`` and ``dmtd`` finished. ``ptp``, ``regs``,
-``fault_mgr``, ``port_sel``, ``delay`` and ``mac`` were stopped unfinished, and
-``host_tx`` and ``tod`` were not laid out again for lack of time on the
-shared machine. ``regs``, ``fault_mgr``, ``port_sel`` and ``delay`` have
-no finished layout at all. ``make pnr`` has not been run over its whole list
-in one go, and the release does not pass layout.
+Layout was run unit by unit, and neither whole top was laid out. On the
+RTL that lands every unit of ``make pnr`` but ``servo`` and ``host_rx`` was
+laid out and passes. Those two were not laid out again for lack of machine
+time, and their rows come from earlier runs of the same RTL with the earlier
+sign-off. ``make pnr`` itself, one pass over the whole list, was not run,
+and the release does not yet pass layout.
 
 The fitted wire RC was measured on ``dmtd`` and checked on ``host_rx`` and
-``servo`` only. ``dmtd`` and the rows from release 1.0 ran with the
-platform's values.
+``servo`` only. The sign-off has no LVS and no KLayout DRC, and its antenna
+check is the router's own (``check_antennas``).
 
 Only two top-level tests run on a netlist, and only on the OC test build.
 The netlist is simulated without delays and in two states, with every flop
@@ -1280,4 +1278,4 @@ The whole tops are timed from their netlist only, with wire-load estimates
 and ideal clocks, and only for setup at the slow corner. Hold and the fast
 corner are checked only in the unit layouts. The layout checks are those of
 ``pnr.sh``. The flow's IR drop analysis was skipped (no supply voltages are
-set), and no LVS, KLayout DRC or antenna sign-off was run.
+set).

@@ -290,10 +290,10 @@ service checks catch each of these faults.
      - measured
    * - ``test_bc_failover`` (``top_bc_failover``)
      - the block recovers from master A on port 0 and port 1 must be MASTER, serving neighbour B, which also announces with priority2 129 (B loses to A and beats the block's own dataset). When A stops, port 1 must become the recovery port and the sequencer LOCKED on it within 36 Sync intervals (master loss and the re-lock budget). From 16 intervals before the loss to 16 intervals after the lock, every edge must meet the time error bound above, and the mean ``clk_ref`` phase and mean PPS error before and after must not differ by more than 62.5 ps. Port 0 must then serve A's link as MASTER with B's dataset and port 1 must send Delay_Req to B and no Sync. When A returns, port 0 must be LOCKED again within one announce interval plus 32 Sync intervals under the same time error bound, and port 1 must serve with A's dataset. Every message either port sent as master over the whole run, through both changes, must pass the service checks, split where each port left MASTER, and the Sync sequenceIds of each port must run on across the changes. Covers DR-1
-     - failover in 8 intervals, mean phase step -6.9 ps, PPS step -5.4 ps, largest change 0.029 ps between ``clk_ref`` edges (164,200 edges) and 57.3 ps between PPS edges (41 edges), no snapshot off the count. Return to port 0 in 10.0 intervals, largest changes 0.023 ps and 21.1 ps. Port 1 left MASTER about 2,000 cycles after its last Sync, and port 0 at the return 138 to 191 cycles after the Follow_Up of its last Sync began. Worst t4 70.1 ps, 111 and 230 frames decoded by tshark
+     - mean phase step -15.3 ps (21.0 ps before, 5.6 ps after), PPS step -14.4 ps, largest change 0.027 ps between ``clk_ref`` edges (164,200 edges) and 27.8 ps between PPS edges, no snapshot off the count, return to port 0 in 10.0 intervals, in the final CI run of revision b0a0b12. The failover in 8 intervals, the return's largest changes of 0.023 ps and 21.1 ps and the figures below come from an earlier run of the test, before its scenarios shared one lock. Port 1 left MASTER about 2,000 cycles after its last Sync, and port 0 at the return 138 to 191 cycles after the Follow_Up of its last Sync began. Worst t4 70.1 ps, 111 and 230 frames decoded by tshark
    * - ``test_bc_failover_window`` (``top_bc_failover``)
      - the failover of ``test_bc_failover``, made by a link drop of port 0 and timed so that port 1 leaves MASTER while one of its Syncs is on the line. The Syncs of a MASTER port are exactly one interval apart, so the target is the last Sync seen plus whole intervals, and the drop comes 46 cycles before the middle of the span from the first word of that Sync to the last cycle before its Follow_Up could start. The 46 cycles are the harness's word lead, the loss of sync, the crossing to ``clk_ref``, the move to FAULTY and a port selection run, as the unit descriptions give them. ``PORT_STATUS`` of port 1 is polled from the drop on, and the port must have left MASTER inside that span, or the case did not happen and the test fails. That Sync must never get a Follow_Up. Master loss by link down (0x70, cause 3) must be logged, and the master change record of port 1 must agree with the polls. The failover must meet the bounds of ``test_bc_failover``, and port 0 must be LOCKED on A again within one announce interval plus 34 Sync intervals of its link returning. Over the whole scenario every message is checked as above, no snapshot may leave the anchored count, the time error may change by at most 147.4 ps between two edges, and tshark must decode every frame of both ports
-     - port 1 left MASTER 45 cycles after the drop, 17 to 19 cycles after Sync seq 85 began on the line and at least 23 cycles before its Follow_Up could have started. No Follow_Up for that Sync, and tshark flags that Sync alone for it. Failover in 6 intervals, mean phase step 5.1 ps, PPS step 4.0 ps, largest change 0.025 ps between ``clk_ref`` edges and 24.2 ps between PPS edges over the scenario (245,480 edges), no snapshot off the count. Return to port 0 in 14.0 intervals, 38 and 128 frames decoded by tshark
+     - port 1 left MASTER 45 cycles after the drop, 17 to 19 cycles after Sync seq 85 began on the line and at least 23 cycles before its Follow_Up could have started. No Follow_Up for that Sync, and tshark flags that Sync alone for it. Mean phase step 10.3 ps (-8.6 ps before, 1.7 ps after), PPS step 9.6 ps, largest change 0.025 ps between ``clk_ref`` edges and 25.7 ps between PPS edges (159,088 edges), return to port 0 in 14.0 intervals, in the final CI run of revision b0a0b12. The other figures of this row come from an earlier run: failover in 6 intervals, 38 and 128 frames decoded by tshark
    * - ``test_bc_failover_ahead`` (``top_bc_failover``)
      - B falls silent for five announce intervals, so that its entry ages out, and comes back on port 1 with its time 20 ns ahead of A. It must qualify while port 1 stays MASTER and the block stays LOCKED on A. ``STEP_THRESHOLD`` is set to 16 ns, so only the ban on steps after a change of recovery port keeps the 20 ns from being stepped. When A stops, the block must be LOCKED on port 1 within the slew time down to ``TIME_LOCK_THR`` plus ``TIME_LOCK_COUNT`` plus 35 intervals (135 intervals with 13,107 per update). Up to that lock no snapshot may leave the anchored count, and the time error may change between two PPS edges by at most ``SLEW_LIMIT`` plus one LSB and the noise allowance (347.3 ps). The PPS mean error against B over the next 8 intervals must be within +/-150 ps. Covers R2-3
      - LOCKED on port 1 after 104.3 intervals, no step over 427,208 edges, largest change 223.6 ps between PPS edges (106 edges), PPS mean 68.6 ps against B
@@ -1010,11 +1010,11 @@ case. A run of a build writes its figures to ``build/<build>/results.json``.
      - ``test_oc_domain_resets`` (``top_oc_master``)
    * - boundary clock failover, ``clk_ref`` phase step and PPS step
      - at most one DDMTD LSB (62.5 ps)
-     - -6.9 ps and -5.4 ps, port 1 MASTER before the failover
+     - -15.3 ps and -14.4 ps, port 1 MASTER before the failover
      - ``test_bc_failover`` (``top_bc_failover``)
    * - boundary clock failover, change of time error between two edges
      - one DDMTD LSB plus the modelled link noise (147.4 ps)
-     - 0.029 ps between ``clk_ref`` edges, 57.3 ps between PPS edges, no step of the time of day
+     - 0.027 ps between ``clk_ref`` edges, 27.8 ps between PPS edges, no step of the time of day
      - ``test_bc_failover`` (``top_bc_failover``)
    * - boundary clock failover to a master 20 ns ahead
      - slewed, never stepped, LOCKED within the slew time plus 39 intervals (135 intervals)

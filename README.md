@@ -194,7 +194,7 @@ top-level tests of `make test`, from one run of each test on fixed seeds.
 | lock accuracy over UDP/IPv6 | as above | 17.3 ps mean, 27.7 ps RMS over 65 PPS edges, with a seconds rollover and a sequenceId wrap inside the run | `make test` (`top_ipv6_slave`, `test_ipv6_slave_lock`) |
 | re-lock after a link drop and re-link with a changed bit-slide | back inside the lock bound within 32 Sync intervals, time never backwards | OC 13.9 Sync intervals (bit-slide 9 to 16), PPS mean -2.5 ps afterwards; BC 10.1 intervals (bit-slide 12), 4.7 ps; time never decreased | `make test` (`top_oc_slave`, `test_oc_relock_faults`; `top_bc_service`, `test_bc_relink`) |
 | fault detection: corrupt CRC, lost Follow_Up, sequence gap, timestamp outlier, DDMTD glitch, master loss | each detected and logged within two Sync intervals (131 us), zero events in the clean run | 1.3 us, 66.9 us, 1.4 us, 2.8 us, 2.8 us and 99.7 us; no event in the clean run | `make test` (`top_oc_slave`, `test_oc_relock_faults`) |
-| boundary-clock failover step | no time step larger than one detector LSB (62.5 ps) | mean `clk_ref` phase step -6.9 ps, PPS step -5.4 ps; largest change of time error 0.029 ps between two `clk_ref` edges and 57.3 ps between two PPS edges, against a bound of one LSB plus the link noise (147.4 ps); no step of the time of day | `make test` (`top_bc_failover`, `test_bc_failover`) |
+| boundary-clock failover step | no time step larger than one detector LSB (62.5 ps) | mean `clk_ref` phase step -15.3 ps, PPS step -14.4 ps; largest change of time error 0.027 ps between two `clk_ref` edges and 27.8 ps between two PPS edges, against a bound of one LSB plus the link noise (147.4 ps); no step of the time of day | `make test` (`top_bc_failover`, `test_bc_failover`) |
 | ESMC: holdover when the master's QL falls to QL-DNU or its PDUs stop (OC, qualification on) | within two Sync intervals, the receive timeout between 4 and 5 PPS periods | For QL-DNU PDUs 43, 3,992, 7,992 and 15,992 cycles after the decision that an Announce starts, both fault records came 0.005 and HOLDOVER 0.031 to 0.058 Sync intervals after the PDU. With the PDUs stopped, the timeout came 4.31 PPS periods after the last PDU and HOLDOVER 0.059 intervals later. Re-lock took 5.0 to 6.0 intervals after a usable QL returned | `make test` (`top_esmc_slave`, `test_esmc_oc_slave`) |
 | ESMC: re-lock with ESMC and qualification on at the reset values of the timers | within 32 Sync intervals, as the re-lock target | 10.05 Sync intervals (bit-slide 16), PPS mean 16.4 ps afterwards; 13.92 intervals when the first PDU arrives 1,992 cycles after the first Announce | `make test` (`top_esmc_slave`, `test_esmc_oc_slave`) |
 | ESMC: BC failover on a QL below the minimum, and return | no step larger than one detector LSB, return only after the wait-to-restore | `clk_ref` phase step -24.9 ps, PPS step -22.9 ps; eligible again 3 PPS ticks (2.874 periods) after the QL returned, with `WAIT_TO_RESTORE` 3 | `make test` (`top_esmc_bc_failover`, `test_esmc_bc_failover`) |
@@ -203,7 +203,7 @@ top-level tests of `make test`, from one run of each test on fixed seeds.
 | re-lock sequencer bound | lock or holdover within a bound | cold start to LOCKED in one pass for seven offsets and word-divider phases, 30,399 to 144,534 cycles after HELPER_ACQUIRE, against the sum of the stage timeouts (303,296 cycles) | `make test` (`top_oc_cold_start`) |
 | power-up and power-on reset | every control output known and every register at its reset value, no phantom frame, event or host transfer, then lock | three power-ups from random contents and six release orders pass, LOCKED 84,160 to 92,610 cycles after power-up and 60,908 after a `rst_por` of a locked slave | `make test` (`top_power`) |
 | clock | 62.5 MHz at the stated clocks, every domain | both tops meet 16 ns on a pre-placement netlist estimate at the slow corner: OC 173,216 cells, worst setup slack 1.529 ns; BC 263,975 cells, 1.386 ns, on the RTL that lands (revision bf6aad8) | `make synth` |
-| layout | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | not met over the whole list. On the RTL that lands, host_rx (hold 0.139 / 0.170 ns slow / fast), servo (0.241 / 0.190 ns) and pcs pass with the flow's wire RC fitted to the extraction, and dmtd passes with the platform's RC. tod, host_tx, mac and ptp passed only in older runs (mac before the power-on reset, ptp before UDP/IPv6) and are not repeated on this RTL. regs, fault_mgr, port_sel and delay have no finished layout, and esmc, mac, fault_mgr, port_sel and regs have not been laid out on the ESMC RTL, see the known issues | `syn/pnr.sh <unit>` (`make pnr`) |
+| layout | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | not met over the whole list in one pass, so the release does not yet pass layout. On the RTL that lands, ptp, regs, fault_mgr, port_sel, delay, mac, tod, esmc, host_tx, dmtd and pcs pass every check, with no antenna violation or untimed port, worst hold slack 0.155 ns and worst setup slack 0.612 ns. servo and host_rx were not laid out again on this RTL, which they share with their last passing layouts under the earlier sign-off checks, see the known issues | `syn/pnr.sh <unit>` (`make pnr`) |
 | gate-level reset from X | the netlist, started from X in Icarus, leaves reset with every control output known | passes on the OC netlist of the RTL that lands (revision bf6aad8, synthesized by `make synth`): every control output known for 256 cycles after the power-up sequence, and the registers read back without PSLVERR | `make gate-reset` |
 | gate-level test | the netlist passes one top-level test | passes on the OC test-build netlist of the RTL that lands (revision bf6aad8): `test_oc_slave_lock` and `test_oc_master_l2`, LOCKED at cycle 86,483, PPS 12.214 ps mean and 31.263 ps RMS over 65 edges with the seconds rollover and sequenceId wrap inside the run, delay 533.238 ns, worst t4 error 28.82 ps, the same figures as the RTL run of both tests. About 1,000 to 1,200 cycles/s on the netlist, 48 minutes with synthesis on two cores | `make gate-sim` |
 | coverage | 90 % of lines and branches, and the test plan's cover points | 98.6 % of lines and 97.0 % of branches on revision 26939d8, before the same changes, and 201 of 201 cover point bins (the two `QUALIFY` bins of the block QL from the fault manager unit tests) | `make coverage` |
