@@ -1247,8 +1247,9 @@ rollover (at 4.0 ms) and the master's sequenceId wrap (at 4.3 ms):
    * - whole target
      - 48 minutes
 
-The same two tests on the RTL, run with ``make test``'s runner in the
-``top_oc_slave`` and ``top_oc_master`` groups, give the same lock cycle, PPS
+The same two tests on the RTL, in the ``top_oc_slave`` and
+``top_oc_master`` groups of the ``make test`` of the final CI run (revision
+b0a0b12, the same RTL), give the same lock cycle, PPS
 mean and RMS, edge count, delay and worst t4 error, to the last digit
 written. Both runs use the cocotb seed 20261 and the tests' own seeds, the
 same testbench and parameters, and the plant's first half period from the
