@@ -38,30 +38,20 @@ Failing or incomplete checks
        ``make mutants`` fails on any other row that is not killed or could
        not run
    * - CI time
-     - ``.ci/run`` on a clean clone of 26939d8 with an empty HOME passed on
-       six cores (``taskset -c 2-7``) in 31 min 31 s with 8,432 s of user
-       and 331 s of system CPU time (``/usr/bin/time -v``), 146 minutes in
-       all, inside the budget of 150 minutes. Of those, the 38 Verilator
-       builds took 27.6 minutes, the 62 simulations 63.9, the 23 proof tasks
-       14.1, and about 40 went to the 40 mutant rows, lint, elaboration,
-       coverage and the installs. The eight-core figure of this revision was
-       not taken, because the machine was shared: the two-core run below held
-       cores 0 and 1 and a synthesis ran beside the first 25 minutes. Six
-       cores in 31.5 minutes bound the eight-core time from above, so the
-       half-hour aim is met or missed by well under a minute.
-       On two cores (``taskset -c 0,1``) the run was made on 82ba2b8, whose
-       RTL and tests equal those of 26939d8 apart from the PDU check of
-       ``top_esmc_bc_failover``, which failed there on a QL that its polls
-       had missed and which the next commit fixed. ``make`` stopped after
-       ``make test``, at 49 min 21 s and 98 CPU minutes for lint, the tests
-       and the proofs beside them, and ``make coverage elab mutants`` then ran
-       on the same two cores in 21 min 31 s and 42 CPU minutes. The two-core
-       figure is therefore the sum of two runs, 70 min 52 s and 140 CPU
-       minutes, not one clean pass, and it is inside the 90 minutes. Before
-       the build cache, the split top builds, the shared BC locks and the
-       cheaper proofs, the same suite without the ESMC took 235 CPU minutes
-       on eight cores. The four unit test entries added since run on builds
-       the suite already had and are not in these figures
+     - ``.ci/run`` on a clean clone of b0a0b12 with an empty HOME passed on
+       two cores (``taskset -c 0,1``) in 79 min 9 s with 9,078 s of user and
+       314 s of system CPU time (``/usr/bin/time -v``), inside the budget of
+       90 minutes. Layout runs held the other six cores of the machine
+       throughout. The 66 entries of ``make test`` took 89.5 CPU minutes,
+       the 23 proof tasks 840 CPU seconds beside them, and all 40 mutant
+       rows ran. The eight-core figure of this revision was not taken. An
+       earlier clean clone on six cores (26939d8, before four unit entries
+       were added to builds the suite already had) passed in 31 min 31 s, so
+       the half-hour aim on eight cores is met or missed by well under a
+       minute. A two-core run of 40fdfae stopped at ``make coverage``,
+       because four sequencer transition bins read as not hit in one
+       Verilator build of the fault manager (covergroup sampling, see the
+       coverage section of the verification description)
 
 Targets not yet met or not yet measured
 ---------------------------------------

@@ -802,31 +802,139 @@ Results per unit
 ~~~~~~~~~~~~~~~~
 
 Every row comes from ``NUM_CORES=2 syn/pnr.sh <unit>``, which is what
-``make pnr PNR_UNITS=<unit>`` runs, with the routing tracks above. These runs
-predate the antenna, port and endpoint checks, and their routed nets are the
-nets of type SIGNAL only, without the nets of the clock tree. The runs
-went up to six at a time on a machine shared with other jobs, so the minutes
-vary with the load. Cells are the instances of the netlist that the run
-synthesized, and slack is in ns. The second column gives the revision whose
-RTL was laid out and the wire RC of the flow's estimates, either the fitted
-values of ``syn/layer_rc.tcl`` or the platform's (see hold after routing).
+``make pnr PNR_UNITS=<unit>`` runs, on the RTL that lands (revision
+bf6aad8) and with the settings above. The runs went four at a time on six
+of the eight cores, beside the gate-level runs and a CI run on the other
+two, so the minutes vary with the load. ``ptp``, ``fault_mgr``,
+``port_sel`` and ``regs`` were started before the sign-off gained its
+antenna, port and endpoint checks. Their RTL is that of bf6aad8 apart from
+one width define that they do not use, and their flow ran with the SDC from
+before the single-clock port rule, which changes none of their constraints
+(their flow logs report no missing port clock). Their checks were run again
+on the finished layout with ``syn/pnr.sh <unit> --check`` and the final
+scripts, and their minutes are those of the flow run.
 
-The UDP/IPv6 revision, 78c6925, changes the RTL of ``ptp`` and ``regs`` only.
-The other units have the same RTL in b5eaef6, d12835d and 78c6925, apart from
-shared definitions that none of them uses, so their rows from those
-revisions stand for 78c6925. The other rows are older and come from release
-1.0. ``mac`` was laid out before the power-on reset of the crossing toggles
-(6d3b3a1), ``host_tx`` on the platform's routing tracks
-before 1d230e6, ``tod`` from a revision that was not recorded, and ``ptp``
-before e2ce465, which is also before its UDP/IPv6 logic. They all ran before
-``pnr.sh`` had its output hold guard. The runs on the current RTL that had
-not finished are in the second table.
+Cells are the instances of the netlist that the run synthesized, and slack
+is in ns. The router column gives the violations after the first pass of
+detailed routing, the final count and, in parentheses, the number of passes,
+which include those that follow each antenna repair. The checks column gives
+the nets with an antenna violation and the untimed ports or endpoints.
 
 .. list-table::
    :header-rows: 1
 
    * - unit
-     - RTL, wire RC
+     - cells
+     - die, um
+     - routed nets
+     - router violations
+     - checks
+     - setup slow / fast
+     - hold slow / fast
+     - minutes
+   * - ``ptp``
+     - 29,764
+     - 1,315 x 1,315
+     - 33,932
+     - 6,682 / 0 (9)
+     - 0 / 0
+     - 4.620 / 8.611
+     - 0.155 / 0.170
+     - 115
+   * - ``regs``
+     - 21,089
+     - 1,344 x 1,344
+     - 39,485
+     - 11,320 / 0 (13)
+     - 0 / 0
+     - 0.612 / 4.802
+     - 0.227 / 0.177
+     - 131
+   * - ``fault_mgr``
+     - 28,178
+     - 1,383 x 1,383
+     - 33,292
+     - 5,520 / 0 (9)
+     - 0 / 0
+     - 1.763 / 4.700
+     - 0.229 / 0.193
+     - 110
+   * - ``port_sel``
+     - 31,857
+     - 1,379 x 1,379
+     - 34,268
+     - 9,175 / 0 (14)
+     - 0 / 0
+     - 3.740 / 8.261
+     - 0.170 / 0.192
+     - 157
+   * - ``mac``
+     - 12,964
+     - 874 x 874
+     - 18,380
+     - 4,742 / 0 (6)
+     - 0 / 0
+     - 3.008 / 3.054
+     - 0.211 / 0.187
+     - 85
+   * - ``tod``
+     - 9,863
+     - 676 x 676
+     - 11,704
+     - 4,051 / 0 (7)
+     - 0 / 0
+     - 1.537 / 5.375
+     - 0.240 / 0.202
+     - 68
+   * - ``host_tx``
+     - 6,801
+     - 1,100 x 1,000
+     - 10,352
+     - 2,990 / 0 (9)
+     - 0 / 0
+     - 1.198 / 5.581
+     - 0.211 / 0.157
+     - 43
+   * - ``esmc``
+     - 3,516
+     - 462 x 462
+     - 5,780
+     - 1,242 / 0 (5)
+     - 0 / 0
+     - 6.756 / 9.343
+     - 0.230 / 0.169
+     - 15
+   * - ``dmtd``
+     - 4,362
+     - 468 x 468
+     - 5,206
+     - 1,515 / 0 (5)
+     - 0 / 0
+     - 2.413 / 2.905
+     - 0.277 / 0.192
+     - 26
+   * - ``pcs``
+     - 5,102
+     - 499 x 499
+     - 6,377
+     - 1,901 / 0 (5)
+     - 0 / 0
+     - 2.741 / 3.024
+     - 0.299 / 0.191
+     - 25
+
+``servo`` and ``host_rx`` were not laid out again in this pass, because the four
+layout slots were taken by the larger units until too late in the day.
+Their RTL has not changed since their last layouts (only shared width and
+code definitions that they do not use were added), and those layouts passed
+with the fitted wire RC and the routing tracks above, but with the earlier
+sign-off: nets of type SIGNAL only, and no antenna, port or endpoint check.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - RTL
      - cells
      - die, um
      - routed nets
@@ -834,146 +942,88 @@ not finished are in the second table.
      - setup slow / fast
      - hold slow / fast
      - minutes
-   * - ``dmtd``
-     - d12835d, platform
-     - 4,362
-     - 468 x 468
-     - 5,094 of 5,094
-     - 0
-     - 2.501 / 2.926
-     - 0.287 / 0.192
-     - 19
-   * - ``pcs``
-     - 78c6925, fitted
-     - 5,102
-     - 499 x 499
-     - 6,323 of 6,323
-     - 0
-     - 2.741 / 3.024
-     - 0.299 / 0.191
-     - 18
-   * - ``host_tx``
-     - before 1d230e6, platform
-     - 6,801
-     - 1,100 x 1,000
-     - 9,800 of 9,800
-     - 0
-     - 1.224 / 5.598
-     - 0.082 / 0.033
-     - 84
-   * - ``host_rx``
-     - d12835d, fitted
-     - 8,562
-     - 1,100 x 1,000
-     - 12,132 of 12,132
-     - 0
-     - 1.521 / 5.592
-     - 0.139 / 0.170
-     - 51
-   * - ``tod``
-     - before 8472cdf, platform
-     - 9,787
-     - 674 x 674
-     - 11,242 of 11,242
-     - 0
-     - 2.123 / 5.577
-     - 0.283 / 0.035
-     - 46
-   * - ``mac``
-     - before 6d3b3a1, platform
-     - 13,008
-     - 874 x 874
-     - 17,266 of 17,266
-     - 0
-     - 2.517 / 2.862
-     - 0.279 / 0.000
-     - 40
    * - ``servo``
-     - d12835d, fitted
+     - d12835d
      - 18,008
      - 865 x 865
-     - 20,497 of 20,497
+     - 20,497
      - 0
      - 4.588 / 8.530
      - 0.241 / 0.190
      - 80
-   * - ``ptp``
-     - before e2ce465, platform
-     - 16,375
-     - 1,019 x 1,019
-     - 23,275 of 23,275
+   * - ``host_rx``
+     - d12835d
+     - 8,562
+     - 1,100 x 1,000
+     - 12,132
      - 0
-     - 5.057 / 8.721
-     - 0.462 / 0.027
-     - 53
+     - 1.521 / 5.592
+     - 0.139 / 0.170
+     - 51
 
-``host_rx``, ``servo`` and ``pcs`` pass every check with the fitted wire RC. With the
-platform's values ``host_rx`` failed hold at the data inputs of its SRAM
-macros (-0.260 ns slow and -0.035 ns fast in release 1.0). Its worst hold
-path still ends at such an input, from ``g_port[1].queue.low_reg[2]`` at the
-fast corner, now with 0.170 ns to spare. ``servo`` failed fast-corner hold by
-14 ps at the output port ``sts_setpoint[29]`` in release 1.0, and its worst
-fast-corner hold path now runs between two registers
-(``ramp.beats_left_reg[4]`` to ``ramp.divisor_reg[4]``, 0.190 ns). ``pcs``
-and ``dmtd`` (the latter with the platform's values and the output hold
-guard) also have their worst fast-corner hold path between two registers
-inside the unit (0.191 ns and 0.192 ns).
-In the older rows the fast-corner hold margins are thin, all of them at
-output ports. The worst hold path of ``mac`` runs from
-``tx.tx_cpl_epoch[2]`` to its output port and meets the 0.5 ns output hold
-with less than a picosecond to spare. The worst setup path of each unit is a
-crossing inside the 8 ns bound, or starts at an input port or at the read
-data of an SRAM macro.
 
-The ``host_tx`` row is the earlier run with the platform's tracks, which was
-not repeated. The flow's macro placer put its two SRAM macros in the fixed
-die (it could align only 7 of the 376 pins of each macro with the routing
-tracks, which the router handled), and the router needed two rounds of
-antenna repair (eight diodes). Its final database has ``VDD!`` and
-``VDDARRAY!`` on ``VDD`` and ``VSS!`` on ``VSS``, with the Metal5 straps in
-place.
+Congestion
+~~~~~~~~~~
 
-These runs were stopped at 03:29 UTC, unfinished, to give the machine to
-the final CI run, and the stage each had reached is given instead. None of
-them was close to the end of detailed routing:
+With the platform's layer adjustment of 0.05 the global router reported no
+overflow on the large units, yet detailed routing of ``ptp``, ``regs``,
+``fault_mgr``, ``port_sel`` and ``delay`` started its second pass with 5,000
+to 10,000 violations, and none of those runs got through detailed routing in
+the time it was given (``ptp`` was stopped after 1 hour 43 minutes in its
+third pass with 5,872 violations, the others after up to 3 hours 9 minutes).
+A uniform adjustment of 0.25 with a place density of 0.50 did not help:
+``ptp`` still ended the first pass with 9,514 violations, three quarters of
+them shorts and spacing on Metal2, and the global routes put 97 % of the wire
+on Metal2 and Metal3.
+
+``syn/fastroute.tcl`` now holds back half of Metal2 and 30 % of Metal3, and
+placement spreads the cells at a density of 0.40 in a core of 30 %
+utilization (0.30 and 22 % for the register file). The global router then
+uses the layers as below (demand as a share of the derated resource, from
+``5_1_grt.log``), still without overflow:
 
 .. list-table::
    :header-rows: 1
 
    * - unit
-     - RTL, wire RC
-     - run time when stopped, h:min
-     - stage reached
+     - Metal2
+     - Metal3
+     - Metal4
+     - Metal5
+     - violations after each pass of detailed routing, and after each pass
+       of the routing that follows an antenna repair
    * - ``ptp``
-     - 78c6925, fitted
-     - 1:43
-     - detailed routing, optimization pass 2 (the third pass), 20 % done at
-       5,872 violations
+     - 36.6 %
+     - 25.1 %
+     - 3.4 %
+     - 0.2 %
+     - 6,682, 1,349, 989, 27, 0, 156, 21, 21, 0
    * - ``regs``
-     - 78c6925, fitted
-     - 1:43
-     - detailed routing, pass 1, 70 % done
+     - 59.0 %
+     - 51.9 %
+     - 22.0 %
+     - 4.1 %
+     - 11,320, 3,027, 2,035, 20, 0, 952, 151, 109, 0, 57, 2, 1, 0
    * - ``fault_mgr``
-     - b5eaef6, platform
-     - 3:09
-     - detailed routing, pass 2, which started at 10,341 violations, 90 % done
+     - 33.7 %
+     - 23.5 %
+     - 3.1 %
+     - 0.4 %
+     - 5,520, 973, 551, 2, 0, 41, 21, 7, 0
    * - ``port_sel``
-     - b5eaef6, platform
-     - 3:09
-     - detailed routing, pass 1, 30 % done
-   * - ``delay``
-     - b5eaef6, platform
-     - 3:09
-     - detailed routing, pass 1, 70 % done
-   * - ``mac``
-     - 78c6925, fitted
-     - 0:18
-     - synthesis
+     - 43.6 %
+     - 32.5 %
+     - 11.4 %
+     - 3.2 %
+     - 9,175, 2,676, 1,984, 17, 3, 3, 0, 134, 23, 9, 0, 127, 1, 0
 
-The three runs with the platform's values were started on b5eaef6 before
-the wire RC was fitted. Detailed routing was the slow step of every run.
-With six layouts and other jobs on the eight cores, its first pass took well
-over an hour for ``delay`` and ``port_sel``.
+The first pass still leaves 5,500 to 11,300 violations, but the following
+passes now clear them within four to seven, and the antenna repair adds a
+few that the router clears again. In the
+detailed routes of ``ptp`` after its first pass, 92 % of the wire is still
+on Metal2 and Metal3 (601,842 and 666,567 um of 1,374,715 um), so the
+settings spread the wiring over more tracks rather than lifting it to the
+upper layers.
 
 Hold after routing
 ~~~~~~~~~~~~~~~~~~

@@ -1471,12 +1471,9 @@ Results
 ~~~~~~~
 
 The line and branch figures come from the ``make test`` and ``make coverage``
-of one ``.ci/run`` on a clean clone of revision 26939d8, with the ESMC,
-over all 62 tests of the suite on their 38 builds, every one of which
-passed. No line or branch is excluded. The RTL of the fault manager, port
-selection, registers, time of day and top level has changed since that
-revision, and the four unit entries added since (``fault_mgr_rx_enable_*``
-and ``portsel_run_eligible_*``) are not in these figures.
+of the final ``.ci/run`` on a clean clone of revision b0a0b12, over all 66
+tests of the suite on their 38 builds, every one of which passed. No line or
+branch is excluded.
 
 Coverage costs build time rather than simulation time. Built from scratch
 side by side under the same load, ``top_oc_master`` took 286 s with coverage
@@ -1498,9 +1495,9 @@ noise of the shared machine.
      - 56 of 56
      - 100.0 %
    * - ``rtl/ctrl``
-     - 667 of 669
+     - 670 of 672
      - 99.7 %
-     - 198 of 202
+     - 200 of 204
      - 98.0 %
    * - ``rtl/delay``
      - 644 of 648
@@ -1538,10 +1535,10 @@ noise of the shared machine.
      - 206 of 206
      - 100.0 %
    * - ``rtl/regs``
-     - 326 of 327
-     - 99.7 %
-     - 33 of 34
-     - 97.1 %
+     - 333 of 333
+     - 100.0 %
+     - 40 of 40
+     - 100.0 %
    * - ``rtl/servo``
      - 536 of 548
      - 97.8 %
@@ -1550,22 +1547,21 @@ noise of the shared machine.
    * - ``rtl/tod``
      - 156 of 162
      - 96.3 %
-     - 90 of 92
-     - 97.8 %
+     - 92 of 94
+     - 97.9 %
    * - ``rtl/top``
      - 37 of 37
      - 100.0 %
      - 8 of 8
      - 100.0 %
    * - **total**
-     - 4980 of 5049
-     - 98.6 %
-     - 1464 of 1510
+     - 4990 of 5058
+     - 98.7 %
+     - 1475 of 1520
      - 97.0 %
 
-All 201 cover point bins are hit, so ``dv/coverage_known_misses.txt`` is
-empty. The two ``QUALIFY`` bins of the block QL were added after that run
-and are hit by the fault manager unit tests.
+All 201 cover point bins are hit in that run, so
+``dv/coverage_known_misses.txt`` is empty.
 
 Diagnostic switch
 -----------------

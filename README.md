@@ -206,7 +206,7 @@ top-level tests of `make test`, from one run of each test on fixed seeds.
 | layout | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | not met over the whole list in one pass, so the release does not yet pass layout. On the RTL that lands, ptp, regs, fault_mgr, port_sel, delay, mac, tod, esmc, host_tx, dmtd and pcs pass every check, with no antenna violation or untimed port, worst hold slack 0.155 ns and worst setup slack 0.612 ns. servo and host_rx were not laid out again on this RTL, which they share with their last passing layouts under the earlier sign-off checks, see the known issues | `syn/pnr.sh <unit>` (`make pnr`) |
 | gate-level reset from X | the netlist, started from X in Icarus, leaves reset with every control output known | passes on the OC netlist of the RTL that lands (revision bf6aad8, synthesized by `make synth`): every control output known for 256 cycles after the power-up sequence, and the registers read back without PSLVERR | `make gate-reset` |
 | gate-level test | the netlist passes one top-level test | passes on the OC test-build netlist of the RTL that lands (revision bf6aad8): `test_oc_slave_lock` and `test_oc_master_l2`, LOCKED at cycle 86,483, PPS 12.214 ps mean and 31.263 ps RMS over 65 edges with the seconds rollover and sequenceId wrap inside the run, delay 533.238 ns, worst t4 error 28.82 ps, the same figures as the RTL run of both tests. About 1,000 to 1,200 cycles/s on the netlist, 48 minutes with synthesis on two cores | `make gate-sim` |
-| coverage | 90 % of lines and branches, and the test plan's cover points | 98.6 % of lines and 97.0 % of branches on revision 26939d8, before the same changes, and 201 of 201 cover point bins (the two `QUALIFY` bins of the block QL from the fault manager unit tests) | `make coverage` |
+| coverage | 90 % of lines and branches, and the test plan's cover points | 98.7 % of lines, 97.0 % of branches, 201 of 201 cover point bins, in the final CI run (revision b0a0b12) | `make coverage` |
 | mutants | 30 mutants killed or proved equivalent, at most two waived | 40 rows (30 of the first draw, 4 of the UDP/IPv6 draw, 6 of the ESMC draw): 37 killed, M11, M27 and M34 proved equivalent with eqy, none waived | `make mutants` |
 | proofs | ordering, nothing lost or duplicated, progress, each bounded proof with its depth | 23 tasks pass: 11 unbounded proofs, 3 bounded checks of the MAC RX timestamp binding (40 cycles, 64 half cycles, and 40 cycles for a late frame) and 9 covers | `make formal` |
 | simulation speed | several thousand cycles per second | 2,200 to 11,800 cycles/s with one port, 5,000 to 5,400 with two | `make test` (top-level tests) |
