@@ -85,7 +85,7 @@ Targets not yet met or not yet measured
    * - layout run time
      - with ``NUM_CORES=2`` and four runs on six cores, 15 to 26 minutes for
        the units of 3,500 to 5,100 cells, 43 to 85 for 6,800 to 13,000 cells,
-       and 110 to 157 for the large units of 21,000 to 32,000 cells, most of
+       and 110 to 170 for the large units of 21,000 to 39,000 cells, most of
        it in detailed routing (layout results per unit)
    * - 62.5 MHz on the whole tops
      - both tops meet 16 ns on a pre-placement netlist estimate at the slow

@@ -805,7 +805,8 @@ Every row comes from ``NUM_CORES=2 syn/pnr.sh <unit>``, which is what
 ``make pnr PNR_UNITS=<unit>`` runs, on the RTL that lands (revision
 bf6aad8) and with the settings above. The runs went four at a time on six
 of the eight cores, beside the gate-level runs and a CI run on the other
-two, so the minutes vary with the load. ``ptp``, ``fault_mgr``,
+two, so the minutes vary with the load. ``delay`` needed five rounds of
+antenna repair before its last antenna violation was gone. ``ptp``, ``fault_mgr``,
 ``port_sel`` and ``regs`` were started before the sign-off gained its
 antenna, port and endpoint checks. Their RTL is that of bf6aad8 apart from
 one width define that they do not use, and their flow ran with the SDC from
@@ -868,6 +869,15 @@ the nets with an antenna violation and the untimed ports or endpoints.
      - 3.740 / 8.261
      - 0.170 / 0.192
      - 157
+   * - ``delay``
+     - 38,805
+     - 1,461 x 1,461
+     - 39,857
+     - 8,748 / 0 (14)
+     - 0 / 0
+     - 3.181 / 5.399
+     - 0.218 / 0.183
+     - 170
    * - ``mac``
      - 12,964
      - 874 x 874
@@ -923,8 +933,9 @@ the nets with an antenna violation and the untimed ports or endpoints.
      - 0.299 / 0.191
      - 25
 
-``servo`` and ``host_rx`` were not laid out again in this pass, because the four
-layout slots were taken by the larger units until too late in the day.
+``servo`` and ``host_rx`` were started last, when the larger units had
+freed their slots, and were stopped unfinished when the time set aside for
+the layouts ran out (``host_rx`` in its first pass of detailed routing).
 Their RTL has not changed since their last layouts (only shared width and
 code definitions that they do not use were added), and those layouts passed
 with the fitted wire RC and the routing tracks above, but with the earlier
@@ -1016,6 +1027,12 @@ uses the layers as below (demand as a share of the derated resource, from
      - 11.4 %
      - 3.2 %
      - 9,175, 2,676, 1,984, 17, 3, 3, 0, 134, 23, 9, 0, 127, 1, 0
+   * - ``delay``
+     - 36.6 %
+     - 25.3 %
+     - 6.4 %
+     - 1.4 %
+     - 8,748, 2,053, 1,488, 6, 0, 116, 5, 5, 0, 0, 0, 0, 5, 0
 
 The first pass still leaves 5,500 to 11,300 violations, but the following
 passes now clear them within four to seven, and the antenna repair adds a
