@@ -442,6 +442,21 @@ frame that fails only on the IPv6 version, the next header, the destination
 port, versionPTP, the domain or the message type goes to the host without being
 counted.
 
+Transparent clock
+-----------------
+
+In the two-port build, ``TC_CTRL.MODE`` set to 1 makes the block an
+end-to-end transparent clock between its ports. Both ports then decide as
+ports of a slave-only clock, so the block sends no Sync, Follow_Up, Announce
+or Delay_Resp of its own and still locks to the best master on either port.
+PTP frames to the primary multicast group of any of the three transports,
+of any domain, are forwarded from each port to the other, and each forwarded
+Sync and Delay_Req leaves with the block's residence time added to its
+correctionField and its UDP checksum updated. Unicast, peer-delay and
+non-PTP frames are never forwarded, and every frame keeps its host decision.
+The rules, the drops and their counters are in the transparent clock
+description, which is part of this specification.
+
 Resets
 ------
 

@@ -49,6 +49,23 @@ localparam integer SQ_PCS_TX_LATENCY = 4;
 localparam integer SQ_PCS_RX_LATENCY = 3;
 localparam integer SQ_RX_SFD_LATENCY = SQ_PCS_RX_LATENCY + 1;
 
+// transparent clock descriptor, from bit 0 up
+localparam integer SQ_TC_DESC_W = `SQ_TC_DESC_W;
+localparam integer SQ_TC_ARRIVAL_W = `SQ_TC_ARRIVAL_W;
+localparam integer SQ_TC_RESIDENCE_W = `SQ_TC_RESIDENCE_W;
+localparam integer SQ_TC_ADDR_W = 10;
+localparam integer SQ_TC_PTR_W = SQ_TC_ADDR_W + 1;
+localparam integer SQ_TC_LENGTH_W = 11;
+localparam integer SQ_TC_DESC_START_LSB = 0;
+localparam integer SQ_TC_DESC_LENGTH_LSB = SQ_TC_DESC_START_LSB + SQ_TC_ADDR_W;
+localparam integer SQ_TC_DESC_TRANSPORT_LSB = SQ_TC_DESC_LENGTH_LSB + SQ_TC_LENGTH_W;
+localparam integer SQ_TC_DESC_CORRECT = SQ_TC_DESC_TRANSPORT_LSB + SQ_TRANSPORT_W;
+localparam integer SQ_TC_DESC_TS_VALID = SQ_TC_DESC_CORRECT + 1;
+localparam integer SQ_TC_DESC_SEC_LSB = SQ_TC_DESC_TS_VALID + 1;
+localparam integer SQ_TC_DESC_NS_LSB = SQ_TC_DESC_SEC_LSB + 1;
+localparam integer SQ_TC_DESC_FRAC_LSB = SQ_TC_DESC_NS_LSB + SQ_NS_W;
+localparam integer SQ_TC_DESC_ARRIVAL_LSB = SQ_TC_DESC_FRAC_LSB + SQ_FRAC_W;
+
 // PTP identities
 localparam integer SQ_CLOCK_ID_W = `SQ_CLOCK_ID_W;
 localparam integer SQ_PORT_ID_W = `SQ_PORT_ID_W;

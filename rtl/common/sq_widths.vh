@@ -30,7 +30,7 @@
 // re-lock sequencer stage, delay engine sequencer state, interrupt bits
 `define SQ_STAGE_W 3
 `define SQ_DELAY_STATE_W 6
-`define SQ_IRQ_W 8
+`define SQ_IRQ_W 9
 
 // event log records and codes, 32 records deep
 `define SQ_EVT_CODE_W 8
@@ -42,6 +42,11 @@
 `define SQ_ESSM_W 8
 
 // register slots and counter indices
+// transparent clock
+`define SQ_TC_DESC_W 98
+`define SQ_TC_ARRIVAL_W 26
+`define SQ_TC_RESIDENCE_W 30
+
 `define SQ_REG_SLOT_W 7
 `define SQ_REG_COUNTER_W 7
 
