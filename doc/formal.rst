@@ -475,12 +475,12 @@ reference model and immediate assertions of one expression.
 TX completions
 ^^^^^^^^^^^^^^
 
-``dv/formal/sq_mac_tx_props.sv`` drives MAC TX with free PTP, ESMC and
-host sources, a free ``link_up`` and a free ``tod``. The sources keep the frame
+``dv/formal/sq_mac_tx_props.sv`` drives MAC TX with free PTP, ESMC,
+forwarded and host sources, a free ``link_up`` and a free ``tod``. The sources keep the frame
 bus rules. A word that is not taken is held with its data and tag, ``first``
 is set exactly on the word after a ``last``, and only a last word may carry
 one octet. Gaps inside a frame are allowed, so underruns are part of the
-search. All three sources share the reset of MAC TX and forget their frame
+search. All four sources share the reset of MAC TX and forget their frame
 with it, as the frame engine does.
 
 The wrapper keeps a queue of the tags whose first word was taken with
@@ -497,7 +497,12 @@ reset. It asserts that:
   on ``txd`` and ``tx_en`` low in the next cycle. Every word of that frame was
   driven with ``tx_er`` low and with ``link_up`` high in the cycle before, and
   the frame has at least 36 words,
-* an abort carries a zero timestamp and a zero epoch.
+* an abort carries a zero timestamp and a zero epoch,
+* at most one source is ready, and none other than the forwarded one while
+  a forwarded frame is taken in part,
+* ``fwd_select`` is high exactly when MAC TX is idle with the forwarded
+  source offering and neither PTP nor ESMC, and with the link up from
+  then on the SFD word is on ``txd`` 4 cycles later.
 
 Together these mean that each tag gets exactly one answer, in order, and that
 a link drop in any cycle of a frame, from the cycle the frame is chosen to its
@@ -569,13 +574,13 @@ Results
      - abc pdr after scorr and dc2
      - unbounded
      - pass
-     - 43 (82)
+     - 78 (174)
    * - ``sq_mac_tx``
      - ``cover``
      - smtbmc yices
      - 60, from step 36
      - every cover reached
-     - 67 (97)
+     - 69 (75)
    * - ``sq_mac_rx_ts``, ``DMTD_LOG2N`` 4
      - ``bmc``
      - abc bmc3 after scorr and dc2
@@ -610,7 +615,10 @@ Results
 The ``sq_mac_tx`` cover task reaches a whole completion at step 38, an abort
 after a link drop in each of the preamble, data, padding and FCS (step 37),
 a completion 32 cycles after the last word (step 38), a second tagged frame
-without a reset in between (step 46), and a completion after a reset. It
+without a reset in between (step 46), a completion after a reset, a
+forwarded frame taken to its last word after its SFD, the forwarded source
+chosen over a waiting host frame, and a PTP completion for a frame chosen
+over a waiting forwarded one (step 38). It
 checks its covers only from step 36 (``skip``), because a whole frame needs
 37 steps and most of the time went to showing that the long covers could not
 be reached at each step before. The aborts in the preamble, data and

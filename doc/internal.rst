@@ -147,10 +147,12 @@ RX FIFO is the frame bus above, without ``ready``.
 TX path
 -------
 
-MAC TX has three frame-bus inputs, ``s_ptp_*`` from the frame engine,
-``s_esmc_*`` from the port's ESMC unit and ``s_host_*`` from the host TX
-FIFO. It chooses at frame boundaries only, PTP first, then ESMC, then the
-host. Only the PTP input has ``tag_valid`` and ``tag``. It adds preamble and SFD (SFD always on lane 1, because ``/S/``
+MAC TX has four frame-bus inputs, ``s_ptp_*`` from the frame engine,
+``s_esmc_*`` from the port's ESMC unit, ``s_fwd_*`` from the transparent
+clock unit and ``s_host_*`` from the host TX FIFO. It chooses at frame
+boundaries only, PTP first, then ESMC, then forwarded frames, then the host.
+In the cycle it takes a forwarded frame it raises ``fwd_select`` with the
+frame's egress time ``fwd_egress_ts``. Only the PTP input has ``tag_valid`` and ``tag``. It adds preamble and SFD (SFD always on lane 1, because ``/S/``
 starts on lane 0), pads to 60 bytes, appends the FCS and keeps 12 bytes of
 inter-frame gap. A frame with ``tag_valid`` gets exactly one completion on
 

@@ -135,11 +135,14 @@ Synthesis uses the slang front end with ``SYNTH_ARGS = -noabc``, which keeps
 the adders from being mapped as slow ripple chains. ABC maps to
 the typical library against a 16 ns clock. The define ``SQ_SRAM_MACROS`` is
 passed, so ``sq_ram_2p`` builds every array over 4,096 bits from
-``RM_IHPSG13_2P_1024x32_c2_bm_bist`` macros. The macro's LEF, GDS and
-Liberty files for all three corners are added to the flow, and the flow's
+``RM_IHPSG13_2P_1024x32_c2_bm_bist`` macros, or from one
+``RM_IHPSG13_2P_1024x16_c2_bm_bist`` when it is at most 1,024 words of at
+most 16 bits. The LEF, GDS and Liberty files of both macros for all three
+corners are added to the flow, and the flow's
 ``SYNTH_MEMORY_MAX_BITS`` limit of 4,096 bits catches any array that would
-still end up in flops. The host FIFOs are the only macro users, one macro
-per port in each direction.
+still end up in flops. The host FIFOs take one 1024 x 32 macro per port in
+each direction, and in the BC top the transparent clock buffers take one
+1024 x 16 macro per direction.
 
 The two tops are synthesized hierarchically. Every unit instance is kept as
 its own module (``SYNTH_KEEP_MODULES``), and everything inside a unit, as

@@ -103,15 +103,15 @@ ifeq ($(SQ_UNIT.$(DESIGN)),top)
   export SYNTH_MINIMUM_KEEP_SIZE = 1000
 endif
 
-# two-port SRAM behind sq_ram_2p
-SQ_SRAM := RM_IHPSG13_2P_1024x32_c2_bm_bist
+# two-port SRAMs behind sq_ram_2p
+SQ_SRAM := RM_IHPSG13_2P_1024x32_c2_bm_bist RM_IHPSG13_2P_1024x16_c2_bm_bist
 SQ_SRAM_DIR := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
-export ADDITIONAL_LEFS += $(SQ_SRAM_DIR)/lef/$(SQ_SRAM).lef
-export ADDITIONAL_GDS += $(SQ_SRAM_DIR)/gds/$(SQ_SRAM).gds
-export ADDITIONAL_LIBS += $(SQ_SRAM_DIR)/lib/$(SQ_SRAM)_typ_1p20V_25C.lib
-export ADDITIONAL_TYP_LIBS += $(SQ_SRAM_DIR)/lib/$(SQ_SRAM)_typ_1p20V_25C.lib
-export ADDITIONAL_SLOW_LIBS += $(SQ_SRAM_DIR)/lib/$(SQ_SRAM)_slow_1p08V_125C.lib
-export ADDITIONAL_FAST_LIBS += $(SQ_SRAM_DIR)/lib/$(SQ_SRAM)_fast_1p32V_m55C.lib
+export ADDITIONAL_LEFS += $(foreach m,$(SQ_SRAM),$(SQ_SRAM_DIR)/lef/$(m).lef)
+export ADDITIONAL_GDS += $(foreach m,$(SQ_SRAM),$(SQ_SRAM_DIR)/gds/$(m).gds)
+export ADDITIONAL_LIBS += $(foreach m,$(SQ_SRAM),$(SQ_SRAM_DIR)/lib/$(m)_typ_1p20V_25C.lib)
+export ADDITIONAL_TYP_LIBS += $(foreach m,$(SQ_SRAM),$(SQ_SRAM_DIR)/lib/$(m)_typ_1p20V_25C.lib)
+export ADDITIONAL_SLOW_LIBS += $(foreach m,$(SQ_SRAM),$(SQ_SRAM_DIR)/lib/$(m)_slow_1p08V_125C.lib)
+export ADDITIONAL_FAST_LIBS += $(foreach m,$(SQ_SRAM),$(SQ_SRAM_DIR)/lib/$(m)_fast_1p32V_m55C.lib)
 
 # timing corners and layout
 export CORNERS = slow fast

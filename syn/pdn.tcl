@@ -31,7 +31,7 @@ add_pdn_connect -grid {grid} -layers {TopMetal1 TopMetal2}
 # The supply pins are vertical Metal4 bars. Horizontal Metal5 straps join
 # them and reach up to the TopMetal1 stripes that cross the macro.
 define_pdn_grid -macro -name {sram} -voltage_domains {CORE} \
-  -cells {RM_IHPSG13_2P_1024x32_c2_bm_bist} -halo {2.0 2.0}
+  -cells {RM_IHPSG13_2P_1024x32_c2_bm_bist RM_IHPSG13_2P_1024x16_c2_bm_bist} -halo {2.0 2.0}
 add_pdn_stripe -grid {sram} -layer {Metal5} -width {2.2} -pitch {15.12} -offset {5.0}
 add_pdn_connect -grid {sram} -layers {Metal4 Metal5}
 add_pdn_connect -grid {sram} -layers {Metal5 TopMetal1}

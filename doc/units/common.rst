@@ -139,9 +139,12 @@ do not define the result.
 
 In simulation, and for arrays of 4,096 bits or less, the wrapper is a
 behavioral array. With ``SQ_SRAM_MACROS`` defined for synthesis, a larger
-array is built from ``RM_IHPSG13_2P_1024x32_c2_bm_bist`` macros, port A
-writing and port B reading, tiled by 1,024 words in depth and 32 bits in
-width. A depth below 1,024 still takes a whole macro. The ``*_DLY`` inputs
+array is built from SG13G2 two-port macros, port A writing and port B
+reading. An array of at most 1,024 words of at most 16 bits takes one
+``RM_IHPSG13_2P_1024x16_c2_bm_bist``, as the 1024 x 16 transparent clock
+buffer does. Every other array is tiled from
+``RM_IHPSG13_2P_1024x32_c2_bm_bist`` macros by 1,024 words in depth and 32
+bits in width. A depth below 1,024 still takes a whole macro. The ``*_DLY`` inputs
 are tied to 1, byte masks to all ones and the BIST inputs to 0.
 
 Samplers
@@ -231,9 +234,11 @@ wrapper (``dv/tests/common``) and runs the tests below on Verilator with
 the checkers, in two builds (``common_wrappers`` and
 ``common_reset_orders``). The two clocks run at 16 ns and 16.3 ns with edges that never
 coincide. A second build (``common_ram_macros``) defines ``SQ_SRAM_MACROS``,
-compiles the PDK's own model of the 1024 x 32 two-port macro, and checks a
+compiles the PDK's own models of the two-port macros, and checks a
 one-macro RAM (1024 x 32) and a tiled one (2048 x 40) against a Python
-dictionary, latency and hold included.
+dictionary, latency and hold included. A third build
+(``common_ram_macros_1024x16``) runs the same test with a 1024 x 16
+one-macro RAM and checks that it sits on a 16-bit macro.
 
 A lost transfer fails rather than hangs. Each test of ``common_wrappers``
 has a time limit of 200 us and each of ``common_reset_orders`` one of 1 ms,

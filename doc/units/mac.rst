@@ -13,10 +13,12 @@ parallel ports.
 Transmit
 --------
 
-MAC TX has three inputs: the PTP frame engine (``s_ptp_*``), the ESMC PDU
-builder (``s_esmc_*``) and the host TX FIFO (``s_host_*``). It chooses only
-between frames, in that order, so PTP wins over ESMC and ESMC over the host
-when more than one has a frame waiting. A frame is never interleaved with
+MAC TX has four inputs: the PTP frame engine (``s_ptp_*``), the ESMC PDU
+builder (``s_esmc_*``), the transparent clock unit (``s_fwd_*``, forwarded
+frames) and the host TX FIFO (``s_host_*``). It chooses only between frames,
+in that order, so PTP wins over ESMC, ESMC over forwarded frames and
+forwarded frames over the host when more than one has a frame waiting. The
+one-port build ties the forwarded input off. A frame is never interleaved with
 another, and a PTP frame waits at most for the one frame already on the line
 (up to the maximum frame length). A chosen frame goes out as four words of preamble (seven
 0x55 octets and the SFD 0xD5, so the SFD sits in lane 1 and the PCS replaces
@@ -29,8 +31,8 @@ The first data word is taken in the cycle after the SFD word is driven, and
 from then on the source must offer one word every cycle until ``last``. Host
 frames (store and forward), frame engine frames and PDUs meet this. The first
 preamble word appears on ``txd`` in the cycle after the one in which MAC TX,
-idle and past its gap, sees ``s_ptp_valid``, ``s_esmc_valid`` or
-``s_host_valid``. The source
+idle and past its gap, sees ``s_ptp_valid``, ``s_esmc_valid``,
+``s_fwd_valid`` or ``s_host_valid``. The source
 must hold its first word, as the frame bus requires, until it is taken.
 
 Only the PTP input carries a tag. ESMC and host frames never get a
@@ -42,6 +44,36 @@ completion (``tx_cpl_valid`` with ``tx_cpl_tag``, ``tx_cpl_ts`` and
 ``txd``, so a timestamp is only ever returned for a frame that went out whole.
 For example, with ``tod`` = 5 s 999,999,950 ns in the SFD cycle the completion
 carries 6 s 22 ns and the fraction of ``tod`` unchanged.
+
+Forwarded frames
+^^^^^^^^^^^^^^^^
+
+The transparent clock unit must know a forwarded frame's egress time before
+the frame's correctionField leaves, so for this input we give the time at
+selection instead of in a completion. ``fwd_select`` is high in the cycle in
+which MAC TX, idle, takes the forwarded input (``s_fwd_valid`` high,
+``s_ptp_valid`` and ``s_esmc_valid`` low). The preamble words then follow on
+``txd`` in the next three cycles and the SFD word in the fourth, so the SFD
+word is always on ``txd`` exactly 4 cycles after the selection cycle while
+the link stays up. ``fwd_egress_ts`` is therefore
+
+``tod(selection) + 4 x 16 ns + SQ_PCS_TX_LATENCY x 16 ns + 8 ns = tod(selection) + 136 ns``
+
+with the carry into seconds and the fraction unchanged. This is the TX
+timestamp the frame would get as a tagged frame, as long as the time of day
+advances by 16 ns a cycle. With ``tod`` = 5 s 999,999,900 ns at selection
+``fwd_egress_ts`` is 6 s 36 ns.
+
+``fwd_egress_ts`` is valid in the cycle of ``fwd_select`` and is driven
+from ``tod`` of that cycle without a register (two adds of a constant
+to the nanoseconds and a 48-bit increment side by side, then a select), so the unit registers
+it with ``fwd_select`` before it does any arithmetic with it. ``fwd_select``
+itself depends on ``s_fwd_valid`` of the same cycle. It is also raised when
+the link is down and the frame is taken only to be discarded, which cannot
+happen with the transparent clock unit because it holds ``s_fwd_valid`` low
+while the link of that port is down. The forwarded input has no tag and no
+completion, and a forwarded frame lost to the link does not count in
+``cnt_tx_host_drop_link``.
 
 Link loss and underrun
 ^^^^^^^^^^^^^^^^^^^^^^
@@ -252,8 +284,8 @@ Resets
    * - ``rst_ref``
      - MAC TX, the binder, the queue and every counter are cleared. Pending
        tags get no completion. ``s_ptp_ready``, ``s_esmc_ready``,
-       ``s_host_ready``, ``m_rx_valid`` and the FIFO's ``rd_ready`` are low
-       while it is high.
+       ``s_fwd_ready``, ``s_host_ready``, ``fwd_select``, ``m_rx_valid`` and
+       the FIFO's ``rd_ready`` are low while it is high.
        The FIFO handshake then drops rx traffic until both sides are active
    * - ``rst_rx``
      - MAC RX is cleared and the FIFO handshake empties both sides, which
@@ -311,6 +343,12 @@ build).
      - 1, 1, 16, 1, 1, 2
      - ``clk_ref``
      - PDUs from the port's ESMC unit
+   * - ``s_fwd_valid``, ``s_fwd_ready``, ``s_fwd_data``, ``s_fwd_first``,
+       ``s_fwd_last``, ``s_fwd_keep``
+     - in (ready out)
+     - 1, 1, 16, 1, 1, 2
+     - ``clk_ref``
+     - frames forwarded by the transparent clock unit
    * - ``s_host_valid``, ``s_host_ready``, ``s_host_data``, ``s_host_first``,
        ``s_host_last``, ``s_host_keep``
      - in (ready out)
@@ -338,6 +376,12 @@ build).
      - 1, 3, 1, 94, 4
      - ``clk_ref``
      - one completion per tag
+   * - ``fwd_select``, ``fwd_egress_ts``
+     - out
+     - 1, 94
+     - ``clk_ref``
+     - the forwarded input is selected in this cycle, and the TX timestamp
+       its SFD will have, not registered
    * - ``rx_dv``, ``rx_er``, ``rxd``
      - in
      - 2, 2, 16
@@ -463,6 +507,28 @@ against the true SFD time. Bound checkers in ``rtl/sva`` run in every test.
        inputs are taken in priority order, the frame on the line is never
        sent whole, the ones before it always are, and the host counter
        follows the host frame alone
+     - pass
+   * - ``tx_four_sources_one_cycle``
+     - each of the 15 sets of the four inputs offers a frame in the same
+       cycle. The frames leave in priority order and ``fwd_select`` pulses
+       once, in the cycle before the forwarded frame's first preamble word
+     - pass
+   * - ``tx_four_sources_priority``
+     - PTP, ESMC, forwarded and host frames offered together with the inputs
+       held off, across a second. Priority as above, line rate, and every
+       ``fwd_egress_ts`` equal to the TX timestamp computed from the
+       testbench's ``tod`` in the cycle the frame's SFD word is on ``txd``
+     - pass
+   * - ``tx_forwarded_whole``
+     - forwarded frames of 1 to 70 octets and up to 1,522 octets leave whole,
+       with ``tod`` at selection placed in 16 ns steps around the end of a
+       second. ``fwd_egress_ts`` checked against the SFD cycle and against
+       the selection cycle plus 136 ns
+     - pass
+   * - ``tx_four_sources_link_drop``
+     - 50 link drops under traffic from all four inputs, one ``fwd_select``
+       per forwarded frame taken, every tag answered once, only host frames
+       in ``cnt_tx_host_drop_link``
      - pass
    * - ``tx_underrun``, ``tx_reset``, ``tx_epoch_and_rollover``
      - cut on a source gap, reset inside a frame and a frame offered in the

@@ -407,3 +407,15 @@ cycles and 8 ns, with the nanoseconds carried into the seconds. With the link
 up the SFD word always follows the selection by the same number of cycles,
 so ``fwd_egress_ts`` equals the TX timestamp that MAC TX would take for the
 frame.
+
+The SFD word is on MAC TX's ``txd`` exactly 4 cycles after the selection
+cycle (three preamble words come first), so
+
+``fwd_egress_ts = tod + (4 + SQ_PCS_TX_LATENCY) x 16 ns + 8 ns = tod + 136 ns``
+
+with ``tod`` of the selection cycle. For example, a frame selected at
+``tod`` = 5 s 999,999,900 ns gets ``fwd_egress_ts`` = 6 s 36 ns, with the
+fraction of ``tod``. ``fwd_egress_ts`` is not registered in MAC TX (one
+constant add and a seconds increment on ``tod``), so ``sq_tc`` registers it
+with ``fwd_select`` before using it. ``fwd_select`` depends on ``s_fwd_valid``
+in the same cycle, and ``s_fwd_valid`` must not depend on ``fwd_select``.

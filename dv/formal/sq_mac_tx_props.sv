@@ -16,6 +16,11 @@ module sq_mac_tx_props #(
     input logic        s_esmc_first,
     input logic        s_esmc_last,
     input logic [ 1:0] s_esmc_keep,
+    input logic        s_fwd_valid,
+    input logic [15:0] s_fwd_data,
+    input logic        s_fwd_first,
+    input logic        s_fwd_last,
+    input logic [ 1:0] s_fwd_keep,
     input logic        s_host_valid,
     input logic [15:0] s_host_data,
     input logic        s_host_first,
@@ -29,7 +34,9 @@ module sq_mac_tx_props #(
 
   localparam integer QUEUE_DEPTH = 2;
   localparam integer MIN_WIRE_WORDS = 36;
+  localparam [15:0] WORD_SFD = 16'hD555;
 
+  localparam [2:0] STATE_IDLE = 3'd0;
   localparam [2:0] STATE_PREAMBLE = 3'd1;
   localparam [2:0] STATE_DATA = 3'd2;
   localparam [2:0] STATE_PAD = 3'd3;
@@ -37,6 +44,7 @@ module sq_mac_tx_props #(
 
   logic        s_ptp_ready;
   logic        s_esmc_ready;
+  logic        s_fwd_ready;
   logic        s_host_ready;
   logic [ 1:0] tx_en;
   logic [ 1:0] tx_er;
@@ -46,6 +54,8 @@ module sq_mac_tx_props #(
   logic        tx_cpl_abort;
   logic [93:0] tx_cpl_ts;
   logic [ 3:0] tx_cpl_epoch;
+  logic        fwd_select;
+  logic [93:0] fwd_egress_ts;
   logic [31:0] cnt_tx_frames;
   logic [31:0] cnt_tx_host_drop_link;
 
@@ -66,6 +76,12 @@ module sq_mac_tx_props #(
       .s_esmc_first         (s_esmc_first),
       .s_esmc_last          (s_esmc_last),
       .s_esmc_keep          (s_esmc_keep),
+      .s_fwd_valid          (s_fwd_valid),
+      .s_fwd_ready          (s_fwd_ready),
+      .s_fwd_data           (s_fwd_data),
+      .s_fwd_first          (s_fwd_first),
+      .s_fwd_last           (s_fwd_last),
+      .s_fwd_keep           (s_fwd_keep),
       .s_host_valid         (s_host_valid),
       .s_host_ready         (s_host_ready),
       .s_host_data          (s_host_data),
@@ -83,6 +99,8 @@ module sq_mac_tx_props #(
       .tx_cpl_abort         (tx_cpl_abort),
       .tx_cpl_ts            (tx_cpl_ts),
       .tx_cpl_epoch         (tx_cpl_epoch),
+      .fwd_select           (fwd_select),
+      .fwd_egress_ts        (fwd_egress_ts),
       .cnt_clear            (cnt_clear),
       .cnt_tx_frames        (cnt_tx_frames),
       .cnt_tx_host_drop_link(cnt_tx_host_drop_link)
@@ -103,10 +121,12 @@ module sq_mac_tx_props #(
 
   logic ptp_take;
   logic esmc_take;
+  logic fwd_take;
   logic host_take;
 
   assign ptp_take  = s_ptp_valid && s_ptp_ready;
   assign esmc_take = s_esmc_valid && s_esmc_ready;
+  assign fwd_take  = s_fwd_valid && s_fwd_ready;
   assign host_take = s_host_valid && s_host_ready;
 
   // source rules
@@ -114,28 +134,35 @@ module sq_mac_tx_props #(
   // frame left open are both forgotten by it.
   logic        ptp_waiting;
   logic        esmc_waiting;
+  logic        fwd_waiting;
   logic        host_waiting;
   logic        ptp_in_frame;
   logic        esmc_in_frame;
+  logic        fwd_in_frame;
   logic        host_in_frame;
   logic [22:0] ptp_word_last;
   logic [20:0] esmc_word_last;
+  logic [20:0] fwd_word_last;
   logic [20:0] host_word_last;
 
   always @(posedge clk) begin
     ptp_waiting    <= !rst && s_ptp_valid && !s_ptp_ready;
     esmc_waiting   <= !rst && s_esmc_valid && !s_esmc_ready;
+    fwd_waiting    <= !rst && s_fwd_valid && !s_fwd_ready;
     host_waiting   <= !rst && s_host_valid && !s_host_ready;
     ptp_word_last  <= {s_ptp_data, s_ptp_first, s_ptp_last, s_ptp_keep, s_ptp_tag_valid, s_ptp_tag};
     esmc_word_last <= {s_esmc_data, s_esmc_first, s_esmc_last, s_esmc_keep};
+    fwd_word_last  <= {s_fwd_data, s_fwd_first, s_fwd_last, s_fwd_keep};
     host_word_last <= {s_host_data, s_host_first, s_host_last, s_host_keep};
     if (rst) begin
       ptp_in_frame  <= 1'b0;
       esmc_in_frame <= 1'b0;
+      fwd_in_frame  <= 1'b0;
       host_in_frame <= 1'b0;
     end else begin
       if (ptp_take) ptp_in_frame <= !s_ptp_last;
       if (esmc_take) esmc_in_frame <= !s_esmc_last;
+      if (fwd_take) fwd_in_frame <= !s_fwd_last;
       if (host_take) host_in_frame <= !s_host_last;
     end
   end
@@ -151,6 +178,10 @@ module sq_mac_tx_props #(
         assume (s_esmc_valid);
         assume ({s_esmc_data, s_esmc_first, s_esmc_last, s_esmc_keep} == esmc_word_last);
       end
+      if (fwd_waiting) begin
+        assume (s_fwd_valid);
+        assume ({s_fwd_data, s_fwd_first, s_fwd_last, s_fwd_keep} == fwd_word_last);
+      end
       if (host_waiting) begin
         assume (s_host_valid);
         assume ({s_host_data, s_host_first, s_host_last, s_host_keep} == host_word_last);
@@ -165,6 +196,11 @@ module sq_mac_tx_props #(
         assume (s_esmc_keep[0]);
         assume (s_esmc_last || s_esmc_keep[1]);
       end
+      if (s_fwd_valid) begin
+        assume (s_fwd_first == !fwd_in_frame);
+        assume (s_fwd_keep[0]);
+        assume (s_fwd_last || s_fwd_keep[1]);
+      end
       if (s_host_valid) begin
         assume (s_host_first == !host_in_frame);
         assume (s_host_keep[0]);
@@ -174,10 +210,10 @@ module sq_mac_tx_props #(
   end
 
   // reference queue of outstanding tags
-  logic                            push;
-  logic [                     2:0] queue          [QUEUE_DEPTH];
+  logic                             push;
+  logic [                      2:0] queue [QUEUE_DEPTH];
   logic [$clog2(QUEUE_DEPTH+1)-1:0] count;
-  logic [                     2:0] head;
+  logic [                      2:0] head;
 
   assign push = !rst && ptp_take && s_ptp_first && s_ptp_tag_valid;
   assign head = queue[0];
@@ -249,9 +285,23 @@ module sq_mac_tx_props #(
     whole_last <= !rst && tx_cpl_valid && !tx_cpl_abort;
   end
 
+  // Cycles since the forwarded source was selected, while the link has
+  // stayed up. The SFD word is due on txd in the fourth.
+  logic [3:0] fwd_since_select;
+
+  always @(posedge clk) begin
+    if (rst) fwd_since_select <= '0;
+    else fwd_since_select <= {fwd_since_select[2:0], fwd_select && link_up} & {4{link_up}};
+  end
+
   // properties
   always @(posedge clk) begin
     if (checking && !rst) begin
+      assert ({2'd0, s_ptp_ready} + s_esmc_ready + s_fwd_ready + s_host_ready <= 3'd1);
+      assert (fwd_select == (dut.state_reg == STATE_IDLE && s_fwd_valid && !s_ptp_valid
+                             && !s_esmc_valid));
+      assert (!fwd_since_select[3] || (tx_en == 2'b11 && tx_er == 2'b00 && txd == WORD_SFD));
+      assert (!fwd_in_frame || (!s_ptp_ready && !s_esmc_ready && !s_host_ready));
       assert (!tx_cpl_valid || count != '0);
       assert (!tx_cpl_valid || tx_cpl_tag == head);
       assert (count <= 1);
@@ -272,14 +322,20 @@ module sq_mac_tx_props #(
   logic       whole_seen;
   logic       abort_seen;
   logic       reset_seen;
+  logic       fwd_sfd_seen;
+  logic       fwd_passed;
 
   always @(posedge clk) begin
     if (!started) begin
-      cut_state  <= '0;
+      cut_state <= '0;
       whole_seen <= 1'b0;
       abort_seen <= 1'b0;
       reset_seen <= 1'b0;
+      fwd_sfd_seen <= 1'b0;
+      fwd_passed <= 1'b0;
     end else begin
+      if (!rst && fwd_since_select[3]) fwd_sfd_seen <= 1'b1;
+      if (!rst && dut.state_reg == STATE_IDLE && s_ptp_valid && s_fwd_valid) fwd_passed <= 1'b1;
       if (!rst && !link_up && dut.state_reg >= STATE_PREAMBLE && dut.state_reg <= STATE_FCS)
         cut_state <= dut.state_reg;
       if (rst) whole_seen <= 1'b0;
@@ -300,6 +356,9 @@ module sq_mac_tx_props #(
       cover (tx_cpl_valid && whole_seen);
       cover (tx_cpl_valid && !tx_cpl_abort && abort_seen);
       cover (tx_cpl_valid && reset_seen && count == 1);
+      cover (fwd_take && s_fwd_last && fwd_sfd_seen);
+      cover (fwd_select && s_host_valid);
+      cover (tx_cpl_valid && !tx_cpl_abort && fwd_passed);
     end
   end
 

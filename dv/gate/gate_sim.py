@@ -82,7 +82,8 @@ def build_and_test():
     # The netlist has no parameters, so the testbench's overrides are dropped
     # with a warning. The netlist carries the same values.
     sources = [PUBLIC, CELLS, SRAM / "RM_IHPSG13_2P_core_behavioral_bm_bist_ideal.v",
-               SRAM / "RM_IHPSG13_2P_1024x32_c2_bm_bist.v", NETLIST] + [ROOT / s for s in TB]
+               SRAM / "RM_IHPSG13_2P_1024x32_c2_bm_bist.v",
+               SRAM / "RM_IHPSG13_2P_1024x16_c2_bm_bist.v", NETLIST] + [ROOT / s for s in TB]
     start = time.time()
     runner.build(
         sources=[str(s) for s in sources],

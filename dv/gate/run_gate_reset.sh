@@ -20,7 +20,8 @@ mkdir -p "$out"
 iverilog -g2012 -gno-specify -DFUNCTIONAL -s sq_gate_reset_tb -o "$out/reset.vvp" \
   dv/gate/sq_gate_reset_tb.v "$netlist" "$cells/sg13g2_stdcell.v" "$cells/sg13g2_udp.v" \
   "$sram/RM_IHPSG13_2P_core_behavioral_bm_bist_ideal.v" \
-  "$sram/RM_IHPSG13_2P_1024x32_c2_bm_bist.v" 2>"$out/reset_compile.log" || {
+  "$sram/RM_IHPSG13_2P_1024x32_c2_bm_bist.v" "$sram/RM_IHPSG13_2P_1024x16_c2_bm_bist.v" \
+  2>"$out/reset_compile.log" || {
   grep -v 'sorry: ifnone' "$out/reset_compile.log" >&2
   exit 1
 }

@@ -1,7 +1,9 @@
 // Two-port RAM, one write port and one registered read port.
 // Simulation and small arrays use the behavioral array. With SQ_SRAM_MACROS
-// defined, arrays over 4,096 bits are built from SG13G2 1024 x 32 two-port
-// macros, port A writing and port B reading, tiled in depth and width.
+// defined, arrays over 4,096 bits are built from SG13G2 two-port macros, port
+// A writing and port B reading. An array of up to 1024 words of up to 16 bits
+// takes one 1024 x 16 macro, and every other one is tiled in depth and width
+// from 1024 x 32 macros.
 module sq_ram_2p #(
     parameter integer WIDTH  = 32,
     parameter integer ADDR_W = 10
@@ -45,7 +47,7 @@ module sq_ram_2p #(
       assign rd_data = rd_data_reg;
     end else begin : g_macros
       localparam integer MACRO_ADDR_W = 10;
-      localparam integer MACRO_WIDTH = 32;
+      localparam integer MACRO_WIDTH = (WIDTH <= 16 && ADDR_W <= MACRO_ADDR_W) ? 16 : 32;
       localparam integer ROWS = (ADDR_W > MACRO_ADDR_W) ? (1 << (ADDR_W - MACRO_ADDR_W)) : 1;
       localparam integer COLUMNS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
       localparam integer PADDED_W = COLUMNS * MACRO_WIDTH;
@@ -93,42 +95,81 @@ module sq_ram_2p #(
           wire [MACRO_WIDTH-1:0] write_port_dout;
           /* verilator lint_on UNUSEDSIGNAL */
 
-          RM_IHPSG13_2P_1024x32_c2_bm_bist macro (
-              .A_CLK      (wr_clk),
-              .A_MEN      (wr_en && (wr_row == row)),
-              .A_WEN      (wr_en && (wr_row == row)),
-              .A_REN      (1'b0),
-              .A_ADDR     (wr_macro_addr),
-              .A_DIN      (wr_data_padded[column*MACRO_WIDTH+:MACRO_WIDTH]),
-              .A_DLY      (1'b1),
-              .A_DOUT     (write_port_dout),
-              .A_BM       ({MACRO_WIDTH{1'b1}}),
-              .A_BIST_CLK (1'b0),
-              .A_BIST_EN  (1'b0),
-              .A_BIST_MEN (1'b0),
-              .A_BIST_WEN (1'b0),
-              .A_BIST_REN (1'b0),
-              .A_BIST_ADDR({MACRO_ADDR_W{1'b0}}),
-              .A_BIST_DIN ({MACRO_WIDTH{1'b0}}),
-              .A_BIST_BM  ({MACRO_WIDTH{1'b0}}),
-              .B_CLK      (rd_clk),
-              .B_MEN      (rd_en && (rd_row == row)),
-              .B_WEN      (1'b0),
-              .B_REN      (rd_en && (rd_row == row)),
-              .B_ADDR     (rd_macro_addr),
-              .B_DIN      ({MACRO_WIDTH{1'b0}}),
-              .B_DLY      (1'b1),
-              .B_DOUT     (row_data[row][column*MACRO_WIDTH+:MACRO_WIDTH]),
-              .B_BM       ({MACRO_WIDTH{1'b0}}),
-              .B_BIST_CLK (1'b0),
-              .B_BIST_EN  (1'b0),
-              .B_BIST_MEN (1'b0),
-              .B_BIST_WEN (1'b0),
-              .B_BIST_REN (1'b0),
-              .B_BIST_ADDR({MACRO_ADDR_W{1'b0}}),
-              .B_BIST_DIN ({MACRO_WIDTH{1'b0}}),
-              .B_BIST_BM  ({MACRO_WIDTH{1'b0}})
-          );
+          if (MACRO_WIDTH == 16) begin : g_x16
+            RM_IHPSG13_2P_1024x16_c2_bm_bist macro (
+                .A_CLK      (wr_clk),
+                .A_MEN      (wr_en && (wr_row == row)),
+                .A_WEN      (wr_en && (wr_row == row)),
+                .A_REN      (1'b0),
+                .A_ADDR     (wr_macro_addr),
+                .A_DIN      (wr_data_padded[column*MACRO_WIDTH+:MACRO_WIDTH]),
+                .A_DLY      (1'b1),
+                .A_DOUT     (write_port_dout),
+                .A_BM       ({MACRO_WIDTH{1'b1}}),
+                .A_BIST_CLK (1'b0),
+                .A_BIST_EN  (1'b0),
+                .A_BIST_MEN (1'b0),
+                .A_BIST_WEN (1'b0),
+                .A_BIST_REN (1'b0),
+                .A_BIST_ADDR({MACRO_ADDR_W{1'b0}}),
+                .A_BIST_DIN ({MACRO_WIDTH{1'b0}}),
+                .A_BIST_BM  ({MACRO_WIDTH{1'b0}}),
+                .B_CLK      (rd_clk),
+                .B_MEN      (rd_en && (rd_row == row)),
+                .B_WEN      (1'b0),
+                .B_REN      (rd_en && (rd_row == row)),
+                .B_ADDR     (rd_macro_addr),
+                .B_DIN      ({MACRO_WIDTH{1'b0}}),
+                .B_DLY      (1'b1),
+                .B_DOUT     (row_data[row][column*MACRO_WIDTH+:MACRO_WIDTH]),
+                .B_BM       ({MACRO_WIDTH{1'b0}}),
+                .B_BIST_CLK (1'b0),
+                .B_BIST_EN  (1'b0),
+                .B_BIST_MEN (1'b0),
+                .B_BIST_WEN (1'b0),
+                .B_BIST_REN (1'b0),
+                .B_BIST_ADDR({MACRO_ADDR_W{1'b0}}),
+                .B_BIST_DIN ({MACRO_WIDTH{1'b0}}),
+                .B_BIST_BM  ({MACRO_WIDTH{1'b0}})
+            );
+          end else begin : g_x32
+            RM_IHPSG13_2P_1024x32_c2_bm_bist macro (
+                .A_CLK      (wr_clk),
+                .A_MEN      (wr_en && (wr_row == row)),
+                .A_WEN      (wr_en && (wr_row == row)),
+                .A_REN      (1'b0),
+                .A_ADDR     (wr_macro_addr),
+                .A_DIN      (wr_data_padded[column*MACRO_WIDTH+:MACRO_WIDTH]),
+                .A_DLY      (1'b1),
+                .A_DOUT     (write_port_dout),
+                .A_BM       ({MACRO_WIDTH{1'b1}}),
+                .A_BIST_CLK (1'b0),
+                .A_BIST_EN  (1'b0),
+                .A_BIST_MEN (1'b0),
+                .A_BIST_WEN (1'b0),
+                .A_BIST_REN (1'b0),
+                .A_BIST_ADDR({MACRO_ADDR_W{1'b0}}),
+                .A_BIST_DIN ({MACRO_WIDTH{1'b0}}),
+                .A_BIST_BM  ({MACRO_WIDTH{1'b0}}),
+                .B_CLK      (rd_clk),
+                .B_MEN      (rd_en && (rd_row == row)),
+                .B_WEN      (1'b0),
+                .B_REN      (rd_en && (rd_row == row)),
+                .B_ADDR     (rd_macro_addr),
+                .B_DIN      ({MACRO_WIDTH{1'b0}}),
+                .B_DLY      (1'b1),
+                .B_DOUT     (row_data[row][column*MACRO_WIDTH+:MACRO_WIDTH]),
+                .B_BM       ({MACRO_WIDTH{1'b0}}),
+                .B_BIST_CLK (1'b0),
+                .B_BIST_EN  (1'b0),
+                .B_BIST_MEN (1'b0),
+                .B_BIST_WEN (1'b0),
+                .B_BIST_REN (1'b0),
+                .B_BIST_ADDR({MACRO_ADDR_W{1'b0}}),
+                .B_BIST_DIN ({MACRO_WIDTH{1'b0}}),
+                .B_BIST_BM  ({MACRO_WIDTH{1'b0}})
+            );
+          end
         end
       end
 

@@ -27,6 +27,13 @@ module sq_mac #(
     input  wire        s_esmc_last,
     input  wire [ 1:0] s_esmc_keep,
 
+    input  wire        s_fwd_valid,
+    output wire        s_fwd_ready,
+    input  wire [15:0] s_fwd_data,
+    input  wire        s_fwd_first,
+    input  wire        s_fwd_last,
+    input  wire [ 1:0] s_fwd_keep,
+
     input  wire        s_host_valid,
     output wire        s_host_ready,
     input  wire [15:0] s_host_data,
@@ -47,6 +54,9 @@ module sq_mac #(
     output wire                   tx_cpl_abort,
     output wire [   `SQ_TS_W-1:0] tx_cpl_ts,
     output wire [`SQ_EPOCH_W-1:0] tx_cpl_epoch,
+
+    output wire                fwd_select,
+    output wire [`SQ_TS_W-1:0] fwd_egress_ts,
 
     input wire [            1:0] rx_dv,
     input wire [            1:0] rx_er,
@@ -114,6 +124,12 @@ module sq_mac #(
       .s_esmc_first         (s_esmc_first),
       .s_esmc_last          (s_esmc_last),
       .s_esmc_keep          (s_esmc_keep),
+      .s_fwd_valid          (s_fwd_valid),
+      .s_fwd_ready          (s_fwd_ready),
+      .s_fwd_data           (s_fwd_data),
+      .s_fwd_first          (s_fwd_first),
+      .s_fwd_last           (s_fwd_last),
+      .s_fwd_keep           (s_fwd_keep),
       .s_host_valid         (s_host_valid),
       .s_host_ready         (s_host_ready),
       .s_host_data          (s_host_data),
@@ -131,6 +147,8 @@ module sq_mac #(
       .tx_cpl_abort         (tx_cpl_abort),
       .tx_cpl_ts            (tx_cpl_ts),
       .tx_cpl_epoch         (tx_cpl_epoch),
+      .fwd_select           (fwd_select),
+      .fwd_egress_ts        (fwd_egress_ts),
       .cnt_clear            (cnt_clear),
       .cnt_tx_frames        (cnt_tx_frames),
       .cnt_tx_host_drop_link(cnt_tx_host_drop_link)

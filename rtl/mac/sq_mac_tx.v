@@ -1,9 +1,10 @@
 // MAC transmit path. We pick one frame at a time, PTP before ESMC before
-// host, send preamble and SFD, pad to 60 octets and append the FCS, then
-// hold six idle cycles. The time of day in the cycle that drives the SFD word, moved to the
-// SerDes port, is returned with the frame's tag once the frame has been sent
-// whole. With the link down, or when a source runs dry inside a frame, the
-// frame is cut or discarded and its tag comes back aborted.
+// forwarded frames before host, send preamble and SFD, pad to 60 octets and
+// append the FCS, then hold six idle cycles. The time of day in the cycle
+// that drives the SFD word, moved to the SerDes port, is returned with the
+// frame's tag once the frame has been sent whole. With the link down, or
+// when a source runs dry inside a frame, the frame is cut or discarded and
+// its tag comes back aborted.
 `include "sq_widths.vh"
 
 module sq_mac_tx (
@@ -29,6 +30,13 @@ module sq_mac_tx (
     input  wire        s_esmc_last,
     input  wire [ 1:0] s_esmc_keep,
 
+    input  wire        s_fwd_valid,
+    output wire        s_fwd_ready,
+    input  wire [15:0] s_fwd_data,
+    input  wire        s_fwd_first,
+    input  wire        s_fwd_last,
+    input  wire [ 1:0] s_fwd_keep,
+
     input  wire        s_host_valid,
     output wire        s_host_ready,
     input  wire [15:0] s_host_data,
@@ -50,6 +58,9 @@ module sq_mac_tx (
     output wire                   tx_cpl_abort,
     output wire [   `SQ_TS_W-1:0] tx_cpl_ts,
     output wire [`SQ_EPOCH_W-1:0] tx_cpl_epoch,
+
+    output wire                fwd_select,
+    output wire [`SQ_TS_W-1:0] fwd_egress_ts,
 
     input  wire        cnt_clear,
     output wire [31:0] cnt_tx_frames,
@@ -76,9 +87,14 @@ module sq_mac_tx (
   localparam [1:0] SOURCE_PTP = 2'd0;
   localparam [1:0] SOURCE_ESMC = 2'd1;
   localparam [1:0] SOURCE_HOST = 2'd2;
+  localparam [1:0] SOURCE_FWD = 2'd3;
 
   // SFD on lane 1, SQ_PCS_TX_LATENCY cycles to the SerDes port
   localparam integer TS_OFFSET_NS = SQ_PCS_TX_LATENCY * 16 + 8;
+
+  // selection to SFD word on txd, three preamble words first
+  localparam integer SFD_DISTANCE = 4;
+  localparam integer FWD_TS_OFFSET_NS = SFD_DISTANCE * 16 + TS_OFFSET_NS;
 
   reg  [           2:0] state_reg;
   reg  [           2:0] state_next;
@@ -130,6 +146,9 @@ module sq_mac_tx (
   reg  [SQ_EPOCH_W-1:0] ts_epoch_reg;
   wire [     SQ_NS_W:0] ts_ns_sum;
   wire [     SQ_NS_W:0] ts_ns_wrapped;
+  wire [   SQ_NS_W-1:0] fwd_ns_sum;
+  wire [     SQ_NS_W:0] fwd_ns_wrapped;
+  wire [  SQ_SEC_W-1:0] fwd_sec_next;
 
   reg                   cpl_valid_reg;
   reg  [           2:0] cpl_tag_reg;
@@ -139,17 +158,22 @@ module sq_mac_tx (
 
   // selected source
   assign in_valid = (source_reg == SOURCE_HOST) ? s_host_valid :
+      (source_reg == SOURCE_FWD) ? s_fwd_valid :
       (source_reg == SOURCE_ESMC) ? s_esmc_valid : s_ptp_valid;
   assign in_data = (source_reg == SOURCE_HOST) ? s_host_data :
+      (source_reg == SOURCE_FWD) ? s_fwd_data :
       (source_reg == SOURCE_ESMC) ? s_esmc_data : s_ptp_data;
   assign in_last = (source_reg == SOURCE_HOST) ? s_host_last :
+      (source_reg == SOURCE_FWD) ? s_fwd_last :
       (source_reg == SOURCE_ESMC) ? s_esmc_last : s_ptp_last;
   assign in_two_octets = (source_reg == SOURCE_HOST) ? s_host_keep[1] :
+      (source_reg == SOURCE_FWD) ? s_fwd_keep[1] :
       (source_reg == SOURCE_ESMC) ? s_esmc_keep[1] : s_ptp_keep[1];
   assign in_ready = !rst && (state_reg == STATE_DATA || state_reg == STATE_DISCARD);
 
   assign s_ptp_ready = in_ready && (source_reg == SOURCE_PTP);
   assign s_esmc_ready = in_ready && (source_reg == SOURCE_ESMC);
+  assign s_fwd_ready = in_ready && (source_reg == SOURCE_FWD);
   assign s_host_ready = in_ready && (source_reg == SOURCE_HOST);
 
   assign octets_after_word = {1'b0, octet_count_reg} + (in_two_octets ? 7'd2 : 7'd1);
@@ -185,8 +209,9 @@ module sq_mac_tx (
 
     case (state_reg)
       STATE_IDLE: begin
-        if (s_ptp_valid || s_esmc_valid || s_host_valid) begin
-          source_next = s_ptp_valid ? SOURCE_PTP : s_esmc_valid ? SOURCE_ESMC : SOURCE_HOST;
+        if (s_ptp_valid || s_esmc_valid || s_fwd_valid || s_host_valid) begin
+          source_next = s_ptp_valid ? SOURCE_PTP : s_esmc_valid ? SOURCE_ESMC :
+              s_fwd_valid ? SOURCE_FWD : SOURCE_HOST;
           tag_pending_next = s_ptp_valid && s_ptp_tag_valid;
           tag_next = s_ptp_tag;
           octet_count_next = 6'd0;
@@ -408,6 +433,22 @@ module sq_mac_tx (
       ts_epoch_reg <= sfd_epoch_reg;
     end
   end
+
+  // forwarded frame egress time
+  // The SFD time is known at selection, because the preamble always takes
+  // the same four cycles. The result comes from tod without a register (two
+  // constant adds and a 48-bit increment side by side), so the
+  // receiver registers it with fwd_select before any further arithmetic.
+  assign fwd_select = !rst && state_reg == STATE_IDLE && s_fwd_valid && !s_ptp_valid
+      && !s_esmc_valid;
+
+  assign fwd_ns_sum = tod[SQ_TS_NS_LSB+:SQ_NS_W] + FWD_TS_OFFSET_NS[SQ_NS_W-1:0];
+  assign fwd_ns_wrapped = {1'b0, tod[SQ_TS_NS_LSB+:SQ_NS_W]}
+      + (FWD_TS_OFFSET_NS[SQ_NS_W:0] - {1'b0, SQ_NS_PER_SEC});
+  assign fwd_sec_next = tod[SQ_TS_SEC_LSB+:SQ_SEC_W] + 1'b1;
+  assign fwd_egress_ts = fwd_ns_wrapped[SQ_NS_W] ?
+      {tod[SQ_TS_SEC_LSB+:SQ_SEC_W], fwd_ns_sum, tod[SQ_FRAC_W-1:0]} :
+      {fwd_sec_next, fwd_ns_wrapped[SQ_NS_W-1:0], tod[SQ_FRAC_W-1:0]};
 
   // completion
   always @(posedge clk) begin

@@ -12,6 +12,8 @@ module sq_mac_cover (
     input wire        s_esmc_valid,
     input wire        s_esmc_ready,
     input wire        s_esmc_first,
+    input wire        s_fwd_valid,
+    input wire        fwd_select,
     input wire        s_host_valid,
     input wire        link_up
 );
@@ -39,6 +41,9 @@ module sq_mac_cover (
     ptp_over_esmc: coverpoint ptp_start && s_esmc_valid {bins met = {1'b1};}
     ptp_over_host: coverpoint ptp_start && s_host_valid {bins met = {1'b1};}
     esmc_over_host: coverpoint esmc_start && s_host_valid {bins met = {1'b1};}
+    ptp_over_fwd: coverpoint ptp_start && s_fwd_valid {bins met = {1'b1};}
+    esmc_over_fwd: coverpoint esmc_start && s_fwd_valid {bins met = {1'b1};}
+    fwd_over_host: coverpoint fwd_select && s_host_valid {bins met = {1'b1};}
     esmc_discarded: coverpoint esmc_start && !link_up {bins met = {1'b1};}
   endgroup
 
@@ -59,6 +64,8 @@ bind sq_mac sq_mac_cover cover_inst (
     .s_esmc_valid (s_esmc_valid),
     .s_esmc_ready (s_esmc_ready),
     .s_esmc_first (s_esmc_first),
+    .s_fwd_valid  (s_fwd_valid),
+    .fwd_select   (fwd_select),
     .s_host_valid (s_host_valid),
     .link_up      (link_up)
 );

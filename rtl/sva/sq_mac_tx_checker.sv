@@ -16,6 +16,12 @@ module sq_mac_tx_checker (
     input wire        s_esmc_first,
     input wire        s_esmc_last,
     input wire [ 1:0] s_esmc_keep,
+    input wire        s_fwd_valid,
+    input wire        s_fwd_ready,
+    input wire [15:0] s_fwd_data,
+    input wire        s_fwd_first,
+    input wire        s_fwd_last,
+    input wire [ 1:0] s_fwd_keep,
     input wire        s_host_valid,
     input wire        s_host_ready,
     input wire [15:0] s_host_data,
@@ -25,11 +31,13 @@ module sq_mac_tx_checker (
     input wire        link_up,
     input wire [ 1:0] tx_en,
     input wire [ 1:0] tx_er,
+    input wire [15:0] txd,
     input wire        tx_cpl_valid,
     input wire [ 2:0] tx_cpl_tag,
     input wire        tx_cpl_abort,
     input wire [93:0] tx_cpl_ts,
     input wire [ 3:0] tx_cpl_epoch,
+    input wire        fwd_select,
     input wire [ 2:0] state,
     input wire [ 1:0] source
 );
@@ -38,6 +46,8 @@ module sq_mac_tx_checker (
   localparam [1:0] SOURCE_PTP = 2'd0;
   localparam [1:0] SOURCE_ESMC = 2'd1;
   localparam [1:0] SOURCE_HOST = 2'd2;
+  localparam [1:0] SOURCE_FWD = 2'd3;
+  localparam [15:0] WORD_SFD = 16'hD555;
   localparam [5:0] CPL_BOUND = 6'd32;
   localparam [5:0] MIN_WIRE_WORDS = 6'd36;
 
@@ -93,21 +103,26 @@ module sq_mac_tx_checker (
   // inputs with a frame taken in part
   reg  ptp_open_reg;
   reg  esmc_open_reg;
+  reg  fwd_open_reg;
   reg  host_open_reg;
   wire esmc_take;
+  wire fwd_take;
   wire host_take;
 
   assign esmc_take = s_esmc_valid && s_esmc_ready;
+  assign fwd_take  = s_fwd_valid && s_fwd_ready;
   assign host_take = s_host_valid && s_host_ready;
 
   always @(posedge clk) begin
     if (rst) begin
       ptp_open_reg  <= 1'b0;
       esmc_open_reg <= 1'b0;
+      fwd_open_reg  <= 1'b0;
       host_open_reg <= 1'b0;
     end else begin
       if (ptp_take) ptp_open_reg <= !s_ptp_last;
       if (esmc_take) esmc_open_reg <= !s_esmc_last;
+      if (fwd_take) fwd_open_reg <= !s_fwd_last;
       if (host_take) host_open_reg <= !s_host_last;
     end
   end
@@ -137,9 +152,9 @@ module sq_mac_tx_checker (
   // no transfer while in reset
   a_ready_in_reset :
   assert property (@(posedge clk) disable iff (1'b0) rst |-> !s_ptp_ready && !s_esmc_ready
-      && !s_host_ready);
+      && !s_fwd_ready && !s_host_ready && !fwd_select);
   a_one_ready :
-  assert property ($onehot0({s_ptp_ready, s_esmc_ready, s_host_ready}));
+  assert property ($onehot0({s_ptp_ready, s_esmc_ready, s_fwd_ready, s_host_ready}));
 
   // sources hold their word until it is taken
   a_ptp_hold :
@@ -150,29 +165,49 @@ module sq_mac_tx_checker (
   assert property (s_esmc_valid && !s_esmc_ready |=> s_esmc_valid && $stable(
       {s_esmc_data, s_esmc_first, s_esmc_last, s_esmc_keep}
   ));
+  a_fwd_hold :
+  assert property (s_fwd_valid && !s_fwd_ready |=> s_fwd_valid && $stable(
+      {s_fwd_data, s_fwd_first, s_fwd_last, s_fwd_keep}
+  ));
   a_host_hold :
   assert property (s_host_valid && !s_host_ready |=> s_host_valid && $stable(
       {s_host_data, s_host_first, s_host_last, s_host_keep}
   ));
 
-  // PTP, then ESMC, then host, at frame boundaries only
+  // PTP, then ESMC, then forwarded, then host, at frame boundaries only
   a_ptp_first :
   assert property (state == STATE_IDLE && s_ptp_valid |=> source == SOURCE_PTP);
   a_esmc_second :
   assert property (state == STATE_IDLE && !s_ptp_valid && s_esmc_valid |=> source == SOURCE_ESMC);
+  a_fwd_third :
+  assert property (state == STATE_IDLE && !s_ptp_valid && !s_esmc_valid && s_fwd_valid
+      |=> source == SOURCE_FWD);
   a_host_only :
-  assert property (state == STATE_IDLE && !s_ptp_valid && !s_esmc_valid && s_host_valid
-      |=> source == SOURCE_HOST);
+  assert property (state == STATE_IDLE && !s_ptp_valid && !s_esmc_valid && !s_fwd_valid
+      && s_host_valid |=> source == SOURCE_HOST);
   a_source_held :
   assert property (state != STATE_IDLE |=> $stable(source));
 
   // no interleaving, an input with a frame in part is the only one served
   a_ptp_alone :
-  assert property (ptp_open_reg |-> !s_esmc_ready && !s_host_ready);
+  assert property (ptp_open_reg |-> !s_esmc_ready && !s_fwd_ready && !s_host_ready);
   a_esmc_alone :
-  assert property (esmc_open_reg |-> !s_ptp_ready && !s_host_ready);
+  assert property (esmc_open_reg |-> !s_ptp_ready && !s_fwd_ready && !s_host_ready);
+  a_fwd_alone :
+  assert property (fwd_open_reg |-> !s_ptp_ready && !s_esmc_ready && !s_host_ready);
   a_host_alone :
-  assert property (host_open_reg |-> !s_ptp_ready && !s_esmc_ready);
+  assert property (host_open_reg |-> !s_ptp_ready && !s_esmc_ready && !s_fwd_ready);
+
+  // the forwarded source is selected exactly in the cycle of fwd_select, and
+  // with the link up its SFD word follows four cycles later
+  a_fwd_select :
+  assert property (fwd_select == (state == STATE_IDLE && s_fwd_valid && !s_ptp_valid
+      && !s_esmc_valid));
+  a_fwd_select_source :
+  assert property (fwd_select |=> source == SOURCE_FWD && state != STATE_IDLE);
+  a_fwd_sfd_distance :
+  assert property (fwd_select && link_up ##1 link_up [* 3] |=> tx_en == 2'b11
+      && tx_er == 2'b00 && txd == WORD_SFD);
 
   // every tag answered once
   a_tag_unique :
@@ -223,6 +258,12 @@ bind sq_mac_tx sq_mac_tx_checker checker_inst (
     .s_esmc_first   (s_esmc_first),
     .s_esmc_last    (s_esmc_last),
     .s_esmc_keep    (s_esmc_keep),
+    .s_fwd_valid    (s_fwd_valid),
+    .s_fwd_ready    (s_fwd_ready),
+    .s_fwd_data     (s_fwd_data),
+    .s_fwd_first    (s_fwd_first),
+    .s_fwd_last     (s_fwd_last),
+    .s_fwd_keep     (s_fwd_keep),
     .s_host_valid   (s_host_valid),
     .s_host_ready   (s_host_ready),
     .s_host_data    (s_host_data),
@@ -232,11 +273,13 @@ bind sq_mac_tx sq_mac_tx_checker checker_inst (
     .link_up        (link_up),
     .tx_en          (tx_en),
     .tx_er          (tx_er),
+    .txd            (txd),
     .tx_cpl_valid   (tx_cpl_valid),
     .tx_cpl_tag     (tx_cpl_tag),
     .tx_cpl_abort   (tx_cpl_abort),
     .tx_cpl_ts      (tx_cpl_ts),
     .tx_cpl_epoch   (tx_cpl_epoch),
+    .fwd_select     (fwd_select),
     .state          (state_reg),
     .source         (source_reg)
 );

@@ -116,8 +116,20 @@ module sq_ptp_port #(
     output wire [               15:0] m_rx_data,
     output wire [                1:0] m_rx_keep,
     output wire [`SQ_RX_STATUS_W-1:0] m_rx_status,
+    output wire [       `SQ_TS_W-1:0] m_rx_ts,
+    output wire                       m_rx_ts_valid,
     output wire                       host_fwd_valid,
     output wire                       host_fwd,
+
+    // forwarded frames
+    input  wire                s_fwd_valid,
+    output wire                s_fwd_ready,
+    input  wire [        15:0] s_fwd_data,
+    input  wire                s_fwd_first,
+    input  wire                s_fwd_last,
+    input  wire [         1:0] s_fwd_keep,
+    output wire                fwd_select,
+    output wire [`SQ_TS_W-1:0] fwd_egress_ts,
 
     // exchange records
     output wire                       xr_valid,
@@ -198,9 +210,7 @@ module sq_ptp_port #(
   wire [SQ_TS_W-1:0] tx_cpl_ts;
   wire [SQ_EPOCH_W-1:0] tx_cpl_epoch;
 
-  wire [SQ_TS_W-1:0] rx_ts;
   wire [SQ_EPOCH_W-1:0] rx_ts_epoch;
-  wire rx_ts_valid;
 
   wire [31:0] cnt_code_err;
   wire [31:0] cnt_disp_err;
@@ -290,6 +300,12 @@ module sq_ptp_port #(
       .s_esmc_first         (esmc_tx_first),
       .s_esmc_last          (esmc_tx_last),
       .s_esmc_keep          (esmc_tx_keep),
+      .s_fwd_valid          (s_fwd_valid),
+      .s_fwd_ready          (s_fwd_ready),
+      .s_fwd_data           (s_fwd_data),
+      .s_fwd_first          (s_fwd_first),
+      .s_fwd_last           (s_fwd_last),
+      .s_fwd_keep           (s_fwd_keep),
       .s_host_valid         (s_host_valid),
       .s_host_ready         (s_host_ready),
       .s_host_data          (s_host_data),
@@ -307,6 +323,8 @@ module sq_ptp_port #(
       .tx_cpl_abort         (tx_cpl_abort),
       .tx_cpl_ts            (tx_cpl_ts),
       .tx_cpl_epoch         (tx_cpl_epoch),
+      .fwd_select           (fwd_select),
+      .fwd_egress_ts        (fwd_egress_ts),
       .rx_dv                (rx_dv),
       .rx_er                (rx_er),
       .rxd                  (rxd),
@@ -321,9 +339,9 @@ module sq_ptp_port #(
       .m_rx_data            (m_rx_data),
       .m_rx_keep            (m_rx_keep),
       .m_rx_status          (m_rx_status),
-      .m_rx_ts              (rx_ts),
+      .m_rx_ts              (m_rx_ts),
       .m_rx_ts_epoch        (rx_ts_epoch),
-      .m_rx_ts_valid        (rx_ts_valid),
+      .m_rx_ts_valid        (m_rx_ts_valid),
       .cnt_clear            (cnt_clear),
       .cnt_tx_frames        (cnt_tx_frames),
       .cnt_tx_host_drop_link(cnt_tx_host_drop_link),
@@ -378,9 +396,9 @@ module sq_ptp_port #(
       .s_rx_data                (m_rx_data),
       .s_rx_keep                (m_rx_keep),
       .s_rx_status              (m_rx_status),
-      .s_rx_ts                  (rx_ts),
+      .s_rx_ts                  (m_rx_ts),
       .s_rx_ts_epoch            (rx_ts_epoch),
-      .s_rx_ts_valid            (rx_ts_valid),
+      .s_rx_ts_valid            (m_rx_ts_valid),
       .host_fwd_valid           (host_fwd_valid),
       .host_fwd                 (engine_host_fwd),
       .m_tx_valid               (ptp_tx_valid),

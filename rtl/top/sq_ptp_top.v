@@ -323,6 +323,8 @@ module sq_ptp_top #(
   wire [              NUM_PORTS*16-1:0] rx_data;
   wire [               NUM_PORTS*2-1:0] rx_keep;
   wire [  NUM_PORTS*SQ_RX_STATUS_W-1:0] rx_status;
+  wire [         NUM_PORTS*SQ_TS_W-1:0] rx_ts;
+  wire [                 NUM_PORTS-1:0] rx_ts_valid;
   wire [                 NUM_PORTS-1:0] host_fwd_valid;
   wire [                 NUM_PORTS-1:0] host_fwd;
 
@@ -332,6 +334,15 @@ module sq_ptp_top #(
   wire [                 NUM_PORTS-1:0] host_tx_first;
   wire [                 NUM_PORTS-1:0] host_tx_last;
   wire [               NUM_PORTS*2-1:0] host_tx_keep;
+
+  wire [                 NUM_PORTS-1:0] fwd_valid;
+  wire [                 NUM_PORTS-1:0] fwd_ready;
+  wire [              NUM_PORTS*16-1:0] fwd_data;
+  wire [                 NUM_PORTS-1:0] fwd_first;
+  wire [                 NUM_PORTS-1:0] fwd_last;
+  wire [               NUM_PORTS*2-1:0] fwd_keep;
+  wire [                 NUM_PORTS-1:0] fwd_select;
+  wire [         NUM_PORTS*SQ_TS_W-1:0] fwd_egress_ts;
 
   wire [                 NUM_PORTS-1:0] port_xr_valid;
   wire [                 NUM_PORTS-1:0] port_xr_kind;
@@ -592,8 +603,18 @@ module sq_ptp_top #(
           .m_rx_data                (rx_data[port*16+:16]),
           .m_rx_keep                (rx_keep[port*2+:2]),
           .m_rx_status              (rx_status[port*SQ_RX_STATUS_W+:SQ_RX_STATUS_W]),
+          .m_rx_ts                  (rx_ts[port*SQ_TS_W+:SQ_TS_W]),
+          .m_rx_ts_valid            (rx_ts_valid[port]),
           .host_fwd_valid           (host_fwd_valid[port]),
           .host_fwd                 (host_fwd[port]),
+          .s_fwd_valid              (fwd_valid[port]),
+          .s_fwd_ready              (fwd_ready[port]),
+          .s_fwd_data               (fwd_data[port*16+:16]),
+          .s_fwd_first              (fwd_first[port]),
+          .s_fwd_last               (fwd_last[port]),
+          .s_fwd_keep               (fwd_keep[port*2+:2]),
+          .fwd_select               (fwd_select[port]),
+          .fwd_egress_ts            (fwd_egress_ts[port*SQ_TS_W+:SQ_TS_W]),
           .xr_valid                 (port_xr_valid[port]),
           .xr_kind                  (port_xr_kind[port]),
           .xr_master_ts             (port_xr_master_ts[port*`SQ_MASTER_TS_W+:`SQ_MASTER_TS_W]),
@@ -631,6 +652,24 @@ module sq_ptp_top #(
       );
     end
   endgenerate
+
+  // ---------------------------------------------------------------------
+  // transparent clock
+  // Nothing is forwarded yet, so the forwarded inputs of MAC TX are idle.
+  // The RX timestamps and the MAC TX selection are not used.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [NUM_PORTS-1:0] tc_unused_ready = fwd_ready;
+  wire [NUM_PORTS-1:0] tc_unused_select = fwd_select;
+  wire [NUM_PORTS*SQ_TS_W-1:0] tc_unused_egress_ts = fwd_egress_ts;
+  wire [NUM_PORTS*SQ_TS_W-1:0] tc_unused_rx_ts = rx_ts;
+  wire [NUM_PORTS-1:0] tc_unused_rx_ts_valid = rx_ts_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign fwd_valid = {NUM_PORTS{1'b0}};
+  assign fwd_data  = {NUM_PORTS * 16{1'b0}};
+  assign fwd_first = {NUM_PORTS{1'b0}};
+  assign fwd_last  = {NUM_PORTS{1'b0}};
+  assign fwd_keep  = {NUM_PORTS * 2{1'b0}};
 
   // ---------------------------------------------------------------------
   // host streams

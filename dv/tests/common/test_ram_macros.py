@@ -8,7 +8,7 @@ from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
 PERIOD_A = 16.0
 PERIOD_B = 16.3
-RAMS = {"single": (10, 32), "tiled": (11, 40)}
+RAMS = {"single": 10, "tiled": 11}
 ROUNDS = 6
 WRITES_PER_ROUND = 160
 READS_PER_ROUND = 160
@@ -19,7 +19,8 @@ class Ram:
         self.dut = dut
         self.name = name
         self.rng = rng
-        self.addr_w, self.width = RAMS[name]
+        self.addr_w = RAMS[name]
+        self.width = len(self.port("wr_data"))
         self.words = {}
         self.checked = 0
 
@@ -97,6 +98,13 @@ async def ram_macros_read_back(dut):
     Clock(dut.clk_a, PERIOD_A, unit="ns").start()
     await Timer(777, unit="ps")
     Clock(dut.clk_b, PERIOD_B, unit="ns").start()
+
+    # a 1024 x 16 array takes one 16-bit macro, a 1024 x 32 one a 32-bit macro
+    width = len(dut.single_wr_data)
+    column = dut.single_inst.g_macros.g_row[0].g_column[0]
+    macro = column.g_x16.macro if width <= 16 else column.g_x32.macro
+    dut._log.info(f"single: {width} bits wide on a macro with {len(macro.A_DIN)}-bit words")
+    assert len(macro.A_DIN) == (16 if width <= 16 else 32)
 
     rng = random.Random(1024)
     rams = [Ram(dut, name, rng) for name in RAMS]

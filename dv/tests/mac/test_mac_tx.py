@@ -14,6 +14,7 @@ from sqmodel import mac as model  # noqa: E402
 
 TAGS = 8
 PRIORITY = ("ptp", "esmc", "host")
+ORDER = ("ptp", "esmc", "fwd", "host")
 
 
 class Source:
@@ -66,6 +67,7 @@ class TxBench:
         self.sources = {}
         self.host_waiting_at_start = []
         self.offered = {}
+        self.fwd_selects = []
 
     def error(self, text):
         if len(self.errors) < 20:
@@ -77,7 +79,8 @@ class TxBench:
         for name in ["s_ptp_valid", "s_ptp_data", "s_ptp_first", "s_ptp_last", "s_ptp_keep",
                      "s_ptp_tag_valid", "s_ptp_tag", "s_esmc_valid", "s_esmc_data",
                      "s_esmc_first", "s_esmc_last", "s_esmc_keep", "s_host_valid", "s_host_data",
-                     "s_host_first", "s_host_last", "s_host_keep", "cnt_clear"]:
+                     "s_host_first", "s_host_last", "s_host_keep", "s_fwd_valid", "s_fwd_data",
+                     "s_fwd_first", "s_fwd_last", "s_fwd_keep", "cnt_clear"]:
             getattr(dut, name).value = 0
         dut.link_up.value = 1
         dut.tod.value = 0
@@ -195,6 +198,13 @@ class TxBench:
                     self.idle_octets = 0
                 self.idle_octets += 1
 
+    def sample_select(self):
+        if int(self.dut.fwd_select.value):
+            if self.in_reset:
+                self.error(f"cycle {self.cycle}: fwd_select during reset")
+            self.fwd_selects.append({"cycle": self.cycle,
+                                     "ts": int(self.dut.fwd_egress_ts.value)})
+
     def sample_completion(self):
         dut = self.dut
         if int(dut.tx_cpl_valid.value):
@@ -235,6 +245,7 @@ class TxBench:
             for prefix, src in self.sources.items():
                 self.sample_source(prefix, src)
             self.sample_wire()
+            self.sample_select()
             self.sample_completion()
 
     async def drain(self, limit=20000):
@@ -314,8 +325,8 @@ class TxBench:
 
     def check_priority(self):
         """Each frame on the wire came from the first input, in the order PTP,
-        ESMC, host, that offered a word in the cycle before its first preamble
-        word. A PTP frame waits at most for the frame already on the line, so
+        ESMC, forwarded, host, that offered a word in the cycle before its
+        first preamble word. A PTP frame waits at most for the frame already on the line, so
         no other frame starts between its offer and its own start."""
         starts = sorted(w["start"] for w in self.wire_frames)
         chosen_over = {}
@@ -324,7 +335,7 @@ class TxBench:
             if start is None:
                 continue
             waiting = self.offered.get(start - 1, set())
-            expected = next((name for name in PRIORITY if name in waiting), None)
+            expected = next((name for name in ORDER if name in waiting), None)
             if entry["source"] != expected:
                 self.error(f"frame at {start} from {entry['source']}, offered in the cycle "
                            f"before: {sorted(waiting)}")
@@ -337,6 +348,35 @@ class TxBench:
                     self.error(f"PTP frame offered at {entry['offer']} started at {start} after "
                                f"frames starting at {between}")
         return chosen_over
+
+    def check_forwarded(self, after=None):
+        """One fwd_select per forwarded frame taken, in the cycle before its
+        first preamble word, and for every frame that reached its SFD a
+        fwd_egress_ts equal to the TX timestamp of that SFD. Returns the
+        number of timestamps checked."""
+        taken = [a for a in self.accepted if a["source"] == "fwd"
+                 and (after is None or a["cycle"] > after)]
+        selects = [s for s in self.fwd_selects if after is None or s["cycle"] > after]
+        if len(selects) != len(taken):
+            self.error(f"{len(selects)} fwd_select pulses for {len(taken)} forwarded frames")
+            return 0
+        checked = 0
+        for entry, select in zip(taken, selects):
+            if select["cycle"] >= entry["cycle"]:
+                self.error(f"fwd_select at {select['cycle']} after the first word was taken "
+                           f"at {entry['cycle']}")
+            start = entry.get("wire_start")
+            if start is None:
+                continue
+            if select["cycle"] != start - 1:
+                self.error(f"forwarded frame starting at {start} selected at {select['cycle']}")
+            expected = model.tx_timestamp(self.tod_of[entry["sfd_cycle"]])
+            if select["ts"] != expected:
+                self.error(f"forwarded frame at {start}: fwd_egress_ts "
+                           f"{model.ts_text(select['ts'])}, SFD at {entry['sfd_cycle']} gives "
+                           f"{model.ts_text(expected)}")
+            checked += 1
+        return checked
 
 
 def random_payloads(rng, count, first_id=0, sizes=None):
@@ -714,4 +754,177 @@ async def tx_link_drop_each_word_three_sources(dut):
 
     bench.check(host_drop_expected=True)
     bench.check_priority()
+    finish(bench)
+
+
+@cocotb.test()
+async def tx_four_sources_one_cycle(dut):
+    """Every non-empty set of the four inputs offers a frame in the same
+    cycle. The frames leave in the order PTP, ESMC, forwarded, host, and
+    fwd_select pulses once, in the cycle before the forwarded frame's first
+    preamble word."""
+    bench = TxBench(dut, 22)
+    await bench.start()
+    rng = bench.rng
+    bench.sources = {name: Source(name, rng, [], 0, tagged=1.0 if name == "ptp" else 0.0)
+                     for name in ORDER}
+    await bench.run(10)
+    for mask in range(1, 16):
+        offered = [name for index, name in enumerate(ORDER) if mask >> index & 1]
+        accepted_before = len(bench.accepted)
+        selects_before = len(bench.fwd_selects)
+        for name in offered:
+            size = rng.choice([1, 45, 60, 61, 100])
+            bench.sources[name].frames = [{"payload": bytes(rng.randrange(256)
+                                                            for _ in range(size))}]
+            bench.sources[name].gap = 0
+        offer = bench.cycle + 1
+        await bench.run(60 * len(offered) + 20)
+        taken = [a["source"] for a in bench.accepted[accepted_before:]]
+        if taken != offered:
+            bench.error(f"offered {offered} in cycle {offer}, taken in the order {taken}")
+        if bench.offered.get(offer, set()) != set(offered):
+            bench.error(f"cycle {offer}: {sorted(bench.offered.get(offer, set()))} offered, "
+                        f"meant {offered}")
+        new_selects = bench.fwd_selects[selects_before:]
+        if len(new_selects) != int("fwd" in offered):
+            bench.error(f"offered {offered}: {len(new_selects)} fwd_select pulses")
+        if offered[0] == "fwd" and new_selects and new_selects[0]["cycle"] != offer:
+            bench.error(f"forwarded frame alone at the top selected at "
+                        f"{new_selects[0]['cycle']}, offered at {offer}")
+    bench.check(allow_cut=False, host_drop_expected=0)
+    bench.check_priority()
+    if bench.check_forwarded() != 8:
+        bench.error("not every forwarded frame had its egress time checked")
+    finish(bench)
+
+
+@cocotb.test()
+async def tx_four_sources_priority(dut):
+    """PTP, ESMC, forwarded and host frames offered together and held off by
+    the MAC, with the time of day crossing a second. Every frame boundary
+    picks the inputs in the order PTP, ESMC, forwarded, host, the line stays
+    at full rate, and every forwarded frame's fwd_egress_ts is the TX
+    timestamp of its own SFD."""
+    bench = TxBench(dut, 23, tod_start=9 * model.SUBNS_PER_SEC - 4000 * model.CYCLE_SUBNS)
+    await bench.start()
+    rng = bench.rng
+    bench.sources = {"ptp": Source("ptp", rng, random_payloads(rng, 40), 150, tagged=0.7),
+                     "esmc": Source("esmc", rng, esmc_payloads(rng, 40), 80),
+                     "fwd": Source("fwd", rng, random_payloads(rng, 60, 3000), 30),
+                     "host": Source("host", rng, random_payloads(rng, 80, 1000), 0)}
+    await bench.drain(limit=60000)
+    good, _ = bench.check(allow_cut=False, host_drop_expected=0)
+    if len(good) != 220:
+        bench.error(f"{len(good)} of 220 frames sent")
+    for frame in good[1:]:
+        if frame["gap"] not in (12, 13):
+            bench.error(f"frame at cycle {frame['start']} after a gap of {frame['gap']} octets")
+    chosen_over = bench.check_priority()
+    dut._log.info("choices with another input waiting: %s", chosen_over)
+    for pair in (("ptp", "fwd"), ("esmc", "fwd"), ("fwd", "host")):
+        if chosen_over.get(pair, 0) < 5:
+            bench.error(f"{pair[0]} chosen over a waiting {pair[1]} only "
+                        f"{chosen_over.get(pair, 0)} times")
+    checked = bench.check_forwarded()
+    seconds = {s["ts"] >> 46 for s in bench.fwd_selects}
+    if checked != 60 or len(seconds) < 2:
+        bench.error(f"{checked} egress times checked, seconds {seconds}")
+    finish(bench)
+
+
+@cocotb.test()
+async def tx_forwarded_whole(dut):
+    """Forwarded frames of every size from 1 to 70 octets and up to 1522
+    octets leave whole and unchanged, one at a time. The time of day at
+    selection is placed in 16 ns steps around the end of a second, so the
+    egress time of some frames carries into the next second and of others
+    does not, and each is checked against its SFD cycle and against the
+    selection cycle plus 8 x 16 ns and 8 ns."""
+    bench = TxBench(dut, 24)
+    await bench.start()
+    rng = bench.rng
+    src = Source("fwd", rng, [], 0)
+    bench.sources = {"fwd": src}
+    await bench.run(10)
+    sizes = list(range(1, 71)) + [127, 1499, 1500, 1522]
+    distance = (4 + model.PCS_TX_LATENCY) * model.CYCLE_SUBNS + model.LANE_OFFSET_SUBNS
+    for index, size in enumerate(sizes):
+        await bench.run(8)
+        payload = bytes(rng.randrange(256) for _ in range(size))
+        frames_before = len(bench.wire_frames)
+        selects_before = len(bench.fwd_selects)
+        src.frames = [{"payload": payload}]
+        src.gap = 0
+        # selection ns from 12 cycles before the carry to 3 after, any fraction
+        second = (20 + index) * model.SUBNS_PER_SEC
+        select_tod = (second - distance + (index % 16 - 12) * model.CYCLE_SUBNS
+                      + rng.randrange(model.SUBNS_PER_NS))
+        bench.tod_now = select_tod - model.CYCLE_SUBNS
+        await bench.run(size // 2 + 60)
+        new = bench.wire_frames[frames_before:]
+        image = [model.PREAMBLE] * 7 + [model.SFD] + list(model.tx_image(payload))
+        if len(new) != 1 or new[0]["error"] or new[0]["octets"] != image:
+            bench.error(f"forwarded frame of {size} octets not sent whole and unchanged")
+            continue
+        selects = bench.fwd_selects[selects_before:]
+        if len(selects) != 1 or selects[0]["cycle"] != new[0]["start"] - 1:
+            bench.error(f"size {size}: fwd_select {selects}, frame starts at {new[0]['start']}")
+            continue
+        if bench.tod_of[selects[0]["cycle"]] != select_tod:
+            bench.error(f"size {size}: selected in another cycle than the one planned")
+        from_sfd = model.tx_timestamp(bench.tod_of[new[0]["sfd_cycle"]])
+        from_select = model.ts_pack(select_tod + distance)
+        if selects[0]["ts"] != from_sfd or selects[0]["ts"] != from_select:
+            bench.error(f"size {size}: fwd_egress_ts {model.ts_text(selects[0]['ts'])}, from the "
+                        f"SFD {model.ts_text(from_sfd)}, from the selection "
+                        f"{model.ts_text(from_select)}")
+    bench.check(allow_cut=False)
+    if bench.check_forwarded() != len(sizes):
+        bench.error("not every forwarded frame had its egress time checked")
+    carried = sum(1 for s in bench.fwd_selects if (s["ts"] >> 16) & ((1 << 30) - 1) < 160)
+    if not 10 < carried < len(sizes) - 10:
+        bench.error(f"{carried} egress times carried into the next second")
+    finish(bench)
+
+
+@cocotb.test()
+async def tx_four_sources_link_drop(dut):
+    """Link lost and regained at random times under traffic from all four
+    inputs. None of them blocks, every forwarded frame taken gets exactly
+    one fwd_select, every tag is answered once, and only host frames count in
+    cnt_tx_host_drop_link."""
+    bench = TxBench(dut, 25)
+    await bench.start()
+    rng = bench.rng
+    edges = []
+    at = 0
+    for _ in range(50):
+        at += rng.randint(30, 400)
+        edges.append(at)
+
+    def link(cycle):
+        return int(sum(1 for e in edges if e <= cycle) % 2 == 0)
+
+    bench.sources = {"ptp": Source("ptp", rng, random_payloads(rng, 80), 50, tagged=0.8),
+                     "esmc": Source("esmc", rng, esmc_payloads(rng, 60), 40),
+                     "fwd": Source("fwd", rng, random_payloads(rng, 100, 3000), 20),
+                     "host": Source("host", rng, random_payloads(rng, 80, 1000), 10)}
+    for _ in range(400):
+        busy = any(s.frame is not None or s.frames for s in bench.sources.values())
+        if not busy:
+            break
+        await bench.run(100, link_schedule=link)
+    await bench.run(200, link_schedule=lambda c: 1)
+    good, cut = bench.check(host_drop_expected=True)
+    bench.check_priority()
+    checked = bench.check_forwarded()
+    if len(bench.accepted) != 320:
+        bench.error(f"{len(bench.accepted)} of 320 frames taken from the inputs")
+    lost = {name: sum(1 for a in bench.accepted if a["source"] == name and "sfd_cycle" not in a)
+            for name in ORDER}
+    dut._log.info("%d sent, %d cut, lost per input %s, %d egress times checked", len(good),
+                  len(cut), lost, checked)
+    if not cut or min(lost.values()) == 0 or checked < 20:
+        bench.error("link drops did not cut or discard frames of every input")
     finish(bench)
