@@ -396,6 +396,90 @@ Per-direction and per-port vectors pack index 0 in the low bits.
      - 1
      - pulse in a cycle in which either direction counts a drop
 
+Ports of sq_tc_path
+~~~~~~~~~~~~~~~~~~~
+
+``sq_tc_path`` is one direction, with parameters ``ADDR_W`` (buffer address
+bits, 10) and ``DESC_DEPTH_LOG2`` (descriptor queue depth, 5). ``sq_tc``
+derives ``step``, ``cycle`` and ``flush`` once and gives them to both paths.
+The counters live in ``sq_tc``, and the path gives their increments. The
+last five outputs are for the checkers and do not leave the unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``clk``, ``rst``
+     - in
+     - 1
+     - ``clk_ref`` and ``rst_ref``
+   * - ``cfg_transparent``, ``cfg_max_residence``
+     - in
+     - 1, 30
+     - as at ``sq_tc``
+   * - ``cfg_tx_delay``, ``cfg_rx_delay``
+     - in
+     - 32 each
+     - ``TX_DELAY_LOCAL`` of the egress port, ``RX_DELAY_LOCAL`` of the
+       ingress port
+   * - ``egress_link_up``
+     - in
+     - 1
+     - link of the egress port
+   * - ``step``
+     - in
+     - 1
+     - pulse, the step epoch changed in this cycle
+   * - ``cycle``
+     - in
+     - 26
+     - free-running cycle counter
+   * - ``flush``
+     - in
+     - 1
+     - pulse, the egress link fell or boundary mode was committed
+   * - ``s_rx_*``
+     - in
+     - as at ``sq_tc``
+     - RX frame bus of the ingress port
+   * - ``m_fwd_*``, ``fwd_select``, ``fwd_egress_ts``
+     - as at ``sq_tc``
+     - as at ``sq_tc``
+     - stream to the egress MAC TX
+   * - ``inc_fwd``, ``inc_corrected``, ``inc_drop_space``, ``inc_drop_ts``,
+       ``inc_drop_age``
+     - out
+     - 1 each
+     - counter increments of this cycle
+   * - ``inc_drop_flush``
+     - out
+     - ``DESC_DEPTH_LOG2`` + 2
+     - frames dropped by a flush in this cycle. A flush drops every queued
+       frame at once
+   * - ``residence_valid``, ``residence``
+     - out
+     - 1, 64
+     - pulse with the residence time just added to a correctionField
+   * - ``desc_count``
+     - out
+     - ``DESC_DEPTH_LOG2`` + 1
+     - descriptors in the queue, the one the reader holds not included
+   * - ``commit_ptr``, ``release_ptr``
+     - out
+     - ``ADDR_W`` + 1 each
+     - the writer's and the reader's buffer pointers
+   * - ``reader_held``
+     - out
+     - 1
+     - the reader holds a frame that has not been selected
+   * - ``reader_sending``
+     - out
+     - 1
+     - a selected frame is being read out to MAC TX
+
 MAC TX forwarded source
 ~~~~~~~~~~~~~~~~~~~~~~~
 

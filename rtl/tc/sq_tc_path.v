@@ -1,0 +1,238 @@
+// One forwarding direction of the transparent clock. The writer stores the
+// frames it forwards in the buffer and pushes one descriptor per frame, the
+// queue keeps a step mark per slot beside each descriptor, and the reader
+// sends the frames in order to the egress MAC TX with their correction.
+`include "sq_widths.vh"
+
+module sq_tc_path #(
+    parameter integer ADDR_W = 10,
+    parameter integer DESC_DEPTH_LOG2 = 5
+) (
+    input wire clk,
+    input wire rst,
+
+    input wire                           cfg_transparent,
+    input wire [`SQ_TC_RESIDENCE_W-1:0] cfg_max_residence,
+    input wire [                  31:0] cfg_tx_delay,
+    input wire [                  31:0] cfg_rx_delay,
+    input wire                           egress_link_up,
+    input wire                           step,
+    input wire [  `SQ_TC_ARRIVAL_W-1:0] cycle,
+    input wire                           flush,
+
+    input wire                       s_rx_valid,
+    input wire                       s_rx_first,
+    input wire                       s_rx_last,
+    input wire [               15:0] s_rx_data,
+    input wire [                1:0] s_rx_keep,
+    input wire [`SQ_RX_STATUS_W-1:0] s_rx_status,
+    input wire [       `SQ_TS_W-1:0] s_rx_ts,
+    input wire                       s_rx_ts_valid,
+
+    output wire        m_fwd_valid,
+    input  wire        m_fwd_ready,
+    output wire [15:0] m_fwd_data,
+    output wire        m_fwd_first,
+    output wire        m_fwd_last,
+    output wire [ 1:0] m_fwd_keep,
+
+    input wire                fwd_select,
+    input wire [`SQ_TS_W-1:0] fwd_egress_ts,
+
+    output wire                       inc_fwd,
+    output wire                       inc_corrected,
+    output wire                       inc_drop_space,
+    output wire                       inc_drop_ts,
+    output wire                       inc_drop_age,
+    output wire [DESC_DEPTH_LOG2+1:0] inc_drop_flush,
+    output wire                       residence_valid,
+    output wire [      `SQ_TI_W-1:0] residence,
+
+    output wire [DESC_DEPTH_LOG2:0] desc_count,
+    output wire [         ADDR_W:0] commit_ptr,
+    output wire [         ADDR_W:0] release_ptr,
+    output wire                     reader_held,
+    output wire                     reader_sending
+);
+
+  `include "sq_defs.vh"
+
+  localparam integer DESC_DEPTH = 1 << DESC_DEPTH_LOG2;
+  localparam integer FLUSH_W = DESC_DEPTH_LOG2 + 2;
+
+  // writer
+  wire                       wr_en;
+  wire [         ADDR_W-1:0] wr_addr;
+  wire [               15:0] wr_data;
+  wire                       desc_full;
+  wire                       push_valid;
+  wire [   SQ_TC_DESC_W-1:0] push_desc;
+  wire                       push_mark;
+  wire                       ingress_drop_space;
+  wire                       ingress_drop_flush;
+
+  // descriptor queue
+  wire                       queue_rst;
+  wire                       push_ready;
+  wire                       push;
+  wire                       head_valid;
+  wire                       head_ready;
+  wire                       pop;
+  wire [   SQ_TC_DESC_W-1:0] head_desc;
+  reg  [DESC_DEPTH_LOG2-1:0] push_slot_reg;
+  reg  [DESC_DEPTH_LOG2-1:0] pop_slot_reg;
+  reg  [     DESC_DEPTH-1:0] mark_reg;
+  wire                       head_mark;
+
+  // reader
+  wire                       rd_en;
+  wire [         ADDR_W-1:0] rd_addr;
+  wire [               15:0] rd_data;
+  wire                       reader_drop_flush;
+  wire                       lost_push;
+
+  sq_tc_ingress #(
+      .ADDR_W(ADDR_W)
+  ) ingress (
+      .clk            (clk),
+      .rst            (rst),
+      .cfg_transparent(cfg_transparent),
+      .egress_link_up (egress_link_up),
+      .flush          (flush),
+      .step           (step),
+      .cycle          (cycle),
+      .s_rx_valid     (s_rx_valid),
+      .s_rx_first     (s_rx_first),
+      .s_rx_last      (s_rx_last),
+      .s_rx_data      (s_rx_data),
+      .s_rx_keep      (s_rx_keep),
+      .s_rx_status    (s_rx_status),
+      .s_rx_ts        (s_rx_ts),
+      .s_rx_ts_valid  (s_rx_ts_valid),
+      .release_ptr    (release_ptr),
+      .commit_ptr     (commit_ptr),
+      .wr_en          (wr_en),
+      .wr_addr        (wr_addr),
+      .wr_data        (wr_data),
+      .desc_full      (desc_full),
+      .push_valid     (push_valid),
+      .push_desc      (push_desc),
+      .push_mark      (push_mark),
+      .drop_space     (ingress_drop_space),
+      .drop_flush     (ingress_drop_flush)
+  );
+
+  sq_ram_2p #(
+      .WIDTH (16),
+      .ADDR_W(ADDR_W)
+  ) buffer (
+      .wr_clk (clk),
+      .wr_en  (wr_en),
+      .wr_addr(wr_addr),
+      .wr_data(wr_data),
+      .rd_clk (clk),
+      .rd_en  (rd_en),
+      .rd_addr(rd_addr),
+      .rd_data(rd_data)
+  );
+
+  // descriptor queue
+  // A flush empties the queue through its reset, so the slot numbers of the
+  // marks start again from 0 together with the queue's own pointers.
+  assign queue_rst = rst || flush;
+  assign push      = push_valid && push_ready;
+  assign pop       = head_valid && head_ready;
+  assign desc_full = desc_count == DESC_DEPTH[DESC_DEPTH_LOG2:0];
+
+  sq_sync_fifo #(
+      .WIDTH (SQ_TC_DESC_W),
+      .ADDR_W(DESC_DEPTH_LOG2)
+  ) descriptors (
+      .clk     (clk),
+      .rst     (queue_rst),
+      .wr_valid(push_valid),
+      .wr_ready(push_ready),
+      .wr_data (push_desc),
+      .rd_valid(head_valid),
+      .rd_ready(head_ready),
+      .rd_data (head_desc),
+      .level   (desc_count)
+  );
+
+  // step marks
+  always @(posedge clk) begin
+    if (queue_rst) begin
+      push_slot_reg <= {DESC_DEPTH_LOG2{1'b0}};
+      pop_slot_reg  <= {DESC_DEPTH_LOG2{1'b0}};
+      mark_reg      <= {DESC_DEPTH{1'b0}};
+    end else begin
+      if (push) begin
+        push_slot_reg <= push_slot_reg + 1'b1;
+      end
+      if (pop) begin
+        pop_slot_reg <= pop_slot_reg + 1'b1;
+      end
+      if (step) begin
+        mark_reg <= {DESC_DEPTH{1'b1}};
+      end else if (push) begin
+        mark_reg[push_slot_reg] <= push_mark;
+      end
+    end
+  end
+
+  assign head_mark = mark_reg[pop_slot_reg];
+
+  sq_tc_egress #(
+      .ADDR_W         (ADDR_W),
+      .DESC_DEPTH_LOG2(DESC_DEPTH_LOG2)
+  ) egress (
+      .clk              (clk),
+      .rst              (rst),
+      .cfg_transparent  (cfg_transparent),
+      .cfg_max_residence(cfg_max_residence),
+      .cfg_tx_delay     (cfg_tx_delay),
+      .cfg_rx_delay     (cfg_rx_delay),
+      .egress_link_up   (egress_link_up),
+      .step             (step),
+      .cycle            (cycle),
+      .flush            (flush),
+      .commit_ptr       (commit_ptr),
+      .release_ptr      (release_ptr),
+      .desc_count       (desc_count),
+      .head_valid       (head_valid),
+      .head_ready       (head_ready),
+      .head_desc        (head_desc),
+      .head_mark        (head_mark),
+      .rd_en            (rd_en),
+      .rd_addr          (rd_addr),
+      .rd_data          (rd_data),
+      .m_fwd_valid      (m_fwd_valid),
+      .m_fwd_ready      (m_fwd_ready),
+      .m_fwd_data       (m_fwd_data),
+      .m_fwd_first      (m_fwd_first),
+      .m_fwd_last       (m_fwd_last),
+      .m_fwd_keep       (m_fwd_keep),
+      .fwd_select       (fwd_select),
+      .fwd_egress_ts    (fwd_egress_ts),
+      .inc_fwd          (inc_fwd),
+      .inc_corrected    (inc_corrected),
+      .inc_drop_ts      (inc_drop_ts),
+      .inc_drop_age     (inc_drop_age),
+      .drop_flush       (reader_drop_flush),
+      .residence_valid  (residence_valid),
+      .residence        (residence),
+      .reader_held      (reader_held),
+      .reader_sending   (reader_sending)
+  );
+
+  // counter increments
+  // A descriptor offered in a flush cycle finds the queue in reset and is
+  // lost, so it is counted with the flushed frames.
+  assign lost_push = push_valid && flush;
+  assign inc_drop_space = ingress_drop_space;
+  assign inc_drop_flush = (flush ? {1'b0, desc_count} : {FLUSH_W{1'b0}}) +
+      {{(FLUSH_W - 1) {1'b0}}, reader_drop_flush} +
+      {{(FLUSH_W - 1) {1'b0}}, ingress_drop_flush} +
+      {{(FLUSH_W - 1) {1'b0}}, lost_push};
+
+endmodule
