@@ -1,0 +1,1 @@
+rtl/tc/sq_tc_ingress.v

@@ -1,0 +1,419 @@
+// Transparent clock writer of one direction. We write every frame that starts
+// in transparent mode with the egress link up into the buffer from commit_ptr,
+// one buffer word per bus word, and classify it on the way with one registered
+// compare per word. In the cycle after the last word the registered flags give
+// the decision: a forwardable frame stored whole with a free descriptor is
+// pushed and committed, every other frame is rolled back, and a forwardable
+// frame that is lost is counted once, flush before space.
+
+`include "sq_widths.vh"
+
+module sq_tc_ingress #(
+    parameter integer ADDR_W = 10
+) (
+    input wire clk,
+    input wire rst,
+
+    input wire                        cfg_transparent,
+    input wire                        egress_link_up,
+    input wire                        flush,
+    input wire                        step,
+    input wire [`SQ_TC_ARRIVAL_W-1:0] cycle,
+
+    input wire                       s_rx_valid,
+    input wire                       s_rx_first,
+    input wire                       s_rx_last,
+    input wire [               15:0] s_rx_data,
+    // keep[0] is high on every word
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [                1:0] s_rx_keep,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [`SQ_RX_STATUS_W-1:0] s_rx_status,
+    // the descriptor takes bit 0 of the seconds only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [       `SQ_TS_W-1:0] s_rx_ts,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire                       s_rx_ts_valid,
+
+    input  wire [ADDR_W:0] release_ptr,
+    output wire [ADDR_W:0] commit_ptr,
+
+    output wire              wr_en,
+    output wire [ADDR_W-1:0] wr_addr,
+    output wire [      15:0] wr_data,
+
+    input  wire                     desc_full,
+    output wire                     push_valid,
+    output wire [`SQ_TC_DESC_W-1:0] push_desc,
+    output wire                     push_mark,
+
+    output wire drop_space,
+    output wire drop_flush
+);
+
+  `include "sq_defs.vh"
+
+  localparam integer PTR_W = ADDR_W + 1;
+  localparam integer WORDS_W = SQ_TC_LENGTH_W;
+  localparam [WORDS_W-1:0] WORDS_MAX = {WORDS_W{1'b1}};
+
+  // a frame of this many words fits the length field only with a half last word
+  localparam [WORDS_W-1:0] WORDS_LIMIT = 11'd1024;
+
+  // frame word 0, the first two bytes of the destination
+  localparam [15:0] DST0_L2 = 16'h1B01;
+  localparam [15:0] DST0_IPV4 = 16'h0001;
+  localparam [15:0] DST0_IPV6 = 16'h3333;
+
+  // word holding the PTP header's first two bytes
+  localparam [WORDS_W-1:0] WORD_PTP_L2 = 11'd7;
+  localparam [WORDS_W-1:0] WORD_PTP_IPV4 = 11'd21;
+  localparam [WORDS_W-1:0] WORD_PTP_IPV6 = 11'd31;
+
+  // word holding the last byte of the common header and of the whole event message
+  localparam [WORDS_W-1:0] WORD_HEADER_END_L2 = 11'd23;
+  localparam [WORDS_W-1:0] WORD_HEADER_END_IPV4 = 11'd37;
+  localparam [WORDS_W-1:0] WORD_HEADER_END_IPV6 = 11'd47;
+  localparam [WORDS_W-1:0] WORD_EVENT_END_L2 = 11'd28;
+  localparam [WORDS_W-1:0] WORD_EVENT_END_IPV4 = 11'd42;
+  localparam [WORDS_W-1:0] WORD_EVENT_END_IPV6 = 11'd52;
+
+  // UDP destination port words, bytes swapped onto the bus
+  localparam [WORDS_W-1:0] WORD_UDP_PORT_IPV4 = 11'd18;
+  localparam [WORDS_W-1:0] WORD_UDP_PORT_IPV6 = 11'd28;
+  localparam [15:0] BUS_PORT_EVENT = 16'h3F01;
+  localparam [15:0] BUS_PORT_GENERAL = 16'h4001;
+
+  localparam [3:0] PTP_VERSION = 4'd2;
+
+  // frame tracking
+  reg in_frame_reg;
+  reg end_reg;
+  reg [WORDS_W-1:0] word_count_reg;
+  reg half_reg;
+  reg status_clean_reg;
+
+  // classification
+  reg [SQ_TRANSPORT_W-1:0] transport_reg;
+  reg match_reg;
+  reg event_reg;
+  reg header_whole_reg;
+  reg event_whole_reg;
+
+  // storage and loss
+  reg tracked_reg;
+  reg link_down_reg;
+  reg storing_reg;
+  reg full_reg;
+  reg flushed_reg;
+  reg mark_reg;
+  reg [PTR_W-1:0] commit_ptr_reg;
+  reg [PTR_W-1:0] write_ptr_reg;
+  reg [ADDR_W-1:0] start_ptr_reg;
+  reg wr_en_reg;
+  reg [ADDR_W-1:0] wr_addr_reg;
+  reg [15:0] wr_data_reg;
+
+  // taken with the first word
+  reg ts_valid_reg;
+  reg ts_sec_lsb_reg;
+  reg [SQ_NS_W-1:0] ts_ns_reg;
+  reg [SQ_FRAC_W-1:0] ts_frac_reg;
+  reg [SQ_TC_ARRIVAL_W-1:0] arrival_reg;
+
+  wire accept = s_rx_valid && (s_rx_first || in_frame_reg);
+  wire accept_first = s_rx_valid && s_rx_first;
+  wire accept_next = s_rx_valid && !s_rx_first && in_frame_reg;
+
+  // decision on the frame that ended last cycle
+  wire oversize = word_count_reg > WORDS_LIMIT || (word_count_reg == WORDS_LIMIT && !half_reg);
+  wire forwardable = tracked_reg && match_reg && header_whole_reg && status_clean_reg;
+  wire flush_hit = link_down_reg || flushed_reg || flush;
+  wire space_hit = full_reg || oversize || desc_full;
+  wire commit_now = end_reg && forwardable && !flush_hit && !space_hit;
+
+  // A frame can start in the decision cycle of the one before, so its first
+  // word goes after the frame being committed in that same cycle.
+  wire [PTR_W-1:0] frame_base = commit_now ? write_ptr_reg : commit_ptr_reg;
+  wire [PTR_W-1:0] word_ptr = s_rx_first ? frame_base : write_ptr_reg;
+
+  // full when the word would land on the first word still in use
+  wire buffer_full = word_ptr[ADDR_W] != release_ptr[ADDR_W] &&
+      word_ptr[ADDR_W-1:0] == release_ptr[ADDR_W-1:0];
+  wire store_wanted = s_rx_first ? cfg_transparent && egress_link_up : storing_reg;
+  wire store_word = accept && store_wanted && !flush && !buffer_full;
+
+  // frame position
+  always @(posedge clk) begin
+    if (rst) begin
+      in_frame_reg     <= 1'b0;
+      end_reg          <= 1'b0;
+      word_count_reg   <= {WORDS_W{1'b0}};
+      half_reg         <= 1'b0;
+      status_clean_reg <= 1'b0;
+    end else begin
+      end_reg <= accept && s_rx_last;
+      if (accept) begin
+        in_frame_reg <= !s_rx_last;
+        if (s_rx_first) begin
+          word_count_reg <= {{(WORDS_W - 1) {1'b0}}, 1'b1};
+        end else if (word_count_reg != WORDS_MAX) begin
+          word_count_reg <= word_count_reg + 1'b1;
+        end
+        if (s_rx_last) begin
+          half_reg         <= !s_rx_keep[1];
+          status_clean_reg <= s_rx_status == {SQ_RX_STATUS_W{1'b0}};
+        end
+      end
+    end
+  end
+
+  // expected bus word of the transport found at word 0
+  reg        check;
+  reg [15:0] expected;
+  reg [15:0] expected_mask;
+  reg        port_word;
+  reg        ptp_word;
+  reg        header_end_word;
+  reg        event_end_word;
+
+  always @(*) begin
+    check           = 1'b1;
+    expected        = 16'h0000;
+    expected_mask   = 16'hFFFF;
+    port_word       = 1'b0;
+    ptp_word        = 1'b0;
+    header_end_word = 1'b0;
+    event_end_word  = 1'b0;
+    case (transport_reg)
+      SQ_TRANSPORT_IPV4: begin
+        ptp_word        = word_count_reg == WORD_PTP_IPV4;
+        header_end_word = word_count_reg == WORD_HEADER_END_IPV4;
+        event_end_word  = word_count_reg == WORD_EVENT_END_IPV4;
+        case (word_count_reg)
+          11'd1:   expected = 16'h005E;
+          11'd2:   expected = 16'h8101;
+          11'd6:   expected = 16'h0008;
+          11'd7: begin
+            expected      = 16'h0045;
+            expected_mask = 16'h00FF;
+          end
+          11'd11: begin
+            expected      = 16'h1100;
+            expected_mask = 16'hFF00;
+          end
+          11'd15:  expected = 16'h00E0;
+          11'd16:  expected = 16'h8101;
+          WORD_UDP_PORT_IPV4: begin
+            expected  = BUS_PORT_EVENT;
+            port_word = 1'b1;
+          end
+          WORD_PTP_IPV4: begin
+            expected      = {4'd0, PTP_VERSION, 8'd0};
+            expected_mask = 16'h0F00;
+          end
+          default: check = 1'b0;
+        endcase
+      end
+      SQ_TRANSPORT_IPV6: begin
+        ptp_word        = word_count_reg == WORD_PTP_IPV6;
+        header_end_word = word_count_reg == WORD_HEADER_END_IPV6;
+        event_end_word  = word_count_reg == WORD_EVENT_END_IPV6;
+        case (word_count_reg)
+          11'd1:                                          expected = 16'h0000;
+          11'd2:                                          expected = 16'h8101;
+          11'd6:                                          expected = 16'hDD86;
+          11'd7: begin
+            expected      = 16'h0060;
+            expected_mask = 16'h00F0;
+          end
+          11'd10: begin
+            expected      = 16'h0011;
+            expected_mask = 16'h00FF;
+          end
+          // FF0X with any scope X
+          11'd19: begin
+            expected      = 16'h00FF;
+            expected_mask = 16'hF0FF;
+          end
+          11'd20, 11'd21, 11'd22, 11'd23, 11'd24, 11'd25: expected = 16'h0000;
+          11'd26:                                         expected = 16'h8101;
+          WORD_UDP_PORT_IPV6: begin
+            expected  = BUS_PORT_EVENT;
+            port_word = 1'b1;
+          end
+          WORD_PTP_IPV6: begin
+            expected      = {4'd0, PTP_VERSION, 8'd0};
+            expected_mask = 16'h0F00;
+          end
+          default:                                        check = 1'b0;
+        endcase
+      end
+      default: begin
+        ptp_word        = word_count_reg == WORD_PTP_L2;
+        header_end_word = word_count_reg == WORD_HEADER_END_L2;
+        event_end_word  = word_count_reg == WORD_EVENT_END_L2;
+        case (word_count_reg)
+          11'd1:   expected = 16'h0019;
+          11'd2:   expected = 16'h0000;
+          11'd6:   expected = 16'hF788;
+          WORD_PTP_L2: begin
+            expected      = {4'd0, PTP_VERSION, 8'd0};
+            expected_mask = 16'h0F00;
+          end
+          default: check = 1'b0;
+        endcase
+      end
+    endcase
+  end
+
+  wire word_match = ((s_rx_data ^ expected) & expected_mask) == 16'h0000 ||
+      (port_word && s_rx_data == BUS_PORT_GENERAL);
+
+  // classification, one compare per word
+  always @(posedge clk) begin
+    if (rst) begin
+      transport_reg    <= SQ_TRANSPORT_L2;
+      match_reg        <= 1'b0;
+      event_reg        <= 1'b0;
+      header_whole_reg <= 1'b0;
+      event_whole_reg  <= 1'b0;
+    end else if (accept_first) begin
+      header_whole_reg <= 1'b0;
+      event_whole_reg  <= 1'b0;
+      event_reg        <= 1'b0;
+      match_reg        <= 1'b1;
+      case (s_rx_data)
+        DST0_L2:   transport_reg <= SQ_TRANSPORT_L2;
+        DST0_IPV4: transport_reg <= SQ_TRANSPORT_IPV4;
+        DST0_IPV6: transport_reg <= SQ_TRANSPORT_IPV6;
+        default:   match_reg <= 1'b0;
+      endcase
+    end else if (accept_next) begin
+      if (check && !word_match) begin
+        match_reg <= 1'b0;
+      end
+      if (ptp_word) begin
+        event_reg <= s_rx_data[3:1] == 3'd0;
+      end
+      if (header_end_word) begin
+        header_whole_reg <= s_rx_keep[1];
+      end
+      if (event_end_word) begin
+        event_whole_reg <= s_rx_keep[1];
+      end
+    end
+  end
+
+  // storage, and what the frame met on the way
+  always @(posedge clk) begin
+    if (rst) begin
+      tracked_reg   <= 1'b0;
+      link_down_reg <= 1'b0;
+      storing_reg   <= 1'b0;
+      full_reg      <= 1'b0;
+      flushed_reg   <= 1'b0;
+      mark_reg      <= 1'b0;
+    end else begin
+      if (accept_first) begin
+        tracked_reg   <= cfg_transparent;
+        link_down_reg <= cfg_transparent && !egress_link_up;
+        flushed_reg   <= flush;
+        mark_reg      <= step;
+      end else begin
+        flushed_reg <= flushed_reg || flush;
+        mark_reg    <= mark_reg || step;
+      end
+      if (accept) begin
+        storing_reg <= store_word;
+        if (s_rx_first) begin
+          full_reg <= store_wanted && buffer_full;
+        end else if (store_wanted && buffer_full) begin
+          full_reg <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      commit_ptr_reg <= {PTR_W{1'b0}};
+      write_ptr_reg  <= {PTR_W{1'b0}};
+      start_ptr_reg  <= {ADDR_W{1'b0}};
+      wr_en_reg      <= 1'b0;
+    end else begin
+      wr_en_reg <= store_word;
+      if (commit_now) begin
+        commit_ptr_reg <= write_ptr_reg;
+      end
+      if (accept_first) begin
+        start_ptr_reg <= frame_base[ADDR_W-1:0];
+      end
+      if (store_word) begin
+        write_ptr_reg <= word_ptr + 1'b1;
+      end else if (accept_first) begin
+        write_ptr_reg <= frame_base;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (accept) begin
+      wr_addr_reg <= word_ptr[ADDR_W-1:0];
+      wr_data_reg <= s_rx_data;
+    end
+  end
+
+  // RX timestamp and arrival cycle
+  always @(posedge clk) begin
+    if (rst) begin
+      ts_valid_reg <= 1'b0;
+    end else if (accept_first) begin
+      ts_valid_reg <= s_rx_ts_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (accept_first) begin
+      ts_sec_lsb_reg <= s_rx_ts[SQ_TS_SEC_LSB];
+      ts_ns_reg      <= s_rx_ts[SQ_TS_NS_LSB+:SQ_NS_W];
+      ts_frac_reg    <= s_rx_ts[SQ_FRAC_W-1:0];
+      arrival_reg    <= cycle;
+    end
+  end
+
+  // descriptor
+  // Modulo the field width, which holds every frame that is not oversize.
+  wire [SQ_TC_LENGTH_W-1:0] length_bytes =
+      {word_count_reg[WORDS_W-2:0], 1'b0} - {{(SQ_TC_LENGTH_W - 1) {1'b0}}, half_reg};
+  wire [SQ_TC_ADDR_W-1:0] start_field;
+
+  generate
+    if (ADDR_W < SQ_TC_ADDR_W) begin : g_start_short
+      assign start_field = {{(SQ_TC_ADDR_W - ADDR_W) {1'b0}}, start_ptr_reg};
+    end else begin : g_start_full
+      assign start_field = start_ptr_reg[SQ_TC_ADDR_W-1:0];
+    end
+  endgenerate
+
+  assign push_desc[SQ_TC_DESC_START_LSB+:SQ_TC_ADDR_W] = start_field;
+  assign push_desc[SQ_TC_DESC_LENGTH_LSB+:SQ_TC_LENGTH_W] = length_bytes;
+  assign push_desc[SQ_TC_DESC_TRANSPORT_LSB+:SQ_TRANSPORT_W] = transport_reg;
+  assign push_desc[SQ_TC_DESC_CORRECT] = event_reg && event_whole_reg;
+  assign push_desc[SQ_TC_DESC_TS_VALID] = ts_valid_reg;
+  assign push_desc[SQ_TC_DESC_SEC_LSB] = ts_sec_lsb_reg;
+  assign push_desc[SQ_TC_DESC_NS_LSB+:SQ_NS_W] = ts_ns_reg;
+  assign push_desc[SQ_TC_DESC_FRAC_LSB+:SQ_FRAC_W] = ts_frac_reg;
+  assign push_desc[SQ_TC_DESC_ARRIVAL_LSB+:SQ_TC_ARRIVAL_W] = arrival_reg;
+
+  assign push_valid = commit_now;
+  assign push_mark = mark_reg || step;
+  assign drop_flush = end_reg && forwardable && flush_hit;
+  assign drop_space = end_reg && forwardable && !flush_hit && space_hit;
+
+  assign commit_ptr = commit_ptr_reg;
+  assign wr_en = wr_en_reg;
+  assign wr_addr = wr_addr_reg;
+  assign wr_data = wr_data_reg;
+
+endmodule
