@@ -11,14 +11,14 @@ module sq_tc_path #(
     input wire clk,
     input wire rst,
 
-    input wire                           cfg_transparent,
+    input wire                          cfg_transparent,
     input wire [`SQ_TC_RESIDENCE_W-1:0] cfg_max_residence,
     input wire [                  31:0] cfg_tx_delay,
     input wire [                  31:0] cfg_rx_delay,
-    input wire                           egress_link_up,
-    input wire                           step,
+    input wire                          egress_link_up,
+    input wire                          step,
     input wire [  `SQ_TC_ARRIVAL_W-1:0] cycle,
-    input wire                           flush,
+    input wire                          flush,
 
     input wire                       s_rx_valid,
     input wire                       s_rx_first,
@@ -46,7 +46,7 @@ module sq_tc_path #(
     output wire                       inc_drop_age,
     output wire [DESC_DEPTH_LOG2+1:0] inc_drop_flush,
     output wire                       residence_valid,
-    output wire [      `SQ_TI_W-1:0] residence,
+    output wire [       `SQ_TI_W-1:0] residence,
 
     output wire [DESC_DEPTH_LOG2:0] desc_count,
     output wire [         ADDR_W:0] commit_ptr,
