@@ -97,6 +97,7 @@ module sq_fault_mgr #(
     input wire [31:0] evt_utc_offset_change_data,
     input wire evt_ext_event,
     input wire evt_time_refused,
+    input wire evt_tc_drop,
     input wire evt_pop,
     input wire cnt_clear,
     input wire [`SQ_IRQ_W-1:0] sts_w1c_value,
@@ -146,6 +147,7 @@ module sq_fault_mgr #(
   localparam integer IRQ_PPS = 5;
   localparam integer IRQ_TIME_REFUSED = 6;
   localparam integer IRQ_QL_CHANGE = 7;
+  localparam integer IRQ_TC_DROP = 8;
   localparam integer IRQ_BITS = `SQ_IRQ_W;
 
   // lock detectors
@@ -536,6 +538,7 @@ module sq_fault_mgr #(
     irq_set[IRQ_TIME_REFUSED] = evt_time_refused;
     irq_set[IRQ_QL_CHANGE]    = (esmc_ql_change | evt_esmc_timeout | evt_esmc_ql_fall |
                                  evt_esmc_ineligible) != {NUM_PORTS{1'b0}};
+    irq_set[IRQ_TC_DROP] = evt_tc_drop;
   end
 
   always @(posedge clk) begin

@@ -3,7 +3,8 @@
 // results of a comparison run. The run holds the tables still and the
 // decision is applied in its last cycle. Master loss (announce or sync
 // receipt timeout, link down) and the other timed transitions act between
-// runs.
+// runs. In transparent mode every port decides as a slave-only port and our
+// own dataset never wins, so we follow the best master on the wire.
 `include "sq_widths.vh"
 
 module sq_port_sel #(
@@ -15,6 +16,7 @@ module sq_port_sel #(
     input  wire [              NUM_PORTS-1:0] cfg_port_enable,
     input  wire [              NUM_PORTS-1:0] cfg_slave_only,
     input  wire [              NUM_PORTS-1:0] cfg_master_only,
+    input  wire                               cfg_transparent,
     input  wire [         `SQ_CLOCK_ID_W-1:0] cfg_clock_identity,
     input  wire [                        7:0] cfg_priority1,
     input  wire [                        7:0] cfg_priority2,
@@ -83,7 +85,8 @@ module sq_port_sel #(
     cfg_clock_identity
   };
   wire [111:0] d0_priority;
-  wire d0_class_low = d0_priority[103:96] <= CLASS_MASTER_ONLY_MAX;
+  wire transparent_run;
+  wire d0_class_low = !transparent_run && (d0_priority[103:96] <= CLASS_MASTER_ONLY_MAX);
 
   wire [NUM_PORTS-1:0] table_changed;
   wire [NUM_PORTS-1:0] state_changed;
@@ -149,6 +152,7 @@ module sq_port_sel #(
       .clk                  (clk),
       .rst                  (rst),
       .d0_live              (d0_live),
+      .transparent          (cfg_transparent),
       .cfg_announce_interval(cfg_announce_interval),
       .change               (run_change),
       .start_blocked        (run_blocked),
@@ -157,6 +161,7 @@ module sq_port_sel #(
       .busy                 (busy),
       .apply                (apply),
       .d0_priority          (d0_priority),
+      .transparent_run      (transparent_run),
       .erbest_index         (erbest_index),
       .d0_wins_erbest       (d0_wins_erbest),
       .ebest_port           (ebest_port),
@@ -180,6 +185,8 @@ module sq_port_sel #(
   // of the eligible ports and itself, so an ineligible port decides as if it
   // were eligible and takes PASSIVE where it would track.
   reg  [NUM_PORTS-1:0] eligible_run_reg;
+  reg  [NUM_PORTS-1:0] link_held_reg;
+  wire [NUM_PORTS-1:0] ebest_allowed;
   wire                 ebest_any;
   wire [NUM_PORTS-1:0] port_ebest;
 
@@ -187,25 +194,34 @@ module sq_port_sel #(
     if (rst) begin
       eligible_run_reg  <= {NUM_PORTS{1'b1}};
       eligible_last_reg <= {NUM_PORTS{1'b1}};
+      link_held_reg     <= {NUM_PORTS{1'b0}};
     end else begin
       eligible_last_reg <= eligible;
       if (!busy) begin
         eligible_run_reg <= eligible;
+        link_held_reg    <= link_up & cfg_port_enable;
+      end else begin
+        link_held_reg <= link_held_reg & link_up & cfg_port_enable;
       end
     end
   end
 
+  // A port that loses its link or is disabled at any time in a run offers
+  // no Ebest to that run, so the other port can take over in the same run
+  // instead of one run later.
+  assign ebest_allowed = eligible_run_reg & link_held_reg & link_up & cfg_port_enable;
+
   generate
     if (NUM_PORTS > 1) begin : g_ebest_two
-      wire eligible_ebest_port = eligible_run_reg[1] && (!eligible_run_reg[0] || ebest_port);
+      wire eligible_ebest_port = ebest_allowed[1] && (!ebest_allowed[0] || ebest_port);
 
-      assign ebest_any = eligible_run_reg != 2'b00;
-      assign port_ebest[0] = eligible_run_reg[1] && ebest_port;
-      assign port_ebest[1] = !eligible_run_reg[0] || ebest_port;
+      assign ebest_any = ebest_allowed != 2'b00;
+      assign port_ebest[0] = ebest_allowed[1] && ebest_port;
+      assign port_ebest[1] = !ebest_allowed[0] || ebest_port;
       assign ebest_record = eligible_ebest_port ? erbest_record[ANN_W+:ANN_W] : erbest_record[0+:ANN_W];
       assign d0_wins_ebest = eligible_ebest_port ? d0_wins_erbest[1] : d0_wins_erbest[0];
     end else begin : g_ebest_one
-      assign ebest_any     = eligible_run_reg;
+      assign ebest_any     = ebest_allowed;
       assign port_ebest    = ebest_port;
       assign ebest_record  = erbest_record;
       assign d0_wins_ebest = d0_wins_erbest;
@@ -220,6 +236,7 @@ module sq_port_sel #(
   wire [     NUM_PORTS*SQ_PS_W-1:0] state_flat;
   wire [NUM_PORTS*SQ_PORT_ID_W-1:0] parent_flat;
   wire [             NUM_PORTS-1:0] in_recovery;
+  wire [             NUM_PORTS-1:0] slave_taken;
   reg  [             NUM_PORTS-1:0] link_up_last_reg;
   reg  [             NUM_PORTS-1:0] in_recovery_last_reg;
   reg  [NUM_PORTS*SQ_PORT_ID_W-1:0] parent_last_reg;
@@ -237,6 +254,8 @@ module sq_port_sel #(
   generate
     for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_port
       // state decision, 9.3.3
+      localparam [NUM_PORTS-1:0] OWN_BIT = 1 << port;
+
       reg  decide_passive;
       reg  decide_slave;
       reg  decide_m3;
@@ -247,8 +266,17 @@ module sq_port_sel #(
         decide_passive = 1'b0;
         decide_slave   = 1'b0;
         decide_m3      = 1'b0;
-        // M1, M2 and master-only ports leave every flag low
-        if (cfg_master_only[port] || (d0_class_low ? d0_wins_erbest[port] : d0_wins_own_ebest)) begin
+        // In transparent mode D0 wins only where no master is heard, and a
+        // port that hears one but not Ebest takes PASSIVE.
+        if (transparent_run) begin
+          if (!d0_wins_own_ebest && (own_ebest_port == port)) begin
+            decide_slave = 1'b1;
+          end else if (!d0_wins_erbest[port]) begin
+            decide_passive = 1'b1;
+          end
+        end else if (cfg_master_only[port] ||
+                     (d0_class_low ? d0_wins_erbest[port] : d0_wins_own_ebest)) begin
+          // M1, M2 and master-only ports leave every flag low
           decide_m3 = 1'b0;
         end else if (d0_class_low) begin
           decide_passive = 1'b1;
@@ -303,8 +331,15 @@ module sq_port_sel #(
         if (apply) begin
           // A port that is disabled or whose link is down keeps its state,
           // so it leaves by the rules between runs in the next cycle and a
-          // tracking port reports its master loss.
-          if (operational && cfg_port_enable[port] && link_up[port]) begin
+          // tracking port reports its master loss. When another port takes
+          // over in this run, a tracking port leaves at once, because only
+          // one port may track.
+          if (tracking && (!cfg_port_enable[port] || !link_up[port]) &&
+              ((slave_taken & ~OWN_BIT) != {NUM_PORTS{1'b0}})) begin
+            state_next = cfg_port_enable[port] ? SQ_PS_FAULTY : SQ_PS_DISABLED;
+            loss       = 1'b1;
+            loss_cause = cfg_port_enable[port] ? LOSS_LINK_DOWN : LOSS_DISABLED;
+          end else if (operational && cfg_port_enable[port] && link_up[port]) begin
             if (decide_slave && eligible_now) begin
               if (!tracking || (parent_reg != ebest_sender)) begin
                 state_next        = SQ_PS_UNCALIBRATED;
@@ -313,7 +348,7 @@ module sq_port_sel #(
               end
             end else if (decide_passive || decide_slave) begin
               state_next = SQ_PS_PASSIVE;
-            end else if (cfg_slave_only[port]) begin
+            end else if (cfg_slave_only[port] || transparent_run) begin
               state_next = SQ_PS_LISTENING;
             end else if ((state_reg != SQ_PS_MASTER) && (state_reg != SQ_PS_PRE_MASTER) &&
                          ((state_reg != SQ_PS_LISTENING) || listen_expired)) begin
@@ -349,7 +384,7 @@ module sq_port_sel #(
             state_next = SQ_PS_SLAVE;
           end else if ((state_reg == SQ_PS_SLAVE) && !locked) begin
             state_next = SQ_PS_UNCALIBRATED;
-          end else if ((state_reg == SQ_PS_PRE_MASTER) && qualify_expired) begin
+          end else if ((state_reg == SQ_PS_PRE_MASTER) && qualify_expired && !cfg_transparent) begin
             state_next = SQ_PS_MASTER;
           end
         end
@@ -415,6 +450,8 @@ module sq_port_sel #(
       assign parent_flat[port*SQ_PORT_ID_W+:SQ_PORT_ID_W] =
           tracking ? parent_reg : {SQ_PORT_ID_W{1'b0}};
       assign in_recovery[port] = tracking;
+      assign slave_taken[port] = apply && operational && cfg_port_enable[port] && link_up[port] &&
+          decide_slave && eligible_now;
       assign state_changed[port] = (state_next != state_reg) && !apply;
       assign listen_expired_rise[port]         = (state_reg == SQ_PS_LISTENING) && listen_expired &&
           !listen_expired_last_reg;

@@ -3,7 +3,8 @@
 // announce interval. It takes the default dataset as D0 and steps the
 // comparator through a fixed schedule: entry pairs, Erbest of each port, D0
 // against each Erbest, and in a BC the two Erbests against each other. The
-// tables must hold still while busy is high.
+// tables must hold still while busy is high. In transparent mode D0 enters
+// its comparisons as an empty dataset, so it loses to every foreign master.
 `include "sq_widths.vh"
 
 module sq_port_sel_run #(
@@ -13,6 +14,7 @@ module sq_port_sel_run #(
     input  wire                         clk,
     input  wire                         rst,
     input  wire [                111:0] d0_live,
+    input  wire                         transparent,
     input  wire [                 31:0] cfg_announce_interval,
     input  wire                         change,
     input  wire                         start_blocked,
@@ -23,6 +25,7 @@ module sq_port_sel_run #(
     output wire                         busy,
     output wire                         apply,
     output wire [                111:0] d0_priority,
+    output wire                         transparent_run,
     output wire [      NUM_PORTS*2-1:0] erbest_index,
     output wire [        NUM_PORTS-1:0] d0_wins_erbest,
     output wire                         ebest_port,
@@ -71,9 +74,11 @@ module sq_port_sel_run #(
   reg          dirty_reg;
   reg  [ 31:0] tick_cycles_reg;
   reg  [111:0] d0_priority_reg;
+  reg          transparent_reg;
   wire         interval_tick = tick_cycles_reg + 32'd1 >= cfg_announce_interval;
   wire         d0_changed = d0_live != d0_priority_reg;
-  wire         trigger = change || d0_changed || interval_tick;
+  wire         mode_changed = transparent != transparent_reg;
+  wire         trigger = change || d0_changed || mode_changed || interval_tick;
   wire         start = !busy && dirty_reg && !start_blocked;
 
   assign busy  = run_step_reg != 4'd0;
@@ -85,6 +90,7 @@ module sq_port_sel_run #(
       dirty_reg       <= 1'b1;
       tick_cycles_reg <= 32'd0;
       d0_priority_reg <= 112'd0;
+      transparent_reg <= 1'b0;
     end else begin
       tick_cycles_reg <= interval_tick ? 32'd0 : tick_cycles_reg + 32'd1;
       dirty_reg       <= trigger || (dirty_reg && !start);
@@ -92,6 +98,7 @@ module sq_port_sel_run #(
       if (start) begin
         run_step_reg    <= 4'd1;
         d0_priority_reg <= d0_live;
+        transparent_reg <= transparent;
       end else if (apply) begin
         run_step_reg <= 4'd0;
       end else if (busy) begin
@@ -192,7 +199,7 @@ module sq_port_sel_run #(
   sq_port_sel_compare u_compare (
       .clk       (clk),
       .rst       (rst),
-      .a_valid   (a_default || a_candidate[CANDIDATE_W-1]),
+      .a_valid   (a_default ? !transparent_reg : a_candidate[CANDIDATE_W-1]),
       .a_priority(a_default ? d0_priority_reg : a_candidate[96+:112]),
       .a_steps   (a_default ? 16'd0 : a_candidate[80+:16]),
       .a_sender  (a_default ? d0_port_identity : a_candidate[0+:`SQ_PORT_ID_W]),
@@ -237,6 +244,7 @@ module sq_port_sel_run #(
   end
 
   assign d0_priority = d0_priority_reg;
+  assign transparent_run = transparent_reg;
 
   generate
     if (NUM_PORTS > 1) begin : g_results_two

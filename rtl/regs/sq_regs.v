@@ -119,6 +119,8 @@ module sq_regs #(
     output wire [      `SQ_QL_W-1:0] cfg_locked_ql,
     output wire [      `SQ_QL_W-1:0] cfg_holdover_ql,
     output wire [      `SQ_QL_W-1:0] cfg_free_run_ql,
+    output wire                      cfg_tc_transparent,
+    output wire [              29:0] cfg_tc_max_residence,
 
     // port configuration
     output wire [                NUM_PORTS-1:0] cfg_port_enable,
@@ -200,7 +202,11 @@ module sq_regs #(
     input wire [               NUM_PORTS*8-1:0] sts_esmc_rx_eeec,
     input wire [               NUM_PORTS*8-1:0] sts_esmc_rx_eec,
     input wire [  NUM_PORTS*`SQ_CLOCK_ID_W-1:0] sts_esmc_rx_identity,
-    input wire [NUM_PORTS*PORT_COUNTERS*32-1:0] cnt_port
+    input wire [NUM_PORTS*PORT_COUNTERS*32-1:0] cnt_port,
+
+    // transparent clock counters and residence per direction
+    input wire [2*6*32-1:0] tc_counters,
+    input wire [  2*64-1:0] tc_residence
 );
 
   `include "sq_regs_map.vh"
@@ -252,6 +258,7 @@ module sq_regs #(
   wire [NUM_SLOTS*32-1:0] active;
 
   sq_regs_file #(
+      .NUM_PORTS                  (NUM_PORTS),
       .NUM_SLOTS                  (NUM_SLOTS),
       .PPS_PERIOD_NS              (PPS_PERIOD_NS),
       .SYNC_INTERVAL_RESET        (SYNC_INTERVAL_RESET),
@@ -439,7 +446,9 @@ module sq_regs #(
       .sts_esmc_rx_eeec     (sts_esmc_rx_eeec),
       .sts_esmc_rx_eec      (sts_esmc_rx_eec),
       .sts_esmc_rx_identity (sts_esmc_rx_identity),
-      .cnt_port             (cnt_port)
+      .cnt_port             (cnt_port),
+      .tc_counters          (tc_counters),
+      .tc_residence         (tc_residence)
   );
 
   assign s_apb_pready = !rst;
@@ -514,6 +523,13 @@ module sq_regs #(
   assign cfg_locked_ql = active_slot[SLOT_ESMC_QL][ESMC_QL_LOCKED_QL+:`SQ_QL_W];
   assign cfg_holdover_ql = active_slot[SLOT_ESMC_QL][ESMC_QL_HOLDOVER_QL+:`SQ_QL_W];
   assign cfg_free_run_ql = active_slot[SLOT_ESMC_QL][ESMC_QL_FREE_RUN_QL+:`SQ_QL_W];
+
+  // transparent clock
+  wire [29:0] max_residence = active_slot[SLOT_TC_MAX_RESIDENCE][29:0];
+
+  assign cfg_tc_transparent = active_slot[SLOT_TC_CTRL][TC_CTRL_MODE];
+  assign cfg_tc_max_residence = (max_residence > TC_MAX_RESIDENCE_LIMIT) ?
+      TC_MAX_RESIDENCE_LIMIT : max_residence;
 
   // active port configuration
   genvar port;

@@ -63,6 +63,8 @@ module sq_regs_decode #(
         12'h2A4: global_slot = SLOT_MAX_FRAME_LEN;
         12'h2A8: global_slot = SLOT_ESMC_TIMERS;
         12'h2AC: global_slot = SLOT_ESMC_QL;
+        12'h300: global_slot = SLOT_TC_CTRL;
+        12'h304: global_slot = SLOT_TC_MAX_RESIDENCE;
         default: global_slot = NO_SLOT;
       endcase
     end

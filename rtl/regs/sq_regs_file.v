@@ -5,7 +5,8 @@
 `include "sq_widths.vh"
 
 module sq_regs_file #(
-    parameter integer NUM_SLOTS = 55,
+    parameter integer NUM_PORTS = 1,
+    parameter integer NUM_SLOTS = 73,
     parameter integer PPS_PERIOD_NS = 1000000000,
     parameter integer SYNC_INTERVAL_RESET = 62500000,
     parameter integer LOG_SYNC_INTERVAL_RESET = 0,
@@ -74,6 +75,10 @@ module sq_regs_file #(
           SLOT_LOG_INTERVALS: slot_mask = 32'h000F_FFFF;
           SLOT_MAX_FRAME_LEN: slot_mask = 32'h0000_FFFF;
           SLOT_ESMC_QL: slot_mask = 32'h0000_FFFF;
+          // Transparent mode exists only between two ports, so the one-port
+          // build keeps no flop for it and the field reads 0.
+          SLOT_TC_CTRL: slot_mask = (NUM_PORTS == 2) ? 32'h0000_0001 : 32'd0;
+          SLOT_TC_MAX_RESIDENCE: slot_mask = 32'h3FFF_FFFF;
           default: slot_mask = 32'hFFFF_FFFF;
         endcase
       end
@@ -142,6 +147,7 @@ module sq_regs_file #(
           SLOT_MAX_FRAME_LEN: slot_reset = 32'd1522;
           SLOT_ESMC_TIMERS: slot_reset = 32'h0000_0501;
           SLOT_ESMC_QL: slot_reset = 32'h0000_BBBB;
+          SLOT_TC_MAX_RESIDENCE: slot_reset = 32'd1000000;
           default: slot_reset = 32'd0;
         endcase
       end

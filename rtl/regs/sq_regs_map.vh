@@ -51,7 +51,9 @@ localparam integer SLOT_DELAY_REQ_DELAY = 35;
 localparam integer SLOT_MAX_FRAME_LEN = 36;
 localparam integer SLOT_ESMC_TIMERS = 37;
 localparam integer SLOT_ESMC_QL = 38;
-localparam integer GLOBAL_SLOTS = 39;
+localparam integer SLOT_TC_CTRL = 39;
+localparam integer SLOT_TC_MAX_RESIDENCE = 40;
+localparam integer GLOBAL_SLOTS = 41;
 
 // shadowed port slots, after the global ones, port by port
 localparam integer PSLOT_PORT_CTRL = 0;
@@ -116,6 +118,13 @@ localparam [11:0] ADDR_FREQ_MEM = 12'h148;
 localparam [11:0] ADDR_MAIN_ERR = 12'h14C;
 localparam [11:0] ADDR_HELPER_ERR = 12'h150;
 
+// transparent clock counters and residence, 0x20 bytes per direction
+localparam [11:0] ADDR_TC_FIRST = 12'h320;
+localparam [11:0] ADDR_TC_END = 12'h360;
+localparam integer TC_COUNTERS = 6;
+localparam integer TC_WORD_RESIDENCE_LO = 6;
+localparam integer TC_WORD_RESIDENCE_HI = 7;
+
 // port addresses, offset within the port block
 localparam [7:0] PADDR_AN_CMD = 8'h28;
 localparam [7:0] PADDR_PORT_STATUS = 8'h40;
@@ -169,6 +178,10 @@ localparam integer ESMC_STATUS_RX_VALID = 4;
 localparam integer ESMC_STATUS_ELIGIBLE = 5;
 localparam integer ESMC_STATUS_RX_EXT_VALID = 6;
 localparam integer ESMC_STATUS_TX_QL = 8;
+
+// field of TC_CTRL, and the largest maximum residence in ns
+localparam integer TC_CTRL_MODE = 0;
+localparam [29:0] TC_MAX_RESIDENCE_LIMIT = 30'd999_999_999;
 
 // command bits of TOD_CMD and of the port's AN_CMD
 localparam integer TOD_CMD_SET = 0;

@@ -97,7 +97,13 @@ module sq_regs_read #(
     input wire [               NUM_PORTS*8-1:0] sts_esmc_rx_eeec,
     input wire [               NUM_PORTS*8-1:0] sts_esmc_rx_eec,
     input wire [  NUM_PORTS*`SQ_CLOCK_ID_W-1:0] sts_esmc_rx_identity,
-    input wire [NUM_PORTS*PORT_COUNTERS*32-1:0] cnt_port
+    input wire [NUM_PORTS*PORT_COUNTERS*32-1:0] cnt_port,
+
+    // transparent clock, unused in the one-port build
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [2*6*32-1:0] tc_counters,
+    input wire [  2*64-1:0] tc_residence
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   `include "sq_regs_map.vh"
@@ -163,6 +169,29 @@ module sq_regs_read #(
       default: port_error = 1'b1;
     endcase
   end
+
+  // transparent clock words, eight per direction
+  wire        tc_hit = (addr >= ADDR_TC_FIRST) && (addr < ADDR_TC_END);
+  wire [31:0] tc_table                                                 [0:15];
+
+  genvar direction;
+  genvar word;
+  generate
+    for (direction = 0; direction < 2; direction = direction + 1) begin : g_tc_direction
+      for (word = 0; word < 8; word = word + 1) begin : g_tc_word
+        if (NUM_PORTS != 2) begin : g_none
+          assign tc_table[direction*8+word] = 32'd0;
+        end else if (word < TC_COUNTERS) begin : g_counter
+          assign tc_table[direction*8+word] = tc_counters[(direction*TC_COUNTERS+word)*32+:32];
+        end else begin : g_residence
+          assign tc_table[direction*8+word] =
+              tc_residence[direction*64+(word-TC_WORD_RESIDENCE_LO)*32+:32];
+        end
+      end
+    end
+  endgenerate
+
+  wire [                31:0] tc_data = tc_table[addr[5:2]];
 
   // The event log and the stamp FIFO sit in RAM without reset, so their
   // heads read as zero while they hold nothing.
@@ -260,6 +289,8 @@ module sq_regs_read #(
     end else if (in_port_block) begin
       read_data  = port_exists ? port_data : 32'd0;
       read_error = !port_exists || port_error;
+    end else if (tc_hit) begin
+      read_data = tc_data;
     end else begin
       read_data  = global_data;
       read_error = global_error;

@@ -11,6 +11,7 @@ module sq_fault_mgr_cover (
     input wire                 evt_ext_event,
     input wire                 pps_tick,
     input wire                 ql_change,
+    input wire                 evt_tc_drop,
     input wire                 ref_eligible,
     input wire                 ref_rx_valid,
     input wire                 ref_rx_enable,
@@ -103,11 +104,12 @@ module sq_fault_mgr_cover (
   endgroup
 
   // W1C clear of an IRQ_STATUS bit in the cycle its condition sets it again
-  logic [7:0] irq_condition;
-  logic [7:0] irq_collision;
+  logic [8:0] irq_condition;
+  logic [8:0] irq_collision;
 
   always_comb begin
     irq_condition = {
+      evt_tc_drop,
       ql_change,
       1'b0,
       pps_tick,
@@ -117,10 +119,10 @@ module sq_fault_mgr_cover (
       written && written_code < 8'h80,
       written
     };
-    irq_collision = sts_w1c_strobe ? (sts_w1c_value & irq_condition) : 8'd0;
+    irq_collision = sts_w1c_strobe ? (sts_w1c_value & irq_condition) : 9'd0;
   end
 
-  covergroup cg_irq_collision with function sample (logic [7:0] collision);
+  covergroup cg_irq_collision with function sample (logic [8:0] collision);
     event_bit: coverpoint collision[0] {bins w1c_with_set = {1'b1};}
     fault_bit: coverpoint collision[1] {bins w1c_with_set = {1'b1};}
     overflow_bit: coverpoint collision[2] {bins w1c_with_set = {1'b1};}
@@ -128,6 +130,7 @@ module sq_fault_mgr_cover (
     ext_event_bit: coverpoint collision[4] {bins w1c_with_set = {1'b1};}
     pps_bit: coverpoint collision[5] {bins w1c_with_set = {1'b1};}
     ql_change_bit: coverpoint collision[7] {bins w1c_with_set = {1'b1};}
+    tc_drop_bit: coverpoint collision[8] {bins w1c_with_set = {1'b1};}
   endgroup
   /* verilator lint_on VARHIDDEN */
 
@@ -161,7 +164,7 @@ module sq_fault_mgr_cover (
   always @(posedge clk) begin
     if (!rst) begin
       sequencer.sample(stage, stage_last, stage_known && stage != stage_last);
-      if (irq_collision != 8'd0) begin
+      if (irq_collision != 9'd0) begin
         irq_collision_cover.sample(irq_collision);
       end
     end
@@ -219,6 +222,7 @@ bind sq_fault_mgr sq_fault_mgr_cover cover_inst (
     .evt_ext_event(evt_ext_event),
     .pps_tick(pps_tick),
     .ql_change((esmc_ql_change | evt_esmc_timeout | evt_esmc_ql_fall | evt_esmc_ineligible) != 0),
+    .evt_tc_drop(evt_tc_drop),
     .ref_eligible(ref_eligible),
     .ref_rx_valid(ref_rx_valid),
     .ref_rx_enable(ref_rx_enable),

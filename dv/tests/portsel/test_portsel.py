@@ -77,6 +77,7 @@ class Bench:
         dut.cfg_port_enable.value = cfg.get("enable", mask)
         dut.cfg_slave_only.value = cfg.get("slave_only", 0)
         dut.cfg_master_only.value = cfg.get("master_only", 0)
+        dut.cfg_transparent.value = cfg.get("transparent", 0)
         self.set_own(cfg.get("own", own_dataset(OWN_ID, 128, 248, 0xFE, 0xFFFF, 128)))
         dut.cfg_utc_offset.value = 37
         dut.cfg_time_source.value = 0xA0
