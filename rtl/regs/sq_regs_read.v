@@ -171,8 +171,7 @@ module sq_regs_read #(
   end
 
   // transparent clock words, eight per direction
-  wire        tc_hit = (addr >= ADDR_TC_FIRST) && (addr < ADDR_TC_END);
-  wire [31:0] tc_table                                                 [0:15];
+  wire [31:0] tc_table[0:15];
 
   genvar direction;
   genvar word;
@@ -191,7 +190,9 @@ module sq_regs_read #(
     end
   endgenerate
 
-  wire [                31:0] tc_data = tc_table[addr[5:2]];
+  wire                        tc_hit = (addr >= ADDR_TC_FIRST) && (addr < ADDR_TC_END);
+  wire [                 3:0] tc_word = addr[5:2] - ADDR_TC_FIRST[5:2];
+  wire [                31:0] tc_data = tc_table[tc_word];
 
   // The event log and the stamp FIFO sit in RAM without reset, so their
   // heads read as zero while they hold nothing.

@@ -69,7 +69,8 @@ class Bench:
         dut.cfg_main_lock_count.value = LOCK_COUNT
         dut.cfg_time_lock_count.value = LOCK_COUNT
         dut.cfg_irq_mask.value = 0
-        for name in PORT_EVENTS + GLOBAL_EVENTS + ["dmtd_glitch", "dmtd_lost", "ext_event", "time_refused"]:
+        for name in PORT_EVENTS + GLOBAL_EVENTS + ["dmtd_glitch", "dmtd_lost", "ext_event", "time_refused",
+                                                 "tc_drop"]:
             getattr(dut, f"evt_{name}").value = 0
             if name in PORT_EVENTS_WITH_DATA or name in GLOBAL_EVENTS_WITH_DATA:
                 getattr(dut, f"evt_{name}_data").value = 0
@@ -749,3 +750,60 @@ async def irq_w1c_meets_condition(dut):
         assert stages[-1] == HELPER_ACQUIRE, STAGES[stages[-1]]
         trials.append((met, offset, value))
     check_w1c_sweep("STAGE_CHANGE", trials)
+
+
+@cocotb.test()
+async def tc_drop_irq(dut):
+    """A transparent clock drop sets IRQ_STATUS.TC_DROP (bit 8), which has its own mask bit and clears by
+    W1C. It writes no log record and sets no other bit."""
+    bench = Bench(dut)
+    await bench.start()
+    await bench.wait(8)
+    bit = 8
+    every = (1 << 9) - 1
+
+    async def w1c(value):
+        dut.sts_w1c_value.value = value
+        dut.sts_w1c_strobe.value = 1
+        await bench.wait(1)
+        dut.sts_w1c_strobe.value = 0
+        dut.sts_w1c_value.value = 0
+        await bench.wait(1)
+
+    await w1c(every)
+    bench.log.clear()
+    status = int(dut.sts_irq_status.value)
+    assert status >> bit & 1 == 0, bin(status)
+    dut.evt_tc_drop.value = 1
+    await bench.wait(1)
+    dut.evt_tc_drop.value = 0
+    await bench.wait(1)
+    after = int(dut.sts_irq_status.value)
+    assert after == status | 1 << bit, f"IRQ_STATUS {after:#011b} after a drop, before {status:#011b}"
+    assert int(dut.irq.value) == 0, "TC_DROP raised irq with the mask clear"
+
+    # the eight lower mask bits leave the line low, bit 8 alone raises it
+    await w1c(every & ~(1 << bit))
+    assert int(dut.sts_irq_status.value) == 1 << bit, bin(int(dut.sts_irq_status.value))
+    dut.cfg_irq_mask.value = every & ~(1 << bit)
+    await bench.wait(1)
+    assert int(dut.irq.value) == 0, "a lower mask bit raised irq for TC_DROP"
+    dut.cfg_irq_mask.value = 1 << bit
+    await bench.wait(1)
+    assert int(dut.irq.value) == 1, "mask bit 8 did not raise irq"
+
+    # a plain clear drops the bit and the line
+    await w1c(1 << bit)
+    assert int(dut.sts_irq_status.value) >> bit & 1 == 0
+    assert int(dut.irq.value) == 0
+    dut.cfg_irq_mask.value = 0
+    await bench.wait(8)
+    assert bench.log == [], f"a drop must not write a record: {bench.log}"
+
+    # a clear up to the cycle of a drop keeps the bit, a later one clears it
+    trials = []
+    for offset in range(-2, 3):
+        await w1c(every)
+        _, value = await w1c_trial(bench, bit, pulse(dut.evt_tc_drop, start=2), lambda: True, offset + 2)
+        trials.append((2, offset + 2, value))
+    check_w1c_sweep("TC_DROP", trials)

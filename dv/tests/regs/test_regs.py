@@ -39,8 +39,12 @@ def expected_registers(dut, num_ports):
             if "plus port number" in row["description"]:
                 value += port
             value &= (1 << width) - 1
+            access = row["access"]
+            # a field that the build does not have reads 0 and ignores writes
+            if num_ports == 1 and "ignores writes in the one-port build" in row["description"]:
+                access, value = "RO", 0
             entry = regs.setdefault(addr, {"name": row["register"], "fields": []})
-            entry["fields"].append((row["field"], mask, lsb, value, row["access"], row["shadowed"]))
+            entry["fields"].append((row["field"], mask, lsb, value, access, row["shadowed"]))
 
     add(0, load_table("registers.csv"), 0)
     for port in range(num_ports):
@@ -733,7 +737,7 @@ async def esmc_counters_and_clear(dut):
 @cocotb.test()
 async def irq_ql_change_bit(dut):
     """IRQ_STATUS.QL_CHANGE is bit 7: it reads, clears by W1C, and IRQ_MASK
-    is 8 bits wide with its own bit for it."""
+    has its own bit for it."""
     setup_params(dut)
     await start(dut)
     apb = Apb(dut)
@@ -741,7 +745,8 @@ async def irq_ql_change_bit(dut):
     bit = int(row["lsb"])
     assert bit == 7 and row["access"] == "W1C"
     mask = table_row("registers.csv", "IRQ_MASK", "IRQ_MASK")
-    assert (int(mask["msb"]), int(mask["lsb"])) == (7, 0)
+    assert int(mask["lsb"]) == 0
+    every = (1 << row_width(mask)) - 1
     dut.sts_irq_status.value = 1 << bit
     rdata, _ = await apb.read(0x010)
     assert rdata == 1 << bit, hex(rdata)
@@ -761,7 +766,7 @@ async def irq_ql_change_bit(dut):
     assert rdata == 1 << bit and int(dut.cfg_irq_mask.value) == 1 << bit
     await apb.write(0x014, 0xFFFF_FF7F)
     rdata, _ = await apb.read(0x014)
-    assert rdata == 0x7F and int(dut.cfg_irq_mask.value) == 0x7F
+    assert rdata == every & ~(1 << bit) and int(dut.cfg_irq_mask.value) == every & ~(1 << bit)
 
 
 def register_address(register):
@@ -1187,3 +1192,196 @@ async def every_command_in_access_phase(dut):
     assert not wrong, f"{len(wrong)} cycles with the wrong pulses, first (cycle, want, got) {wrong[:3]}"
     for name in outputs:
         assert sum(w[name] != 0 for w in want) >= 2, f"{name} never pulsed"
+
+
+# transparent clock counters in the order of the tc_counters input, index d * 6 + k
+TC_COUNTERS = ["FWD", "CORRECTED", "DROP_SPACE", "DROP_TS", "DROP_AGE", "DROP_FLUSH"]
+# the largest maximum residence that acts (Transparent clock, Correction)
+TC_MAX_RESIDENCE_LIMIT = 999_999_999
+
+
+async def commit(dut, apb):
+    await apb.write(register_address("CTRL"), 1 << int(table_row("registers.csv", "CTRL", "COMMIT")["lsb"]))
+    await pulse_pps(dut)
+    await RisingEdge(dut.clk)
+
+
+@cocotb.test()
+async def tc_mode_and_max_residence(dut):
+    """TC_CTRL.MODE and TC_MAX_RESIDENCE.NS are shadowed and reset to the table's values. MODE exists
+    only in the two-port build: in the one-port build it reads 0 and ignores writes, with no pslverr."""
+    setup_params(dut)
+    await start(dut)
+    apb = Apb(dut)
+    two_ports = PARAMS["NUM_PORTS"] == 2
+    mode = table_row("registers.csv", "TC_CTRL", "MODE")
+    residence = table_row("registers.csv", "TC_MAX_RESIDENCE", "NS")
+    assert mode["shadowed"] == "yes" and residence["shadowed"] == "yes"
+    mode_addr, residence_addr = int(mode["offset"], 16), int(residence["offset"], 16)
+    residence_reset = int(residence["reset"], 0)
+    assert residence_reset == 1_000_000
+
+    rdata, err = await apb.read(mode_addr)
+    assert err == 0 and rdata == int(mode["reset"], 0), f"TC_CTRL reset: err {err}, 0x{rdata:X}"
+    rdata, err = await apb.read(residence_addr)
+    assert err == 0 and rdata == residence_reset, f"TC_MAX_RESIDENCE reset: err {err}, {rdata}"
+    assert int(dut.cfg_tc_transparent.value) == 0
+    assert int(dut.cfg_tc_max_residence.value) == residence_reset
+
+    # to transparent mode and back, each taking effect at the tick after the commit
+    for value in (1, 0, 0xFFFF_FFFF, 0xFFFF_FFFE):
+        want = value & 1 if two_ports else 0
+        before = int(dut.cfg_tc_transparent.value)
+        _, err = await apb.write(mode_addr, value)
+        assert err == 0, f"TC_CTRL write 0x{value:X} gave pslverr"
+        rdata, err = await apb.read(mode_addr)
+        assert err == 0 and rdata == want, f"TC_CTRL after 0x{value:X}: err {err}, reads 0x{rdata:X}"
+        await ClockCycles(dut.clk, 3)
+        assert int(dut.cfg_tc_transparent.value) == before, "TC_CTRL.MODE acted before the commit"
+        await commit(dut, apb)
+        assert int(dut.cfg_tc_transparent.value) == want, \
+            f"TC_CTRL 0x{value:X} committed: cfg_tc_transparent {int(dut.cfg_tc_transparent.value)}"
+
+    _, err = await apb.write(residence_addr, 4096)
+    assert err == 0
+    rdata, _ = await apb.read(residence_addr)
+    assert rdata == 4096
+    await ClockCycles(dut.clk, 3)
+    assert int(dut.cfg_tc_max_residence.value) == residence_reset, "TC_MAX_RESIDENCE acted before the commit"
+    await commit(dut, apb)
+    assert int(dut.cfg_tc_max_residence.value) == 4096
+
+
+@cocotb.test()
+async def tc_max_residence_clamp(dut):
+    """TC_MAX_RESIDENCE.NS reads back what was written, within its field, and the active value goes out
+    clamped to 999,999,999."""
+    setup_params(dut)
+    await start(dut)
+    apb = Apb(dut)
+    row = table_row("registers.csv", "TC_MAX_RESIDENCE", "NS")
+    addr, field = int(row["offset"], 16), (1 << row_width(row)) - 1
+    for value in (0, 1, 999_999_998, 999_999_999, 1_000_000_000, field, 0xFFFF_FFFF, 0xC000_0005, 123_456):
+        await apb.write(addr, value)
+        rdata, err = await apb.read(addr)
+        assert err == 0 and rdata == value & field, f"wrote {value}, reads {rdata}"
+        await commit(dut, apb)
+        want = min(value & field, TC_MAX_RESIDENCE_LIMIT)
+        got = int(dut.cfg_tc_max_residence.value)
+        assert got == want, f"TC_MAX_RESIDENCE {value & field}: cfg_tc_max_residence {got}, want {want}"
+        rdata, _ = await apb.read(addr)
+        assert rdata == value & field, "the clamp changed the register"
+
+
+def tc_rows():
+    """Address, direction and source of every transparent clock status register of the table."""
+    rows = []
+    for row in load_table("registers.csv"):
+        name = row["register"]
+        if name.startswith("CNT_TC_"):
+            kind, direction = name[len("CNT_TC_"):].rsplit("_", 1)
+            rows.append((int(row["offset"], 16), name, int(direction), TC_COUNTERS.index(kind)))
+        elif name.startswith("TC_RESIDENCE_"):
+            half, direction = name[len("TC_RESIDENCE_"):].rsplit("_", 1)
+            rows.append((int(row["offset"], 16), name, int(direction), half))
+    return rows
+
+
+@cocotb.test()
+async def tc_counters_and_residence(dut):
+    """The six counters and the residence of each direction read from tc_counters and tc_residence at
+    0x320 + 0x20 * d, as they are in the read cycle. They read 0 in the one-port build, never give
+    pslverr and ignore writes. CTRL.CNT_CLEAR gives the one cnt_clear pulse that clears them in the
+    unit that holds them."""
+    setup_params(dut)
+    await start(dut)
+    apb = Apb(dut)
+    two_ports = PARAMS["NUM_PORTS"] == 2
+    rows = tc_rows()
+    assert len(rows) == 2 * (len(TC_COUNTERS) + 2), [r[1] for r in rows]
+    for addr, name, direction, source in rows:
+        assert 0x320 + 0x20 * direction <= addr < 0x340 + 0x20 * direction, f"{name} at 0x{addr:03X}"
+
+    pulses = []
+
+    async def watch():
+        while True:
+            await RisingEdge(dut.clk)
+            if int(dut.cnt_clear.value):
+                pulses.append(1)
+    cocotb.start_soon(watch())
+
+    rng = random.Random(1588)
+    for trial in range(3):
+        counters = [[rng.randrange(1 << 32) for _ in TC_COUNTERS] for _ in range(2)]
+        residence = [rng.randrange(1 << 64) for _ in range(2)]
+        if trial == 0:
+            counters[1][5] = 0xFFFF_FFFF
+            residence[0] = 0x8000_0000_0000_0001
+        dut.tc_counters.value = sum(v << (32 * (d * len(TC_COUNTERS) + k))
+                                    for d in range(2) for k, v in enumerate(counters[d]))
+        dut.tc_residence.value = residence[0] | residence[1] << 64
+        for addr, name, direction, source in rows:
+            if source == "LO":
+                value = residence[direction] & 0xFFFF_FFFF
+            elif source == "HI":
+                value = residence[direction] >> 32
+            else:
+                value = counters[direction][source]
+            want = value if two_ports else 0
+            rdata, err = await apb.read(addr)
+            assert err == 0 and rdata == want, f"{name}: err {err}, reads 0x{rdata:X}, want 0x{want:X}"
+            _, err = await apb.write(addr, rdata ^ 0xFFFF_FFFF)
+            assert err == 0, f"{name}: write gave pslverr"
+            rdata, _ = await apb.read(addr)
+            assert rdata == want, f"{name} changed on a write"
+
+    # the words around the block are not in the map
+    for addr in (0x308, 0x31C, 0x360):
+        rdata, err = await apb.read(addr)
+        assert err == 1 and rdata == 0, f"0x{addr:03X}: err {err}, data 0x{rdata:X}"
+
+    await apb.write(register_address("CTRL"), 1 << int(table_row("registers.csv", "CTRL", "CNT_CLEAR")["lsb"]))
+    await ClockCycles(dut.clk, 3)
+    assert pulses == [1], f"{len(pulses)} cnt_clear pulses"
+
+
+@cocotb.test()
+async def irq_tc_drop_bit(dut):
+    """IRQ_STATUS.TC_DROP is bit 8: it reads, clears by W1C, and IRQ_MASK is 9 bits wide with its own bit
+    for it."""
+    setup_params(dut)
+    await start(dut)
+    apb = Apb(dut)
+    row = table_row("registers.csv", "IRQ_STATUS", "TC_DROP")
+    bit = int(row["lsb"])
+    assert bit == 8 and row["access"] == "W1C"
+    mask = table_row("registers.csv", "IRQ_MASK", "IRQ_MASK")
+    assert (int(mask["msb"]), int(mask["lsb"])) == (8, 0)
+    dut.sts_irq_status.value = 1 << bit
+    rdata, _ = await apb.read(register_address("IRQ_STATUS"))
+    assert rdata == 1 << bit, hex(rdata)
+    dut.sts_irq_status.value = (1 << 9) - 1
+    rdata, _ = await apb.read(register_address("IRQ_STATUS"))
+    assert rdata == (1 << 9) - 1, hex(rdata)
+    strobes = []
+
+    async def watch():
+        while True:
+            await RisingEdge(dut.clk)
+            if int(dut.irq_w1c_strobe.value):
+                strobes.append(int(dut.irq_w1c_value.value))
+    cocotb.start_soon(watch())
+    await apb.write(register_address("IRQ_STATUS"), 1 << bit)
+    await apb.write(register_address("IRQ_STATUS"), 0xFFFF_FFFF)
+    await ClockCycles(dut.clk, 2)
+    assert strobes == [1 << bit, (1 << 9) - 1], strobes
+    await apb.write(register_address("IRQ_MASK"), 0xFFFF_FFFF)
+    rdata, _ = await apb.read(register_address("IRQ_MASK"))
+    assert rdata == (1 << 9) - 1 and int(dut.cfg_irq_mask.value) == (1 << 9) - 1, hex(rdata)
+    await apb.write(register_address("IRQ_MASK"), 1 << bit)
+    rdata, _ = await apb.read(register_address("IRQ_MASK"))
+    assert rdata == 1 << bit and int(dut.cfg_irq_mask.value) == 1 << bit, hex(rdata)
+    await apb.write(register_address("IRQ_MASK"), 0xFF)
+    rdata, _ = await apb.read(register_address("IRQ_MASK"))
+    assert rdata == 0xFF and int(dut.cfg_irq_mask.value) == 0xFF, hex(rdata)
