@@ -311,6 +311,7 @@ module sq_port_sel #(
 
       wire tracking = (state_reg == SQ_PS_UNCALIBRATED) || (state_reg == SQ_PS_SLAVE);
       wire eligible_now = eligible_run_reg[port] && eligible[port] && !ineligible_seen_reg;
+      wire present = link_held_reg[port] && link_up[port] && cfg_port_enable[port];
       wire parent_gone = !entry_valid[port*4+parent_index_reg];
       wire listen_expired = state_intervals_reg >= {13'd0, cfg_announce_timeout};
       wire qualify_expired = state_intervals_reg >= qualify_reg;
@@ -329,17 +330,17 @@ module sq_port_sel #(
         exclude           = 1'b0;
 
         if (apply) begin
-          // A port that is disabled or whose link is down keeps its state,
-          // so it leaves by the rules between runs in the next cycle and a
+          // A port that is disabled or without link in this cycle, or was at
+          // any time in the run, takes no decision and keeps its state. It
+          // leaves by the rules between runs in the next cycle, where a
           // tracking port reports its master loss. When another port takes
-          // over in this run, a tracking port leaves at once, because only
-          // one port may track.
-          if (tracking && (!cfg_port_enable[port] || !link_up[port]) &&
-              ((slave_taken & ~OWN_BIT) != {NUM_PORTS{1'b0}})) begin
+          // over in this run, a tracking port leaves at once instead,
+          // because only one port may track.
+          if (tracking && !present && ((slave_taken & ~OWN_BIT) != {NUM_PORTS{1'b0}})) begin
             state_next = cfg_port_enable[port] ? SQ_PS_FAULTY : SQ_PS_DISABLED;
             loss       = 1'b1;
             loss_cause = cfg_port_enable[port] ? LOSS_LINK_DOWN : LOSS_DISABLED;
-          end else if (operational && cfg_port_enable[port] && link_up[port]) begin
+          end else if (operational && present) begin
             if (decide_slave && eligible_now) begin
               if (!tracking || (parent_reg != ebest_sender)) begin
                 state_next        = SQ_PS_UNCALIBRATED;
@@ -450,8 +451,7 @@ module sq_port_sel #(
       assign parent_flat[port*SQ_PORT_ID_W+:SQ_PORT_ID_W] =
           tracking ? parent_reg : {SQ_PORT_ID_W{1'b0}};
       assign in_recovery[port] = tracking;
-      assign slave_taken[port] = apply && operational && cfg_port_enable[port] && link_up[port] &&
-          decide_slave && eligible_now;
+      assign slave_taken[port] = apply && operational && present && decide_slave && eligible_now;
       assign state_changed[port] = (state_next != state_reg) && !apply;
       assign listen_expired_rise[port]         = (state_reg == SQ_PS_LISTENING) && listen_expired &&
           !listen_expired_last_reg;

@@ -124,3 +124,32 @@ def eligible_state_decision(d0, erbest, eligible, master_only=None):
     _, ebest, ebest_port = state_decision(d0, [erbest[q] if eligible[q] else None for q in range(ports)],
                                           master_only)
     return decisions, ebest, ebest_port
+
+
+def transparent_state_decision(erbest, eligible=None):
+    """State decision of the transparent clock (Transparent clock, Roles in transparent mode).
+
+    Every port decides as a slave-only port and our own dataset takes no
+    part, so any foreign master can win. Ebest is taken over the eligible
+    ports. Each port decides on the best of the eligible ports and itself:
+    it tracks ("S1") when that best is its own Erbest and it is eligible,
+    takes "PASSIVE" when it hears a qualified master otherwise, and
+    "LISTENING" when it hears none. Returns the decisions and Ebest with
+    its port.
+    """
+    ports = len(erbest)
+    eligible = eligible or [True] * ports
+    decisions = []
+    for p in range(ports):
+        members = [erbest[q] if eligible[q] or q == p else None for q in range(ports)]
+        top = best(members)
+        if top is not None and members.index(top) == p and eligible[p]:
+            decisions.append("S1")
+        elif erbest[p] is not None:
+            decisions.append("PASSIVE")
+        else:
+            decisions.append("LISTENING")
+    candidates = [erbest[q] if eligible[q] else None for q in range(ports)]
+    ebest = best(candidates)
+    ebest_port = candidates.index(ebest) if ebest is not None else None
+    return decisions, ebest, ebest_port

@@ -32,3 +32,8 @@ TESTS += [
          test_module="test_run_eligible", parameters={"NUM_PORTS": ports})
     for kind, ports in (("bc", 2), ("oc", 1))
 ]
+# transparent mode, mode changes and a link that drops inside a run, in the two-port build
+TESTS += [
+    dict(name="portsel_transparent_bc", toplevel="sq_port_sel", sources=PORT_SEL, test_module="test_transparent",
+         parameters={"NUM_PORTS": 2}),
+]
