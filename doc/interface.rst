@@ -687,6 +687,18 @@ TLV of the last accepted PDU, and ``RX_EXT_VALID`` says whether that PDU
 carried one and its QL is still valid. The five ``CNT_ESMC_*`` counters
 follow ``CNT_RX_IP6_ERR`` and clear with ``CTRL.CNT_CLEAR`` like the others.
 
+The transparent clock registers follow the same rules. ``TC_CTRL`` and
+``TC_MAX_RESIDENCE`` are shadowed, so a change of mode or of the maximum
+residence takes effect at the PPS tick after a commit. ``TC_MAX_RESIDENCE.NS``
+reads back what was written, and a value above 999,999,999 acts as
+999,999,999. In the one-port build ``TC_CTRL.MODE`` reads 0 and a write to it
+is ignored without an error. The six counters and the last residence of each
+direction sit at ``0x320 + 0x20 * d``, where ``d`` is the ingress port. They
+read 0 in the one-port build and clear with ``CTRL.CNT_CLEAR`` like the
+others. Every frame that the transparent clock drops sets
+``IRQ_STATUS.TC_DROP`` (see the transparent clock description, Registers and
+interrupt).
+
 The C header ``sw/sq_ptp_regs.h`` is generated from the same two tables by
 ``sw/gen_regs.py``.
 

@@ -383,7 +383,7 @@ port 35.
 Interrupts
 ----------
 
-``sts_irq_status`` holds the eight sticky bits of IRQ_STATUS. A bit is set by
+``sts_irq_status`` holds the nine sticky bits of IRQ_STATUS. A bit is set by
 its condition and cleared by ``sts_w1c_strobe`` with a one in
 ``sts_w1c_value``. A condition in the same cycle as the clear leaves the bit
 set. ``irq`` is the OR of the status bits enabled in ``cfg_irq_mask``.
@@ -412,6 +412,9 @@ set. ``irq`` is the OR of the status bits enabled in ``cfg_irq_mask``.
      - ``esmc_ql_change`` or one of the three ESMC events of any port, a
        change of a received QL, of its validity or of a port's eligibility.
        Only the three events write a record
+   * - 8
+     - ``evt_tc_drop``, the transparent clock dropped a frame that it would
+       have forwarded. It writes no log record
 
 Block QL
 --------
@@ -516,7 +519,7 @@ ones are single pulses, and DDMTD events are ``evt_dmtd_glitch`` and
      - lock detector thresholds and counts (helper, main, time)
    * - ``cfg_irq_mask``
      - in
-     - 8
+     - 9
      - IRQ_MASK
    * - ``cfg_locked_ql``, ``cfg_holdover_ql``, ``cfg_free_run_ql``
      - in
@@ -569,9 +572,13 @@ ones are single pulses, and DDMTD events are ``evt_dmtd_glitch`` and
      - in
      - P each, P x 32
      - ESMC events with their common QL change word
+   * - ``evt_tc_drop``
+     - in
+     - 1
+     - pulse from the transparent clock for every drop
    * - ``evt_pop``, ``cnt_clear``, ``sts_w1c_value``, ``sts_w1c_strobe``
      - in
-     - 1, 1, 8, 1
+     - 1, 1, 9, 1
      - from the registers
    * - ``stage``, ``helper_ref_rx``, ``ref_port``, ``helper_run``,
        ``main_run``, ``time_run``, ``main_engage``, ``time_engage``,
@@ -605,7 +612,7 @@ ones are single pulses, and DDMTD events are ``evt_dmtd_glitch`` and
      - counters
    * - ``sts_irq_status``, ``irq``
      - out
-     - 8, 1
+     - 9, 1
      - IRQ_STATUS and the interrupt line
    * - ``sts_helper_lock``, ``sts_main_lock``, ``sts_time_lock``
      - out
@@ -726,6 +733,12 @@ The tests are in ``dv/tests/fault`` and run with
      - BC and OC
      - codes 0x24 to 0x26 with port and QL change word, one at a time and
        all three on every port in one cycle
+   * - ``tc_drop_irq``
+     - BC and OC
+     - a drop sets bit 8 and no other bit, without a log record, the eight
+       lower mask bits leave ``irq`` low and bit 8 alone raises it, W1C
+       clears it, and a clear swept across the cycle of a drop keeps the bit
+       up to that cycle
    * - ``ql_change_irq``
      - BC and OC
      - bit 7 is set by a QL change and by each ESMC event on every port, a

@@ -45,8 +45,8 @@ Comparison run
 
 A run compares the tables and decides a state for every port. It starts
 one cycle after anything it depends on changed (an entry, the default
-dataset, a port state, a listening timeout, the eligibility of a port) and
-once per announce interval.
+dataset, the mode, a port state, a listening timeout, the eligibility of a
+port) and once per announce interval.
 A run is never started in the cycle a port changes state, because the table
 flush that goes with the change lands one cycle later.
 
@@ -111,8 +111,8 @@ Frozen tables
 ~~~~~~~~~~~~~
 
 A run sees the tables as they were when it started. Both tables hold still
-from the first cycle of the run to the last, and the default dataset and the
-eligibility bits are copied into the run when it starts. Announces, Sync reports and pair reports
+from the first cycle of the run to the last, and the default dataset, the
+mode and the eligibility bits are copied into the run when it starts. Announces, Sync reports and pair reports
 that arrive during a run wait in one-deep buffers and are applied in the
 cycle after it. Such a change then starts another run, and so does a new
 default dataset, so a run that missed a change is always followed by one
@@ -169,14 +169,28 @@ Between runs the following happen, in this priority:
    to UNCALIBRATED when it drops.
 6. PRE_MASTER becomes MASTER when its qualification time is over.
 
-A port that is disabled or whose link is down in the last cycle of a run
-takes no decision. It keeps its state and goes to DISABLED or FAULTY in the
-next cycle by rule 1. A port in UNCALIBRATED or SLAVE that is disabled or
-without link at the end of a run therefore reports master loss (cause 4 or
-3) and never passes through PASSIVE, even when it has lost its eligibility
-during the run. For example, a SLAVE port whose link drops at cycle 1 of a
-BC run is still SLAVE in the cycle after the decision and FAULTY from the
-one after that.
+A port that is disabled or without link in the last cycle of a run, or at
+any cycle of it, takes no decision and offers no Ebest to that run. The
+run keeps a flag per port, set from ``link_up`` and ``cfg_port_enable`` when
+it starts and cleared by any cycle in which either is low. The port keeps
+its state and goes to DISABLED or FAULTY in the next cycle by rule 1. A port
+in UNCALIBRATED or SLAVE that is disabled or without link at the end of a
+run therefore reports master loss (cause 4 or 3) and never passes through
+PASSIVE, even when it has lost its eligibility during the run. For example,
+a SLAVE port whose link drops at cycle 1 of a BC run, with no master on the
+other port, is still SLAVE in the cycle after the decision and FAULTY from
+the one after that.
+
+Because the lost port is left out of Ebest, the other port can take over in
+the same run. When it decides S1 there, the lost port cannot wait for rule 1,
+since two ports would track for a cycle. It goes to FAULTY (or DISABLED) in
+the last cycle of the run instead, with its master loss. For example, with
+port 0 SLAVE on master A and port 1 hearing a worse master B, a link drop on
+port 0 at cycle 6 of a run gives FAULTY on port 0 and UNCALIBRATED on B on
+port 1 together, in the cycle after the run, 9 cycles after the drop.
+Without the flag the run would still pick A, and port 1 would follow one run
+later. A link that drops and returns inside one run counts as dropped, so
+such a flap can move the recovery port to the other port and back.
 
 After a change of parent, UNCALIBRATED waits for ``locked`` to be seen low
 once before it moves to SLAVE. The sequencer drops ``locked`` on every master
@@ -194,7 +208,8 @@ acceptable, so with qualification off everywhere the unit behaves as it did
 without the input. The rules are in the ESMC description, and this section
 gives how the unit applies them.
 
-Ebest is taken over the Erbest of the eligible ports only. Each port decides
+Ebest is taken over the Erbest of the eligible ports only, among those that
+kept their link through the run. Each port decides
 on the best of the eligible ports and itself. An eligible port therefore
 decides as in 9.3.3 with the masters of the ineligible ports left out. An
 ineligible port decides as if it were eligible, and where that gives S1 it
@@ -215,6 +230,51 @@ started by the change moves the recovery port to the best eligible port or
 leaves none. The loss is not a master loss, and ``evt_master_loss`` stays
 quiet. The fault manager logs it and takes it as a loss of reference from
 the ESMC unit's own event.
+
+Transparent mode
+----------------
+
+``cfg_transparent`` is the active ``TC_CTRL.MODE``. In transparent mode
+every port decides as a port of a slave-only clock, and our default dataset
+never wins, so the block follows the best master on the wire whatever its
+own dataset. The run copies the mode when it starts, like the default
+dataset, and a change of the mode starts a run at once.
+
+In the D0 comparisons of a transparent run D0 enters as an empty dataset. It
+loses to every Erbest and wins only where a port hears no master, and the
+rule for ``clockClass`` 1 to 127 does not apply. Ebest and the eligibility
+rules stay as in boundary mode, and each port decides as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - decision
+     - new state
+   * - the best of the eligible ports and this port is its own Erbest, and
+       the port is eligible
+     - S1
+     - UNCALIBRATED with Ebest as parent, unless it already tracks it
+   * - otherwise, the port hears a qualified master
+     - P
+     - PASSIVE
+   * - the port hears no master
+     - L
+     - LISTENING
+
+No port goes to PRE_MASTER in transparent mode. A port in MASTER or
+PRE_MASTER goes to LISTENING at the first run of the mode, and while
+``cfg_transparent`` is high PRE_MASTER does not become MASTER, so none
+passes through MASTER in the cycles before that run. A master-only port
+keeps its table flushed and so listens. The datasets come from Ebest when
+there is one.
+
+For example, take the reset default dataset (priority1 128, clockClass 248)
+and a master on port 0 with the same values and a higher clockIdentity. In
+boundary mode our dataset wins (M2), and both ports are MASTER. About 15
+cycles after a commit of transparent mode port 0 is UNCALIBRATED on that
+master and port 1 LISTENING. After a commit back to boundary mode both go
+to PRE_MASTER in the next run and to MASTER one announce interval later.
 
 Master loss
 -----------
@@ -308,6 +368,10 @@ bits.
      - in
      - P each
      - PORT_CTRL fields of each port
+   * - ``cfg_transparent``
+     - in
+     - 1
+     - transparent mode (active ``TC_CTRL.MODE``), 0 in the one-port build
    * - ``cfg_clock_identity``
      - in
      - 64
@@ -523,11 +587,50 @@ written from 9.3.3 and 9.3.4 of the standard. Intervals are shortened
      - as the row above with the SLAVE port disabled instead, between runs
        and early and late in a run. It must go to DISABLED without passing
        through PASSIVE and report one master loss with cause 4
+   * - ``transparent_decisions``
+     - BC
+     - transparent mode, random foreign masters, own datasets (priority1 0,
+       127 or 128) and eligibility, 24 cases or more until S1, PASSIVE,
+       LISTENING, S1 on a master that our own dataset beats, an ineligible
+       PASSIVE port and no eligible port have been seen, against the model,
+       with parent, recovery port and datasets. No port passes through
+       PRE_MASTER or MASTER
+   * - ``master_with_higher_identity``
+     - BC
+     - a master equal to our default dataset but for a higher clockIdentity
+       on port 0. Both ports MASTER in boundary mode, port 0 tracks it
+       (UNCALIBRATED, then SLAVE) and port 1 listens within 36 cycles of a
+       change to transparent mode and stays so for 8 intervals, and both are
+       master again after the change back
+   * - ``pre_master_to_listening``
+     - BC
+     - port 1 in PRE_MASTER after M3 goes to PASSIVE without passing through
+       MASTER within 36 cycles of a change to transparent mode, while port 0
+       keeps its master. Back in boundary mode port 1 is PRE_MASTER within
+       36 cycles and MASTER after its qualification
+   * - ``failover_on_link_drop_in_run``
+     - BC
+     - in both modes, port 0 SLAVE on A and port 1 hearing the worse B. The
+       link of port 0 drops between runs and at cycles 1, 6, 13 and 14 of a
+       run, and port 0 is disabled at cycle 6. Between runs port 0 is FAULTY
+       in the next cycle and port 1 tracks B within 36 cycles. Inside a run
+       both happen in the cycle after that run, against the model's decision
+       without port 0. One master loss with cause 3 (4), never two ports
+       tracking
+   * - ``link_flap_in_run``
+     - BC
+     - the link of the SLAVE port 0 drops for 4 cycles inside a run. With B
+       on port 1, port 1 tracks B and port 0 is FAULTY after that run with
+       one master loss. With no master on port 1, port 0 stays SLAVE with no
+       loss
 
 ``portsel_compare`` runs on its own. The rows from ``state_decisions`` to
 ``decision_after_periodic_run`` run as ``portsel_bc`` and ``portsel_oc``, the
-next two as ``portsel_run_bc`` and ``portsel_run_oc``, and the last two as
-``portsel_run_eligible_bc`` and ``portsel_run_eligible_oc``, and all pass.
+next two as ``portsel_run_bc`` and ``portsel_run_oc``, the two after them as
+``portsel_run_eligible_bc`` and ``portsel_run_eligible_oc``, and the last
+five as ``portsel_transparent_bc``, and all pass. The expected states of the
+transparent rows come from ``transparent_state_decision`` of the model,
+written from the rules of Transparent mode above.
 Three bound checkers are compiled into every run. ``sq_port_sel_checker``
 covers the single recovery port, the state codes, the Announce spacing, and
 that a port starts to track only when it is eligible and stops within 15

@@ -34,12 +34,19 @@ The slots, addresses and command bits are listed once in
 Shadowed configuration
 ----------------------
 
-Each shadowed register is a 32-bit slot. The 39 global slots come first,
-then 16 slots per port, so the two-port build has 71. The bits outside the
+Each shadowed register is a 32-bit slot. The 41 global slots come first,
+then 16 slots per port, so the two-port build has 73. The bits outside the
 fields of the register tables are cut off at the outputs of both copies, so
 they read as zero and synthesis keeps flops only for the field bits. A write
 lands in the shadow copy, and a read of the register returns the shadow
 copy.
+
+``TC_CTRL.MODE`` has a field only in the two-port build. In the one-port
+build its slot has no writable bit, so it reads 0, ``cfg_tc_transparent``
+stays 0 and a write completes without an error and changes nothing.
+``TC_MAX_RESIDENCE.NS`` keeps all 30 bits as written, and only
+``cfg_tc_max_residence`` is clamped, to 999,999,999 (0x3B9A_C9FF). For
+example, 0x3FFF_FFFF reads back as 0x3FFF_FFFF and acts as 999,999,999.
 
 Writing ``CTRL.COMMIT`` sets the pending flag, which reads as
 ``STATUS.COMMIT_PENDING``. At the next ``pps_tick`` every active bit takes
@@ -78,11 +85,20 @@ An address that is not in the tables, or a port block beyond ``NUM_PORTS``,
 answers with ``s_apb_pslverr`` in the access phase and reads zero. A write to
 such an address does nothing.
 
-The setup cycle holds the whole read: the decode, a 71-to-1 slot multiplexer
-and a 60-to-1 counter multiplexer in the two-port build, and the final
-select. Synthesized alone with ``syn/synth.sh regs``, the path from
-``s_apb_paddr`` to the read data register has 6.5 ns of setup slack at the
-slow corner, after the 4.8 ns input delay of the constraints.
+The transparent clock counters and residence words (0x320 to 0x35C) are read
+straight from ``tc_counters`` and ``tc_residence``, eight words per
+direction, the six counters and then the residence, low word first. The
+counters live in the transparent clock unit, which also clears them on
+``cnt_clear``. In the one-port build the words read 0 whatever the inputs
+carry, and they never raise ``s_apb_pslverr``.
+
+The setup cycle holds the whole read: the decode, a 73-to-1 slot multiplexer,
+a 60-to-1 counter multiplexer and a 16-to-1 transparent clock multiplexer in
+the two-port build, and the final select. Synthesized alone with
+``syn/synth.sh regs``, the path from ``s_apb_paddr`` to the read data
+register had 6.5 ns of setup slack at the slow corner, after the 4.8 ns input
+delay of the constraints. That figure was measured before the transparent
+clock registers were added and has not been taken again.
 
 Ports
 -----
@@ -139,20 +155,38 @@ inputs are ``sts_block_ql`` and, per port, ``sts_esmc_rx_ql``,
      - ``AN_CMD`` pulses
    * - ``sts_irq_status``
      - in
-     - 8
+     - 9
      - IRQ_STATUS from the fault manager
    * - ``irq_w1c_value``, ``irq_w1c_strobe``
      - out
-     - 8, 1
+     - 9, 1
      - W1C write to IRQ_STATUS
    * - ``cfg_irq_mask``
      - out
-     - 8
+     - 9
      - IRQ_MASK, not shadowed
    * - ``cnt_port``
      - in
      - P x 30 x 32
      - port counters in the order of the port register table
+   * - ``cfg_tc_transparent``
+     - out
+     - 1
+     - active ``TC_CTRL.MODE``, 0 in the one-port build
+   * - ``cfg_tc_max_residence``
+     - out
+     - 30
+     - active ``TC_MAX_RESIDENCE.NS``, clamped to 999,999,999
+   * - ``tc_counters``
+     - in
+     - 2 x 6 x 32
+     - counter ``k`` of direction ``d`` at index ``d * 6 + k``, with ``k``
+       in the order ``FWD``, ``CORRECTED``, ``DROP_SPACE``, ``DROP_TS``,
+       ``DROP_AGE``, ``DROP_FLUSH``. Unused in the one-port build
+   * - ``tc_residence``
+     - in
+     - 2 x 64
+     - last residence of each direction. Unused in the one-port build
 
 Reset loads every shadow and active slot with the reset value of the tables
 (the build parameters where the tables name one), clears the pending flag,
@@ -174,7 +208,8 @@ registers), the csv files that also generate the C header. Both builds,
      - checks
    * - ``reset_values_and_access``
      - every field against its table reset (``ID`` reads block 0x5351,
-       release 1.0), RW readback, RO ignores writes
+       release 1.0), RW readback, RO ignores writes. ``TC_CTRL.MODE`` counts
+       as a read-only 0 in the one-port build
    * - ``unmapped_addresses``
      - error and zero data outside the map and beyond the last port
    * - ``shadow_commit_at_pps``
@@ -197,7 +232,22 @@ registers), the csv files that also generate the C header. Both builds,
      - TIME_REFUSED at bit 6 with W1C access, the mask as wide as the table
        gives it
    * - ``irq_ql_change_bit``
-     - QL_CHANGE at bit 7 with W1C access, IRQ_MASK 8 bits wide
+     - QL_CHANGE at bit 7 with W1C access and its own mask bit
+   * - ``irq_tc_drop_bit``
+     - TC_DROP at bit 8 with W1C access, IRQ_MASK 9 bits wide
+   * - ``tc_mode_and_max_residence``
+     - ``TC_CTRL`` and ``TC_MAX_RESIDENCE`` at their table resets, shadowed,
+       and the mode committed in both directions. In the one-port build
+       ``MODE`` reads 0 and a write to it changes nothing and raises no error
+   * - ``tc_max_residence_clamp``
+     - ``TC_MAX_RESIDENCE`` reads back every value written, within its 30
+       bits, and ``cfg_tc_max_residence`` is that value up to 999,999,999
+       and 999,999,999 above it
+   * - ``tc_counters_and_residence``
+     - every counter and residence word of both directions reads its part of
+       ``tc_counters`` and ``tc_residence`` (0 in the one-port build),
+       ignores writes and raises no error, the words around the block are
+       unmapped, and ``CTRL.CNT_CLEAR`` gives one ``cnt_clear`` pulse
    * - ``empty_log_and_stamp_read_zero``
      - the ``EVT_*`` and ``EXT_TS_*`` registers read 0 while the log is empty
        or no stamp is valid, with all ones and random records and stamps on

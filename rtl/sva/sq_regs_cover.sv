@@ -21,7 +21,7 @@ module sq_regs_cover (
     if (word >= 12'h400)
       return word[7:0] <= 8'h24 || (word[7:0] >= 8'h2C && word[7:0] <= 8'h3C) || word[7:0] == 8'h64;
     case (word)
-      12'h068, 12'h06C, 12'h070: return 1'b1;
+      12'h068, 12'h06C, 12'h070, 12'h300, 12'h304: return 1'b1;
       default: ;
     endcase
     if (word >= 12'h100 && word <= 12'h124) return 1'b1;
