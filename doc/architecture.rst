@@ -36,6 +36,7 @@ Units
    time of day <-- steps, sets, trim  --> PPS, timestamps, event capture     APB registers
    ESMC p <-- RX bus: received QL --> eligibility --> port selection, fault manager --> block QL
    ESMC p --> PDUs --> MAC TX (after the frame engine, before the host TX FIFO)
+   RX bus p --> transparent clock (two ports) --> MAC TX 1-p (after ESMC, before the host TX FIFO)
 
 .. list-table::
    :header-rows: 1
@@ -88,10 +89,18 @@ Units
    * - host streams
      - one
      - per-port store-and-forward FIFOs, AXI4-Stream ports
+   * - transparent clock
+     - one, two-port build only
+     - forwarding of PTP frames between the ports with the residence time
+       added to the correctionField of Sync and Delay_Req, counters
 
 Each unit has a description of its own, listed at the end of this page. The
 four per-port units of one port are wired together in ``sq_ptp_port``, and
-``sq_ptp_top`` places one per port and connects them to the shared units. The
+``sq_ptp_top`` places one per port and connects them to the shared units. In
+the two-port build ``sq_ptp_top`` also places ``sq_tc``, which reads the RX
+frame bus and RX timestamp of each port and feeds the fourth input of the
+other port's MAC TX. The one-port build ties those inputs off and reads 0
+for the transparent clock counters. The
 frame engine decides for each received frame whether the host RX FIFO keeps
 it, and the port overrides that decision for a PDU that its ESMC unit
 accepts.
@@ -415,6 +424,12 @@ Storage
    * - RX CDC FIFO
      - 16 entries, per port
      - flops behind ``sq_ram_2p``
+   * - transparent clock buffers
+     - 2 KB each, per direction, two-port build
+     - SG13G2 two-port SRAM macro (1024 x 16) behind ``sq_ram_2p``
+   * - transparent clock descriptor queues
+     - 32 x 98 bits, per direction
+     - flops
    * - event log
      - 32 x 128 bits
      - flops

@@ -480,7 +480,9 @@ forwarded and host sources, a free ``link_up`` and a free ``tod``. The sources k
 bus rules. A word that is not taken is held with its data and tag, ``first``
 is set exactly on the word after a ``last``, and only a last word may carry
 one octet. Gaps inside a frame are allowed, so underruns are part of the
-search. All four sources share the reset of MAC TX and forget their frame
+search. The forwarded source alone may withdraw or change its first word
+before it is taken, as the transparent clock unit does with a frame that
+ages out. All four sources share the reset of MAC TX and forget their frame
 with it, as the frame engine does.
 
 The wrapper keeps a queue of the tags whose first word was taken with
@@ -574,13 +576,13 @@ Results
      - abc pdr after scorr and dc2
      - unbounded
      - pass
-     - 78 (174)
+     - 30 (29)
    * - ``sq_mac_tx``
      - ``cover``
      - smtbmc yices
      - 60, from step 36
      - every cover reached
-     - 69 (75)
+     - 62 (61)
    * - ``sq_mac_rx_ts``, ``DMTD_LOG2N`` 4
      - ``bmc``
      - abc bmc3 after scorr and dc2
@@ -680,6 +682,9 @@ Each proof was checked against seeded faults in a copy of the RTL.
    * - ``sq_mac_tx``
      - frame discarded with the link down at its start gives no completion
      - ``prove``, a second tag while one is outstanding
+   * - ``sq_mac_tx``
+     - forwarded source chosen ahead of ESMC
+     - ``prove``, ``fwd_select`` with ESMC offering
    * - ``sq_mac_tx``
      - ``tag_pending_reg`` not cleared by a reset
      - not caught, and cannot be, because every chosen frame loads it

@@ -11,4 +11,5 @@
 -f rtl/servo/files.f
 -f rtl/ctrl/files.f
 -f rtl/regs/files.f
+-f rtl/tc/files.f
 -f rtl/top/files.f

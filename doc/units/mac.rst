@@ -65,15 +65,22 @@ advances by 16 ns a cycle. With ``tod`` = 5 s 999,999,900 ns at selection
 ``fwd_egress_ts`` is 6 s 36 ns.
 
 ``fwd_egress_ts`` is valid in the cycle of ``fwd_select`` and is driven
-from ``tod`` of that cycle without a register (two adds of a constant
-to the nanoseconds and a 48-bit increment side by side, then a select), so the unit registers
-it with ``fwd_select`` before it does any arithmetic with it. ``fwd_select``
-itself depends on ``s_fwd_valid`` of the same cycle. It is also raised when
+from ``tod`` of that cycle without a register (two adds of a constant to
+the nanoseconds and a 48-bit increment side by side, then a select), so the
+unit takes it into a register in that cycle with at most one add in front
+of it. ``fwd_select`` itself depends on ``s_fwd_valid`` of the same cycle. It is also raised when
 the link is down and the frame is taken only to be discarded, which cannot
 happen with the transparent clock unit because it holds ``s_fwd_valid`` low
 while the link of that port is down. The forwarded input has no tag and no
 completion, and a forwarded frame lost to the link does not count in
 ``cnt_tx_host_drop_link``.
+
+Unlike the other inputs, the forwarded input may lower ``s_fwd_valid`` or
+change its first word before the frame is selected, because the transparent
+clock unit drops a frame that ages out while it waits. MAC TX only looks at
+the input when it is idle, so nothing is taken from a withdrawn frame. Once
+the first word has been taken the input must offer a word in every cycle
+until ``last``, as the others do.
 
 Link loss and underrun
 ^^^^^^^^^^^^^^^^^^^^^^
@@ -529,6 +536,11 @@ against the true SFD time. Bound checkers in ``rtl/sva`` run in every test.
      - 50 link drops under traffic from all four inputs, one ``fwd_select``
        per forwarded frame taken, every tag answered once, only host frames
        in ``cnt_tx_host_drop_link``
+     - pass
+   * - ``tx_forwarded_withdrawn``
+     - a forwarded frame offered while a host frame is on the line and
+       withdrawn before MAC TX is free never leaves and gets no
+       ``fwd_select``, and the next forwarded frame goes out
      - pass
    * - ``tx_underrun``, ``tx_reset``, ``tx_epoch_and_rollover``
      - cut on a source gap, reset inside a frame and a frame offered in the

@@ -499,7 +499,11 @@ cycle (three preamble words come first), so
 
 with ``tod`` of the selection cycle. For example, a frame selected at
 ``tod`` = 5 s 999,999,900 ns gets ``fwd_egress_ts`` = 6 s 36 ns, with the
-fraction of ``tod``. ``fwd_egress_ts`` is not registered in MAC TX (one
-constant add and a seconds increment on ``tod``), so ``sq_tc`` registers it
-with ``fwd_select`` before using it. ``fwd_select`` depends on ``s_fwd_valid``
+fraction of ``tod``. ``fwd_egress_ts`` is not registered in MAC TX (a
+constant add and a seconds increment on ``tod``), so ``sq_tc`` takes it
+into its first pipeline stage in the selection cycle with no more than one
+add in front of that register. ``fwd_select`` depends on ``s_fwd_valid``
 in the same cycle, and ``s_fwd_valid`` must not depend on ``fwd_select``.
+Before selection the unit may lower ``valid`` or offer another frame, and
+MAC TX takes nothing from it. After selection ``valid`` must stay high up to
+``last``.

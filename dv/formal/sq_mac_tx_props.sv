@@ -131,10 +131,11 @@ module sq_mac_tx_props #(
 
   // source rules
   // Every source shares the reset of MAC TX, so a word left waiting and a
-  // frame left open are both forgotten by it.
+  // frame left open are both forgotten by it. The forwarded source may
+  // withdraw or change a frame until its first word is taken, as the
+  // transparent clock does when a frame ages out.
   logic        ptp_waiting;
   logic        esmc_waiting;
-  logic        fwd_waiting;
   logic        host_waiting;
   logic        ptp_in_frame;
   logic        esmc_in_frame;
@@ -142,17 +143,14 @@ module sq_mac_tx_props #(
   logic        host_in_frame;
   logic [22:0] ptp_word_last;
   logic [20:0] esmc_word_last;
-  logic [20:0] fwd_word_last;
   logic [20:0] host_word_last;
 
   always @(posedge clk) begin
     ptp_waiting    <= !rst && s_ptp_valid && !s_ptp_ready;
     esmc_waiting   <= !rst && s_esmc_valid && !s_esmc_ready;
-    fwd_waiting    <= !rst && s_fwd_valid && !s_fwd_ready;
     host_waiting   <= !rst && s_host_valid && !s_host_ready;
     ptp_word_last  <= {s_ptp_data, s_ptp_first, s_ptp_last, s_ptp_keep, s_ptp_tag_valid, s_ptp_tag};
     esmc_word_last <= {s_esmc_data, s_esmc_first, s_esmc_last, s_esmc_keep};
-    fwd_word_last  <= {s_fwd_data, s_fwd_first, s_fwd_last, s_fwd_keep};
     host_word_last <= {s_host_data, s_host_first, s_host_last, s_host_keep};
     if (rst) begin
       ptp_in_frame  <= 1'b0;
@@ -177,10 +175,6 @@ module sq_mac_tx_props #(
       if (esmc_waiting) begin
         assume (s_esmc_valid);
         assume ({s_esmc_data, s_esmc_first, s_esmc_last, s_esmc_keep} == esmc_word_last);
-      end
-      if (fwd_waiting) begin
-        assume (s_fwd_valid);
-        assume ({s_fwd_data, s_fwd_first, s_fwd_last, s_fwd_keep} == fwd_word_last);
       end
       if (host_waiting) begin
         assume (s_host_valid);

@@ -437,8 +437,8 @@ module sq_mac_tx (
   // forwarded frame egress time
   // The SFD time is known at selection, because the preamble always takes
   // the same four cycles. The result comes from tod without a register (two
-  // constant adds and a 48-bit increment side by side), so the
-  // receiver registers it with fwd_select before any further arithmetic.
+  // constant adds and a 48-bit increment side by side), so the receiver
+  // registers it in that cycle with at most one add in front.
   assign fwd_select = !rst && state_reg == STATE_IDLE && s_fwd_valid && !s_ptp_valid
       && !s_esmc_valid;
 

@@ -165,10 +165,10 @@ module sq_mac_tx_checker (
   assert property (s_esmc_valid && !s_esmc_ready |=> s_esmc_valid && $stable(
       {s_esmc_data, s_esmc_first, s_esmc_last, s_esmc_keep}
   ));
-  a_fwd_hold :
-  assert property (s_fwd_valid && !s_fwd_ready |=> s_fwd_valid && $stable(
-      {s_fwd_data, s_fwd_first, s_fwd_last, s_fwd_keep}
-  ));
+  // The forwarded source may withdraw a frame before it is selected, when
+  // the frame ages out or the time is stepped, but never leaves a gap in one.
+  a_fwd_no_gap :
+  assert property (fwd_open_reg |-> s_fwd_valid);
   a_host_hold :
   assert property (s_host_valid && !s_host_ready |=> s_host_valid && $stable(
       {s_host_data, s_host_first, s_host_last, s_host_keep}

@@ -655,21 +655,96 @@ module sq_ptp_top #(
 
   // ---------------------------------------------------------------------
   // transparent clock
-  // Nothing is forwarded yet, so the forwarded inputs of MAC TX are idle.
-  // The RX timestamps and the MAC TX selection are not used.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [NUM_PORTS-1:0] tc_unused_ready = fwd_ready;
-  wire [NUM_PORTS-1:0] tc_unused_select = fwd_select;
-  wire [NUM_PORTS*SQ_TS_W-1:0] tc_unused_egress_ts = fwd_egress_ts;
-  wire [NUM_PORTS*SQ_TS_W-1:0] tc_unused_rx_ts = rx_ts;
-  wire [NUM_PORTS-1:0] tc_unused_rx_ts_valid = rx_ts_valid;
-  /* verilator lint_on UNUSEDSIGNAL */
+  localparam integer TC_KINDS = 6;
 
-  assign fwd_valid = {NUM_PORTS{1'b0}};
-  assign fwd_data  = {NUM_PORTS * 16{1'b0}};
-  assign fwd_first = {NUM_PORTS{1'b0}};
-  assign fwd_last  = {NUM_PORTS{1'b0}};
-  assign fwd_keep  = {NUM_PORTS * 2{1'b0}};
+  wire                         cfg_tc_transparent;
+  wire [SQ_TC_RESIDENCE_W-1:0] cfg_tc_max_residence;
+  wire [    2*TC_KINDS*32-1:0] tc_counters;
+  wire [        2*SQ_TI_W-1:0] tc_residence;
+  wire                         evt_tc_drop;
+
+  generate
+    if (NUM_PORTS == 2) begin : g_tc
+      wire [63:0] cnt_tc_fwd;
+      wire [63:0] cnt_tc_corrected;
+      wire [63:0] cnt_tc_drop_space;
+      wire [63:0] cnt_tc_drop_ts;
+      wire [63:0] cnt_tc_drop_age;
+      wire [63:0] cnt_tc_drop_flush;
+
+      sq_tc u_tc (
+          .clk              (clk_ref),
+          .rst              (rst_ref),
+          .cfg_transparent  (cfg_tc_transparent),
+          .cfg_max_residence(cfg_tc_max_residence),
+          .cfg_tx_delay     (cfg_tx_delay_local),
+          .cfg_rx_delay     (cfg_rx_delay_local),
+          .tod_epoch        (tod_epoch),
+          .s_rx_valid       (rx_valid),
+          .s_rx_first       (rx_first),
+          .s_rx_last        (rx_last),
+          .s_rx_data        (rx_data),
+          .s_rx_keep        (rx_keep),
+          .s_rx_status      (rx_status),
+          .s_rx_ts          (rx_ts),
+          .s_rx_ts_valid    (rx_ts_valid),
+          .link_up          (link_up),
+          .m_fwd_valid      (fwd_valid),
+          .m_fwd_ready      (fwd_ready),
+          .m_fwd_data       (fwd_data),
+          .m_fwd_first      (fwd_first),
+          .m_fwd_last       (fwd_last),
+          .m_fwd_keep       (fwd_keep),
+          .fwd_select       (fwd_select),
+          .fwd_egress_ts    (fwd_egress_ts),
+          .cnt_clear        (cnt_clear),
+          .cnt_fwd          (cnt_tc_fwd),
+          .cnt_corrected    (cnt_tc_corrected),
+          .cnt_drop_space   (cnt_tc_drop_space),
+          .cnt_drop_ts      (cnt_tc_drop_ts),
+          .cnt_drop_age     (cnt_tc_drop_age),
+          .cnt_drop_flush   (cnt_tc_drop_flush),
+          .sts_residence    (tc_residence),
+          .evt_drop         (evt_tc_drop)
+      );
+
+      // counters of direction d at d * 6 + kind
+      assign tc_counters = {
+        cnt_tc_drop_flush[63:32],
+        cnt_tc_drop_age[63:32],
+        cnt_tc_drop_ts[63:32],
+        cnt_tc_drop_space[63:32],
+        cnt_tc_corrected[63:32],
+        cnt_tc_fwd[63:32],
+        cnt_tc_drop_flush[31:0],
+        cnt_tc_drop_age[31:0],
+        cnt_tc_drop_ts[31:0],
+        cnt_tc_drop_space[31:0],
+        cnt_tc_corrected[31:0],
+        cnt_tc_fwd[31:0]
+      };
+    end else begin : g_no_tc
+      // The one-port build forwards nothing. Its RX timestamps, MAC TX
+      // selection and TC settings have no user.
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [NUM_PORTS-1:0] unused_ready = fwd_ready;
+      wire [NUM_PORTS-1:0] unused_select = fwd_select;
+      wire [NUM_PORTS*SQ_TS_W-1:0] unused_egress_ts = fwd_egress_ts;
+      wire [NUM_PORTS*SQ_TS_W-1:0] unused_rx_ts = rx_ts;
+      wire [NUM_PORTS-1:0] unused_rx_ts_valid = rx_ts_valid;
+      wire [SQ_TC_RESIDENCE_W-1:0] unused_max_residence = cfg_tc_max_residence;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      assign fwd_valid    = {NUM_PORTS{1'b0}};
+      assign fwd_data     = {NUM_PORTS * 16{1'b0}};
+      assign fwd_first    = {NUM_PORTS{1'b0}};
+      assign fwd_last     = {NUM_PORTS{1'b0}};
+      assign fwd_keep     = {NUM_PORTS * 2{1'b0}};
+      assign tc_counters  = {2 * TC_KINDS * 32{1'b0}};
+      assign tc_residence = {2 * SQ_TI_W{1'b0}};
+      assign evt_tc_drop  = 1'b0;
+    end
+  endgenerate
 
   // ---------------------------------------------------------------------
   // host streams
@@ -969,6 +1044,7 @@ module sq_ptp_top #(
       .cfg_port_enable           (cfg_port_enable),
       .cfg_slave_only            (cfg_slave_only),
       .cfg_master_only           (cfg_master_only),
+      .cfg_transparent           (cfg_tc_transparent),
       .cfg_clock_identity        (cfg_clock_identity),
       .cfg_priority1             (cfg_priority1),
       .cfg_priority2             (cfg_priority2),
@@ -1105,6 +1181,7 @@ module sq_ptp_top #(
       .evt_utc_offset_change_data(evt_utc_offset_change_data),
       .evt_ext_event             (evt_ext_event),
       .evt_time_refused          (host_refused),
+      .evt_tc_drop               (evt_tc_drop),
       .evt_pop                   (evt_pop),
       .cnt_clear                 (cnt_clear),
       .sts_w1c_value             (irq_w1c_value),
@@ -1239,6 +1316,8 @@ module sq_ptp_top #(
       .cfg_locked_ql            (cfg_locked_ql),
       .cfg_holdover_ql          (cfg_holdover_ql),
       .cfg_free_run_ql          (cfg_free_run_ql),
+      .cfg_tc_transparent       (cfg_tc_transparent),
+      .cfg_tc_max_residence     (cfg_tc_max_residence),
       .cfg_port_enable          (cfg_port_enable),
       .cfg_transport            (cfg_transport),
       .cfg_slave_only           (cfg_slave_only),
@@ -1311,7 +1390,9 @@ module sq_ptp_top #(
       .sts_esmc_rx_eeec         (sts_esmc_rx_eeec),
       .sts_esmc_rx_eec          (sts_esmc_rx_eec),
       .sts_esmc_rx_identity     (sts_esmc_rx_identity),
-      .cnt_port                 (cnt_port)
+      .cnt_port                 (cnt_port),
+      .tc_counters              (tc_counters),
+      .tc_residence             (tc_residence)
   );
 
 endmodule

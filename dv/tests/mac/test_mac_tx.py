@@ -928,3 +928,44 @@ async def tx_four_sources_link_drop(dut):
     if not cut or min(lost.values()) == 0 or checked < 20:
         bench.error("link drops did not cut or discard frames of every input")
     finish(bench)
+
+
+@cocotb.test()
+async def tx_forwarded_withdrawn(dut):
+    """The forwarded input offers a frame while a host frame is on the line
+    and withdraws it before MAC TX is free, as the transparent clock does
+    with a frame that ages out. That frame never leaves and gets no
+    fwd_select, and the next forwarded frame is selected as usual."""
+    bench = TxBench(dut, 26)
+    await bench.start()
+    rng = bench.rng
+    host = Source("host", rng, random_payloads(rng, 1, 1000, sizes=[200]), 0)
+    bench.sources = {"host": host}
+    await bench.run(10)
+    if bench.wire is None:
+        bench.error("host frame not on the line")
+    withdrawn = bytes(rng.randrange(256) for _ in range(60))
+    word = withdrawn[0] | withdrawn[1] << 8
+    dut.s_fwd_data.value = word
+    dut.s_fwd_keep.value = 3
+    dut.s_fwd_first.value = 1
+    dut.s_fwd_last.value = 0
+    dut.s_fwd_valid.value = 1
+    await bench.run(40)
+    if int(dut.s_fwd_ready.value) or bench.fwd_selects:
+        bench.error("withdrawn frame taken while the host frame was on the line")
+    dut.s_fwd_valid.value = 0
+    await bench.run(1)
+
+    kept = random_payloads(rng, 1, 3000, sizes=[70])
+    bench.sources["fwd"] = Source("fwd", rng, kept, 0)
+    await bench.drain()
+    good, _ = bench.check(allow_cut=False, host_drop_expected=0)
+    image = list(model.tx_image(withdrawn))
+    if any(f["octets"][8:] == image for f in good):
+        bench.error("withdrawn frame went out")
+    if [a["source"] for a in bench.accepted] != ["host", "fwd"] or len(good) != 2:
+        bench.error(f"frames taken {[a['source'] for a in bench.accepted]}, {len(good)} sent")
+    if bench.check_forwarded() != 1:
+        bench.error("the forwarded frame after the withdrawn one was not checked")
+    finish(bench)
