@@ -321,6 +321,25 @@ correctionField in the UDP transports. It reads the buffer through a
 registered port (one cycle of latency) and keeps a few words ahead of MAC TX,
 so that ``valid`` never falls inside a selected frame.
 
+The reader has two stages. The head stage takes the oldest descriptor with
+its step mark, and from the next cycle on makes the checks of every cycle and
+drops the frame at once when one fails. It then fetches the checksum word (UDP
+only), the four correctionField words (event frames only) and frame words 0
+to 3, and offers the frame while no selected frame is being sent. The frame
+held by the head stage counts among the 32 that can wait, so the writer sees
+the descriptor queue as full when it holds 31 and the head stage holds one.
+At selection the frame moves to the send stage, which gives words 0 to 3 from
+the head stage's copy and reads the rest into a four-word queue, a read per
+word pulled. The head stage fetches the next frame in the cycles the send
+stage leaves free on the read port, so minimum frames held in the buffer
+leave back to back, one every 42 cycles.
+
+``sq_tc_correct`` starts in the selection cycle and has the new
+correctionField five cycles later and the checksum nine cycles later, before
+MAC TX pulls frame word 11 at selection + 15 at the earliest. A sum below
+-2^63, which needs a negative residence, saturates at
+0x8000_0000_0000_0000.
+
 Ports of sq_tc
 ~~~~~~~~~~~~~~
 
@@ -368,7 +387,8 @@ Per-direction and per-port vectors pack index 0 in the low bits.
      - out (``ready`` in)
      - 2 x (1, 1, 16, 1, 1, 2)
      - forwarded frames to the MAC TX of each port. ``valid`` is low while
-       that port's link is down
+       that port's link is down, apart from the rest of a frame already
+       selected
    * - ``fwd_select``
      - in
      - 2
@@ -381,7 +401,8 @@ Per-direction and per-port vectors pack index 0 in the low bits.
    * - ``cnt_clear``
      - in
      - 1
-     - clears every counter. An increment in the same cycle leaves 1
+     - clears every counter. An increment in the same cycle is kept, and a
+       flush can count several frames in one cycle
    * - ``cnt_fwd``, ``cnt_corrected``, ``cnt_drop_space``, ``cnt_drop_ts``,
        ``cnt_drop_age``, ``cnt_drop_flush``
      - out

@@ -219,10 +219,12 @@ module sq_tc (
 
       assign cnt_fwd[COUNT_W*direction+:COUNT_W] = count_reg[KINDS*direction+KIND_FWD];
       assign cnt_corrected[COUNT_W*direction+:COUNT_W] = count_reg[KINDS*direction+KIND_CORRECTED];
-      assign cnt_drop_space[COUNT_W*direction+:COUNT_W] = count_reg[KINDS*direction+KIND_DROP_SPACE];
+      assign cnt_drop_space[COUNT_W*direction+:COUNT_W] =
+          count_reg[KINDS*direction+KIND_DROP_SPACE];
       assign cnt_drop_ts[COUNT_W*direction+:COUNT_W] = count_reg[KINDS*direction+KIND_DROP_TS];
       assign cnt_drop_age[COUNT_W*direction+:COUNT_W] = count_reg[KINDS*direction+KIND_DROP_AGE];
-      assign cnt_drop_flush[COUNT_W*direction+:COUNT_W] = count_reg[KINDS*direction+KIND_DROP_FLUSH];
+      assign cnt_drop_flush[COUNT_W*direction+:COUNT_W] =
+          count_reg[KINDS*direction+KIND_DROP_FLUSH];
     end
   endgenerate
 

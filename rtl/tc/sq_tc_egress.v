@@ -206,7 +206,8 @@ module sq_tc_egress #(
     if (fetch_index_reg == FETCH_CHECKSUM) begin
       fetch_offset = checksum_word[ADDR_W-1:0];
     end else if (fetch_index_reg < FETCH_DATA) begin
-      fetch_offset = correction_word[ADDR_W-1:0] + {{(ADDR_W - 4) {1'b0}}, fetch_index_reg - FETCH_CORRECTION};
+      fetch_offset = correction_word[ADDR_W-1:0] +
+          {{(ADDR_W - 4) {1'b0}}, fetch_index_reg - FETCH_CORRECTION};
     end else begin
       fetch_offset = {{(ADDR_W - 4) {1'b0}}, fetch_index_reg - FETCH_DATA};
     end
@@ -215,7 +216,8 @@ module sq_tc_egress #(
   // Both groups of four fetches start at an index of 1 modulo 4.
   assign return_slot = head_return_index_reg[1:0] - FETCH_CORRECTION[1:0];
   assign head_read_addr = head_start_reg + fetch_offset;
-  assign head_read = (head_state_reg == HEAD_FETCH) && (fetch_index_reg != FETCH_DONE) && !send_read;
+  assign head_read = (head_state_reg == HEAD_FETCH) && (fetch_index_reg != FETCH_DONE) &&
+      !send_read;
 
   // head stage
   always @(posedge clk) begin
@@ -245,7 +247,8 @@ module sq_tc_egress #(
         if (head_read) begin
           fetch_index_reg <= fetch_index_reg + 1'b1;
         end
-        if (head_state_reg == HEAD_FETCH && head_return_reg && head_return_index_reg == FETCH_LAST) begin
+        if (head_state_reg == HEAD_FETCH && head_return_reg &&
+            head_return_index_reg == FETCH_LAST) begin
           head_state_reg <= HEAD_READY;
         end
       end
@@ -284,7 +287,7 @@ module sq_tc_egress #(
     if (rst) begin
       read_end_reg <= {PTR_W{1'b0}};
     end else if (pop) begin
-      read_end_reg <= read_end_reg + {{(PTR_W - LENGTH_W) {1'b0}}, desc_words};
+      read_end_reg <= read_end_reg + desc_words[PTR_W-1:0];
     end else if (desc_count == {(DESC_DEPTH_LOG2 + 1) {1'b0}}) begin
       read_end_reg <= commit_ptr;
     end
@@ -366,7 +369,8 @@ module sq_tc_egress #(
   // stream to MAC TX
   assign correction_offset = out_index_reg - send_correction_word_reg;
   assign out_correction = send_correct_reg && (correction_offset < 11'd4);
-  assign out_checksum = send_correct_reg && send_udp_reg && (out_index_reg == send_checksum_word_reg);
+  assign out_checksum = send_correct_reg && send_udp_reg &&
+      (out_index_reg == send_checksum_word_reg);
 
   always @* begin
     if (out_correction) begin

@@ -59,6 +59,7 @@ module sq_tc_path #(
 
   localparam integer DESC_DEPTH = 1 << DESC_DEPTH_LOG2;
   localparam integer FLUSH_W = DESC_DEPTH_LOG2 + 2;
+  localparam [DESC_DEPTH_LOG2+1:0] HELD_LIMIT = 1 << DESC_DEPTH_LOG2;
 
   // writer
   wire                       wr_en;
@@ -140,9 +141,11 @@ module sq_tc_path #(
   // A flush empties the queue through its reset, so the slot numbers of the
   // marks start again from 0 together with the queue's own pointers.
   assign queue_rst = rst || flush;
-  assign push      = push_valid && push_ready;
-  assign pop       = head_valid && head_ready;
-  assign desc_full = desc_count == DESC_DEPTH[DESC_DEPTH_LOG2:0];
+  assign push = push_valid && push_ready;
+  assign pop = head_valid && head_ready;
+  // The frame the reader holds still counts among the waiting ones.
+  assign desc_full = ({1'b0, desc_count} + {{(DESC_DEPTH_LOG2 + 1) {1'b0}}, reader_held}) >=
+      HELD_LIMIT;
 
   sq_sync_fifo #(
       .WIDTH (SQ_TC_DESC_W),

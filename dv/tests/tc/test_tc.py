@@ -140,7 +140,8 @@ def build(rng, port, ident, transport, msg_type, correction=0, zero_checksum=Fal
         frame = (dst or L2_DST) + src_mac + struct.pack(">H", 0x88F7) + message
     elif transport == "ipv4":
         port_number = 319 if msg_type < 8 else 320
-        udp = bytearray(struct.pack(">HHHH", port_number, port_number, 8 + len(message), 0) + message)
+        udp = bytearray(struct.pack(">HHHH", port_number, port_number, 8 + len(message), 0)
+                        + message)
         ip = bytearray(struct.pack(">BBHHHBBH4s4s", 0x45, 0, 20 + len(udp), ident, 0x4000, 1, 17, 0,
                                    IPV4_SRC, dst or IPV4_DST))
         frame = bytearray(IPV4_DST_MAC + src_mac + struct.pack(">H", 0x0800) + ip + udp)
@@ -148,7 +149,8 @@ def build(rng, port, ident, transport, msg_type, correction=0, zero_checksum=Fal
             struct.pack_into(">H", frame, 40, udp_checksum(frame, "ipv4"))
     else:
         port_number = 319 if msg_type < 8 else 320
-        udp = bytearray(struct.pack(">HHHH", port_number, port_number, 8 + len(message), 0) + message)
+        udp = bytearray(struct.pack(">HHHH", port_number, port_number, 8 + len(message), 0)
+                        + message)
         ip6_dst = bytes([0xFF, rng.choice([0x2, 0x4, 0xE])]) + bytes(12) + bytes([0x01, 0x81])
         ip = struct.pack(">IHBB16s16s", 6 << 28, len(udp), 17, 1, IPV6_SRC, ip6_dst)
         frame = bytearray(IPV6_DST_MAC + src_mac + struct.pack(">H", 0x86DD) + ip + udp)
@@ -599,7 +601,8 @@ async def forwarding_both_directions(dut):
         bench.expect(len(forwarded) > 50, f"direction {direction}: only {len(forwarded)} forwarded")
         for frame in bench.pending[direction]:
             if getattr(frame, "force_zero_checksum", False):
-                bench.expect(frame.outcome == "forwarded" and getattr(frame, "zero_checksum_hit", False),
+                bench.expect(frame.outcome == "forwarded"
+                             and getattr(frame, "zero_checksum_hit", False),
                              "the zero checksum frame was not sent")
     bench.expect(bench.evt_drop_cycles > 0, "evt_drop never pulsed")
     for direction in range(2):
@@ -630,6 +633,9 @@ async def burst_behind_host_frame(dut):
                          f"{len(forwarded)} of the 19 frames forwarded")
             bench.expect(forwarded[0].select_cycle == start + HOST_FRAME_CYCLES,
                          "the first frame did not leave as soon as the egress was free")
+            # a minimum frame holds MAC TX for 42 cycles, and the next follows at once
+            spacing = [b.select_cycle - a.select_cycle for a, b in zip(forwarded, forwarded[1:])]
+            bench.expect(spacing == [42] * 18, f"held frames left at spacings {spacing}")
         bench.expect_counters(direction, space=0, ts=0, age=0, flush=0)
     bench.finish()
 
@@ -811,8 +817,46 @@ async def flushes(dut):
     again = [bench.frame(p, "ipv6", DELAY_REQ, start_at=bench.cycle + 2) for p in (0, 1)]
     await bench.drain()
     bench.expect(not bench.valid_log[off], "offered in the mode change cycle")
-    bench.expect(all(f.outcome == "dropped" for f in waiting + ignored), "frames sent across the mode change")
-    bench.expect(all(f.outcome == "forwarded" for f in again), "frames after transparent mode returned")
+    bench.expect(all(f.outcome == "dropped" for f in waiting + ignored),
+                 "frames sent across the mode change")
+    bench.expect(all(f.outcome == "forwarded" for f in again),
+                 "frames after transparent mode returned")
     bench.expect_counters(0, flush=13, fwd=4)
     bench.expect_counters(1, flush=2, fwd=1)
+    bench.finish()
+
+
+@cocotb.test()
+async def buffer_limits(dut):
+    """At most 32 frames wait, the buffer fills to its last word, and nothing leaves in part."""
+    bench = Bench(dut, 4242)
+    await bench.start()
+    await bench.run(20)
+
+    # 34 minimum frames behind a busy egress: the descriptors run out first
+    start = bench.cycle + 2
+    bench.macs[0].busy_until = start + 3000
+    frames = [bench.frame(1, "l2", FOLLOW_UP if index % 2 else SYNC, gap=12, start_at=start)
+              for index in range(34)]
+    await bench.drain()
+    outcomes = [f.outcome for f in frames]
+    bench.expect(outcomes == ["forwarded"] * 32 + ["dropped"] * 2,
+                 f"descriptor limit outcomes: {outcomes}")
+    bench.expect_counters(1, fwd=32, corrected=16, space=2, ts=0, age=0, flush=0)
+
+    # two frames of 497 words and one of 30 fill the buffer exactly, the next does not fit
+    start = bench.cycle + 2
+    bench.macs[0].busy_until = start + 3000
+    fill = [bench.frame(1, "l2", FOLLOW_UP, extra=994 - 58, start_at=start),
+            bench.frame(1, "ipv4", FOLLOW_UP, extra=994 - 86),
+            bench.frame(1, "l2", SYNC)]
+    over = bench.frame(1, "l2", SYNC)
+    later = bench.frame(1, "ipv4", SYNC, start_at=start + 5000)
+    await bench.drain()
+    bench.expect([f.outcome for f in fill] == ["forwarded"] * 3,
+                 f"frames that fit: {[(f.outcome, len(f.data)) for f in fill + [over, later]]}")
+    bench.expect(over.outcome == "dropped", "frame sent from a full buffer")
+    bench.expect(later.outcome == "forwarded", "frame after the buffer drained was lost")
+    bench.expect_counters(1, fwd=36, corrected=18, space=3, ts=0, age=0, flush=0)
+    bench.expect_counters(0, fwd=0, space=0)
     bench.finish()
