@@ -269,6 +269,7 @@ class Bench:
         self.tx_delay = [self.rng.randrange(1 << 32) for _ in range(2)]
         self.rx_delay = [self.rng.randrange(1 << 32) for _ in range(2)]
         self.clear = 0
+        self.rst = 0
         self.rx_queue = [[], []]
         self.rx_current = [None, None]
         self.rx_gap = [0, 0]
@@ -431,6 +432,7 @@ class Bench:
         dut.tod_epoch.value = self.epoch
         dut.link_up.value = self.link[0] | (self.link[1] << 1)
         dut.cnt_clear.value = self.clear
+        dut.rst.value = self.rst
         dut.fwd_select.value = 0
         dut.m_fwd_ready.value = 0
         await Timer(1, "ns")
@@ -537,11 +539,12 @@ def random_frame(bench, port):
         msg_type = rng.choice([SYNC, SYNC, DELAY_REQ])
         return bench.frame(port, transport, msg_type, correction=correction, gap=gap,
                            ts_valid=int(rng.random() > 0.05),
-                           zero_checksum=transport != "l2" and rng.random() < 0.1)
+                           zero_checksum=transport != "l2" and rng.random() < 0.1,
+                           extra=rng.choice([0, 0, 0, 1, 7]))
     if pick < 0.8:
         msg_type = rng.choice([FOLLOW_UP, DELAY_RESP, ANNOUNCE, PDELAY_REQ])
         return bench.frame(port, transport, msg_type, correction=correction, gap=gap,
-                           ts_valid=int(rng.random() > 0.1), extra=rng.choice([0, 0, 20, 300]))
+                           ts_valid=int(rng.random() > 0.1), extra=rng.choice([0, 0, 20, 21, 300, 301]))
     # frames that are never forwarded
     kind = rng.randrange(5)
     if kind == 0:
@@ -774,6 +777,8 @@ async def flushes(dut):
     down = [bench.frame(0, "l2", SYNC), bench.frame(0, "ipv4", FOLLOW_UP),
             bench.frame(0, "l2", SYNC, dst=PDELAY_L2_DST)]
     await bench.run(400)
+    bench.expect(not any(bench.valid_log[c] & 2 for c in range(fall, bench.cycle)),
+                 "offered while the egress link was down")
     bench.expect_counters(0, flush=8, fwd=0)
     bench.link = [1, 1]
     bench.macs[1].busy_until = 0
@@ -859,4 +864,38 @@ async def buffer_limits(dut):
     bench.expect(later.outcome == "forwarded", "frame after the buffer drained was lost")
     bench.expect_counters(1, fwd=36, corrected=18, space=3, ts=0, age=0, flush=0)
     bench.expect_counters(0, fwd=0, space=0)
+    bench.finish()
+
+
+@cocotb.test()
+async def reset_clears(dut):
+    """rst_ref drops every stored frame and clears the counters and the residence."""
+    bench = Bench(dut, 555)
+    await bench.start()
+    await bench.run(20)
+    for port in range(2):
+        bench.frame(port, "ipv4", SYNC)
+    await bench.drain()
+    start = bench.cycle + 2
+    for mac in bench.macs:
+        mac.busy_until = start + 2000
+    stored = [bench.frame(p, t, SYNC, start_at=start) for p in (0, 1) for t in ("l2", "ipv6")]
+    await bench.run(400)
+    bench.rst = 1
+    await bench.run(3)
+    bench.rst = 0
+    await bench.run(1)
+    for direction in range(2):
+        bench.expect_counters(direction, fwd=0, corrected=0, space=0, ts=0, age=0, flush=0)
+        bench.expect(bench.residence_register(direction) == 0, "residence kept through reset")
+    for mac in bench.macs:
+        mac.busy_until = 0
+    after = [bench.frame(p, "l2", SYNC) for p in (0, 1)]
+    await bench.drain()
+    bench.expect(all(f.outcome == "dropped" for f in stored), "a frame came out across a reset")
+    bench.expect(all(f.outcome == "forwarded" for f in after), "frames after the reset were lost")
+    for direction in range(2):
+        bench.expect_counters(direction, fwd=1, corrected=1, space=0, ts=0, age=0, flush=0)
+        bench.expect(bench.residence_register(direction) == bench.residences[direction][-1],
+                     "residence after the reset")
     bench.finish()
