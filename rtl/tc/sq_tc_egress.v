@@ -151,10 +151,13 @@ module sq_tc_egress #(
   reg     [                  2:0] queue_count_reg;
   wire                            send_read;
   wire                            pull;
-  wire                            out_last;
-  wire    [         LENGTH_W-1:0] correction_offset;
-  wire                            out_correction;
-  wire                            out_checksum;
+  wire    [         LENGTH_W-1:0] next_index;
+  wire    [         LENGTH_W-1:0] next_offset;
+  reg                             out_preload_reg;
+  reg                             out_last_reg;
+  reg                             out_correction_reg;
+  reg     [                  1:0] out_slot_reg;
+  reg                             out_checksum_reg;
   reg     [                 15:0] out_data;
 
   // corrected words
@@ -299,26 +302,39 @@ module sq_tc_egress #(
   assign send_read = send_reg && (read_left_reg != {LENGTH_W{1'b0}}) &&
       (({1'b0, queue_count_reg} + {3'd0, send_return_reg}) < QUEUE_DEPTH);
   assign pull = send_reg && m_fwd_ready && m_fwd_valid;
-  assign out_last = out_index_reg == send_words_reg - 1'b1;
+
+  // The flags of the next word are registered one pull ahead, which keeps
+  // the index compares off the data path to MAC TX.
+  assign next_index = out_index_reg + 1'b1;
+  assign next_offset = next_index - send_correction_word_reg;
 
   always @(posedge clk) begin
     if (rst) begin
-      send_reg        <= 1'b0;
-      send_return_reg <= 1'b0;
-      queue_wr_reg    <= 2'd0;
-      queue_rd_reg    <= 2'd0;
-      queue_count_reg <= 3'd0;
-      out_index_reg   <= {LENGTH_W{1'b0}};
-      read_left_reg   <= {LENGTH_W{1'b0}};
+      send_reg           <= 1'b0;
+      send_return_reg    <= 1'b0;
+      queue_wr_reg       <= 2'd0;
+      queue_rd_reg       <= 2'd0;
+      queue_count_reg    <= 3'd0;
+      out_index_reg      <= {LENGTH_W{1'b0}};
+      read_left_reg      <= {LENGTH_W{1'b0}};
+      out_preload_reg    <= 1'b1;
+      out_last_reg       <= 1'b0;
+      out_correction_reg <= 1'b0;
+      out_slot_reg       <= 2'd0;
+      out_checksum_reg   <= 1'b0;
     end else begin
       send_return_reg <= send_read;
       if (select) begin
-        send_reg        <= 1'b1;
-        queue_wr_reg    <= 2'd0;
-        queue_rd_reg    <= 2'd0;
-        queue_count_reg <= 3'd0;
-        out_index_reg   <= {LENGTH_W{1'b0}};
-        read_left_reg   <= ((head_length_reg + 1'b1) >> 1) - PRELOAD_WORDS[LENGTH_W-1:0];
+        send_reg           <= 1'b1;
+        queue_wr_reg       <= 2'd0;
+        queue_rd_reg       <= 2'd0;
+        queue_count_reg    <= 3'd0;
+        out_index_reg      <= {LENGTH_W{1'b0}};
+        read_left_reg      <= ((head_length_reg + 1'b1) >> 1) - PRELOAD_WORDS[LENGTH_W-1:0];
+        out_preload_reg    <= 1'b1;
+        out_last_reg       <= 1'b0;
+        out_correction_reg <= 1'b0;
+        out_checksum_reg   <= 1'b0;
       end else begin
         if (send_read) begin
           read_left_reg <= read_left_reg - 1'b1;
@@ -326,14 +342,20 @@ module sq_tc_egress #(
         if (send_return_reg) begin
           queue_wr_reg <= queue_wr_reg + 1'b1;
         end
-        if (pull && out_index_reg >= PRELOAD_WORDS[LENGTH_W-1:0]) begin
+        if (pull && !out_preload_reg) begin
           queue_rd_reg <= queue_rd_reg + 1'b1;
         end
         queue_count_reg <= queue_count_reg + {2'd0, send_return_reg} -
-            {2'd0, pull && out_index_reg >= PRELOAD_WORDS[LENGTH_W-1:0]};
+            {2'd0, pull && !out_preload_reg};
         if (pull) begin
-          out_index_reg <= out_index_reg + 1'b1;
-          if (out_last) begin
+          out_index_reg <= next_index;
+          out_preload_reg <= next_index < PRELOAD_WORDS[LENGTH_W-1:0];
+          out_last_reg <= next_index == send_words_reg - 1'b1;
+          out_correction_reg <= send_correct_reg && (next_offset < 11'd4);
+          out_slot_reg <= next_offset[1:0];
+          out_checksum_reg <= send_correct_reg && send_udp_reg &&
+              (next_index == send_checksum_word_reg);
+          if (out_last_reg) begin
             send_reg <= 1'b0;
           end
         end
@@ -363,33 +385,27 @@ module sq_tc_egress #(
   end
 
   // buffer read port, the send stage first
-  assign rd_en = send_read || head_read;
+  assign rd_en   = send_read || head_read;
   assign rd_addr = send_read ? read_addr_reg : head_read_addr;
 
   // stream to MAC TX
-  assign correction_offset = out_index_reg - send_correction_word_reg;
-  assign out_correction = send_correct_reg && (correction_offset < 11'd4);
-  assign out_checksum = send_correct_reg && send_udp_reg &&
-      (out_index_reg == send_checksum_word_reg);
-
   always @* begin
-    if (out_correction) begin
-      out_data = new_correction[16*correction_offset[1:0]+:16];
-    end else if (out_checksum) begin
+    if (out_correction_reg) begin
+      out_data = new_correction[16*out_slot_reg+:16];
+    end else if (out_checksum_reg) begin
       out_data = new_checksum;
-    end else if (out_index_reg < PRELOAD_WORDS[LENGTH_W-1:0]) begin
+    end else if (out_preload_reg) begin
       out_data = send_preload_reg[out_index_reg[1:0]];
     end else begin
       out_data = queue_reg[queue_rd_reg];
     end
   end
 
-  assign m_fwd_valid = send_reg ?
-      (out_index_reg < PRELOAD_WORDS[LENGTH_W-1:0] || queue_count_reg != 3'd0) : offer;
-  assign m_fwd_data = send_reg ? out_data : preload_reg[0];
+  assign m_fwd_valid = send_reg ? (out_preload_reg || queue_count_reg != 3'd0) : offer;
+  assign m_fwd_data  = send_reg ? out_data : preload_reg[0];
   assign m_fwd_first = send_reg ? (out_index_reg == {LENGTH_W{1'b0}}) : 1'b1;
-  assign m_fwd_last = send_reg && out_last;
-  assign m_fwd_keep = (send_reg && out_last && send_odd_reg) ? 2'b01 : 2'b11;
+  assign m_fwd_last  = send_reg && out_last_reg;
+  assign m_fwd_keep  = (send_reg && out_last_reg && send_odd_reg) ? 2'b01 : 2'b11;
 
   // correction
   sq_tc_correct correct (

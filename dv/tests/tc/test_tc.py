@@ -1,8 +1,4 @@
-"""Transparent clock tests on sq_tc, both directions, with a MAC TX stand-in per port.
-
-Every forwarded frame is checked byte for byte against a correction computed
-here from the full times and a UDP checksum computed from scratch.
-"""
+"""Transparent clock tests on sq_tc, both directions, with a MAC TX stand-in per port."""
 
 import random
 import struct
