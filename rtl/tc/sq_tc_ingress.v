@@ -60,31 +60,72 @@ module sq_tc_ingress #(
   // a frame of this many words fits the length field only with a half last word
   localparam [WORDS_W-1:0] WORDS_LIMIT = 11'd1024;
 
-  // frame word 0, the first two bytes of the destination
-  localparam [15:0] DST0_L2 = 16'h1B01;
-  localparam [15:0] DST0_IPV4 = 16'h0001;
-  localparam [15:0] DST0_IPV6 = 16'h3333;
+  // Frame word n holds bytes 2n and 2n + 1 with the earlier byte in bits 7:0,
+  // so the constants below are the field bytes swapped.
+  localparam [WORDS_W-1:0] WORD_DST_MID = 11'd1;
+  localparam [WORDS_W-1:0] WORD_DST_LOW = 11'd2;
+  localparam [WORDS_W-1:0] WORD_ETHERTYPE = 11'd6;
+  localparam [WORDS_W-1:0] WORD_IP_FIRST = 11'd7;
+  localparam [WORDS_W-1:0] WORD_IP_PROTOCOL = 11'd11;
+  localparam [WORDS_W-1:0] WORD_IP_DST_HIGH = 11'd15;
+  localparam [WORDS_W-1:0] WORD_IP_DST_LOW = 11'd16;
+  localparam [WORDS_W-1:0] WORD_UDP_PORT_IPV4 = 11'd18;
+  localparam [WORDS_W-1:0] WORD_IP6_NEXT_HEADER = 11'd10;
+  localparam [WORDS_W-1:0] WORD_IP6_DST_SCOPE = 11'd19;
+  localparam [WORDS_W-1:0] WORD_IP6_DST_LOW = 11'd26;
+  localparam [WORDS_W-1:0] WORD_UDP_PORT_IPV6 = 11'd28;
 
-  // word holding the PTP header's first two bytes
+  // destination, first word
+  localparam [15:0] BUS_DST_HIGH_L2 = 16'h1B01;
+  localparam [15:0] BUS_DST_HIGH_IPV4 = 16'h0001;
+  localparam [15:0] BUS_DST_HIGH_IPV6 = 16'h3333;
+
+  // Layer 2
+  localparam [15:0] BUS_DST_MID_L2 = 16'h0019;
+  localparam [15:0] BUS_DST_LOW_L2 = 16'h0000;
+  localparam [15:0] BUS_ETHERTYPE_L2 = 16'hF788;
+
+  // UDP/IPv4, 224.0.1.129
+  localparam [15:0] BUS_DST_MID_IPV4 = 16'h005E;
+  localparam [15:0] BUS_DST_LOW_IPV4 = 16'h8101;
+  localparam [15:0] BUS_ETHERTYPE_IPV4 = 16'h0008;
+  localparam [15:0] BUS_IP_VERSION_IHL = 16'h0045;
+  localparam [15:0] MASK_IP_VERSION_IHL = 16'h00FF;
+  localparam [15:0] BUS_IP_PROTOCOL = 16'h1100;
+  localparam [15:0] MASK_IP_PROTOCOL = 16'hFF00;
+  localparam [15:0] BUS_IP_DST_HIGH = 16'h00E0;
+  localparam [15:0] BUS_IP_DST_LOW = 16'h8101;
+
+  // UDP/IPv6, FF0X::181 with any scope X
+  localparam [15:0] BUS_DST_MID_IPV6 = 16'h0000;
+  localparam [15:0] BUS_DST_LOW_IPV6 = 16'h8101;
+  localparam [15:0] BUS_ETHERTYPE_IPV6 = 16'hDD86;
+  localparam [15:0] BUS_IP6_VERSION = 16'h0060;
+  localparam [15:0] MASK_IP6_VERSION = 16'h00F0;
+  localparam [15:0] BUS_IP6_NEXT_HEADER = 16'h0011;
+  localparam [15:0] MASK_IP6_NEXT_HEADER = 16'h00FF;
+  localparam [15:0] BUS_IP6_DST_SCOPE = 16'h00FF;
+  localparam [15:0] MASK_IP6_DST_SCOPE = 16'hF0FF;
+  localparam [15:0] BUS_IP6_DST_LOW = 16'h8101;
+
+  // UDP ports 319 and 320, versionPTP 2
+  localparam [15:0] BUS_PORT_EVENT = 16'h3F01;
+  localparam [15:0] BUS_PORT_GENERAL = 16'h4001;
+  localparam [15:0] BUS_PTP_VERSION = 16'h0200;
+  localparam [15:0] MASK_PTP_VERSION = 16'h0F00;
+
+  // word of the PTP header's first two bytes
   localparam [WORDS_W-1:0] WORD_PTP_L2 = 11'd7;
   localparam [WORDS_W-1:0] WORD_PTP_IPV4 = 11'd21;
   localparam [WORDS_W-1:0] WORD_PTP_IPV6 = 11'd31;
 
-  // word holding the last byte of the common header and of the whole event message
+  // word of the last byte of the common header, and of the whole event message
   localparam [WORDS_W-1:0] WORD_HEADER_END_L2 = 11'd23;
   localparam [WORDS_W-1:0] WORD_HEADER_END_IPV4 = 11'd37;
   localparam [WORDS_W-1:0] WORD_HEADER_END_IPV6 = 11'd47;
   localparam [WORDS_W-1:0] WORD_EVENT_END_L2 = 11'd28;
   localparam [WORDS_W-1:0] WORD_EVENT_END_IPV4 = 11'd42;
   localparam [WORDS_W-1:0] WORD_EVENT_END_IPV6 = 11'd52;
-
-  // UDP destination port words, bytes swapped onto the bus
-  localparam [WORDS_W-1:0] WORD_UDP_PORT_IPV4 = 11'd18;
-  localparam [WORDS_W-1:0] WORD_UDP_PORT_IPV6 = 11'd28;
-  localparam [15:0] BUS_PORT_EVENT = 16'h3F01;
-  localparam [15:0] BUS_PORT_GENERAL = 16'h4001;
-
-  localparam [3:0] PTP_VERSION = 4'd2;
 
   // frame tracking
   reg in_frame_reg;
@@ -191,28 +232,28 @@ module sq_tc_ingress #(
         header_end_word = word_count_reg == WORD_HEADER_END_IPV4;
         event_end_word  = word_count_reg == WORD_EVENT_END_IPV4;
         case (word_count_reg)
-          11'd1:   expected = 16'h005E;
-          11'd2:   expected = 16'h8101;
-          11'd6:   expected = 16'h0008;
-          11'd7: begin
-            expected      = 16'h0045;
-            expected_mask = 16'h00FF;
+          WORD_DST_MID:     expected = BUS_DST_MID_IPV4;
+          WORD_DST_LOW:     expected = BUS_DST_LOW_IPV4;
+          WORD_ETHERTYPE:   expected = BUS_ETHERTYPE_IPV4;
+          WORD_IP_FIRST: begin
+            expected      = BUS_IP_VERSION_IHL;
+            expected_mask = MASK_IP_VERSION_IHL;
           end
-          11'd11: begin
-            expected      = 16'h1100;
-            expected_mask = 16'hFF00;
+          WORD_IP_PROTOCOL: begin
+            expected      = BUS_IP_PROTOCOL;
+            expected_mask = MASK_IP_PROTOCOL;
           end
-          11'd15:  expected = 16'h00E0;
-          11'd16:  expected = 16'h8101;
+          WORD_IP_DST_HIGH: expected = BUS_IP_DST_HIGH;
+          WORD_IP_DST_LOW:  expected = BUS_IP_DST_LOW;
           WORD_UDP_PORT_IPV4: begin
             expected  = BUS_PORT_EVENT;
             port_word = 1'b1;
           end
           WORD_PTP_IPV4: begin
-            expected      = {4'd0, PTP_VERSION, 8'd0};
-            expected_mask = 16'h0F00;
+            expected      = BUS_PTP_VERSION;
+            expected_mask = MASK_PTP_VERSION;
           end
-          default: check = 1'b0;
+          default:          check = 1'b0;
         endcase
       end
       SQ_TRANSPORT_IPV6: begin
@@ -220,33 +261,34 @@ module sq_tc_ingress #(
         header_end_word = word_count_reg == WORD_HEADER_END_IPV6;
         event_end_word  = word_count_reg == WORD_EVENT_END_IPV6;
         case (word_count_reg)
-          11'd1:                                          expected = 16'h0000;
-          11'd2:                                          expected = 16'h8101;
-          11'd6:                                          expected = 16'hDD86;
-          11'd7: begin
-            expected      = 16'h0060;
-            expected_mask = 16'h00F0;
+          WORD_DST_MID:     expected = BUS_DST_MID_IPV6;
+          WORD_DST_LOW:     expected = BUS_DST_LOW_IPV6;
+          WORD_ETHERTYPE:   expected = BUS_ETHERTYPE_IPV6;
+          WORD_IP_FIRST: begin
+            expected      = BUS_IP6_VERSION;
+            expected_mask = MASK_IP6_VERSION;
           end
-          11'd10: begin
-            expected      = 16'h0011;
-            expected_mask = 16'h00FF;
+          WORD_IP6_NEXT_HEADER: begin
+            expected      = BUS_IP6_NEXT_HEADER;
+            expected_mask = MASK_IP6_NEXT_HEADER;
           end
-          // FF0X with any scope X
-          11'd19: begin
-            expected      = 16'h00FF;
-            expected_mask = 16'hF0FF;
+          WORD_IP6_DST_SCOPE: begin
+            expected      = BUS_IP6_DST_SCOPE;
+            expected_mask = MASK_IP6_DST_SCOPE;
           end
-          11'd20, 11'd21, 11'd22, 11'd23, 11'd24, 11'd25: expected = 16'h0000;
-          11'd26:                                         expected = 16'h8101;
+          WORD_IP6_DST_LOW: expected = BUS_IP6_DST_LOW;
           WORD_UDP_PORT_IPV6: begin
             expected  = BUS_PORT_EVENT;
             port_word = 1'b1;
           end
           WORD_PTP_IPV6: begin
-            expected      = {4'd0, PTP_VERSION, 8'd0};
-            expected_mask = 16'h0F00;
+            expected      = BUS_PTP_VERSION;
+            expected_mask = MASK_PTP_VERSION;
           end
-          default:                                        check = 1'b0;
+          // zero words of the group address
+          default: begin
+            check = word_count_reg > WORD_IP6_DST_SCOPE && word_count_reg < WORD_IP6_DST_LOW;
+          end
         endcase
       end
       default: begin
@@ -254,14 +296,14 @@ module sq_tc_ingress #(
         header_end_word = word_count_reg == WORD_HEADER_END_L2;
         event_end_word  = word_count_reg == WORD_EVENT_END_L2;
         case (word_count_reg)
-          11'd1:   expected = 16'h0019;
-          11'd2:   expected = 16'h0000;
-          11'd6:   expected = 16'hF788;
+          WORD_DST_MID:   expected = BUS_DST_MID_L2;
+          WORD_DST_LOW:   expected = BUS_DST_LOW_L2;
+          WORD_ETHERTYPE: expected = BUS_ETHERTYPE_L2;
           WORD_PTP_L2: begin
-            expected      = {4'd0, PTP_VERSION, 8'd0};
-            expected_mask = 16'h0F00;
+            expected      = BUS_PTP_VERSION;
+            expected_mask = MASK_PTP_VERSION;
           end
-          default: check = 1'b0;
+          default:        check = 1'b0;
         endcase
       end
     endcase
@@ -284,10 +326,10 @@ module sq_tc_ingress #(
       event_reg        <= 1'b0;
       match_reg        <= 1'b1;
       case (s_rx_data)
-        DST0_L2:   transport_reg <= SQ_TRANSPORT_L2;
-        DST0_IPV4: transport_reg <= SQ_TRANSPORT_IPV4;
-        DST0_IPV6: transport_reg <= SQ_TRANSPORT_IPV6;
-        default:   match_reg <= 1'b0;
+        BUS_DST_HIGH_L2: transport_reg <= SQ_TRANSPORT_L2;
+        BUS_DST_HIGH_IPV4: transport_reg <= SQ_TRANSPORT_IPV4;
+        BUS_DST_HIGH_IPV6: transport_reg <= SQ_TRANSPORT_IPV6;
+        default: match_reg <= 1'b0;
       endcase
     end else if (accept_next) begin
       if (check && !word_match) begin

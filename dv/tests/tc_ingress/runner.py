@@ -1,6 +1,6 @@
 """Transparent clock writer, at the block's buffer size and at a small one that wraps often."""
 
-FILELISTS = ["rtl/common/files.f", "rtl/tc/files.f"]
+FILELISTS = ["rtl/common/files.f", "rtl/tc/files.f", "rtl/tc/sva.f"]
 
 TESTS = [
     dict(name=f"tc_ingress_{words}", toplevel="sq_tc_ingress", sources=[], filelists=FILELISTS,

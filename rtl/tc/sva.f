@@ -1,0 +1,1 @@
+rtl/sva/sq_tc_ingress_checker.sv
