@@ -400,7 +400,7 @@ module sq_tc_ingress #(
   end
 
   always @(posedge clk) begin
-    if (accept) begin
+    if (store_word) begin
       wr_addr_reg <= word_ptr[ADDR_W-1:0];
       wr_data_reg <= s_rx_data;
     end

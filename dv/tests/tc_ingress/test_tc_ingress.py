@@ -1,11 +1,4 @@
-"""Transparent clock writer against the forwarding rules: classification, storage, descriptors, drops.
-
-Every test builds a cycle plan of the RX bus and the control inputs, runs it
-with a reader that releases committed frames, and then replays the plan
-through a frame-level model of the rules. The model decides each frame from
-its bytes, its status, the levels at its first word and the pulses up to its
-decision, and places it in the buffer after the frames committed before it.
-"""
+"""Transparent clock writer against a frame-level model of the forwarding rules."""
 
 import random
 from dataclasses import dataclass, field
@@ -306,12 +299,17 @@ def unpack_desc(value):
     return desc
 
 
-async def run(dut, plan, latency=8, cycle_base=None, rng=None):
-    """Drive the plan on falling edges and sample every output in the same cycle."""
+async def run(dut, plan, latency=8, rng=None):
+    """Drive the plan on falling edges and sample every output in the same cycle.
+
+    The plan is replayed afterwards through the model, which decides each frame
+    from its bytes, its status, the levels at its first word and the pulses up
+    to its decision, and places it after the frames committed before it.
+    """
     addr_w = int(dut.ADDR_W.value)
     reader = Reader(addr_w, latency)
     rng = rng or random.Random(7)
-    base = rng.randrange(1 << ARRIVAL_W) if cycle_base is None else cycle_base
+    base = rng.randrange(1 << ARRIVAL_W)
     cocotb.start_soon(Clock(dut.clk, 16, unit="ns").start())
     cycles = [Cycle(rst=1, hold=1)] * 3 + plan.cycles + [Cycle() for _ in range(latency + 8)]
     outs, releases = [], []
@@ -533,9 +531,6 @@ def expect_counts(results, **minimum):
     return counts
 
 
-# ---------------------------------------------------------------------------
-
-
 def classification_frames(rng):
     """Frames of every kind the rules name, with whether each must be forwarded."""
     cases = []
@@ -646,7 +641,6 @@ async def status_bits(dut):
     # a reset of the unit in mid-frame, the tail closed with a code error
     data = build_frame(rng, L2, SYNC)
     plan.frame(data[:20], last=False)
-    plan.level(mode=1)
     start = plan.now()
     plan.idle(3)
     plan.set(start, start + 3, rst=1)
@@ -807,7 +801,6 @@ async def flush_and_link(dut):
                            "flush_after2", "flush_after3", "link_down", "link_falls",
                            "link_returns", "mode_off", "mode_off_link_down", "mode_falls",
                            "mode_rises", "plain"])
-        start = plan.now()
         if case in ("link_down", "link_returns", "mode_off_link_down"):
             plan.level(link=0)
         if case in ("mode_off", "mode_off_link_down", "mode_rises"):
@@ -839,7 +832,6 @@ async def flush_and_link(dut):
             plan.pulse(rng.choice([first, mid, last]), "flush")
             plan.set(first, last + 4, desc_full=rng.randrange(2))
         plan.level(link=1, mode=1)
-        plan.set(start, start, link=1)
     results = await run(dut, plan, rng=rng)
     expect_counts(results, push=10, drop_flush=15, none=10)
 
