@@ -5,7 +5,7 @@ TESTS = [
         name="tc_unit",
         toplevel="sq_tc",
         sources=[],
-        filelists=["rtl/common/files.f", "rtl/common/sva.f", "rtl/tc/files.f"],
+        filelists=["rtl/common/files.f", "rtl/common/sva.f", "rtl/tc/files.f", "rtl/tc/sva.f"],
         test_module="test_tc",
         seed=1588,
     ),
