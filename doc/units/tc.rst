@@ -321,6 +321,25 @@ correctionField in the UDP transports. It reads the buffer through a
 registered port (one cycle of latency) and keeps a few words ahead of MAC TX,
 so that ``valid`` never falls inside a selected frame.
 
+The reader has two stages. The head stage takes the oldest descriptor with
+its step mark, and from the next cycle on makes the checks of every cycle and
+drops the frame at once when one fails. It then fetches the checksum word (UDP
+only), the four correctionField words (event frames only) and frame words 0
+to 3, and offers the frame while no selected frame is being sent. The frame
+held by the head stage counts among the 32 that can wait, so the writer sees
+the descriptor queue as full when it holds 31 and the head stage holds one.
+At selection the frame moves to the send stage, which gives words 0 to 3 from
+the head stage's copy and reads the rest into a four-word queue, a read per
+word pulled. The head stage fetches the next frame in the cycles the send
+stage leaves free on the read port, so minimum frames held in the buffer
+leave back to back, one every 42 cycles.
+
+``sq_tc_correct`` starts in the selection cycle and has the new
+correctionField five cycles later and the checksum nine cycles later, before
+MAC TX pulls frame word 11 at selection + 15 at the earliest. A sum below
+-2^63, which needs a negative residence, saturates at
+0x8000_0000_0000_0000.
+
 Ports of sq_tc
 ~~~~~~~~~~~~~~
 
@@ -368,7 +387,8 @@ Per-direction and per-port vectors pack index 0 in the low bits.
      - out (``ready`` in)
      - 2 x (1, 1, 16, 1, 1, 2)
      - forwarded frames to the MAC TX of each port. ``valid`` is low while
-       that port's link is down
+       that port's link is down, apart from the rest of a frame already
+       selected
    * - ``fwd_select``
      - in
      - 2
@@ -381,7 +401,8 @@ Per-direction and per-port vectors pack index 0 in the low bits.
    * - ``cnt_clear``
      - in
      - 1
-     - clears every counter. An increment in the same cycle leaves 1
+     - clears every counter. An increment in the same cycle is kept, and a
+       flush can count several frames in one cycle
    * - ``cnt_fwd``, ``cnt_corrected``, ``cnt_drop_space``, ``cnt_drop_ts``,
        ``cnt_drop_age``, ``cnt_drop_flush``
      - out
@@ -396,6 +417,90 @@ Per-direction and per-port vectors pack index 0 in the low bits.
      - 1
      - pulse in a cycle in which either direction counts a drop
 
+Ports of sq_tc_path
+~~~~~~~~~~~~~~~~~~~
+
+``sq_tc_path`` is one direction, with parameters ``ADDR_W`` (buffer address
+bits, 10) and ``DESC_DEPTH_LOG2`` (descriptor queue depth, 5). ``sq_tc``
+derives ``step``, ``cycle`` and ``flush`` once and gives them to both paths.
+The counters live in ``sq_tc``, and the path gives their increments. The
+last five outputs are for the checkers and do not leave the unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``clk``, ``rst``
+     - in
+     - 1
+     - ``clk_ref`` and ``rst_ref``
+   * - ``cfg_transparent``, ``cfg_max_residence``
+     - in
+     - 1, 30
+     - as at ``sq_tc``
+   * - ``cfg_tx_delay``, ``cfg_rx_delay``
+     - in
+     - 32 each
+     - ``TX_DELAY_LOCAL`` of the egress port, ``RX_DELAY_LOCAL`` of the
+       ingress port
+   * - ``egress_link_up``
+     - in
+     - 1
+     - link of the egress port
+   * - ``step``
+     - in
+     - 1
+     - pulse, the step epoch changed in this cycle
+   * - ``cycle``
+     - in
+     - 26
+     - free-running cycle counter
+   * - ``flush``
+     - in
+     - 1
+     - pulse, the egress link fell or boundary mode was committed
+   * - ``s_rx_*``
+     - in
+     - as at ``sq_tc``
+     - RX frame bus of the ingress port
+   * - ``m_fwd_*``, ``fwd_select``, ``fwd_egress_ts``
+     - as at ``sq_tc``
+     - as at ``sq_tc``
+     - stream to the egress MAC TX
+   * - ``inc_fwd``, ``inc_corrected``, ``inc_drop_space``, ``inc_drop_ts``,
+       ``inc_drop_age``
+     - out
+     - 1 each
+     - counter increments of this cycle
+   * - ``inc_drop_flush``
+     - out
+     - ``DESC_DEPTH_LOG2`` + 2
+     - frames dropped by a flush in this cycle. A flush drops every queued
+       frame at once
+   * - ``residence_valid``, ``residence``
+     - out
+     - 1, 64
+     - pulse with the residence time just added to a correctionField
+   * - ``desc_count``
+     - out
+     - ``DESC_DEPTH_LOG2`` + 1
+     - descriptors in the queue, the one the reader holds not included
+   * - ``commit_ptr``, ``release_ptr``
+     - out
+     - ``ADDR_W`` + 1 each
+     - the writer's and the reader's buffer pointers
+   * - ``reader_held``
+     - out
+     - 1
+     - the reader holds a frame that has not been selected
+   * - ``reader_sending``
+     - out
+     - 1
+     - a selected frame is being read out to MAC TX
+
 MAC TX forwarded source
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -407,3 +512,19 @@ cycles and 8 ns, with the nanoseconds carried into the seconds. With the link
 up the SFD word always follows the selection by the same number of cycles,
 so ``fwd_egress_ts`` equals the TX timestamp that MAC TX would take for the
 frame.
+
+The SFD word is on MAC TX's ``txd`` exactly 4 cycles after the selection
+cycle (three preamble words come first), so
+
+``fwd_egress_ts = tod + (4 + SQ_PCS_TX_LATENCY) x 16 ns + 8 ns = tod + 136 ns``
+
+with ``tod`` of the selection cycle. For example, a frame selected at
+``tod`` = 5 s 999,999,900 ns gets ``fwd_egress_ts`` = 6 s 36 ns, with the
+fraction of ``tod``. ``fwd_egress_ts`` is not registered in MAC TX (a
+constant add and a seconds increment on ``tod``), so ``sq_tc`` takes it
+into its first pipeline stage in the selection cycle with no more than one
+add in front of that register. ``fwd_select`` depends on ``s_fwd_valid``
+in the same cycle, and ``s_fwd_valid`` must not depend on ``fwd_select``.
+Before selection the unit may lower ``valid`` or offer another frame, and
+MAC TX takes nothing from it. After selection ``valid`` must stay high up to
+``last``.
