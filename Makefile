@@ -7,7 +7,7 @@ LINT_WAIVERS := -Wno-DECLFILENAME
 
 .PHONY: all lint test coverage elab mutants mutants-ci formal synth synth-units pnr gate gate-sim gate-reset clean
 
-SYNTH_UNITS := pcs mac ptp esmc tod dmtd delay servo regs host_tx host_rx fault_mgr port_sel
+SYNTH_UNITS := pcs mac ptp esmc tod dmtd delay servo regs host_tx host_rx fault_mgr port_sel tc
 # layout order, smallest first
 PNR_UNITS ?= dmtd esmc pcs host_tx host_rx tod mac servo ptp regs fault_mgr port_sel delay
 

@@ -22,6 +22,7 @@ SQ_UNIT.host_rx := host
 SQ_UNIT.fault_mgr := ctrl
 SQ_UNIT.port_sel := ctrl
 SQ_UNIT.esmc := esmc
+SQ_UNIT.tc := tc
 
 SQ_TOP.oc := sq_ptp_top
 SQ_TOP.bc := sq_ptp_top
@@ -39,6 +40,7 @@ SQ_TOP.host_rx := sq_host_rx
 SQ_TOP.fault_mgr := sq_fault_mgr
 SQ_TOP.port_sel := sq_port_sel
 SQ_TOP.esmc := sq_esmc
+SQ_TOP.tc := sq_tc
 
 # units are timed in their two-port form where they have one
 SQ_PARAMS.oc_test := NUM_PORTS 1
@@ -95,11 +97,13 @@ SQ_BLOCK_UNITS := sq_host_tx:u_host_tx sq_host_rx:u_host_rx sq_tod:u_tod \
   sq_servo:u_servo sq_port_sel:u_port_sel sq_fault_mgr:u_fault sq_regs:u_regs
 sq_keep = $(word 1,$(subst :, ,$(1)))$$sq_ptp_top.$(2)$(word 2,$(subst :, ,$(1)))
 
+SQ_TWO_PORT_UNITS.bc := sq_tc:g_tc.u_tc
+
 ifeq ($(SQ_UNIT.$(DESIGN)),top)
   export SYNTH_HIERARCHICAL = 1
   export SYNTH_KEEP_MODULES = \
     $(foreach port,$(SQ_PORTS.$(DESIGN)),$(foreach unit,$(SQ_PORT_UNITS),$(call sq_keep,$(unit),g_port[$(port)].u_port.))) \
-    $(foreach unit,$(SQ_BLOCK_UNITS),$(call sq_keep,$(unit),))
+    $(foreach unit,$(SQ_BLOCK_UNITS) $(SQ_TWO_PORT_UNITS.$(DESIGN)),$(call sq_keep,$(unit),))
   export SYNTH_MINIMUM_KEEP_SIZE = 1000
 endif
 
@@ -167,8 +171,9 @@ ifeq ($(DESIGN),esmc)
 endif
 
 # Designs with SRAM macros get a fixed floorplan and the macro straps of
-# syn/pdn.tcl. Two macros of 685 x 385 um sit above each other.
-SQ_MACRO_DESIGNS := oc bc host_tx host_rx
+# syn/pdn.tcl. In the host units two macros of 685 x 385 um sit above each
+# other.
+SQ_MACRO_DESIGNS := oc bc host_tx host_rx tc
 ifneq ($(filter $(DESIGN),$(SQ_MACRO_DESIGNS)),)
   export PDN_TCL = $(SQ_ROOT)/syn/pdn.tcl
 endif

@@ -25,6 +25,7 @@ UNIT_TESTS = {
     "ctrl": "portsel fault",
     "regs": "regs",
     "esmc": "esmc_rx esmc_state esmc_tx esmc_jump",
+    "tc": "tc_unit tc_ingress",
 }
 
 # fixed operator list, tried in this order
@@ -57,12 +58,29 @@ SKIP = re.compile(r"^\s*(//|/\*|\*|`|module|endmodule|input|output|inout|wire\s*
 CONSTANT_LOAD = re.compile(r"<=\s*(\{+[^;]*\{1'b[01]\}\}+|\d*'[bdh][0-9a-fA-F_]+|\d+)\s*;")
 
 
-def candidate_lines(units):
+def changed_lines(revision):
+    """Line numbers per file that are new or changed since the revision."""
+    diff = subprocess.run(["git", "diff", "-U0", revision, "--", "rtl"], cwd=ROOT, text=True,
+                          capture_output=True, check=True).stdout
+    lines, current = {}, None
+    for text in diff.splitlines():
+        if text.startswith("+++ "):
+            current = text[6:] if text.startswith("+++ b/") else None
+        elif text.startswith("@@") and current:
+            added = re.search(r"\+(\d+)(?:,(\d+))?", text)
+            start, count = int(added.group(1)), int(added.group(2) or 1)
+            lines.setdefault(current, set()).update(range(start, start + count))
+    return lines
+
+
+def candidate_lines(units, changed=None):
     control, data = [], []
     for unit in units:
         for path in sorted((ROOT / "rtl" / unit).glob("*.v")):
             rel = path.relative_to(ROOT)
             for number, text in enumerate(path.read_text().splitlines(), 1):
+                if changed is not None and number not in changed.get(str(rel), ()):
+                    continue
                 stripped = text.strip()
                 if not stripped or SKIP.search(text) or CONSTANT_LOAD.search(text) or \
                         "<=" not in text and "=" not in text and "if" not in text:
@@ -99,6 +117,8 @@ def main():
                         help="control rows of the draw, half of --count by default")
     parser.add_argument("--units", nargs="+", choices=sorted(UNIT_TESTS), default=list(UNIT_TESTS),
                         help="unit folders to draw from, every unit by default")
+    parser.add_argument("--changed-since", default=None, metavar="REVISION",
+                        help="draw only from lines new or changed since this git revision")
     args = parser.parse_args()
     control_count = args.count // 2 if args.control is None else args.control
     rows = []
@@ -107,7 +127,8 @@ def main():
             rows = list(csv.DictReader(handle))
     # a line already in the table is never drawn again
     taken = {(r["file"], r["old"]) for r in rows}
-    control, data = candidate_lines(args.units)
+    changed = changed_lines(args.changed_since) if args.changed_since else None
+    control, data = candidate_lines(args.units, changed)
     picks = [("control", p) for p in shuf(control, control_count)] + \
             [("data", p) for p in shuf(data, args.count - control_count)]
     # rows that left the table keep their numbers retired
