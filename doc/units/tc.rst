@@ -415,7 +415,8 @@ Per-direction and per-port vectors pack index 0 in the low bits.
    * - ``evt_drop``
      - out
      - 1
-     - pulse in a cycle in which either direction counts a drop
+     - pulse in the cycle after either direction counts a drop, when its
+       counter shows it
 
 Ports of sq_tc_path
 ~~~~~~~~~~~~~~~~~~~

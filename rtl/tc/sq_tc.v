@@ -228,6 +228,17 @@ module sq_tc (
     end
   endgenerate
 
-  assign evt_drop = |drop_any;
+  // registered, so the pulse comes with the counter that shows the drop
+  reg evt_drop_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      evt_drop_reg <= 1'b0;
+    end else begin
+      evt_drop_reg <= |drop_any;
+    end
+  end
+
+  assign evt_drop = evt_drop_reg;
 
 endmodule

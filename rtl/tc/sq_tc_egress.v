@@ -175,7 +175,18 @@ module sq_tc_egress #(
 
   // checks of the head frame
   assign age = cycle - head_arrival_reg;
-  assign limit = (cfg_max_residence > RESIDENCE_LIMIT) ? RESIDENCE_LIMIT : cfg_max_residence;
+  // The limit changes only at a commit, so its clamp is registered.
+  reg [SQ_TC_RESIDENCE_W-1:0] limit_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      limit_reg <= RESIDENCE_LIMIT;
+    end else begin
+      limit_reg <= (cfg_max_residence > RESIDENCE_LIMIT) ? RESIDENCE_LIMIT : cfg_max_residence;
+    end
+  end
+
+  assign limit = limit_reg;
   assign too_old = {age, 4'd0} > limit;
   assign held = head_state_reg != HEAD_EMPTY;
   assign drop_flush = held && flush;
