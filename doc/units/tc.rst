@@ -124,11 +124,15 @@ byte for byte unchanged.
 
 An event frame cannot be corrected, and is dropped and counted in
 ``CNT_TC_DROP_TS``, when its RX timestamp is invalid or when the time of day
-was stepped or set while it was being written or waiting (from its first word
-to the cycle MAC TX selects it). A step is seen as a change of the step epoch,
-and it marks every event frame then in the unit, so no epoch comparison can
-wrap unseen. A step after the selection cycle changes nothing in the frame,
-because both times were taken before it.
+was stepped or set between the capture of its RX timestamp and the cycle MAC
+TX selects it. A step is seen as a change of the step epoch. From the frame's
+first word on, every step marks every event frame then in the unit, so no
+epoch comparison can wrap unseen. A step that lands between the capture and
+the first word (the frame is then still in MAC RX and the RX crossing, at most
+a few tens of cycles) is found by comparing the epoch of the RX timestamp with
+the epoch in force at the first word. Two steps are always further apart than
+that, so this one comparison cannot wrap either. A step after the selection
+cycle changes nothing in the frame, because both times were taken before it.
 
 Every forwarded frame, event frame or not, that has waited longer than the
 maximum residence is dropped and counted in ``CNT_TC_DROP_AGE``. The wait is
@@ -374,9 +378,10 @@ Per-direction and per-port vectors pack index 0 in the low bits.
      - 4
      - step epoch of the time of day. A change is a step
    * - ``s_rx_valid``, ``s_rx_first``, ``s_rx_last``, ``s_rx_data``,
-       ``s_rx_keep``, ``s_rx_status``, ``s_rx_ts``, ``s_rx_ts_valid``
+       ``s_rx_keep``, ``s_rx_status``, ``s_rx_ts``, ``s_rx_ts_epoch``,
+       ``s_rx_ts_valid``
      - in
-     - 2 x (1, 1, 1, 16, 2, 4, 94, 1)
+     - 2 x (1, 1, 1, 16, 2, 4, 94, 4, 1)
      - RX frame bus of each port
    * - ``link_up``
      - in

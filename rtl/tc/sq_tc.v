@@ -21,6 +21,7 @@ module sq_tc (
     input wire [                  3:0] s_rx_keep,
     input wire [2*`SQ_RX_STATUS_W-1:0] s_rx_status,
     input wire [       2*`SQ_TS_W-1:0] s_rx_ts,
+    input wire [    2*`SQ_EPOCH_W-1:0] s_rx_ts_epoch,
     input wire [                  1:0] s_rx_ts_valid,
 
     input wire [1:0] link_up,
@@ -104,7 +105,17 @@ module sq_tc (
     end
   end
 
-  assign step     = epoch_seen_reg && (tod_epoch != epoch_reg);
+  assign step = epoch_seen_reg && (tod_epoch != epoch_reg);
+
+  // A step between the capture of an RX timestamp and the frame's first word
+  // on the bus comes before any mark could see it. The timestamp then carries
+  // an older epoch, so it enters the path as invalid and its event frame is
+  // dropped like one stepped while it waits. The two are a few tens of cycles
+  // apart, less than two steps can be, so the compare cannot wrap.
+  wire [1:0] ts_usable;
+
+  assign ts_usable[0] = s_rx_ts_valid[0] && (s_rx_ts_epoch[0+:SQ_EPOCH_W] == tod_epoch);
+  assign ts_usable[1] = s_rx_ts_valid[1] && (s_rx_ts_epoch[SQ_EPOCH_W+:SQ_EPOCH_W] == tod_epoch);
   assign mode_off = transparent_reg && !cfg_transparent;
 
   genvar direction;
@@ -138,7 +149,7 @@ module sq_tc (
           .s_rx_keep        (s_rx_keep[2*direction+:2]),
           .s_rx_status      (s_rx_status[SQ_RX_STATUS_W*direction+:SQ_RX_STATUS_W]),
           .s_rx_ts          (s_rx_ts[SQ_TS_W*direction+:SQ_TS_W]),
-          .s_rx_ts_valid    (s_rx_ts_valid[direction]),
+          .s_rx_ts_valid    (ts_usable[direction]),
           .m_fwd_valid      (m_fwd_valid[EGRESS]),
           .m_fwd_ready      (m_fwd_ready[EGRESS]),
           .m_fwd_data       (m_fwd_data[16*EGRESS+:16]),

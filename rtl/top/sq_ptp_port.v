@@ -117,6 +117,7 @@ module sq_ptp_port #(
     output wire [                1:0] m_rx_keep,
     output wire [`SQ_RX_STATUS_W-1:0] m_rx_status,
     output wire [       `SQ_TS_W-1:0] m_rx_ts,
+    output wire [    `SQ_EPOCH_W-1:0] m_rx_ts_epoch,
     output wire                       m_rx_ts_valid,
     output wire                       host_fwd_valid,
     output wire                       host_fwd,
@@ -210,7 +211,6 @@ module sq_ptp_port #(
   wire [SQ_TS_W-1:0] tx_cpl_ts;
   wire [SQ_EPOCH_W-1:0] tx_cpl_epoch;
 
-  wire [SQ_EPOCH_W-1:0] rx_ts_epoch;
 
   wire [31:0] cnt_code_err;
   wire [31:0] cnt_disp_err;
@@ -340,7 +340,7 @@ module sq_ptp_port #(
       .m_rx_keep            (m_rx_keep),
       .m_rx_status          (m_rx_status),
       .m_rx_ts              (m_rx_ts),
-      .m_rx_ts_epoch        (rx_ts_epoch),
+      .m_rx_ts_epoch        (m_rx_ts_epoch),
       .m_rx_ts_valid        (m_rx_ts_valid),
       .cnt_clear            (cnt_clear),
       .cnt_tx_frames        (cnt_tx_frames),
@@ -397,7 +397,7 @@ module sq_ptp_port #(
       .s_rx_keep                (m_rx_keep),
       .s_rx_status              (m_rx_status),
       .s_rx_ts                  (m_rx_ts),
-      .s_rx_ts_epoch            (rx_ts_epoch),
+      .s_rx_ts_epoch            (m_rx_ts_epoch),
       .s_rx_ts_valid            (m_rx_ts_valid),
       .host_fwd_valid           (host_fwd_valid),
       .host_fwd                 (engine_host_fwd),

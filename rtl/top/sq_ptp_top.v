@@ -325,6 +325,7 @@ module sq_ptp_top #(
   wire [  NUM_PORTS*SQ_RX_STATUS_W-1:0] rx_status;
   wire [         NUM_PORTS*SQ_TS_W-1:0] rx_ts;
   wire [                 NUM_PORTS-1:0] rx_ts_valid;
+  wire [      NUM_PORTS*SQ_EPOCH_W-1:0] rx_ts_epoch;
   wire [                 NUM_PORTS-1:0] host_fwd_valid;
   wire [                 NUM_PORTS-1:0] host_fwd;
 
@@ -604,6 +605,7 @@ module sq_ptp_top #(
           .m_rx_keep                (rx_keep[port*2+:2]),
           .m_rx_status              (rx_status[port*SQ_RX_STATUS_W+:SQ_RX_STATUS_W]),
           .m_rx_ts                  (rx_ts[port*SQ_TS_W+:SQ_TS_W]),
+          .m_rx_ts_epoch            (rx_ts_epoch[port*SQ_EPOCH_W+:SQ_EPOCH_W]),
           .m_rx_ts_valid            (rx_ts_valid[port]),
           .host_fwd_valid           (host_fwd_valid[port]),
           .host_fwd                 (host_fwd[port]),
@@ -687,6 +689,7 @@ module sq_ptp_top #(
           .s_rx_keep        (rx_keep),
           .s_rx_status      (rx_status),
           .s_rx_ts          (rx_ts),
+          .s_rx_ts_epoch    (rx_ts_epoch),
           .s_rx_ts_valid    (rx_ts_valid),
           .link_up          (link_up),
           .m_fwd_valid      (fwd_valid),
@@ -732,6 +735,7 @@ module sq_ptp_top #(
       wire [NUM_PORTS*SQ_TS_W-1:0] unused_egress_ts = fwd_egress_ts;
       wire [NUM_PORTS*SQ_TS_W-1:0] unused_rx_ts = rx_ts;
       wire [NUM_PORTS-1:0] unused_rx_ts_valid = rx_ts_valid;
+      wire [NUM_PORTS*SQ_EPOCH_W-1:0] unused_rx_ts_epoch = rx_ts_epoch;
       wire [SQ_TC_RESIDENCE_W-1:0] unused_max_residence = cfg_tc_max_residence;
       /* verilator lint_on UNUSEDSIGNAL */
 

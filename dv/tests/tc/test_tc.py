@@ -92,7 +92,7 @@ class Frame:
     """One frame offered on an RX bus, with what the specification says of it."""
 
     def __init__(self, data, transport=None, msg_type=None, forwardable=False, status=0,
-                 ts_valid=1, gap=RX_GAP, start_at=0):
+                 ts_valid=1, gap=RX_GAP, start_at=0, stale_epoch=False):
         self.data = bytes(data)
         self.transport = transport
         self.msg_type = msg_type
@@ -101,6 +101,9 @@ class Frame:
                       and len(self.data) >= CORRECTED_FROM[transport])
         self.status = status
         self.ts_valid = ts_valid
+        # a timestamp taken before a step that lands ahead of the first word
+        self.stale_epoch = stale_epoch
+        self.ts_usable = ts_valid and not stale_epoch
         self.gap = gap
         self.start_at = start_at
         self.port = None
@@ -308,7 +311,7 @@ class Bench:
     def next_pending(self, direction):
         for frame in self.pending[direction]:
             # event frames without an RX timestamp never leave
-            if frame.outcome is None and not (frame.event and not frame.ts_valid):
+            if frame.outcome is None and not (frame.event and not frame.ts_usable):
                 return frame
         return None
 
@@ -376,10 +379,10 @@ class Bench:
         if current is None:
             if self.rx_gap[port] > 0:
                 self.rx_gap[port] -= 1
-                return (0, 0, 0, 0, 0, 0, 0, 0)
+                return (0, 0, 0, 0, 0, 0, 0, 0, 0)
             queue = self.rx_queue[port]
             if not queue or queue[0].start_at > self.cycle:
-                return (0, 0, 0, 0, 0, 0, 0, 0)
+                return (0, 0, 0, 0, 0, 0, 0, 0, 0)
             frame = queue.pop(0)
             frame.arrival = self.cycle
             frame.ingress_subns = self.tod(self.cycle) - self.rng.randrange(200 * FRAC, 600 * FRAC)
@@ -405,7 +408,8 @@ class Bench:
         return (1, int(first), int(last), word, 3 if two else 1,
                 frame.status if last else 0,
                 pack_ts(frame.ingress_subns) if first else 0,
-                frame.ts_valid if first else 0)
+                frame.ts_valid if first else 0,
+                (self.epoch - (1 if frame.stale_epoch else 0)) % 16 if first else 0)
 
     async def tick(self):
         dut = self.dut
@@ -421,6 +425,7 @@ class Bench:
         dut.s_rx_status.value = buses[0][5] | (buses[1][5] << 4)
         dut.s_rx_ts.value = buses[0][6] | (buses[1][6] << TS_W)
         dut.s_rx_ts_valid.value = buses[0][7] | (buses[1][7] << 1)
+        dut.s_rx_ts_epoch.value = buses[0][8] | (buses[1][8] << 4)
         dut.cfg_transparent.value = self.transparent
         dut.cfg_max_residence.value = self.max_residence
         dut.cfg_tx_delay.value = self.tx_delay[0] | (self.tx_delay[1] << 32)
@@ -483,7 +488,7 @@ class Bench:
         Clock(dut.clk, PERIOD_NS, unit="ns").start()
         dut.rst.value = 1
         for name in ("s_rx_valid", "s_rx_first", "s_rx_last", "s_rx_data", "s_rx_keep",
-                     "s_rx_status", "s_rx_ts", "s_rx_ts_valid", "fwd_select", "fwd_egress_ts",
+                     "s_rx_status", "s_rx_ts", "s_rx_ts_valid", "s_rx_ts_epoch", "fwd_select", "fwd_egress_ts",
                      "m_fwd_ready", "cnt_clear", "tod_epoch"):
             getattr(dut, name).value = 0
         dut.cfg_transparent.value = 1
@@ -592,7 +597,7 @@ async def forwarding_both_directions(dut):
     bench.frame(0, "ipv4", DELAY_REQ, correction=77, length=80)
     await bench.drain()
     for direction, forwarded, dropped in event_checks(bench):
-        invalid = [f for f in bench.pending[direction] if f.event and not f.ts_valid]
+        invalid = [f for f in bench.pending[direction] if f.event and not f.ts_usable]
         bench.expect(dropped == invalid, f"direction {direction}: dropped "
                      f"{[f.ident for f in dropped]}, expected the event frames without timestamp "
                      f"{[f.ident for f in invalid]}")
@@ -743,6 +748,14 @@ async def timestamps_and_steps(dut):
                  "event frame lost to a step after its selection")
     bench.expect_counters(0, fwd=4, corrected=2, ts=5, age=0, space=0, flush=0)
     bench.expect_counters(1, fwd=0, ts=0)
+
+    # a step between the capture of the timestamp and the first word
+    stale_sync = bench.frame(0, "ipv6", SYNC, stale_epoch=True)
+    stale_follow = bench.frame(0, "l2", FOLLOW_UP, stale_epoch=True)
+    await bench.drain()
+    bench.expect(stale_sync.outcome == "dropped" and stale_follow.outcome == "forwarded",
+                 "outcomes of timestamps older than the epoch at the first word")
+    bench.expect_counters(0, fwd=5, corrected=2, ts=6, age=0, space=0, flush=0)
     bench.finish()
 
 
