@@ -413,21 +413,24 @@ def test_tc_frames_decode_in_tshark():
 
 @cocotb.test()
 async def tc_model_checks(dut):
-    """Every check of this file in the simulator, so that CI runs them without pytest."""
+    """Every check in the simulator, so that CI runs them without pytest."""
     await Timer(1, "ns")
     failed = run_all(dut._log.error, dut._log.info)
     assert not failed, f"transparent clock model checks failed: {failed}"
 
 
 def run_all(log=print, summary=print):
-    """Every check of this file. Returns the names of those that failed."""
+    """Every check of this file and of the bench checks. Returns the names of those that failed."""
+    sys.path.insert(0, str(Path(__file__).resolve().parent))
+    import test_tc_checkers
     failed = []
-    names = sorted(name for name in globals() if name.startswith("test_tc_"))
-    for name in names:
+    checks = [(module, name) for module in (sys.modules[__name__], test_tc_checkers)
+              for name in sorted(dir(module)) if name.startswith("test_tc_")]
+    for module, name in checks:
         try:
-            globals()[name]()
+            getattr(module, name)()
         except Exception:  # every failing check is reported, not only the first
             failed.append(name)
             log(f"{name}:\n{traceback.format_exc()}")
-    summary(f"{len(names) - len(failed)} of {len(names)} transparent clock model checks passed")
+    summary(f"{len(checks) - len(failed)} of {len(checks)} transparent clock model checks passed")
     return failed
