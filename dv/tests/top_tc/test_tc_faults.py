@@ -83,7 +83,9 @@ class FaultRun:
         word_now = (now_fs() - master.phase_fs) // CYCLE_FS
         offset = now_cycle - word_now + master.to_block_fs() // CYCLE_FS
         zones = []
-        for start, interval, before, after in ((master.next_sync, master.sync_interval, 40, 1600),
+        # a Sync brings its Follow_Up, the model slave's Delay_Req 256 words after that
+        # and the block's own 1,024 cycles after the Sync, and the master's answers
+        for start, interval, before, after in ((master.next_sync, master.sync_interval, 40, 1300),
                                                (master.next_announce, master.announce_interval,
                                                 40, 200)):
             word = start - interval
@@ -466,6 +468,8 @@ async def servo_step(run):
     while test Syncs stream through: each is dropped and counted when the step landed from
     its first word to its selection, and otherwise leaves with the local clock's residence."""
     env = run.env
+    if run.latency is None:
+        await run.measure_latency()
     master = env.far[0]
     jump_ns = 4096
     marks = {}
@@ -652,7 +656,8 @@ async def link_down(run):
             if env.cycles() - up_from > 60_000:
                 raise AssertionError("port 1 link not back 60,000 cycles after reconnection")
         marks["up"] = env.apb.setup_cycle
-        run.line_cuts[1].append((drop_fs, now_fs()))
+        # the far end closes the frame it was receiving when the fiber was cut at its return
+        run.line_cuts[1].append((drop_fs - 1600 * CYCLE_FS, now_fs() + 200 * CYCLE_FS))
         start = await run.wait_quiet(800)
         marks["after"] = [run.inject(0, run.frame(t), start + 40 + 60 * n)
                           for n, t in enumerate(("l2", "udp", "udp6"))]
@@ -708,16 +713,17 @@ async def next_tick(env):
 
 
 async def commit_mode(run, transparent, traffic):
-    """Write TC_CTRL.MODE and CTRL.COMMIT so the commit lands at a PPS tick that the
-    master's traffic leaves clear from 1,100 cycles before to 700 after, with
-    `traffic(tick)` started before it. Returns the tick."""
+    """Write TC_CTRL.MODE and CTRL.COMMIT so the commit lands at a PPS tick, with
+    `traffic(tick)` started before it. Returns the tick.
+
+    A tick that the master's traffic leaves clear from 950 cycles before to 100 after
+    is preferred, for a few periods. The checks hold for any tick.
+    """
     env = run.env
-    for _ in range(40):
+    for _ in range(6):
         tick = await next_tick(env)
-        if not run.master_zones(tick - 1100, tick + 700):
+        if not run.master_zones(tick - 950, tick + 100):
             break
-    else:
-        raise AssertionError("no PPS tick clear of the master's traffic in 40 periods")
     await env.regs.update("TC_CTRL", MODE=int(transparent))
     await env.regs.update("CTRL", COMMIT=1)
     await traffic(tick)
@@ -771,9 +777,13 @@ async def mode_to_boundary(run):
             if hop is None or hop.forwarded:
                 env.fail(f"mode to boundary: {describe(frame)}, stored or written at the "
                          f"commit, {'not taken as forwardable' if hop is None else 'forwarded'}")
-        if delta[0][tc.DROP_FLUSH] != 3:
-            env.fail(f"mode to boundary: CNT_TC_DROP_FLUSH_0 went up by "
-                     f"{delta[0][tc.DROP_FLUSH]}, 3 frames were stored or being written")
+        # every frame that arrived in transparent mode and did not leave was flushed
+        held = len(flow.dropped())
+        unsure = sum(1 for h in flow.maybe if not h.forwarded)
+        if not held <= delta[0][tc.DROP_FLUSH] <= held + unsure or drops(delta[0]) != \
+                delta[0][tc.DROP_FLUSH]:
+            env.fail(f"mode to boundary: counters {delta[0]}, {held} frames of transparent "
+                     f"mode did not leave ({unsure} more at the commit)")
         # Nothing is selected from the commit cycle on, so every forwarded SFD is at most
         # the selection distance after it, and before the block's own first Sync.
         late = [(h.egress_fs, h.egress) for h in flow.forwarded() + flow.maybe if h.forwarded
