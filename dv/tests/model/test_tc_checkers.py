@@ -129,6 +129,7 @@ def bench_of(transport="l2", cycles=24 * SYNC_INTERVAL, setup=None):
     bench.block_macs = [bytes.fromhex("020000000001"), bytes.fromhex("020000000002")]
     bench.directions = [tcenv.Direction(0), tcenv.Direction(1)]
     bench.polls = []
+    bench.failure_counts = {}
     bench.forwarding_since = 2 * SYNC_INTERVAL * CYCLE_FS
     bench.fail = bench.env.fail
     bench._set_asymmetry()

@@ -37,6 +37,7 @@ PPS_MEAN_BOUND_PS = 150
 PPS_RMS_BOUND_PS = 100
 # a frame that arrived this long before the end of a window must have left
 IN_FLIGHT_FS = 100_000 * FS_PER_NS
+FAILURE_LINES = 5
 OWN_MASTER_TYPES = (ptp.SYNC, ptp.FOLLOW_UP, ptp.ANNOUNCE, ptp.DELAY_RESP)
 
 
@@ -266,9 +267,24 @@ class TcBench:
         self.block_macs = [BlockAddress.reset(port).mac for port in range(2)]
         self.directions = [Direction(0), Direction(1)]
         self.polls = []
+        self.failure_counts = {}
         self.forwarding_since = None
         self.fail = env.fail
         self._set_asymmetry()
+
+    def limited(self, kind, text):
+        """env.fail for the first FAILURE_LINES failures of one kind, counted after that."""
+        count = self.failure_counts.get(kind, 0) + 1
+        self.failure_counts[kind] = count
+        if count <= FAILURE_LINES:
+            self.env.fail(text)
+
+    def flush_failures(self, what):
+        """One line for every kind of failure past its first FAILURE_LINES."""
+        for kind, count in self.failure_counts.items():
+            if count > FAILURE_LINES:
+                self.env.fail(f"{what}: {count - FAILURE_LINES} more failures of kind '{kind}'")
+        self.failure_counts = {}
 
     @property
     def master(self):
@@ -394,8 +410,9 @@ class TcBench:
         Frames of one direction must leave in arrival order, each exactly as the model
         builds it from the ingress frame and the residence the block added. A frame sent
         to the block that passes the forwarding rules and arrived since the lock must
-        leave unless it was still in flight at until_fs. The block's own frames may only
-        be Delay_Req. Returns the newly matched frames of both directions.
+        leave unless it was still in flight at until_fs. The block's own frames, from
+        link-up on, may only be Delay_Req. Returns the newly matched frames of both
+        directions.
         """
         env = self.env
         new = []
@@ -406,16 +423,17 @@ class TcBench:
                     received[direction.next_out][0] <= until_fs:
                 sfd_fs, frame = received[direction.next_out]
                 direction.next_out += 1
-                if sfd_fs < self.forwarding_since:
-                    continue
                 if self.own_frame(frame, 1 - direction.port):
                     self._check_own(frame, 1 - direction.port, sfd_fs, what)
                     direction.own.append(sfd_fs)
                     continue
-                found = self._find(direction, sent, frame)
+                if sfd_fs < self.forwarding_since:
+                    continue
+                found = self._find(direction, sent, frame, what)
                 if found is None:
-                    env.fail(f"{what}: port {1 - direction.port} sent a frame that no frame "
-                             f"received on port {direction.port} explains: {frame[:64].hex()}")
+                    self.limited("unexplained", f"{what}: port {1 - direction.port} sent a "
+                                 f"frame that no frame received on port {direction.port} "
+                                 f"explains: {frame[:64].hex()}")
                     continue
                 record = self._check_bytes(direction, sent[found], sfd_fs, frame, what)
                 new.append(record)
@@ -425,13 +443,14 @@ class TcBench:
                     sent[direction.next_in][0] < until_fs - IN_FLIGHT_FS:
                 plane_fs, frame = sent[direction.next_in]
                 if plane_fs >= self.forwarding_since and tc.classify(frame).forward:
-                    env.fail(f"{what}: frame received on port {direction.port} at "
-                             f"{plane_fs / 1e12:.6f} ms never left port {1 - direction.port}: "
-                             f"{frame[:64].hex()}")
+                    self.limited("never left", f"{what}: frame received on port "
+                                 f"{direction.port} at {plane_fs / 1e12:.6f} ms never left "
+                                 f"port {1 - direction.port}: {frame[:64].hex()}")
                 direction.next_in += 1
+        self.flush_failures(what)
         return new
 
-    def _find(self, direction, sent, frame):
+    def _find(self, direction, sent, frame, what):
         """Index of the next forwardable ingress frame that matches, skipped ones reported."""
         for index in range(direction.next_in, len(sent)):
             plane_fs, candidate = sent[index]
@@ -442,9 +461,9 @@ class TcBench:
                 for skipped in range(direction.next_in, index):
                     skipped_fs, skipped_frame = sent[skipped]
                     if skipped_fs >= self.forwarding_since and tc.classify(skipped_frame).forward:
-                        self.env.fail(f"frame received on port {direction.port} at "
-                                      f"{skipped_fs / 1e12:.6f} ms was not forwarded, a later one "
-                                      f"was: {skipped_frame[:64].hex()}")
+                        self.limited("skipped", f"{what}: frame received on port "
+                                     f"{direction.port} at {skipped_fs / 1e12:.6f} ms was not "
+                                     f"forwarded, a later one was: {skipped_frame[:64].hex()}")
                 direction.next_in = index + 1
                 return index
         return None
@@ -470,30 +489,31 @@ class TcBench:
             record["true_ps"] = true_ps
             record["error_ps"] = amount * 1000 / FRAC - true_ps
             if amount <= 0:
-                env.fail(f"{what}: residence {amount} added to message type {ingress.msg_type} "
-                         f"from port {direction.port}, not positive")
+                self.limited("negative", f"{what}: residence {amount} added to message type "
+                             f"{ingress.msg_type} from port {direction.port}, not positive")
         else:
             expected = ingress_frame
         if frame != expected:
             diff = [n for n in range(min(len(frame), len(expected))) if frame[n] != expected[n]]
-            env.fail(f"{what}: message type {ingress.msg_type} forwarded from port "
-                     f"{direction.port} differs from the model at bytes {diff[:12]} (length "
-                     f"{len(frame)}, model {len(expected)}): {frame[:110].hex()} against "
-                     f"{expected[:110].hex()}")
+            self.limited("bytes", f"{what}: message type {ingress.msg_type} forwarded from "
+                         f"port {direction.port} differs from the model at bytes {diff[:12]} "
+                         f"(length {len(frame)}, model {len(expected)}): {frame[:110].hex()} "
+                         f"against {expected[:110].hex()}")
         return record
 
     def _check_own(self, frame, port, sfd_fs, what):
         _, message = eth.ptp_payload(frame)
         if message is None:
-            self.env.fail(f"{what}: port {port} sent a frame of its own that is not PTP: "
-                          f"{frame[:32].hex()}")
+            self.limited("own", f"{what}: port {port} sent a frame of its own that is not "
+                         f"PTP: {frame[:32].hex()}")
             return
         msg_type = message[0] & 0x0F
         if msg_type in OWN_MASTER_TYPES:
-            self.env.fail(f"{what}: port {port} sent a message of type {msg_type} of its own "
-                          f"in transparent mode at {sfd_fs / 1e12:.6f} ms")
+            self.limited("own", f"{what}: port {port} sent a message of type {msg_type} of "
+                         f"its own in transparent mode at {sfd_fs / 1e12:.6f} ms")
         elif msg_type != ptp.DELAY_REQ:
-            self.env.fail(f"{what}: port {port} sent a message of type {msg_type} of its own")
+            self.limited("own", f"{what}: port {port} sent a message of type {msg_type} of "
+                         f"its own")
 
     def check_window(self, window, what, pps=True):
         """Every check of a window of Sync intervals. Returns the figures, which it also logs.
@@ -520,9 +540,10 @@ class TcBench:
                        residence_max_ns=max((r["true_ps"] / 1000 for r in corrected), default=None))
         for r in locked:
             if abs(r["error_ps"]) > RESIDENCE_BOUND_PS:
-                env.fail(f"{what}: residence of message type {r['msg_type']} from port "
-                         f"{r['direction']} is {r['error_ps']:+.1f} ps off the true "
-                         f"{r['true_ps'] / 1000:.3f} ns")
+                self.limited("residence", f"{what}: residence of message type {r['msg_type']} "
+                             f"from port {r['direction']} is {r['error_ps']:+.1f} ps off the "
+                             f"true {r['true_ps'] / 1000:.3f} ns")
+        self.flush_failures(what)
         for port in range(2):
             if not any(r["direction"] == port and r["correct"] for r in records):
                 env.fail(f"{what}: no corrected frame forwarded from port {port} in the window")
@@ -593,7 +614,7 @@ class TcBench:
         counts for sure when it arrived after the first read ended and left before the
         second began, and can count when it left after the first began and arrived before
         the second ended. TC_RESIDENCE of each direction must be the residence of one of
-        its last corrected frames.
+        its last corrected frames, or 0 before the first.
         """
         env = self.env
         _, first_end, old = first
@@ -627,7 +648,7 @@ class TcBench:
             self.match_forwarded(now_fs(), what)
             recent = [r["residence"] for r in self.directions[d].matched
                       if r["correct"] and r["in_fs"] < read_fs][-3:]
-            if value not in recent:
+            if value not in (recent or [0]):
                 env.fail(f"{what}: TC_RESIDENCE_{d} reads {value}, the last corrected frames "
                          f"carry {recent}")
         return second, figures
@@ -648,7 +669,7 @@ class TcBench:
         for n, (layers, frame) in enumerate(zip(packets, frames)):
             flags = frame_flags(layers)
             if flags:
-                env.fail(f"{what}: tshark flags forwarded packet {n}: {flags}")
+                self.limited("tshark", f"{what}: tshark flags forwarded packet {n}: {flags}")
             fields = ptp_fields(layers)
             _, message = eth.ptp_payload(frame)
             msg = ptp.parse(message, strict=False)
@@ -656,16 +677,18 @@ class TcBench:
                     "ptp.v2.correction.ns": msg.correction >> 16}
             for key, value in want.items():
                 if key not in fields or int(fields[key], 0) != value:
-                    env.fail(f"{what}: packet {n}: tshark {key} = {fields.get(key)}, frame {value}")
+                    self.limited("tshark", f"{what}: packet {n}: tshark {key} = "
+                                 f"{fields.get(key)}, frame {value}")
             if "udp" in layers:
                 status = flatten(layers).get("udp.checksum.status")
                 offset = 40 if "ip" in layers else 60
                 if frame[offset:offset + 2] == bytes(2):
                     checked["zero_checksums"] += 1
                 elif status != ["1"]:
-                    env.fail(f"{what}: packet {n}: UDP checksum status {status}")
+                    self.limited("tshark", f"{what}: packet {n}: UDP checksum status {status}")
                 else:
                     checked["udp_checksums"] += 1
+        self.flush_failures(what)
         return checked
 
 
