@@ -2,6 +2,7 @@
 good forwarding, loud on each fault."""
 
 import sys
+import tempfile
 from pathlib import Path
 from types import SimpleNamespace
 
@@ -145,6 +146,14 @@ def bench_of(transport="l2", cycles=24 * SYNC_INTERVAL, setup=None):
 def _quiet(transport):
     import tcenv
     bench, block, figures, failures = bench_of(transport)
+    saved = tcenv.BUILD
+    with tempfile.TemporaryDirectory() as tmp:
+        tcenv.BUILD = Path(tmp)
+        try:
+            packets = bench.decode("ideal", "ideal")
+        finally:
+            tcenv.BUILD = saved
+    assert packets["packets"] == sum(len(d.matched) for d in bench.directions) > 50, packets
     # the master's windows hold no Delay_Req of the block here, which is the only expected text
     failures = [f for f in failures if "of the block reached" not in f]
     assert failures == [], failures[:4]
@@ -152,6 +161,10 @@ def _quiet(transport):
     assert figures["residence_max_ps"] < 0.1, figures
     assert abs(figures["slave_mean_ps"]) < 1 and figures["slave_max_ps"] < 1, figures
     assert all(n > 10 for n in figures["forwarded"]), figures
+    # the master's extra frames: management and the Sync of domain 5 are forwarded
+    kinds = {(r["msg_type"], r["frame"][tc.PTP_OFFSET[r["transport"]] + 4])
+             for r in bench.directions[0].matched}
+    assert (tcenv.MANAGEMENT, 0) in kinds and (ptp.SYNC, 5) in kinds, kinds
     return bench, tcenv
 
 

@@ -2,6 +2,7 @@
 
 import math
 import random
+import struct
 import sys
 from pathlib import Path
 
@@ -21,6 +22,7 @@ from test_top import (BLOCK_CLOCK_ID, BUILD, SYNC_CYCLES, drain_events,  # noqa:
 
 MASTER_ID = 0x001122FFFE334455
 SLAVE_ID = 0x001122FFFE5A0001
+OTHER_ID = 0x001122FFFE770001
 MASTER_MAC = bytes.fromhex("001122334455")
 SLAVE_MAC = bytes.fromhex("0011225a0001")
 MASTER_IP = bytes([192, 168, 1, 10])
@@ -30,6 +32,12 @@ SLAVE_OFFSET_FS = -3_000_432_117
 # correctionField of the master's Syncs by sequenceId, as if a transparent clock sat
 # upstream. The Follow_Up carries t1 less this value, so t1 + corrections stays exact.
 SYNC_CORRECTIONS = (0, 2500 * FRAC + 0x4321, -(1200 * FRAC + 0x1234))
+# frames the master sends after every second Follow_Up, in turn, that the block must
+# forward or keep as the forwarding rules say
+EXTRAS = ("peer_delay", "unicast", "management", "other_domain", "not_ptp")
+MANAGEMENT = 0xD
+SIGNALING = 0xC
+PDELAY_REQ = 0x2
 RESIDENCE_BOUND_PS = 100
 SLAVE_MEAN_BOUND_PS = 150
 SLAVE_RMS_BOUND_PS = 100
@@ -72,10 +80,14 @@ class TcEnd(MasterEnd):
     sample in `exchanges`. Its clock runs SLAVE_OFFSET_FS ahead of the master's.
 
     Over UDP/IPv4 the frames with an odd sequenceId carry a UDP checksum, the others 0.
+    With `extras` the master sends one frame of EXTRAS after every second Follow_Up.
     """
 
-    def __init__(self, *args, role="master", delay_req_gap=256, req_correction=-3000, **kwargs):
+    def __init__(self, *args, role="master", delay_req_gap=256, req_correction=-3000,
+                 extras=True, **kwargs):
         super().__init__(*args, **kwargs)
+        self.extras = extras
+        self.extra_count = 0
         self.tx = RecordingPcsTx()
         self.delay_req_gap = delay_req_gap
         self.req_correction = req_correction
@@ -145,6 +157,44 @@ class TcEnd(MasterEnd):
                                          correction=self.req_correction)
         else:
             super().on_sfd(m, lane, tag)
+        if tag and tag[0] == "sync" and self.role == "master" and self.extras and tag[1] % 2:
+            self.send_raw(self.extra_frame(EXTRAS[self.extra_count % len(EXTRAS)]))
+            self.extra_count += 1
+
+    def extra_frame(self, kind):
+        """One frame of EXTRAS in the current transport, from a clock of its own."""
+        seq = self.extra_count & 0xFFFF
+        if kind == "not_ptp":
+            return eth.PTP_L2_DST + self.mac + b"\x08\x06" + bytes(range(46))
+        if kind == "peer_delay":
+            msg = ptp.Message(PDELAY_REQ, seq, OTHER_ID, log_interval=0x7F, extra=bytes(10),
+                              length=54)
+            return self._peer_frame(msg.pack())
+        if kind == "unicast":
+            msg = ptp.Message(SIGNALING, seq, OTHER_ID, log_interval=0x7F, length=44)
+            frame = eth.ptp_frame(self.mac, msg.pack(), False, self.transport,
+                                  src_ip=self.ip_addr, src_ip6=self.ip6_addr)
+            return BlockAddress.reset(self.port).mac + frame[6:]
+        if kind == "management":
+            # hops, GET, then a MANAGEMENT TLV with NULL_PTP_MANAGEMENT
+            body = bytes([1, 1, 0, 0]) + struct.pack(">HHH", 1, 2, 0)
+            msg = ptp.Message(MANAGEMENT, seq, OTHER_ID, log_interval=0x7F, extra=body,
+                              length=44 + len(body))
+            return eth.ptp_frame(self.mac, msg.pack(), False, self.transport,
+                                 src_ip=self.ip_addr, src_ip6=self.ip6_addr)
+        msg = ptp.Message(ptp.SYNC, seq, OTHER_ID, domain=5, log_interval=-3,
+                          correction=-777 * FRAC, timestamp=self._rough(self.next_word or 0))
+        return eth.ptp_frame(self.mac, msg.pack(), True, self.transport, src_ip=self.ip_addr,
+                             src_ip6=self.ip6_addr)
+
+    def _peer_frame(self, message):
+        if self.transport == "l2":
+            return tc.PEER_L2_DST + self.mac + b"\x88\xf7" + message
+        if self.transport == "udp":
+            return tc.PEER_IPV4_DST_MAC + self.mac + b"\x08\x00" + eth.ipv4_udp(
+                self.ip_addr, tc.PEER_IPV4_DST, 319, 319, message)
+        return tc.PEER_IPV6_DST_MAC + self.mac + b"\x86\xdd" + eth.ipv6_udp(
+            self.ip6_addr, tc.PEER_IPV6_DST, 319, 319, message + bytes(2))
 
     # receiving
     def _frame(self, info, end_fs):
@@ -166,7 +216,7 @@ class TcEnd(MasterEnd):
                 self.answered.append((sfd_fs, msg.source, msg.sequence_id))
                 super().on_message(msg, sfd_fs, frame)
             return
-        if msg.clock_identity != MASTER_ID:
+        if msg.clock_identity != MASTER_ID or msg.domain != 0:
             return
         if msg.msg_type == ptp.SYNC:
             arrival_fs = sfd_fs + self.from_block_fs()
@@ -569,7 +619,7 @@ class TcBench:
                        slave_rms_ps=rms(samples),
                        slave_max_ps=max((abs(s) for s in samples), default=None))
         intervals = round((end_fs - start_fs) / (SYNC_CYCLES * CYCLE_FS))
-        if len(samples) < intervals - 2:
+        if not samples or len(samples) < intervals - 2:
             env.fail(f"{what}: the model slave completed {len(samples)} exchanges in "
                      f"{intervals} Sync intervals")
         elif abs(mean(samples)) > SLAVE_MEAN_BOUND_PS or rms(samples) > SLAVE_RMS_BOUND_PS:
