@@ -25,7 +25,9 @@ TEST_IP6 = bytes.fromhex("fe80000000000000025050fffe7a0001")
 # A corrected frame may differ from the model residence by the RX timestamp
 # error of the ingress port (DDMTD step and link noise). The model counts the
 # wait on the block's own clk_ref edges, so the rate error does not enter.
-RESIDENCE_TOLERANCE_PS = 100
+# These tests look for a residence taken across a step, which is off by the
+# step (512 ns or more), and leave the accuracy bound to the tracking tests.
+RESIDENCE_TOLERANCE_PS = 250
 
 # From MAC TX: the first preamble word follows the selection cycle, the SFD is
 # the fourth word and the PCS adds SQ_PCS_TX_LATENCY (4) cycles, so the SerDes
@@ -215,6 +217,7 @@ class Flow:
     own: list = field(default_factory=list)
     unexpected: list = field(default_factory=list)
     worst_ps: float = 0.0
+    errors_ps: list = field(default_factory=list)
 
     def forwarded(self):
         return [h for h in self.hops if h.forwarded]
@@ -296,6 +299,7 @@ def follow(env, taps, direction, since_fs, until_fs, delays, block_identity, tra
             continue
         error_ps = (hop.amount - hop.model) * 1000 / FRAC
         flow.worst_ps = max(flow.worst_ps, abs(error_ps))
+        flow.errors_ps.append(error_ps)
         if abs(error_ps) > tolerance_ps:
             env.fail(f"direction {direction}: {describe(frame)} residence "
                      f"{hop.amount / FRAC:.4f} ns, the model gives {hop.model / FRAC:.4f} ns")

@@ -14,18 +14,17 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "top"))
 
 from bcenv import run_scenarios  # noqa: E402
 from tcenv import TcBench  # noqa: E402
-from env import PS_MASTER, PS_SLAVE, PS_UNCALIBRATED, STAGE_LOCKED, STAGES  # noqa: E402
+from env import PS_MASTER, PS_SLAVE, STAGE_LOCKED, STAGES  # noqa: E402
 from test_top import BLOCK_CLOCK_ID, BUILD, SYNC_CYCLES, cold_lock, drain_events, write_results  # noqa: E402
 from sqmodel import ptp, tc  # noqa: E402
 from sqmodel.link import CYCLE_FS, FS_PER_NS, LANE_FS  # noqa: E402
-from sqmodel.timefmt import NS_PER_SEC  # noqa: E402
+from sqmodel.timefmt import FRAC, NS_PER_SEC  # noqa: E402
 from tcfaults import (RESIDENCE_TOLERANCE_PS, SELECT_TO_SFD_MAX, Stepper, Tap, Timed,  # noqa: E402
                       deltas, describe, drop_flag,
                       drops, edge_index, first_edge_at, follow, now_fs, queue_at, reach_cycle,
                       read_counters, same_message, test_frame, tshark_check)
 
 PS_LISTENING = 4
-PS_PRE_MASTER = 5
 PS_PASSIVE = 7
 LONG_EXTRA = 960
 HOST_FRAME = 1514
@@ -45,6 +44,7 @@ class FaultRun:
         self.line_cuts = [[], []]
         self.results = {}
         self.latency = None
+        self.latencies = {}
         # host step landing after the request, 33 + R in the test build until measured
         self.landing = 47
         self.pcaps = 0
@@ -144,10 +144,13 @@ class FaultRun:
         return None
 
     def latency_for(self, frame):
-        """Idle-egress latency of a frame, store and forward from the 60-byte calibration."""
+        """Idle-egress latency of a frame: measured for the short frames of each transport,
+        and one cycle per word more for longer frames of the same transport."""
         if self.latency is None:
             raise AssertionError("forwarding latency not measured")
-        return self.latency + (len(frame) + 1) // 2 - 30
+        kind = tc.classify(frame)
+        latency, length = self.latencies.get(kind.transport, (self.latency, 60))
+        return latency + (len(frame) + 1) // 2 - (length + 1) // 2
 
     # mode history
 
@@ -183,8 +186,12 @@ class FaultRun:
             passed = flow.forwarded() + [h for h in flow.maybe if h.forwarded]
             seen = len(passed)
             corrected = sum(1 for h in passed if h.kind.correct)
+            small = sorted(abs(e) for e in flow.errors_ps if abs(e) < 1000)
             figures[d] = dict(arrived=arrived, unsure=len(flow.maybe), seen=seen, delta=delta[d],
-                              worst_ps=round(flow.worst_ps, 1))
+                              worst_ps=round(flow.worst_ps, 1),
+                              wrong=len(flow.errors_ps) - len(small),
+                              error_median_ps=round(small[len(small) // 2], 1) if small else None,
+                              error_max_small_ps=round(small[-1], 1) if small else None)
             if not arrived + seen - len(flow.forwarded()) <= counted <= arrived + len(flow.maybe):
                 env.fail(f"{what}: direction {d}: {arrived} forwardable frames arrived "
                          f"({len(flow.maybe)} more at a commit), the counters add up to "
@@ -256,25 +263,29 @@ class FaultRun:
     # latency from the ingress SFD to the egress SFD with the egress idle
 
     async def measure_latency(self):
+        """Cycles from the SFD at the ingress SerDes port to the SFD at the egress one, for
+        Syncs of each transport through an idle egress. Three Layer 2 Syncs must agree."""
         env = self.env
         frames = []
-        for _ in range(3):
+        for transport in ("l2", "l2", "l2", "udp", "udp6"):
             start = await self.wait_quiet(300)
-            frames.append(self.inject(0, self.frame("l2"), start + 60))
+            frames.append(self.inject(0, self.frame(transport), start + 60))
             await env.wait_cycles(260)
         await env.wait_cycles(200)
         spans = []
         for frame in frames:
             sent = next(s for s in self.taps[0].sent if s.frame == frame)
-            out = [(t, f) for t, f in env.far[1].frames_in if f[:16] == frame[:16]
-                   and f[40:50] == frame[40:50]]
+            out = [t for t, f in env.far[1].frames_in if same_message(f, frame)]
             if not out:
                 raise AssertionError(f"calibration {describe(frame)} never left port 1")
-            spans.append(edge_index(env.clock, out[0][0] - LANE_FS)
+            spans.append(edge_index(env.clock, out[0] - LANE_FS)
                          - first_edge_at(env.clock, sent.arrival_fs))
-        if max(spans) - min(spans) > 1:
-            env.fail(f"forwarding latency of an idle egress varies: {spans} cycles")
-        self.latency = max(spans)
+        if max(spans[:3]) - min(spans[:3]) > 1:
+            env.fail(f"forwarding latency of an idle egress varies: {spans[:3]} cycles")
+        self.latency = max(spans[:3])
+        self.latencies = {tc.L2: (self.latency, len(frames[0])),
+                          tc.UDP4: (spans[3], len(frames[3])),
+                          tc.UDP6: (spans[4], len(frames[4]))}
         return spans
 
 
@@ -373,6 +384,7 @@ def judge_sweep(run, trials, flow, delta):
     hops = {h.sent.frame: h for h in flow.hops}
     outcome = []
     dropped = 0
+    wrong = []
     for trial in trials:
         hop = hops.get(trial["frame"])
         if hop is None:
@@ -387,6 +399,9 @@ def judge_sweep(run, trials, flow, delta):
         land = trial["land"]
         k = land - egress
         outcome.append((trial["transport"], land - arrival, k, hop.forwarded))
+        if hop.forwarded and hop.amount is not None and \
+                abs(hop.amount - hop.model) * 1000 / FRAC > RESIDENCE_TOLERANCE_PS:
+            wrong.append((land - arrival, round((hop.amount - hop.model) / FRAC, 3)))
         words = len(hop.sent.frame) // 2
         if hop.forwarded and egress - words - 4 <= land <= egress - SELECT_TO_SFD_MAX:
             env.fail(f"step sweep: {describe(hop.sent.frame)} left although the step landed "
@@ -395,6 +410,10 @@ def judge_sweep(run, trials, flow, delta):
             env.fail(f"step sweep: {describe(hop.sent.frame)} dropped for a step "
                      f"{land - arrival} cycles after its SFD reached the block, {k} cycles "
                      f"from its expected SFD at the egress")
+    if wrong:
+        env.fail(f"step sweep: {len(wrong)} Syncs left with a residence off by the step, for "
+                 f"steps that landed {min(w[0] for w in wrong)} to {max(w[0] for w in wrong)} "
+                 f"cycles after their SFD reached the block (cycles, ns off): {wrong[:4]}")
     if delta[0][tc.DROP_TS] != dropped:
         env.fail(f"step sweep: {dropped} Syncs dropped, CNT_TC_DROP_TS_0 went up by "
                  f"{delta[0][tc.DROP_TS]}")
@@ -409,7 +428,7 @@ def judge_sweep(run, trials, flow, delta):
         if changes != 1 or near[0][1] or not near[-1][1]:
             env.fail(f"step sweep {transport}: outcome near the SFD (cycles from the SFD, "
                      f"forwarded) does not change once from dropped to forwarded: {near}")
-    return dict(select_to_sfd=threshold, outcome=outcome, dropped=dropped)
+    return dict(select_to_sfd=threshold, outcome=outcome, dropped=dropped, wrong=wrong)
 
 
 async def step_while_waiting(run):
@@ -620,82 +639,130 @@ async def max_residence(run):
 
 # egress link down
 
-async def link_down(run):
-    """Link of port 1 lost with frames waiting for it and while frames arrive: nothing is
-    stored or forwarded in part, everything is counted, forwarding resumes at link up."""
+async def link_round(run, gap, stream):
+    """One loss of the port 1 link with frames waiting behind a host frame, frames arriving
+    while it is down, and the fiber back after `gap` cycles. With `stream`, a Sync
+    arrives about every 150 cycles from the return until the link has been up for 1,000
+    cycles."""
     env = run.env
     regs = env.regs
-    marks = {}
+    marks = dict(gap=gap)
+    await run.wait_quiet(1400)
+    since = now_fs()
+    before = await read_counters(env)
+    host = await run.host_frame(1)
+    taken = env.cycles()
+    marks["waiting"] = [run.inject(0, run.frame(t, m), taken + 120 + 50 * n) for n, (t, m) in
+                        enumerate((("l2", ptp.SYNC), ("udp", ptp.FOLLOW_UP), ("udp6", ptp.SYNC)))]
+    await reach_cycle(env, taken + 320)
+    drop_fs = now_fs()
+    env.disconnect(1)
+    marks["disconnect"] = env.cycles()
+    polls = 0
+    while await regs.field("PORT_STATUS", "LINK_UP", 1):
+        polls += 1
+        if polls > 100:
+            raise AssertionError("port 1 link still up 100 polls after the fiber was cut")
+    marks["down"] = env.apb.setup_cycle
+    await env.wait_cycles(20)
+    marks["at_down"] = deltas(before, await read_counters(env))[0]
+    now = env.cycles()
+    marks["down_frames"] = [run.inject(0, run.frame(t, m), now + 150 + 60 * n) for n, (t, m) in
+                            enumerate((("l2", ptp.SYNC), ("udp", ptp.DELAY_REQ),
+                                       ("udp6", ptp.ANNOUNCE), ("l2", ptp.FOLLOW_UP)))]
+    await env.wait_cycles(max(gap, 450))
+    errors = len(env.far[1].errors)
+    env.connect(1)
+    reconnect_fs = now_fs()
+    up_from = env.cycles()
+    marks["stream"] = []
+    link = []
+    while env.cycles() - up_from < 60_000:
+        value = await regs.field("PORT_STATUS", "LINK_UP", 1)
+        if not link or link[-1][1] != value:
+            link.append((env.apb.setup_cycle, value))
+        if value and env.cycles() - link[-1][0] > 1000:
+            break
+        if stream and (not marks["stream"] or env.cycles() > marks["stream"][-1][1] + 30):
+            due = env.cycles() + 120
+            marks["stream"].append((run.inject(0, run.frame("l2"), due), due))
+        await env.wait_cycles(32)
+    else:
+        raise AssertionError(f"port 1 link not steadily up 60,000 cycles after reconnection: "
+                             f"{link[:6]}")
+    marks["stream"] = [frame for frame, _ in marks["stream"]]
+    marks["up"] = next(c for c, v in link if v)
+    marks["link_changes"] = link
+    # The far end closes the frame it was receiving when the fiber was cut at its return,
+    # stamped with the time that frame started. Later errors are frames the block sent
+    # after the return.
+    marks["line_errors_after_return"] = [(round((t - reconnect_fs) / CYCLE_FS), text)
+                                         for t, text in env.far[1].errors[errors:]
+                                         if t >= reconnect_fs]
+    run.line_cuts[1].append((drop_fs - 1600 * CYCLE_FS, reconnect_fs))
+    start = await run.wait_quiet(800)
+    marks["after"] = [run.inject(0, run.frame(t), start + 40 + 60 * n)
+                      for n, t in enumerate(("l2", "udp", "udp6"))]
+    await env.wait_cycles(600)
+    marks["host"] = run.host_span(1, host, since)
+    marks["state"] = await env.port_state(1)
+    return marks
+
+
+async def link_down(run):
+    """Link of port 1 lost with frames waiting for it and while frames arrive: nothing is
+    stored or forwarded in part, everything is counted, forwarding resumes at link up.
+    Three losses, the last with Syncs arriving all through the link's return."""
+    env = run.env
+    rounds = []
 
     async def body():
-        await run.wait_quiet(1400)
-        since = now_fs()
-        host = await run.host_frame(1)
-        taken = env.cycles()
-        marks["waiting"] = [run.inject(0, run.frame(t, m), taken + 120 + 50 * n) for n, (t, m) in
-                            enumerate((("l2", ptp.SYNC), ("udp", ptp.FOLLOW_UP), ("udp6", ptp.SYNC)))]
-        await reach_cycle(env, taken + 320)
-        drop_fs = now_fs()
-        env.disconnect(1)
-        marks["disconnect"] = env.cycles()
-        polls = 0
-        while await regs.field("PORT_STATUS", "LINK_UP", 1):
-            polls += 1
-            if polls > 100:
-                raise AssertionError("port 1 link still up 100 polls after the fiber was cut")
-        marks["down"] = env.apb.setup_cycle
-        now = env.cycles()
-        marks["down_frames"] = [run.inject(0, run.frame(t, m), now + 200 + 120 * n) for n, (t, m) in
-                                enumerate((("l2", ptp.SYNC), ("udp", ptp.DELAY_REQ),
-                                           ("udp6", ptp.ANNOUNCE), ("l2", ptp.FOLLOW_UP)))]
-        await env.wait_cycles(1200)
-        env.connect(1)
-        up_from = env.cycles()
-        while not await regs.field("PORT_STATUS", "LINK_UP", 1):
-            await env.wait_cycles(64)
-            if env.cycles() - up_from > 60_000:
-                raise AssertionError("port 1 link not back 60,000 cycles after reconnection")
-        marks["up"] = env.apb.setup_cycle
-        # the far end closes the frame it was receiving when the fiber was cut at its return
-        run.line_cuts[1].append((drop_fs - 1600 * CYCLE_FS, now_fs() + 200 * CYCLE_FS))
-        start = await run.wait_quiet(800)
-        marks["after"] = [run.inject(0, run.frame(t), start + 40 + 60 * n)
-                          for n, t in enumerate(("l2", "udp", "udp6"))]
-        await env.wait_cycles(600)
-        marks["host"] = run.host_span(1, host, since)
-        marks["state"] = await env.port_state(1)
+        for gap, stream in ((1200, False), (400, False), (800, True)):
+            rounds.append(await link_round(run, gap, stream))
         return dict(check=check)
 
     def check(flows, delta):
         hops = {h.sent.frame: h for h in flows[0].hops}
-        down, up = marks["down"], marks["up"]
-        for name in ("waiting", "down_frames", "after"):
-            for frame in marks[name]:
-                hop = hops.get(frame)
-                if hop is None:
-                    env.fail(f"link down: {describe(frame)} never reached the block")
-                    continue
-                arrival = first_edge_at(env.clock, hop.sent.arrival_fs)
-                if name == "down_frames" and not down < arrival < up:
-                    env.fail(f"link down: {describe(frame)} arrived at {arrival}, outside the "
-                             f"link-down window {down} to {up}")
-                if hop.forwarded != (name == "after"):
-                    env.fail(f"link down: {name} frame {describe(frame)} "
-                             f"{'not ' if name == 'after' else ''}forwarded")
-        # every frame that arrived while the link was down is flushed, those near the
-        # edges of that time may be
         arrivals = [first_edge_at(env.clock, h.sent.arrival_fs) for h in flows[0].hops]
-        inside = sum(down + 200 <= a <= up - 200 for a in arrivals)
-        near = sum(abs(a - down) < 200 or abs(a - up) < 200 for a in arrivals)
-        must = len(marks["waiting"]) + inside
+        must = near = 0
+        found = []
+        for marks in rounds:
+            down, up = marks["down"], marks["up"]
+            for name in ("waiting", "down_frames", "after"):
+                for frame in marks[name]:
+                    hop = hops.get(frame)
+                    if hop is None:
+                        env.fail(f"link down: {describe(frame)} never reached the block")
+                        continue
+                    arrival = first_edge_at(env.clock, hop.sent.arrival_fs)
+                    if name == "down_frames" and not down < arrival < up:
+                        env.fail(f"link down: {describe(frame)} arrived at {arrival}, outside "
+                                 f"the link-down window {down} to {up}")
+                    if hop.forwarded != (name == "after"):
+                        env.fail(f"link down: {name} frame {describe(frame)} "
+                                 f"{'not ' if name == 'after' else ''}forwarded")
+            # The frames waiting behind the host frame when the link went down were never
+            # selected, so they are flushed. Nothing else arrived meanwhile.
+            at_down = marks["at_down"]
+            if at_down[tc.FWD] or at_down[tc.DROP_FLUSH] != len(marks["waiting"]):
+                env.fail(f"link down: with {len(marks['waiting'])} frames waiting behind a "
+                         f"host frame at link down, the counters moved by {at_down}")
+            # every frame that arrived while the link was down is flushed, those near the
+            # edges of that time may be
+            must += len(marks["waiting"]) + sum(down + 200 <= a <= up - 200 for a in arrivals)
+            near += sum(abs(a - down) < 200 or abs(a - up) < 200 for a in arrivals)
+            if marks["state"] not in (PS_LISTENING, PS_PASSIVE):
+                env.fail(f"link down: port 1 in state {marks['state']} after link up, a port "
+                         f"of a transparent clock with no master is LISTENING")
+            streamed = [hops[f].forwarded for f in marks["stream"] if f in hops]
+            found.append(dict(gap=marks["gap"], down=down, up=up, disconnect=marks["disconnect"],
+                              host=marks["host"], state=marks["state"], at_down=at_down,
+                              link_changes=marks["link_changes"], stream=streamed,
+                              line_errors_after_return=marks["line_errors_after_return"]))
         if not must <= delta[0][tc.DROP_FLUSH] <= must + near:
             env.fail(f"link down: CNT_TC_DROP_FLUSH_0 went up by {delta[0][tc.DROP_FLUSH]}, "
                      f"{must} frames had to be flushed and {near} more could be")
-        if marks["state"] not in (PS_LISTENING, PS_PASSIVE):
-            env.fail(f"link down: port 1 in state {marks['state']} after link up, a port of a "
-                     f"transparent clock with no master is LISTENING")
-        return dict(down=down, up=up, disconnect=marks["disconnect"], host=marks["host"],
-                    state=marks["state"])
+        return dict(rounds=found)
 
     await run.window("link_down", body)
 
