@@ -23,4 +23,5 @@ def entry(name, testcase):
 TESTS = [
     entry("top_tc_l2", ["test_tc_l2_group"]),
     entry("top_tc_udp", ["test_tc_udp_group"]),
+    dict(entry("top_tc_x_frames", ["test_tc_frames_group"]), test_module="test_tc_frames"),
 ]
