@@ -2,6 +2,7 @@
 
 import math
 import random
+import struct
 import sys
 from pathlib import Path
 
@@ -21,6 +22,7 @@ from test_top import (BLOCK_CLOCK_ID, BUILD, SYNC_CYCLES, drain_events,  # noqa:
 
 MASTER_ID = 0x001122FFFE334455
 SLAVE_ID = 0x001122FFFE5A0001
+OTHER_ID = 0x001122FFFE770001
 MASTER_MAC = bytes.fromhex("001122334455")
 SLAVE_MAC = bytes.fromhex("0011225a0001")
 MASTER_IP = bytes([192, 168, 1, 10])
@@ -30,6 +32,12 @@ SLAVE_OFFSET_FS = -3_000_432_117
 # correctionField of the master's Syncs by sequenceId, as if a transparent clock sat
 # upstream. The Follow_Up carries t1 less this value, so t1 + corrections stays exact.
 SYNC_CORRECTIONS = (0, 2500 * FRAC + 0x4321, -(1200 * FRAC + 0x1234))
+# frames the master sends after every second Follow_Up, in turn, that the block must
+# forward or keep as the forwarding rules say
+EXTRAS = ("peer_delay", "unicast", "management", "other_domain", "not_ptp")
+MANAGEMENT = 0xD
+SIGNALING = 0xC
+PDELAY_REQ = 0x2
 RESIDENCE_BOUND_PS = 100
 SLAVE_MEAN_BOUND_PS = 150
 SLAVE_RMS_BOUND_PS = 100
@@ -37,6 +45,7 @@ PPS_MEAN_BOUND_PS = 150
 PPS_RMS_BOUND_PS = 100
 # a frame that arrived this long before the end of a window must have left
 IN_FLIGHT_FS = 100_000 * FS_PER_NS
+FAILURE_LINES = 5
 OWN_MASTER_TYPES = (ptp.SYNC, ptp.FOLLOW_UP, ptp.ANNOUNCE, ptp.DELAY_RESP)
 
 
@@ -71,10 +80,14 @@ class TcEnd(MasterEnd):
     sample in `exchanges`. Its clock runs SLAVE_OFFSET_FS ahead of the master's.
 
     Over UDP/IPv4 the frames with an odd sequenceId carry a UDP checksum, the others 0.
+    With `extras` the master sends one frame of EXTRAS after every second Follow_Up.
     """
 
-    def __init__(self, *args, role="master", delay_req_gap=256, req_correction=-3000, **kwargs):
+    def __init__(self, *args, role="master", delay_req_gap=256, req_correction=-3000,
+                 extras=True, **kwargs):
         super().__init__(*args, **kwargs)
+        self.extras = extras
+        self.extra_count = 0
         self.tx = RecordingPcsTx()
         self.delay_req_gap = delay_req_gap
         self.req_correction = req_correction
@@ -144,6 +157,44 @@ class TcEnd(MasterEnd):
                                          correction=self.req_correction)
         else:
             super().on_sfd(m, lane, tag)
+        if tag and tag[0] == "sync" and self.role == "master" and self.extras and tag[1] % 2:
+            self.send_raw(self.extra_frame(EXTRAS[self.extra_count % len(EXTRAS)]))
+            self.extra_count += 1
+
+    def extra_frame(self, kind):
+        """One frame of EXTRAS in the current transport, from a clock of its own."""
+        seq = self.extra_count & 0xFFFF
+        if kind == "not_ptp":
+            return eth.PTP_L2_DST + self.mac + b"\x08\x06" + bytes(range(46))
+        if kind == "peer_delay":
+            msg = ptp.Message(PDELAY_REQ, seq, OTHER_ID, log_interval=0x7F, extra=bytes(10),
+                              length=54)
+            return self._peer_frame(msg.pack())
+        if kind == "unicast":
+            msg = ptp.Message(SIGNALING, seq, OTHER_ID, log_interval=0x7F, length=44)
+            frame = eth.ptp_frame(self.mac, msg.pack(), False, self.transport,
+                                  src_ip=self.ip_addr, src_ip6=self.ip6_addr)
+            return BlockAddress.reset(self.port).mac + frame[6:]
+        if kind == "management":
+            # hops, GET, then a MANAGEMENT TLV with NULL_PTP_MANAGEMENT
+            body = bytes([1, 1, 0, 0]) + struct.pack(">HHH", 1, 2, 0)
+            msg = ptp.Message(MANAGEMENT, seq, OTHER_ID, log_interval=0x7F, extra=body,
+                              length=44 + len(body))
+            return eth.ptp_frame(self.mac, msg.pack(), False, self.transport,
+                                 src_ip=self.ip_addr, src_ip6=self.ip6_addr)
+        msg = ptp.Message(ptp.SYNC, seq, OTHER_ID, domain=5, log_interval=-3,
+                          correction=-777 * FRAC, timestamp=self._rough(self.next_word or 0))
+        return eth.ptp_frame(self.mac, msg.pack(), True, self.transport, src_ip=self.ip_addr,
+                             src_ip6=self.ip6_addr)
+
+    def _peer_frame(self, message):
+        if self.transport == "l2":
+            return tc.PEER_L2_DST + self.mac + b"\x88\xf7" + message
+        if self.transport == "udp":
+            return tc.PEER_IPV4_DST_MAC + self.mac + b"\x08\x00" + eth.ipv4_udp(
+                self.ip_addr, tc.PEER_IPV4_DST, 319, 319, message)
+        return tc.PEER_IPV6_DST_MAC + self.mac + b"\x86\xdd" + eth.ipv6_udp(
+            self.ip6_addr, tc.PEER_IPV6_DST, 319, 319, message + bytes(2))
 
     # receiving
     def _frame(self, info, end_fs):
@@ -165,7 +216,7 @@ class TcEnd(MasterEnd):
                 self.answered.append((sfd_fs, msg.source, msg.sequence_id))
                 super().on_message(msg, sfd_fs, frame)
             return
-        if msg.clock_identity != MASTER_ID:
+        if msg.clock_identity != MASTER_ID or msg.domain != 0:
             return
         if msg.msg_type == ptp.SYNC:
             arrival_fs = sfd_fs + self.from_block_fs()
@@ -266,9 +317,24 @@ class TcBench:
         self.block_macs = [BlockAddress.reset(port).mac for port in range(2)]
         self.directions = [Direction(0), Direction(1)]
         self.polls = []
+        self.failure_counts = {}
         self.forwarding_since = None
         self.fail = env.fail
         self._set_asymmetry()
+
+    def limited(self, kind, text):
+        """env.fail for the first FAILURE_LINES failures of one kind, counted after that."""
+        count = self.failure_counts.get(kind, 0) + 1
+        self.failure_counts[kind] = count
+        if count <= FAILURE_LINES:
+            self.env.fail(text)
+
+    def flush_failures(self, what):
+        """One line for every kind of failure past its first FAILURE_LINES."""
+        for kind, count in self.failure_counts.items():
+            if count > FAILURE_LINES:
+                self.env.fail(f"{what}: {count - FAILURE_LINES} more failures of kind '{kind}'")
+        self.failure_counts = {}
 
     @property
     def master(self):
@@ -394,8 +460,9 @@ class TcBench:
         Frames of one direction must leave in arrival order, each exactly as the model
         builds it from the ingress frame and the residence the block added. A frame sent
         to the block that passes the forwarding rules and arrived since the lock must
-        leave unless it was still in flight at until_fs. The block's own frames may only
-        be Delay_Req. Returns the newly matched frames of both directions.
+        leave unless it was still in flight at until_fs. The block's own frames, from
+        link-up on, may only be Delay_Req. Returns the newly matched frames of both
+        directions.
         """
         env = self.env
         new = []
@@ -406,16 +473,17 @@ class TcBench:
                     received[direction.next_out][0] <= until_fs:
                 sfd_fs, frame = received[direction.next_out]
                 direction.next_out += 1
-                if sfd_fs < self.forwarding_since:
-                    continue
                 if self.own_frame(frame, 1 - direction.port):
                     self._check_own(frame, 1 - direction.port, sfd_fs, what)
                     direction.own.append(sfd_fs)
                     continue
-                found = self._find(direction, sent, frame)
+                if sfd_fs < self.forwarding_since:
+                    continue
+                found = self._find(direction, sent, frame, what)
                 if found is None:
-                    env.fail(f"{what}: port {1 - direction.port} sent a frame that no frame "
-                             f"received on port {direction.port} explains: {frame[:64].hex()}")
+                    self.limited("unexplained", f"{what}: port {1 - direction.port} sent a "
+                                 f"frame that no frame received on port {direction.port} "
+                                 f"explains: {frame[:64].hex()}")
                     continue
                 record = self._check_bytes(direction, sent[found], sfd_fs, frame, what)
                 new.append(record)
@@ -425,13 +493,14 @@ class TcBench:
                     sent[direction.next_in][0] < until_fs - IN_FLIGHT_FS:
                 plane_fs, frame = sent[direction.next_in]
                 if plane_fs >= self.forwarding_since and tc.classify(frame).forward:
-                    env.fail(f"{what}: frame received on port {direction.port} at "
-                             f"{plane_fs / 1e12:.6f} ms never left port {1 - direction.port}: "
-                             f"{frame[:64].hex()}")
+                    self.limited("never left", f"{what}: frame received on port "
+                                 f"{direction.port} at {plane_fs / 1e12:.6f} ms never left "
+                                 f"port {1 - direction.port}: {frame[:64].hex()}")
                 direction.next_in += 1
+        self.flush_failures(what)
         return new
 
-    def _find(self, direction, sent, frame):
+    def _find(self, direction, sent, frame, what):
         """Index of the next forwardable ingress frame that matches, skipped ones reported."""
         for index in range(direction.next_in, len(sent)):
             plane_fs, candidate = sent[index]
@@ -442,9 +511,9 @@ class TcBench:
                 for skipped in range(direction.next_in, index):
                     skipped_fs, skipped_frame = sent[skipped]
                     if skipped_fs >= self.forwarding_since and tc.classify(skipped_frame).forward:
-                        self.env.fail(f"frame received on port {direction.port} at "
-                                      f"{skipped_fs / 1e12:.6f} ms was not forwarded, a later one "
-                                      f"was: {skipped_frame[:64].hex()}")
+                        self.limited("skipped", f"{what}: frame received on port "
+                                     f"{direction.port} at {skipped_fs / 1e12:.6f} ms was not "
+                                     f"forwarded, a later one was: {skipped_frame[:64].hex()}")
                 direction.next_in = index + 1
                 return index
         return None
@@ -470,30 +539,31 @@ class TcBench:
             record["true_ps"] = true_ps
             record["error_ps"] = amount * 1000 / FRAC - true_ps
             if amount <= 0:
-                env.fail(f"{what}: residence {amount} added to message type {ingress.msg_type} "
-                         f"from port {direction.port}, not positive")
+                self.limited("negative", f"{what}: residence {amount} added to message type "
+                             f"{ingress.msg_type} from port {direction.port}, not positive")
         else:
             expected = ingress_frame
         if frame != expected:
             diff = [n for n in range(min(len(frame), len(expected))) if frame[n] != expected[n]]
-            env.fail(f"{what}: message type {ingress.msg_type} forwarded from port "
-                     f"{direction.port} differs from the model at bytes {diff[:12]} (length "
-                     f"{len(frame)}, model {len(expected)}): {frame[:110].hex()} against "
-                     f"{expected[:110].hex()}")
+            self.limited("bytes", f"{what}: message type {ingress.msg_type} forwarded from "
+                         f"port {direction.port} differs from the model at bytes {diff[:12]} "
+                         f"(length {len(frame)}, model {len(expected)}): {frame[:110].hex()} "
+                         f"against {expected[:110].hex()}")
         return record
 
     def _check_own(self, frame, port, sfd_fs, what):
         _, message = eth.ptp_payload(frame)
         if message is None:
-            self.env.fail(f"{what}: port {port} sent a frame of its own that is not PTP: "
-                          f"{frame[:32].hex()}")
+            self.limited("own", f"{what}: port {port} sent a frame of its own that is not "
+                         f"PTP: {frame[:32].hex()}")
             return
         msg_type = message[0] & 0x0F
         if msg_type in OWN_MASTER_TYPES:
-            self.env.fail(f"{what}: port {port} sent a message of type {msg_type} of its own "
-                          f"in transparent mode at {sfd_fs / 1e12:.6f} ms")
+            self.limited("own", f"{what}: port {port} sent a message of type {msg_type} of "
+                         f"its own in transparent mode at {sfd_fs / 1e12:.6f} ms")
         elif msg_type != ptp.DELAY_REQ:
-            self.env.fail(f"{what}: port {port} sent a message of type {msg_type} of its own")
+            self.limited("own", f"{what}: port {port} sent a message of type {msg_type} of "
+                         f"its own")
 
     def check_window(self, window, what, pps=True):
         """Every check of a window of Sync intervals. Returns the figures, which it also logs.
@@ -520,9 +590,10 @@ class TcBench:
                        residence_max_ns=max((r["true_ps"] / 1000 for r in corrected), default=None))
         for r in locked:
             if abs(r["error_ps"]) > RESIDENCE_BOUND_PS:
-                env.fail(f"{what}: residence of message type {r['msg_type']} from port "
-                         f"{r['direction']} is {r['error_ps']:+.1f} ps off the true "
-                         f"{r['true_ps'] / 1000:.3f} ns")
+                self.limited("residence", f"{what}: residence of message type {r['msg_type']} "
+                             f"from port {r['direction']} is {r['error_ps']:+.1f} ps off the "
+                             f"true {r['true_ps'] / 1000:.3f} ns")
+        self.flush_failures(what)
         for port in range(2):
             if not any(r["direction"] == port and r["correct"] for r in records):
                 env.fail(f"{what}: no corrected frame forwarded from port {port} in the window")
@@ -548,7 +619,7 @@ class TcBench:
                        slave_rms_ps=rms(samples),
                        slave_max_ps=max((abs(s) for s in samples), default=None))
         intervals = round((end_fs - start_fs) / (SYNC_CYCLES * CYCLE_FS))
-        if len(samples) < intervals - 2:
+        if not samples or len(samples) < intervals - 2:
             env.fail(f"{what}: the model slave completed {len(samples)} exchanges in "
                      f"{intervals} Sync intervals")
         elif abs(mean(samples)) > SLAVE_MEAN_BOUND_PS or rms(samples) > SLAVE_RMS_BOUND_PS:
@@ -593,7 +664,7 @@ class TcBench:
         counts for sure when it arrived after the first read ended and left before the
         second began, and can count when it left after the first began and arrived before
         the second ended. TC_RESIDENCE of each direction must be the residence of one of
-        its last corrected frames.
+        its last corrected frames, or 0 before the first.
         """
         env = self.env
         _, first_end, old = first
@@ -627,7 +698,7 @@ class TcBench:
             self.match_forwarded(now_fs(), what)
             recent = [r["residence"] for r in self.directions[d].matched
                       if r["correct"] and r["in_fs"] < read_fs][-3:]
-            if value not in recent:
+            if value not in (recent or [0]):
                 env.fail(f"{what}: TC_RESIDENCE_{d} reads {value}, the last corrected frames "
                          f"carry {recent}")
         return second, figures
@@ -648,7 +719,7 @@ class TcBench:
         for n, (layers, frame) in enumerate(zip(packets, frames)):
             flags = frame_flags(layers)
             if flags:
-                env.fail(f"{what}: tshark flags forwarded packet {n}: {flags}")
+                self.limited("tshark", f"{what}: tshark flags forwarded packet {n}: {flags}")
             fields = ptp_fields(layers)
             _, message = eth.ptp_payload(frame)
             msg = ptp.parse(message, strict=False)
@@ -656,16 +727,18 @@ class TcBench:
                     "ptp.v2.correction.ns": msg.correction >> 16}
             for key, value in want.items():
                 if key not in fields or int(fields[key], 0) != value:
-                    env.fail(f"{what}: packet {n}: tshark {key} = {fields.get(key)}, frame {value}")
+                    self.limited("tshark", f"{what}: packet {n}: tshark {key} = "
+                                 f"{fields.get(key)}, frame {value}")
             if "udp" in layers:
                 status = flatten(layers).get("udp.checksum.status")
                 offset = 40 if "ip" in layers else 60
                 if frame[offset:offset + 2] == bytes(2):
                     checked["zero_checksums"] += 1
                 elif status != ["1"]:
-                    env.fail(f"{what}: packet {n}: UDP checksum status {status}")
+                    self.limited("tshark", f"{what}: packet {n}: UDP checksum status {status}")
                 else:
                     checked["udp_checksums"] += 1
+        self.flush_failures(what)
         return checked
 
 
