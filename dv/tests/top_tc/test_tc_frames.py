@@ -656,32 +656,42 @@ async def burst(env, watch, results, rounds=3):
     return figures
 
 
-async def overload(env, watch, results, intervals=14):
-    """Line-rate minimum frames into both ports for many Sync intervals while the host
-    keeps both egress ports busy: each frame is forwarded whole and in order or dropped
-    whole and counted in CNT_TC_DROP_SPACE."""
+async def overload(env, watch, results, intervals=20):
+    """Line-rate frames into both ports for many Sync intervals while the host keeps both
+    egress ports busy: each frame is forwarded whole and in order or dropped whole and
+    counted in CNT_TC_DROP_SPACE.
+
+    Each stream starts as a host frame is selected on its egress port, so the host frame
+    leaves about 19 frames stored, and from then on the stream arrives as fast as the
+    egress can send. Port 0 also sends the block's own Delay_Req once per Sync interval,
+    ahead of forwarded frames, so the buffer towards port 0 gains a frame per interval
+    and must fill within 13 intervals and then drop.
+    """
     load = HostLoad(env, random.Random(78), 40_000)
     cases = Cases(watch)
+    # Delay_Req only into port 0, because the model master answers every one it gets
     kinds = [(ptp.SYNC, ptp.FOLLOW_UP, ptp.DELAY_REQ, ptp.ANNOUNCE),
              (ptp.SYNC, ptp.FOLLOW_UP, ptp.ANNOUNCE)]
     feeding = [True]
 
-    async def feed(port):
+    async def feed(port, start_fs):
         far = env.far[port]
         number = 0
+        while now_fs() < start_fs:
+            await env.wait_cycles(8)
         while feeding[0]:
             while len(far.tx.frames) < 3:
                 kind = kinds[port][number % len(kinds[port])]
-                frame = minimum_frame(cases, port, kind)
-                name = f"p{port}:overload_{number}"
+                watch.send(port, minimum_frame(cases, port, kind), f"p{port}:overload_{number}")
                 number += 1
-                watch.send(port, frame, name)
             await env.wait_cycles(24)
 
     async def inject():
         line_rate(True)
         load.start()
-        tasks = [cocotb.start_soon(feed(port)) for port in range(2)]
+        await env.wait_cycles(3000)
+        starts = [burst_start(env, port) for port in range(2)]
+        tasks = [cocotb.start_soon(feed(port, starts[port])) for port in range(2)]
         await env.wait_cycles(intervals * tcenv.SYNC_CYCLES)
         feeding[0] = False
         for task in tasks:
@@ -689,12 +699,25 @@ async def overload(env, watch, results, intervals=14):
         await load.stop()
         line_rate(False)
 
+    await tcenv.drain_events(env)
+    await env.regs.write("IRQ_STATUS", 1 << 8)
     try:
         figures = await window(env, watch, "overload", inject, results, drops_allowed=True)
     finally:
         line_rate(False)
     load.check(env, "overload")
-    results["overload_host_frames"] = [len(s) for s in load.sent]
+    results["overload_host_frames"] = [len(sent) for sent in load.sent]
+    dropped = [figures[f"direction_{d}"]["dropped"] for d in range(2)]
+    if not dropped[1]:
+        env.fail("overload: nothing dropped towards port 0, whose own Delay_Req must fill "
+                 "the buffer")
+    irq = await env.regs.field("IRQ_STATUS", "TC_DROP")
+    if irq != bool(sum(dropped)):
+        env.fail(f"overload: IRQ_STATUS.TC_DROP reads {irq} after {dropped} drops")
+    records = await tcenv.drain_events(env)
+    results["overload_events"] = [hex(r["code"]) for r in records]
+    if tcenv.fault_records(records):
+        env.fail(f"overload: fault events {[hex(r['code']) for r in tcenv.fault_records(records)]}")
     return figures
 
 
