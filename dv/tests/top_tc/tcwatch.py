@@ -1,11 +1,4 @@
-"""Every frame on both links in transparent mode, matched between ingress and egress.
-
-The far ends keep what they send, with its SFD time, and what they receive
-from the block. For a window between two quiet points the forwarded frames of
-each direction are matched, in order, against the frames that the rules of
-the model forward, and every match is checked byte for byte with the residence
-worked out from the simulation times of the two SFDs.
-"""
+"""Both links in transparent mode: what the far ends send and which frames leave the block."""
 
 import struct
 from collections import deque
@@ -205,7 +198,8 @@ class Watch:
             values.append({name: await regs.read(f"{name}_{direction}") for name in tc.COUNTERS})
             low = await regs.read(f"TC_RESIDENCE_LO_{direction}")
             high = await regs.read(f"TC_RESIDENCE_HI_{direction}")
-            values[direction]["TC_RESIDENCE"] = struct.unpack(">q", struct.pack(">Q", high << 32 | low))[0]
+            value = struct.pack(">Q", high << 32 | low)
+            values[direction]["TC_RESIDENCE"] = struct.unpack(">q", value)[0]
         return values
 
     # matching
