@@ -35,9 +35,11 @@ BLOCK_DATASET = dict(priority1=128, clock_class=248, accuracy=0xFE, variance=0xF
                      priority2=128)
 BLOCK_LOW_ID = 0x001122FFFE000001
 # the master's seconds roll over this far into the run, after the other scenarios
-ROLLOVER_MS = 6
+ROLLOVER_MS = 5
 LINE_RATE_IDLE_WORDS = 5
 HOST_FRAME = 1518
+# Expert notes on the pairing of messages in a capture, which say nothing of one frame
+CAPTURE_NOTES = PAIRING + ("ptp.v2.pdelay_req_without_resp",)
 
 
 class Cases:
@@ -56,9 +58,6 @@ class Cases:
         name = f"p{port}:{name}"
         self.names.append(name)
         return self.watch.send(port, frame, name, fcs)
-
-    def records(self):
-        return [self.watch.by_name(name) for name in self.names]
 
 
 # checks of one window between two quiet points
@@ -89,10 +88,16 @@ def check_window(env, watch, what, since_fs, until_fs, before, after, drops_allo
                 and not corrected[-1].saturated:
             env.fail(f"{what}: TC_RESIDENCE_{direction} reads {after[direction]['TC_RESIDENCE']}, "
                      f"the last correction added {corrected[-1].residence}")
+        waits = [(item.egress_fs - item.sent.arrival_fs) // CYCLE_FS for item in window.forwarded]
+        gaps = [(b.egress_fs - a.egress_fs) // CYCLE_FS
+                for a, b in zip(window.forwarded, window.forwarded[1:])]
+        host_frames = sum(since_fs <= t < until_fs and is_host_test_frame(f)
+                          for t, f in env.far[1 - direction].frames_in)
         figures[f"direction_{direction}"] = dict(
             expected=len(window.expected), forwarded=len(window.forwarded),
             corrected=len(corrected), dropped=len(window.dropped), counters=delta,
-            residence_ns=[round(item.residence / FRAC, 3) for item in corrected][:40])
+            wait_cycles=[min(waits, default=None), max(waits, default=None)],
+            shortest_gap_cycles=min(gaps, default=None), host_frames_on_egress=host_frames)
     check_egress_errors(env, watch, what, since_fs, until_fs)
     check_tshark(env, watch, what, since_fs, until_fs)
     if host is not None:
@@ -147,7 +152,7 @@ def check_tshark(env, watch, what, since_fs, until_fs):
     for n, ((t, port, frame), packet) in enumerate(zip(out, layers)):
         found = set()
         if not malformed_ptp(frame):
-            found = set(expert_warnings(packet, ignore=PAIRING))
+            found = set(expert_warnings(packet, ignore=CAPTURE_NOTES))
         fields = flatten(packet)
         if fields.get("ip.checksum.status", ["2"]) not in (["2"], ["1"]):
             found.add(f"ip.checksum.status {fields.get('ip.checksum.status')}")
@@ -329,17 +334,14 @@ async def rules(env, watch, results, host):
         record = watch.by_name(name)
         if record is not None and record.ingress.correct:
             env.fail(f"rules: the model would correct {name}, the case is built wrong")
-    forwarded = {}
-    for far in env.far:
-        for _, frame in far.frames_in:
-            forwarded[frame] = True
+    left = {frame for far in env.far for _, frame in far.frames_in}
     for name in names["refused"]:
         record = watch.by_name(name)
-        if record is not None and record.frame in forwarded:
+        if record is not None and record.frame in left:
             env.fail(f"rules: {name} left the block")
     for name in names["header_only"]:
         record = watch.by_name(name)
-        if record is not None and record.frame not in forwarded:
+        if record is not None and record.frame not in left:
             env.fail(f"rules: {name} did not leave the block unchanged")
 
 
@@ -347,7 +349,7 @@ async def checksums(env, watch, results):
     """UDP checksums that come out 0x0000 after the update, and an absent IPv4 checksum.
 
     A correctionField close below 0x7FFF_FFFF_FFFF_FFFF saturates with any residence
-    above 17 ns, so the new correctionField is known before the frame is sent and the
+    above 16 ns, so the new correctionField is known before the frame is sent and the
     frame can be built so that the updated checksum comes out 0x0000.
     """
     cases = Cases(watch)
@@ -480,8 +482,10 @@ async def rollover(env, watch, results):
             continue
         ingress_ns = (epoch + record.arrival_fs) // FS_PER_NS
         egress_ns = (epoch + egress.egress_fs) // FS_PER_NS
+        code = record.ingress.transport
+        added = tc.read_correction(egress.frame, code) - tc.read_correction(record.frame, code)
         figures[name] = dict(ingress_ns=ingress_ns % NS_PER_SEC, egress_ns=egress_ns % NS_PER_SEC,
-                             residence_ns=egress.residence / FRAC if egress.residence else None)
+                             residence_ns=added / FRAC)
         before = NS_PER_SEC - ingress_ns % NS_PER_SEC
         if ingress_ns // NS_PER_SEC == egress_ns // NS_PER_SEC or before < 200 or \
                 egress_ns % NS_PER_SEC < 200:
@@ -582,26 +586,42 @@ def host_busy(env, port, since_fs, until_fs):
     return busy // CYCLE_FS
 
 
-# A host frame takes 771 cycles from start to start. The first frame of a burst is
-# stored about 70 cycles after its SFD leaves the far end (37 cycles of frame and
-# the receive pipeline) and a host frame is selected a few cycles before its
-# first word reaches the SerDes.
+# A host frame takes 771 cycles from start to start. A stream that is to meet a whole
+# host frame starts to arrive 20 cycles after the host frame has started on the line,
+# when MAC TX has surely selected it, and while the model master is silent, so that no
+# frame of its own changes the order at the egress.
 HOST_CYCLES = 771
-BURST_LEAD_CYCLES = 70
+AFTER_HOST_START_CYCLES = 20
 
 
-def burst_start(env, port):
-    """Far-end time at which a burst into `port` should start, so that its first frame
-    is stored just after the egress port has selected a host frame."""
+async def master_silent(env, watch, cycles):
+    """Wait until the model master will send nothing for `cycles` and has nothing queued."""
+    while not (watch.master_clear(margin_words=cycles, after_sync_words=1400)
+               and not any(far.tx.busy() or far.pending for far in env.far)):
+        await env.wait_cycles(16)
+
+
+def stream_start(env, port):
+    """Far-end time of the first SFD of a stream into `port`, so that it reaches the block
+    just after a host frame has started on the other port."""
     host = host_spans(env.far[1 - port])
     if not host:
         return now_fs()
     start = host[-1]["end_fs"] + 6 * CYCLE_FS
     margin = now_fs() + 100 * CYCLE_FS
-    target = start - (BURST_LEAD_CYCLES * CYCLE_FS + env.far[port].to_block_fs())
+    target = start + AFTER_HOST_START_CYCLES * CYCLE_FS - env.far[port].to_block_fs()
     while target < margin:
         target += HOST_CYCLES * CYCLE_FS
     return target
+
+
+def held_peak(forwarded):
+    """Most frames of a group that had arrived and not yet left, seen at each departure."""
+    arrivals = sorted(item.sent.arrival_fs for item in forwarded)
+    peak = 0
+    for left, item in enumerate(sorted(forwarded, key=lambda i: i.egress_fs)):
+        peak = max(peak, sum(t <= item.egress_fs for t in arrivals) - left)
+    return peak
 
 
 async def burst(env, watch, results, rounds=3):
@@ -618,7 +638,8 @@ async def burst(env, watch, results, rounds=3):
         load.start()
         await env.wait_cycles(3000)
         for round_ in range(rounds):
-            target = [burst_start(env, port) for port in range(2)]
+            await master_silent(env, watch, 2400)
+            target = [stream_start(env, port) for port in range(2)]
             for port in range(2):
                 frames = [minimum_frame(cases, port, kinds[port][n % len(kinds[port])])
                           for n in range(19)]
@@ -646,26 +667,41 @@ async def burst(env, watch, results, rounds=3):
                 continue
             span = (group[-1].plane_fs - group[0].plane_fs) // CYCLE_FS
             busy = host_busy(env, 1 - port, group[0].arrival_fs, group[-1].arrival_fs)
+            first = group[0].arrival_fs
+
+            def cycle(t):
+                return (t - first) // CYCLE_FS
+
+            near = [(cycle(h["start_fs"]), cycle(h["end_fs"]))
+                    for h in host_spans(env.far[1 - port])
+                    if abs(h["start_fs"] - first) < 2000 * CYCLE_FS]
+            out = [item for item in watch.match(port, 0, 1 << 80).forwarded if item.sent in group]
+            left = [cycle(item.egress_fs) for item in out if item.sent in (group[0], group[-1])]
             results.setdefault("burst_rounds", []).append(dict(
-                port=port, round=round_, span_cycles=span, host_busy_cycles=busy))
+                port=port, round=round_, span_cycles=span, host_busy_cycles=busy,
+                host_frames=near, first_last_left=left, held_peak=held_peak(out)))
             # a frame of the model master may fall between two of the burst
             if span > 18 * 42 + 3 * 45:
-                env.fail(f"burst: round {round_} from port {port} took {span} cycles, not line rate")
-    if not any(r["host_busy_cycles"] > 600 for r in results.get("burst_rounds", [])):
-        env.fail("burst: no burst met a host frame on its egress port")
+                env.fail(f"burst: round {round_} from port {port} took {span} cycles, "
+                         "not line rate")
+    # the scenario itself: some burst of each direction met a whole host frame
+    for port in range(2):
+        if not any(r["host_busy_cycles"] > 600 and r["held_peak"] >= 18
+                   for r in results.get("burst_rounds", []) if r["port"] == port):
+            env.fail(f"burst: no burst into port {port} had 18 frames held behind a host frame")
     return figures
 
 
-async def overload(env, watch, results, intervals=20):
+async def overload(env, watch, results, intervals=24):
     """Line-rate frames into both ports for many Sync intervals while the host keeps both
     egress ports busy: each frame is forwarded whole and in order or dropped whole and
     counted in CNT_TC_DROP_SPACE.
 
-    Each stream starts as a host frame is selected on its egress port, so the host frame
-    leaves about 19 frames stored, and from then on the stream arrives as fast as the
-    egress can send. Port 0 also sends the block's own Delay_Req once per Sync interval,
-    ahead of forwarded frames, so the buffer towards port 0 gains a frame per interval
-    and must fill within 13 intervals and then drop.
+    Each stream starts just after a host frame has started on its egress port, so the
+    host frame leaves about 17 frames stored, and from then on the stream arrives as
+    fast as the egress can send. Port 0 also sends the block's own Delay_Req once per
+    Sync interval, ahead of forwarded frames, so the buffer towards port 0 gains a frame
+    per interval, holds 32 frames at most and must drop within 24 intervals.
     """
     load = HostLoad(env, random.Random(78), 40_000)
     cases = Cases(watch)
@@ -690,7 +726,8 @@ async def overload(env, watch, results, intervals=20):
         line_rate(True)
         load.start()
         await env.wait_cycles(3000)
-        starts = [burst_start(env, port) for port in range(2)]
+        await master_silent(env, watch, 1000)
+        starts = [stream_start(env, port) for port in range(2)]
         tasks = [cocotb.start_soon(feed(port, starts[port])) for port in range(2)]
         await env.wait_cycles(intervals * tcenv.SYNC_CYCLES)
         feeding[0] = False
