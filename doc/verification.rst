@@ -46,6 +46,10 @@ tests.
        ESMC side of a far end
    * - ``loop``
      - closed-loop simulation of the servos on the oscillators
+   * - ``tc``
+     - the forwarding rules of the transparent clock, the residence, the
+       correctionField and UDP checksum update, the egress frame and the
+       drop counter of each frame
 
 Testbench
 ---------
@@ -188,7 +192,7 @@ deglitch and frequency memory values included, from the test build's file
 list (``rtl/sq_ptp_test.f``), and the tests read the reset values they depend
 on from the same list. The list leaves out ``NUM_PORTS``, which the runner
 sets to 1 for the OC builds and 2 for the boundary clock builds
-(``top_bc_*``, ``top_esmc_bc_*`` and ``top_ipv6_bc*``).
+(``top_bc_*``, ``top_esmc_bc_*``, ``top_ipv6_bc*`` and ``top_tc_*``).
 
 The lock link has these delays (beyond the SerDes ports): own TX 20.5 ns, own
 RX 31.25 ns, master TX 12.75 ns, master RX 17 ns, fiber 487.3 ns slave to
@@ -452,6 +456,75 @@ fails the test.
    * - ``test_ipv6_bc_failover_udp`` (``top_ipv6_bc_udp``)
      - the same with port 0 on UDP/IPv4 and port 1 on UDP/IPv6
      - phase step -38.7 ps, the dataset changes landed 26 and 22 cycles into an Announce, every frame whole
+
+Transparent clock tests
+-----------------------
+
+The tests in ``dv/tests/top_tc`` run the BC test build in transparent mode
+(``TC_CTRL.MODE`` 1, committed before the links come up). A model master sits
+on one port and a model slave behind the block on the other (``tcenv.py``).
+The master answers the Delay_Req of the block's recovery port and the
+forwarded ones of the model slave, each by its sourcePortIdentity. It puts a
+correctionField of 0, +2,500.26 ns or -1,200.07 ns into its Syncs in turn, as
+an upstream transparent clock would, and sends UDP/IPv4 frames with a UDP
+checksum for odd sequenceIds and with 0 for even ones. After every second
+Follow_Up it also sends one of a Pdelay_Req to the peer-delay group, a
+Signaling message to the block's own MAC address, a Management message and a
+Sync of domain 5 to the primary group, and a non-PTP frame to the Layer 2
+group. The slave sends a Delay_Req with correctionField -3,000 after each
+forwarded Follow_Up and takes one offset sample from each Sync, Follow_Up and
+Delay_Resp, with the asymmetry of the fixed delays outside the block known.
+
+The bench keeps every frame each far end sends with its SFD time and every
+frame the block sends. Each frame the block sends must be either its own
+Delay_Req or the next forwardable frame that arrived on the other port (the
+forwarding rules decide, from the model), and it must equal byte for byte the
+frame the model builds from that ingress frame and the residence the block
+added. The residence of each corrected frame is compared with the true one,
+from the SFD times of the model plant at the two SerDes ports and the local
+delays of the two ports, in the master's time. While LOCKED it must be within
++/-100 ps. A forwardable frame that has not left 100 us after it arrived
+fails the test, and so does any Sync, Follow_Up, Announce or Delay_Resp of
+the block's own from link-up on. Every window also checks the counter changes
+against the frames matched in it (no drop allowed), ``TC_RESIDENCE`` against
+the last corrected frames, the block's PPS error and ``DELAY``, and decodes
+every forwarded frame with tshark with UDP checksum validation on. Every frame
+a far end sends that the block does not handle by the parser rules must reach
+the host RX stream and no handled one may, so forwarding leaves the host
+decision alone.
+
+The residence error is the block's RX timestamp error, whose spread comes from
+the 20 ps of link noise and the 62.5 ps steps of the DDMTD phase, and its
+standard deviation measures 29 to 41 ps per ingress port. The +/-100 ps bound
+on each message is therefore about 2.7 standard deviations, and a run of 135
+corrected frames can exceed it without any fault of the design, as
+``test_tc_lock_udp4`` does.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test (build)
+     - what it checks
+     - measured
+   * - ``test_tc_lock_l2`` (``top_tc_l2``)
+     - cold lock over Layer 2 with the master on port 0, then 64 Sync intervals LOCKED with the checks above. The model slave must meet +/-150 ps mean and 100 ps RMS, and the block's own PPS the same bounds
+     - lock in 188,887 cycles. 350 frames forwarded (286 and 64), residence error of 135 corrected frames mean 2.4 ps, RMS 36.2 ps, largest 89.0 ps, residences up to 1.16 us. Model slave over 64 exchanges mean -6.2 ps, RMS 26.6 ps, largest 61.9 ps. PPS mean 11.1 ps, RMS 30.0 ps
+   * - ``test_tc_master_moved`` (``top_tc_l2``)
+     - the master leaves port 0 for port 1 with its sequenceIds running on and the slave goes the other way. Frames must be forwarded in both directions during the failover, the block must be LOCKED on port 1 within 64 intervals, and then 32 intervals must pass the checks above
+     - LOCKED on port 1 after 10 intervals. Over 32 intervals 175 frames forwarded, residence error mean 0.9 ps, RMS 35.5 ps, largest 86.8 ps. Model slave mean -1.8 ps, RMS 24.0 ps. PPS mean -1.5 ps, RMS 19.3 ps
+   * - ``test_tc_lock_udp4`` (``top_tc_udp``)
+     - as ``test_tc_lock_l2`` over UDP/IPv4, with the block's priority1 at 64, so that its own dataset is better than the master's
+     - fails on one Delay_Req from port 1 whose residence came out 100.8 ps short of the true 1,368.676 ns. Residence error of 135 corrected frames mean 8.3 ps, RMS 38.4 ps. Model slave mean 2.2 ps, RMS 22.1 ps, largest 61.0 ps. PPS mean 9.2 ps, RMS 35.8 ps. 168 forwarded frames with a UDP checksum validated by tshark and 183 with 0 kept
+   * - ``test_tc_lock_udp6`` (``top_tc_udp``)
+     - the master, the slave and both ports change to UDP/IPv6 at one commit. The block must be LOCKED again within 40 intervals and forward UDP/IPv6, and then 64 intervals must pass the checks above
+     - residence error mean 19.5 ps, RMS 37.3 ps, largest 98.6 ps. Model slave mean -0.6 ps, RMS 23.1 ps, largest 70.3 ps. PPS mean -10.5 ps, RMS 13.0 ps. 352 forwarded frames, every UDP checksum validated by tshark
+
+The bench checks themselves run in ``model_tc`` against an ideal forwarder
+built from the model, with no RTL. There they must be quiet on good
+forwarding over each transport (residence error below 0.1 ps, slave offset
+error below 1 ps) and must fail on a Sync residence 200 ps long (which also
+moves the slave by 100 ps), a slave bound exceeded, a dropped or changed
+frame, a UDP checksum left stale and a Sync of the block's own.
 
 ESMC tests
 ----------
@@ -910,9 +983,9 @@ broken.
 Model self-tests
 ----------------
 
-The model is checked on its own in ``dv/tests/model`` (build ``model_plant``),
-which runs in CI without any RTL. The pure-Python checks also run under
-pytest.
+The model is checked on its own in ``dv/tests/model`` (entries
+``model_plant`` and ``model_tc`` on the plant build), which runs in CI without
+any RTL. The pure-Python checks also run under pytest.
 
 .. list-table::
    :header-rows: 1
@@ -935,6 +1008,8 @@ pytest.
      - a word written at a batch strobe is driven after exactly the edge the model meant, a bit-slip pulse reaches the model with the number of the edge that sampled it, and ``rst_rx`` reaches it with every edge that sampled it high, a pulse in reset not counted
    * - ESMC
      - the QL ranks and the minimum, the PDU bytes written out from the PDU table, every parser rule and tshark decoding the model's PDUs. The block QL comes from the locked port, also in the cycles where the recovery port has already changed. It is the holdover QL while that port is not eligible or has ``RX_ENABLE`` set with its QL failed (before its first PDU, after a timeout, with its link down), and the locked QL only with ``RX_ENABLE`` and ``QUALIFY`` clear. The forwarded TLV is used only while the block QL is the locked port's received QL, so a port waiting to restore or fallen below the minimum gets the holdover QL with our own TLV, and each PDU's TLV goes out beside its own QL. The transmit QL and the forwarded TLV pass one register, so a request taken in the cycle of a block or recovery input carries the pair of the cycle before. A PDU carries the fields of the cycle the builder took its request, and its first word counts it, charges the rate limit and restarts the information timer. A PDU taken before a link drop or a ``TX_ENABLE`` clear is counted and the next link-up still sends its own first PDU. No request is taken in a PPS tick cycle or the two cycles after it, so a commit at a tick gives one PDU with every new field, and with the PPS period given a tick less than half a period after the last counted one (a jump of the time of day) counts for no timer, also in the model port that the top-level tests build with the test build's period. A PPS tick in the cycle of an accepted PDU does not time the QL out. ESMC_INELIGIBLE follows the recovery input of the cycle before the eligibility falls, one cycle after a link drop, a PDU or a timeout and in the cycle of a new minimum. The stream checks of the top-level tests are quiet on a model stream and loud on each fault
+   * - transparent clock
+     - (entry ``model_tc``) the residence of a hand-worked case and of random timestamps against the full time difference, the seconds taken from bit 0 only, the correctionField saturating and negative, the incremental UDP checksum against a full recomputation over the pseudo-header for 3,000 random UDP/IPv4 and UDP/IPv6 frames, an incoming 0 kept and an update that comes out 0 sent as 0xFFFF (frames built so that it does) for both, every matched field of the forwarding table changed alone, every scope of FF0X::181, the peer-delay groups and unicast, the lengths on both sides of each forwarding and correction limit, the drop order flush, space, timestamp, age with the age limit, and tshark decoding the model's egress frames with checksum validation
    * - plant
      - the VCXO and helper periods for three DAC codes to 2 fs over 4,000 cycles, refused SPI frames, the recovered clock on its grid, 20 ps of noise measured as 18 to 22 ps RMS, the free-running CDR and a relock without a runt pulse
 

@@ -6,6 +6,9 @@ import struct
 import sys
 from pathlib import Path
 
+import cocotb
+from cocotb.triggers import ReadOnly, RisingEdge
+
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "top"))
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "top_bc"))
 sys.path.insert(0, str(Path(__file__).resolve().parent))
@@ -317,6 +320,7 @@ class TcBench:
         self.block_macs = [BlockAddress.reset(port).mac for port in range(2)]
         self.directions = [Direction(0), Direction(1)]
         self.polls = []
+        self.host_frames = []
         self.failure_counts = {}
         self.forwarding_since = None
         self.fail = env.fail
@@ -352,17 +356,72 @@ class TcBench:
         self.slave.asymmetry_subns = to_slave - to_master
 
     # bring-up
-    async def start(self):
-        """Resets, both ports programmed in the bench's transport, TC_CTRL.MODE 1 committed."""
+    async def start(self, own_priority1=None):
+        """Resets, both ports programmed in the bench's transport, TC_CTRL.MODE 1 committed.
+
+        `own_priority1` goes into DS_PRIORITY.PRIORITY1 in the same commit, so that a value
+        below the master's 128 makes the block's own dataset the better one.
+        """
         env = self.env
         await env.start()
+        cocotb.start_soon(self._host_loop())
         for port in range(2):
             await self.program_port(port)
+        if own_priority1 is not None:
+            await env.regs.update("DS_PRIORITY", PRIORITY1=own_priority1)
         await env.regs.update("TC_CTRL", MODE=1)
         await env.commit()
         mode = await env.regs.field("TC_CTRL", "MODE")
         if mode != 1:
             env.fail(f"TC_CTRL.MODE reads {mode} after the commit of transparent mode")
+
+    async def _host_loop(self):
+        """Every frame on the host RX stream, as (time, tdest, frame), with tready held high."""
+        dut = self.env.dut
+        dut.m_axis_tready.value = 1
+        frame = bytearray()
+        while True:
+            await ReadOnly()
+            if dut.m_axis_tvalid.value != 1:
+                await RisingEdge(dut.m_axis_tvalid)
+                continue
+            keep = int(dut.m_axis_tkeep.value)
+            frame += int(dut.m_axis_tdata.value).to_bytes(4, "little")[:bin(keep).count("1")]
+            if dut.m_axis_tlast.value == 1:
+                self.host_frames.append((now_fs(), int(dut.m_axis_tdest.value), bytes(frame)))
+                frame = bytearray()
+            await RisingEdge(dut.clk_ref)
+
+    def check_host(self, window, what):
+        """Forwarding leaves the host decision alone: every frame a far end sent in the
+        window that the block does not handle by the parser rules reaches the host RX
+        stream with its port as tdest, and no frame the block handles does."""
+        env = self.env
+        start_fs, end_fs = window
+        got = {}
+        for t, port, frame in self.host_frames:
+            if start_fs <= t < end_fs + IN_FLIGHT_FS:
+                got.setdefault(port, []).append(frame)
+        figures = []
+        for port, far in enumerate(env.far):
+            expected = [frame for t, frame in far.sent if start_fs + IN_FLIGHT_FS <= t
+                        < end_fs - IN_FLIGHT_FS
+                        and not ptp.receive(frame, self.transport, 0).handled]
+            delivered = got.get(port, [])
+            missing = [frame for frame in expected if frame not in delivered]
+            handled = [frame for frame in delivered
+                       if ptp.receive(frame, self.transport, 0).handled]
+            figures.append(dict(expected=len(expected), delivered=len(delivered)))
+            if missing:
+                env.fail(f"{what}: {len(missing)} of {len(expected)} frames from port {port} "
+                         f"that the block does not handle never reached the host, the first "
+                         f"{missing[0][:48].hex()}")
+            if handled:
+                env.fail(f"{what}: {len(handled)} frames from port {port} that the block "
+                         f"handles reached the host, the first {handled[0][:48].hex()}")
+        if not figures[self.master_port]["expected"]:
+            env.fail(f"{what}: no frame from the master for the host in the window")
+        return figures
 
     async def program_port(self, port, transport=None):
         link, regs = self.env.links[port], self.env.regs
@@ -588,6 +647,12 @@ class TcBench:
                        residence_mean_ps=mean(errors), residence_rms_ps=rms(errors),
                        residence_max_ps=abs(worst["error_ps"]) if worst else None,
                        residence_max_ns=max((r["true_ps"] / 1000 for r in corrected), default=None))
+        figures["residence_by_ingress_port"] = []
+        for port in range(2):
+            own = [r["error_ps"] for r in locked if r["direction"] == port]
+            figures["residence_by_ingress_port"].append(dict(
+                frames=len(own), mean_ps=mean(own), rms_ps=rms(own),
+                max_ps=max((abs(e) for e in own), default=None)))
         for r in locked:
             if abs(r["error_ps"]) > RESIDENCE_BOUND_PS:
                 self.limited("residence", f"{what}: residence of message type {r['msg_type']} "
@@ -640,12 +705,15 @@ class TcBench:
             for when, error in far.errors[:5]:
                 env.fail(f"{what}: link from the block to port {far.port}'s far end: {error}")
             far.errors.clear()
+        by_port = [tuple(fmt(d[key]) for key in ("mean_ps", "rms_ps", "max_ps"))
+                   for d in figures["residence_by_ingress_port"]]
         env.dut._log.info(
             f"{what}: residence error over {len(locked)} corrected frames while LOCKED: mean "
             f"{fmt(figures['residence_mean_ps'])} ps, RMS {fmt(figures['residence_rms_ps'])} ps, "
             f"max {fmt(figures['residence_max_ps'])} ps; model slave over {len(samples)} "
             f"exchanges: mean {fmt(figures['slave_mean_ps'])} ps, RMS "
-            f"{fmt(figures['slave_rms_ps'])} ps, max {fmt(figures['slave_max_ps'])} ps"
+            f"{fmt(figures['slave_rms_ps'])} ps, max {fmt(figures['slave_max_ps'])} ps; "
+            f"residence error by ingress port (mean, RMS, max): {by_port}"
             + (f"; PPS mean {fmt(figures['pps_mean_ps'])} ps, RMS {fmt(figures['pps_rms_ps'])} ps"
                if pps else ""))
         return figures

@@ -22,33 +22,39 @@ async def test_tc_l2_group(dut):
     """Layer 2 with the master on port 0, then the master moved to port 1, on one lock."""
     bench = TcBench(dut, seed=71, transport="l2", master_port=0)
     await bench.start()
-    results = dict(lock=await bench.lock())
+    lock = await bench.lock()
     await run_scenarios(bench.env, [
-        ("test_tc_lock_l2", lambda: tracking(bench, results, "l2", "Layer 2")),
-        ("test_tc_master_moved", lambda: master_moved(bench, results)),
+        ("test_tc_lock_l2", lambda: tracking(bench, "l2", "Layer 2", extra=dict(lock=lock))),
+        ("test_tc_master_moved", lambda: master_moved(bench)),
     ])
 
 
 @cocotb.test(timeout_time=250, timeout_unit="ms")
 async def test_tc_udp_group(dut):
-    """UDP/IPv4 with the master on port 0, then every end moved to UDP/IPv6, on one lock."""
+    """UDP/IPv4 with the master on port 0, then every end moved to UDP/IPv6, on one lock.
+
+    The block's own priority1 is 64, better than the master's 128, which in transparent
+    mode must not keep it from locking to the master.
+    """
     bench = TcBench(dut, seed=72, transport="udp", master_port=0)
-    await bench.start()
-    results = dict(lock=await bench.lock())
+    await bench.start(own_priority1=64)
+    lock = await bench.lock()
     await run_scenarios(bench.env, [
-        ("test_tc_lock_udp4", lambda: tracking(bench, results, "udp4", "UDP/IPv4")),
-        ("test_tc_lock_udp6", lambda: transport_changed(bench, results)),
+        ("test_tc_lock_udp4", lambda: tracking(bench, "udp4", "UDP/IPv4", extra=dict(lock=lock))),
+        ("test_tc_lock_udp6", lambda: transport_changed(bench)),
     ])
 
 
-async def tracking(bench, results, key, what, intervals=WINDOW_INTERVALS):
+async def tracking(bench, key, what, intervals=WINDOW_INTERVALS, extra=None):
     """One window of Sync intervals while LOCKED: forwarding, residence, the model slave,
-    the block's own PPS and DELAY, counters, event log and tshark."""
+    the block's own PPS and DELAY, counters, event log and tshark. The figures, with
+    `extra`, go to results.json under tc_<key>."""
     env = bench.env
     await drain_events(env)
     first = await bench.read_counters()
     window = await bench.run(intervals)
     figures = bench.check_window(window, what)
+    figures["host"] = bench.check_host(window, what)
     _, figures["counter_changes"] = await bench.check_counters(first, what)
     records = await drain_events(env)
     figures["events"] = [hex(r["code"]) for r in records]
@@ -65,7 +71,7 @@ async def tracking(bench, results, key, what, intervals=WINDOW_INTERVALS):
                  f"{true_delay / FRAC:.4f} ns")
     figures["packets"] = bench.decode(f"tc_{key}", what, since_fs=window[0])
     figures["cycles_per_second"] = env.cycles_per_second()
-    results[key] = figures
+    figures.update(extra or {})
     write_results(f"tc_{key}", figures)
 
 
@@ -87,7 +93,7 @@ async def wait_locked(bench, limit, what):
     return None, trace
 
 
-async def master_moved(bench, results):
+async def master_moved(bench):
     """The master leaves port 0 for port 1 and the slave goes the other way. The block
     must fail over to port 1 and forward in both directions throughout."""
     env = bench.env
@@ -98,7 +104,7 @@ async def master_moved(bench, results):
     env.dut._log.info(f"master moved to port {bench.master_port}: LOCKED on it after {waited} "
                       f"Sync intervals")
     if waited is None:
-        results["moved"] = figures
+        write_results("tc_moved", figures)
         return
     # frames forwarded while the block failed over, bytes only
     bench.match_forwarded(now_fs(), "master moved, failover")
@@ -109,11 +115,10 @@ async def master_moved(bench, results):
         if not any(r["direction"] == port for r in moved):
             env.fail(f"master moved: nothing forwarded from port {port} during the failover")
     await env.wait_cycles(4 * SYNC_CYCLES)
-    await tracking(bench, figures, "moved", "master on port 1", intervals=32)
-    results["moved"] = figures
+    await tracking(bench, "moved", "master on port 1", intervals=32, extra=figures)
 
 
-async def transport_changed(bench, results):
+async def transport_changed(bench):
     """Master, slave and both ports of the block move to UDP/IPv6 at one commit."""
     env = bench.env
     changed_fs = now_fs()
@@ -121,12 +126,11 @@ async def transport_changed(bench, results):
     waited, trace = await wait_locked(bench, 40, "UDP/IPv6")
     figures = dict(relock_intervals=waited, trace=trace[-4:])
     if waited is None:
-        results["udp6"] = figures
+        write_results("tc_udp6", figures)
         return
     await env.wait_cycles(4 * SYNC_CYCLES)
     bench.match_forwarded(now_fs(), "UDP/IPv6 change")
     after = [r for d in bench.directions for r in d.matched if r["out_fs"] >= changed_fs]
     if not any(r["transport"] == 2 for r in after):
         env.fail("UDP/IPv6: no UDP/IPv6 frame forwarded after the change")
-    await tracking(bench, figures, "udp6", "UDP/IPv6")
-    results["udp6"] = figures
+    await tracking(bench, "udp6", "UDP/IPv6", extra=figures)
