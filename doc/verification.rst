@@ -493,12 +493,11 @@ a far end sends that the block does not handle by the parser rules must reach
 the host RX stream and no handled one may, so forwarding leaves the host
 decision alone.
 
-The residence error is the block's RX timestamp error, whose spread comes from
-the 20 ps of link noise and the 62.5 ps steps of the DDMTD phase, and its
-standard deviation measures 29 to 41 ps per ingress port. The +/-100 ps bound
-on each message is therefore about 2.7 standard deviations, and a run of 135
-corrected frames can exceed it without any fault of the design, as
-``test_tc_lock_udp4`` does.
+The residence error is mostly the block's RX timestamp error, whose spread
+comes from the 20 ps of link noise and the 62.5 ps steps of the DDMTD phase.
+It measures 29 to 41 ps RMS per ingress port, so the +/-100 ps bound on each
+message lies only about 2.7 times the RMS out, and a run of 135 corrected
+frames can exceed it from the noise alone. ``test_tc_lock_udp4`` does so once.
 
 .. list-table::
    :header-rows: 1
