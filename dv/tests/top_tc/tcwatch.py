@@ -4,9 +4,6 @@ import struct
 from collections import deque
 from dataclasses import dataclass, field
 
-import cocotb
-from cocotb.triggers import ReadOnly, RisingEdge
-
 from sqmodel import eth, tc
 from sqmodel.link import CYCLE_FS, FS_PER_NS, LANE_FS, MasterEnd
 from sqmodel.timefmt import FRAC
@@ -96,8 +93,6 @@ class Watch:
         self.tx_delay = [0] * len(env.far)
         self.rx_delay = [0] * len(env.far)
         self.expected_errors = [[] for _ in env.far]
-        self.host_rx = []
-        self.host_rx_running = False
         for port, far in enumerate(env.far):
             self._hook(port, far)
 
@@ -284,33 +279,6 @@ class Watch:
                 if incoming and field_value != tc.udp_checksum(item.frame, ingress.transport):
                     fail(f"{what}: UDP checksum {field_value:#06x}, the datagram needs "
                          f"{tc.udp_checksum(item.frame, ingress.transport):#06x}")
-
-    # host RX
-
-    def start_host_rx(self):
-        """Keep every frame of m_axis, tready held high."""
-        if self.host_rx_running:
-            return
-        self.host_rx_running = True
-        cocotb.start_soon(self._host_rx())
-
-    async def _host_rx(self):
-        dut = self.env.dut
-        clk = dut.clk_ref
-        dut.m_axis_tready.value = 1
-        frame = bytearray()
-        while True:
-            await ReadOnly()
-            if dut.m_axis_tvalid.value != 1:
-                await RisingEdge(dut.m_axis_tvalid)
-                continue
-            keep = int(dut.m_axis_tkeep.value)
-            data = int(dut.m_axis_tdata.value).to_bytes(4, "little")
-            frame += data[:bin(keep).count("1")]
-            if dut.m_axis_tlast.value == 1:
-                self.host_rx.append((now_fs(), int(dut.m_axis_tdest.value), bytes(frame)))
-                frame = bytearray()
-            await RisingEdge(clk)
 
     # tshark
 

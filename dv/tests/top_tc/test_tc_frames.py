@@ -101,7 +101,7 @@ def check_window(env, watch, what, since_fs, until_fs, before, after, drops_allo
     check_egress_errors(env, watch, what, since_fs, until_fs)
     check_tshark(env, watch, what, since_fs, until_fs)
     if host is not None:
-        check_host(env, watch, what, since_fs, until_fs, host)
+        figures["host_frames"] = check_host(env, watch, what, since_fs, until_fs, host)
     if results is not None:
         results[what] = figures
     return figures
@@ -170,18 +170,26 @@ def check_tshark(env, watch, what, since_fs, until_fs):
 
 
 def check_host(env, watch, what, since_fs, until_fs, host):
-    """The host decision of every frame a far end sent in the window is the model's."""
-    transport, domain = host
+    """The host decision of every frame a far end sent in the window is the model's.
+
+    `host` holds the transports of the ports, the domain and the frames of m_axis.
+    """
+    transport, domain, host_rx = host
+    counts = []
     for port in range(2):
         expected = [r.frame for r in watch.sent[port] if since_fs <= r.plane_fs < until_fs
                     and r.clean and not ptp.receive(r.frame, transport[port], domain).handled]
-        got = [frame for t, dest, frame in watch.host_rx if since_fs <= t < until_fs
+        got = [frame for t, dest, frame in host_rx if since_fs <= t < until_fs
                and dest == port]
+        counts.append(len(got))
+        if not expected:
+            env.fail(f"{what}: no frame from port {port} for the host in the window")
         if got != expected:
             names = {r.frame: r.name for r in watch.sent[port]}
             env.fail(f"{what}: m_axis from port {port}: "
                      f"{[names.get(f, len(f)) for f in got]}, expected "
                      f"{[names.get(f, len(f)) for f in expected]}")
+    return counts
 
 
 async def window(env, watch, what, inject, results, drops_allowed=False, host=None):
@@ -781,9 +789,9 @@ async def test_tc_frames_group(dut):
     await env.regs.write("CLOCK_ID_HI", BLOCK_LOW_ID >> 32)
     await env.commit()
     await watch.read_setup()
-    watch.start_host_rx()
     host = ([ptp.transport_name(await env.regs.field("PORT_CTRL", "TRANSPORT", port))
-             for port in range(2)], await env.regs.field("DS_VARIANCE", "DOMAIN"))
+             for port in range(2)], await env.regs.field("DS_VARIANCE", "DOMAIN"),
+            bench.host_frames)
     results = dict(lock=await bench.lock())
     try:
         await run_scenarios(env, [
