@@ -92,7 +92,6 @@ class Watch:
         self.block_macs = set()
         self.tx_delay = [0] * len(env.far)
         self.rx_delay = [0] * len(env.far)
-        self.expected_errors = [[] for _ in env.far]
         for port, far in enumerate(env.far):
             self._hook(port, far)
 
