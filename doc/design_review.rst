@@ -528,3 +528,116 @@ that the top-level ESMC tests found in the first RTL.
        holds at every tick, because commits land on all of them
      - ``esmc_jump``. Top level: ``top_esmc_slave::test_esmc_oc_slave``
        (every tick checked from reset across the first lock)
+
+Transparent clock
+-----------------
+
+The draft design of the transparent-clock forwarding was reviewed in the same
+way before its RTL was written. The TC rows are its findings. The F rows after
+them are faults that the top-level tests found in the first RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 26 26
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - TC-1
+     - Transparent mode with the master on port 0 and the block's default
+       dataset equal to the master's but with a lower clockIdentity. The
+       block's dataset wins, no port tracks, the sequencer stays in
+       FREE_RUN and residence is measured on an unsyntonized clock
+     - high
+     - in transparent mode both ports take the state decision of a
+       slave-only clock, so the block's own dataset never wins
+     - ``portsel_transparent_bc`` (the equal-dataset case against the
+       model). Top level: ``top_tc_x_frames`` (equal datasets, the block
+       locks and forwards)
+   * - TC-2
+     - A forwarded Sync is selected by MAC TX at cycle G, the servo steps the
+       time of day at G+2, and the SFD time sampled at G+3 is after the step.
+       The frame is on the wire and leaves with a residence wrong by the step
+     - high
+     - MAC TX reads the time of day at selection and adds the fixed distance
+       to the SFD and the PCS latency, and the reader makes its step and age
+       checks in that cycle
+     - ``tc_unit::timestamps_and_steps`` (step in the selection cycle and
+       just after it), ``mac::tx_four_sources_priority`` and
+       ``mac::tx_forwarded_whole`` (egress time against the SFD word). Top level:
+       ``top_tc_f_faults`` (host step swept cycle by cycle across a Sync's
+       departure)
+   * - TC-3
+     - The egress link is down for 1 s. A Delay_Req waits and leaves at link
+       return with a residence measured on the holdover clock, the epoch can
+       wrap meanwhile, and stale Announce and Sync burst downstream
+     - high
+     - nothing is stored while the egress link is down, waiting frames are
+       flushed at link down, a step marks every waiting event frame, and a
+       maximum-residence register drops older frames
+     - ``tc_unit::flushes``, ``tc_unit::age_limit``,
+       ``tc_ingress_1024``. Top level: ``top_tc_f_faults`` (three link
+       losses, maximum residence before and after its commit, steps while
+       frames wait)
+   * - TC-4
+     - During one maximum-length host frame up to 19 minimum frames arrive,
+       which an 8-entry descriptor queue cannot hold
+     - high
+     - 32 descriptors and a 2 KB buffer in a 1024 x 16 macro, the budget
+       stated as a burst absorbed
+     - ``tc_unit::burst_behind_host_frame``. Top level:
+       ``top_tc_x_frames`` (19-frame bursts behind 1,518-byte host frames in
+       both directions, and an overload that drops whole frames, counted)
+   * - TC-5
+     - A commit to boundary mode lands while a frame is being written. The
+       frame escapes the flush and can leave after the block's own first
+       Sync
+     - low
+     - after a commit to boundary mode nothing is selected, and frames
+       waiting or being written are flushed and counted
+     - ``tc_unit::flushes``. Top level: ``top_tc_f_faults`` (mode commit
+       with a long frame being written at the commit tick, and back)
+   * - TC-6
+     - The incremental update can turn a nonzero UDP checksum into 0x0000,
+       which a receiver reads as no checksum
+     - low
+     - a nonzero checksum that comes out zero leaves as 0xFFFF, an incoming
+       zero stays zero
+     - ``model_tc``, ``tc_unit::forwarding_both_directions``. Top level:
+       ``top_tc_x_frames`` (IPv4 and IPv6 Syncs whose update gives 0x0000,
+       decoded by tshark with checksum validation)
+   * - TC-7
+     - While LOCKED the time loop slews, so the local rate error times the
+       residence could break the 100 ps check
+     - low
+     - the transparent clock description bounds the rate error by the slew
+       limit and gives the bound per microsecond of residence
+     - ``top_tc_l2``, ``top_tc_udp`` (every corrected Sync and Delay_Req
+       checked against the model's residence while LOCKED)
+   * - TC-8
+     - A Sync of another domain is timed with a clock syntonized to this
+       domain's master
+     - low
+     - the transparent clock description states the bound
+     - none needed (document only)
+   * - TC-9
+     - A short IPv6 frame with messageType 0 passes the classifier but its
+       correctionField lies past the frame end
+     - low
+     - a frame is forwarded only if it holds the 34-byte common header and
+       corrected only if it holds the whole 44-byte message
+     - ``tc_ingress_1024`` (lengths at each boundary). Top level:
+       ``top_tc_x_frames`` (IPv6 Syncs of 64, 77 and 99 bytes not
+       forwarded, 96 and 105 bytes forwarded unchanged)
+   * - F-12
+     - A host step lands 4 to 17 cycles after a Sync's SFD, after its RX
+       timestamp was taken but before its first word reaches the unit. No
+       mark sees it, and the Sync leaves with a residence off by the step
+     - high
+     - the unit compares the epoch of the RX timestamp with the epoch in
+       force at the first word and treats a mismatch as an invalid
+       timestamp, so the frame is dropped and counted
+     - ``tc_unit::timestamps_and_steps``. Top level: ``top_tc_f_faults``
+       (step sweep)
