@@ -506,11 +506,11 @@ frames can exceed it from the noise alone. ``test_tc_lock_udp4`` does so once.
      - what it checks
      - measured
    * - ``test_tc_lock_l2`` (``top_tc_l2``)
-     - cold lock over Layer 2 with the master on port 0, then 64 Sync intervals LOCKED with the checks above. The model slave must meet +/-150 ps mean and 100 ps RMS, and the block's own PPS the same bounds
-     - lock in 188,887 cycles. 350 frames forwarded (286 and 64), residence error of 135 corrected frames mean 2.4 ps, RMS 36.2 ps, largest 89.0 ps, residences up to 1.16 us. Model slave over 64 exchanges mean -6.2 ps, RMS 26.6 ps, largest 61.9 ps. PPS mean 11.1 ps, RMS 30.0 ps
+     - cold lock over Layer 2 with the master on port 0 and port 1 LISTENING, then 64 Sync intervals LOCKED with the checks above. The model slave must meet +/-150 ps mean and 100 ps RMS, and the block's own PPS the same bounds
+     - LOCKED 180,664 cycles after link-up. 350 frames forwarded (286 and 64), residence error of 135 corrected frames mean 2.4 ps, RMS 36.2 ps, largest 89.0 ps, residences up to 1.16 us. Model slave over 64 exchanges mean -6.2 ps, RMS 26.6 ps, largest 61.9 ps. PPS mean 11.1 ps, RMS 30.0 ps
    * - ``test_tc_master_moved`` (``top_tc_l2``)
-     - the master leaves port 0 for port 1 with its sequenceIds running on and the slave goes the other way. Frames must be forwarded in both directions during the failover, the block must be LOCKED on port 1 within 64 intervals, and then 32 intervals must pass the checks above
-     - LOCKED on port 1 after 10 intervals. Over 32 intervals 175 frames forwarded, residence error mean 0.9 ps, RMS 35.5 ps, largest 86.8 ps. Model slave mean -1.8 ps, RMS 24.0 ps. PPS mean -1.5 ps, RMS 19.3 ps
+     - the master leaves port 0 for port 1 with its sequenceIds running on and the slave goes the other way. The block must fail over as in ``test_bc_failover``: LOCKED on port 1 within 32 intervals, and from 16 intervals before the move to 16 after the lock every edge within the time error bound and the mean phase and PPS error moved by at most 62.5 ps. Port 0 must then be LISTENING, frames must be forwarded in both directions during the failover, and 32 intervals must pass the checks above
+     - HOLDOVER, TIME_ACQUIRE and LOCKED on port 1 within 10 intervals, phase step -0.2 ps, PPS step -1.9 ps, largest change 0.023 ps per edge and -43.8 ps per PPS edge (bound 147.4 ps). 144 frames forwarded during the failover (27 and 117). Over 32 intervals 174 frames forwarded, residence error mean 2.1 ps, RMS 36.9 ps, largest 98.7 ps. Model slave mean 10.5 ps, RMS 24.9 ps. PPS mean 3.8 ps, RMS 25.9 ps
    * - ``test_tc_lock_udp4`` (``top_tc_udp``)
      - as ``test_tc_lock_l2`` over UDP/IPv4, with the block's priority1 at 64, so that its own dataset is better than the master's
      - fails on one Delay_Req from port 1 whose residence came out 100.8 ps short of the true 1,368.676 ns. Residence error of 135 corrected frames mean 8.3 ps, RMS 38.4 ps. Model slave mean 2.2 ps, RMS 22.1 ps, largest 61.0 ps. PPS mean 9.2 ps, RMS 35.8 ps. 168 forwarded frames with a UDP checksum validated by tshark and 183 with 0 kept

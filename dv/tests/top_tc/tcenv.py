@@ -49,6 +49,7 @@ PPS_RMS_BOUND_PS = 100
 # a frame that arrived this long before the end of a window must have left
 IN_FLIGHT_FS = 100_000 * FS_PER_NS
 FAILURE_LINES = 5
+PS_LISTENING = 4
 OWN_MASTER_TYPES = (ptp.SYNC, ptp.FOLLOW_UP, ptp.ANNOUNCE, ptp.DELAY_RESP)
 
 
@@ -433,7 +434,8 @@ class TcBench:
         await regs.update("PORT_CTRL", port, TRANSPORT=ptp.TRANSPORTS[transport or self.transport])
 
     async def lock(self, limit=600_000):
-        """Connect both links and wait for LOCKED, TIME_VALID and SLAVE on the master's port.
+        """Connect both links and wait for LOCKED, TIME_VALID and SLAVE on the master's port,
+        with the other port LISTENING.
 
         Forwarding is checked from one Sync interval after the lock on. Returns the figures.
         """
@@ -455,6 +457,9 @@ class TcBench:
                                  f"{sorted(set(trace))}")
         results = dict(lock_cycles=env.cycles() - start, divider=divider,
                        other_state=await env.port_state(1 - self.master_port))
+        if results["other_state"] != PS_LISTENING:
+            env.fail(f"port {1 - self.master_port} in state {results['other_state']} at the "
+                     f"lock, LISTENING expected with no master on it")
         await env.wait_cycles(SYNC_CYCLES)
         self.forwarding_since = now_fs()
         return results

@@ -7,9 +7,9 @@ import cocotb
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
-from tcenv import (FRAC, PS_SLAVE, STAGE_LOCKED, STAGES, SYNC_CYCLES, TcBench,  # noqa: E402
-                   drain_events, fault_records, now_fs)
-from bcenv import run_scenarios  # noqa: E402
+from tcenv import (FRAC, PS_LISTENING, PS_SLAVE, STAGE_LOCKED, STAGES,  # noqa: E402
+                   SYNC_CYCLES, TcBench, drain_events, fault_records, now_fs)
+from bcenv import anchor, failover, run_scenarios  # noqa: E402
 from test_top import write_results  # noqa: E402
 
 WINDOW_INTERVALS = 64
@@ -95,24 +95,32 @@ async def wait_locked(bench, limit, what):
 
 async def master_moved(bench):
     """The master leaves port 0 for port 1 and the slave goes the other way. The block
-    must fail over to port 1 and forward in both directions throughout."""
+    must fail over to port 1 as a boundary clock does, with the time error checks of the
+    boundary clock failover from 16 intervals before the move to 16 after the lock, and
+    forward in both directions throughout."""
     env = bench.env
-    moved_fs = now_fs()
-    bench.move_master()
-    waited, trace = await wait_locked(bench, FAILOVER_INTERVALS, "master moved")
-    figures = dict(failover_intervals=waited, failover_trace=trace[-6:])
-    env.dut._log.info(f"master moved to port {bench.master_port}: LOCKED on it after {waited} "
-                      f"Sync intervals")
-    if waited is None:
-        write_results("tc_moved", figures)
-        return
+    first_read = await anchor(env)
+    moved = {}
+
+    async def move():
+        moved["fs"] = now_fs()
+        bench.move_master()
+    figures = await failover(env, first_read, move, FAILOVER_INTERVALS // 2)
+    waited, trace = await wait_locked(bench, 1, "master moved")
+    figures.update(locked_again=waited is not None, states_after=trace[-1][2])
+    if trace[-1][2][1 - bench.master_port] != PS_LISTENING:
+        env.fail(f"master moved: port {1 - bench.master_port} in state "
+                 f"{trace[-1][2][1 - bench.master_port]}, LISTENING expected")
+    env.dut._log.info(f"master moved to port {bench.master_port}: LOCKED on it after about "
+                      f"{figures['failover_cycles'] // SYNC_CYCLES} Sync intervals, phase step "
+                      f"{figures['step_ps']:.1f} ps, PPS step {figures['pps_step_ps']:.1f} ps")
     # frames forwarded while the block failed over, bytes only
     bench.match_forwarded(now_fs(), "master moved, failover")
-    moved = [r for d in bench.directions for r in d.matched if r["out_fs"] >= moved_fs]
-    figures["forwarded_during_failover"] = [sum(r["direction"] == d for r in moved)
+    during = [r for d in bench.directions for r in d.matched if r["out_fs"] >= moved["fs"]]
+    figures["forwarded_during_failover"] = [sum(r["direction"] == d for r in during)
                                             for d in range(2)]
     for port in range(2):
-        if not any(r["direction"] == port for r in moved):
+        if not any(r["direction"] == port for r in during):
             env.fail(f"master moved: nothing forwarded from port {port} during the failover")
     await env.wait_cycles(4 * SYNC_CYCLES)
     await tracking(bench, "moved", "master on port 1", intervals=32, extra=figures)
