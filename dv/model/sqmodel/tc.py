@@ -229,7 +229,8 @@ def counters_of(ingress, flushed=False, no_space=False, ts_valid=True, stepped=F
     `flushed` means the egress link was down or boundary mode was committed
     before the frame was selected, `no_space` that the buffer or descriptor
     queue was full, `ts_valid` and `stepped` are the RX timestamp flag and a
-    step of the time of day from its first word to its selection, and
+    step of the time of day between the capture of the RX timestamp and the
+    frame's selection, and
     `wait_cycles` the wait up to its selection. A frame that is not forwarded
     counts nowhere. When reasons meet, the first of flush, space, timestamp
     and age counts.
