@@ -521,7 +521,7 @@ frames can exceed it from the noise alone. ``test_tc_lock_udp4`` does so once.
 The bench checks themselves run in ``model_tc`` against an ideal forwarder
 built from the model, with no RTL. There they must be quiet on good
 forwarding over each transport (residence error below 0.1 ps, slave offset
-error below 1 ps) and must fail on a Sync residence 200 ps long (which also
+error below 1 ps) and must fail on a Sync residence 200 ps too long (which also
 moves the slave by 100 ps), a slave bound exceeded, a dropped or changed
 frame, a UDP checksum left stale and a Sync of the block's own.
 
