@@ -65,8 +65,9 @@ of the following hold:
      - 58 bytes
    * - UDP/IPv4
      - destination 01-00-5E-00-01-81, Ethertype 0x0800, version and IHL
-       0x45 (14), protocol 17 (23), destination 224.0.1.129 (30), UDP
-       destination port 319 or 320 (36)
+       0x45 (14), a whole datagram with the more-fragments flag clear and
+       fragment offset 0 (20), protocol 17 (23), destination 224.0.1.129
+       (30), UDP destination port 319 or 320 (36)
      - 42
      - 76 bytes
      - 86 bytes

@@ -66,6 +66,7 @@ module sq_tc_ingress #(
   localparam [WORDS_W-1:0] WORD_DST_LOW = 11'd2;
   localparam [WORDS_W-1:0] WORD_ETHERTYPE = 11'd6;
   localparam [WORDS_W-1:0] WORD_IP_FIRST = 11'd7;
+  localparam [WORDS_W-1:0] WORD_IP_FRAGMENT = 11'd10;
   localparam [WORDS_W-1:0] WORD_IP_PROTOCOL = 11'd11;
   localparam [WORDS_W-1:0] WORD_IP_DST_HIGH = 11'd15;
   localparam [WORDS_W-1:0] WORD_IP_DST_LOW = 11'd16;
@@ -91,6 +92,9 @@ module sq_tc_ingress #(
   localparam [15:0] BUS_ETHERTYPE_IPV4 = 16'h0008;
   localparam [15:0] BUS_IP_VERSION_IHL = 16'h0045;
   localparam [15:0] MASK_IP_VERSION_IHL = 16'h00FF;
+  // a whole datagram, more-fragments flag and offset 0, DF free
+  localparam [15:0] BUS_IP_FRAGMENT = 16'h0000;
+  localparam [15:0] MASK_IP_FRAGMENT = 16'hFF3F;
   localparam [15:0] BUS_IP_PROTOCOL = 16'h1100;
   localparam [15:0] MASK_IP_PROTOCOL = 16'hFF00;
   localparam [15:0] BUS_IP_DST_HIGH = 16'h00E0;
@@ -238,6 +242,10 @@ module sq_tc_ingress #(
           WORD_IP_FIRST: begin
             expected      = BUS_IP_VERSION_IHL;
             expected_mask = MASK_IP_VERSION_IHL;
+          end
+          WORD_IP_FRAGMENT: begin
+            expected      = BUS_IP_FRAGMENT;
+            expected_mask = MASK_IP_FRAGMENT;
           end
           WORD_IP_PROTOCOL: begin
             expected      = BUS_IP_PROTOCOL;

@@ -71,6 +71,7 @@ def _match(frame):
     if at(0, 6) == eth.PTP_L2_DST and at(12, 2) == b"\x88\xf7":
         return L2
     if at(0, 6) == eth.PTP_IPV4_DST_MAC and at(12, 2) == b"\x08\x00" and at(14, 1) == b"\x45" \
+            and len(frame) > 21 and frame[20] & 0x3F == 0 and frame[21] == 0 \
             and at(23, 1) == b"\x11" and at(30, 4) == eth.PTP_IPV4_DST \
             and at(36, 2) in (b"\x01\x3f", b"\x01\x40"):
         return UDP4

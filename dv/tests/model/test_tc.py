@@ -223,7 +223,8 @@ def test_tc_classify_fields():
         (udp4, 0, bytes.fromhex("01005e000182")), (udp4, 12, b"\x86\xdd"), (udp4, 14, b"\x46"),
         (udp4, 14, b"\x55"), (udp4, 23, b"\x06"), (udp4, 30, bytes([224, 0, 1, 130])),
         (udp4, 30, bytes([225, 0, 1, 129])), (udp4, 36, struct.pack(">H", 321)),
-        (udp4, 36, struct.pack(">H", 318)),
+        (udp4, 36, struct.pack(">H", 318)), (udp4, 20, b"\x20\x00"), (udp4, 20, b"\x00\x01"),
+        (udp4, 20, b"\x1f\xff"),
         (udp6, 0, bytes.fromhex("333300000182")), (udp6, 12, b"\x08\x00"), (udp6, 14, b"\x40"),
         (udp6, 20, b"\x00"), (udp6, 20, b"\x06"), (udp6, 38, b"\xfe"), (udp6, 39, b"\x1e"),
         (udp6, 44, b"\x01"), (udp6, 52, b"\x02\x81"), (udp6, 53, b"\x82"),
@@ -235,7 +236,7 @@ def test_tc_classify_fields():
         (udp4, 36, struct.pack(">H", 320)), (udp4, 34, struct.pack(">H", 5000)),
         (udp4, 24, b"\x00\x00"), (udp4, 26, bytes([10, 0, 0, 1])), (udp4, 38, b"\x00\x07"),
         (udp6, 14, b"\x6f"), (udp6, 56, struct.pack(">H", 320)), (udp6, 18, b"\x00\x05"),
-        (udp6, 21, b"\x40"), (l2, 6, bytes(6)),
+        (udp6, 21, b"\x40"), (l2, 6, bytes(6)), (udp4, 20, b"\x40\x00"), (udp4, 20, b"\x80\x00"),
     ]
     for data, offset, value in right:
         assert tc.classify(patched(data, offset, value)).forward, (offset, value.hex())

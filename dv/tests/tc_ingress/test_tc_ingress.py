@@ -53,7 +53,7 @@ def ptp_message(rng, msg_type, version=2, domain=0, length=None):
 
 def build_frame(rng, transport, msg_type=SYNC, version=2, domain=0, dst=None, ethertype=None,
                 ihl=0x45, protocol=17, dst_ip=None, udp_port=None, ip6_version=6,
-                size=None):
+                size=None, fragment=0):
     """A PTP frame without FCS; `size` pads with random bytes or cuts it to that many bytes."""
     message = ptp_message(rng, msg_type, version, domain)
     if udp_port is None:
@@ -68,6 +68,7 @@ def build_frame(rng, transport, msg_type=SYNC, version=2, domain=0, dst=None, et
         ip[1] = rng.randrange(256)
         ip[2:4] = (20 + udp_length).to_bytes(2, "big")
         ip[4:6] = rng.randrange(1 << 16).to_bytes(2, "big")
+        ip[6:8] = fragment.to_bytes(2, "big")
         ip[8] = rng.randrange(1, 256)
         ip[9] = protocol
         ip[10:12] = rng.randrange(1 << 16).to_bytes(2, "big")
@@ -117,8 +118,8 @@ def classify(data):
     if data[0:6] == MAC_L2 and data[12:14] == b"\x88\xf7":
         transport = L2
     elif (data[0:6] == MAC_IPV4 and data[12:14] == b"\x08\x00" and size > 37
-          and data[14] == 0x45 and data[23] == 17 and data[30:34] == IP_PRIMARY
-          and port_ok(36)):
+          and data[14] == 0x45 and (data[20] & 0x3F) == 0 and data[21] == 0
+          and data[23] == 17 and data[30:34] == IP_PRIMARY and port_ok(36)):
         transport = IPV4
     elif (data[0:6] == MAC_IPV6 and data[12:14] == b"\x86\xdd" and size > 57
           and data[14] >> 4 == 6 and data[20] == 17 and data[38] == 0xFF
@@ -579,6 +580,11 @@ def classification_frames(rng):
         cases.append((build_frame(rng, transport, FOLLOW_UP, udp_port=319), True))
         cases.append((build_frame(rng, transport, SYNC, protocol=6), False))
     cases.append((build_frame(rng, IPV4, SYNC, ihl=0x46), False))
+    # fragments: only a whole datagram (MF clear, offset 0) is PTP, DF and the
+    # reserved bit are not looked at
+    for fragment, forwarded in ((0x4000, True), (0x8000, True), (0x2000, False),
+                                (0x0001, False), (0x0100, False), (0x1FFF, False)):
+        cases.append((build_frame(rng, IPV4, SYNC, fragment=fragment), forwarded))
     cases.append((build_frame(rng, IPV4, SYNC, ihl=0x55), False))
     cases.append((build_frame(rng, IPV4, SYNC, dst_ip=bytes([224, 0, 1, 130])), False))
     cases.append((build_frame(rng, IPV4, SYNC, dst_ip=bytes([225, 0, 1, 129])), False))
