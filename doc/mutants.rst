@@ -36,7 +36,9 @@ no test can kill them, and the run reports them as known survivors. The
 marked.
 
 The mutant builds turn coverage off (``SQ_COVERAGE=0``), because it only
-slows them.
+slows them. A row's tests run one after the other and stop at the first one
+that fails, which kills the row (``run_tests.py --stop-at-failure``). A row
+survives only when every one of its tests ran and passed.
 
 Results
 -------

@@ -124,6 +124,8 @@ def main():
                         help="run tests whose name contains this, may be given more than once")
     parser.add_argument("-x", "--exclude", default=None, help="skip tests whose name contains this")
     parser.add_argument("--list", action="store_true")
+    parser.add_argument("--stop-at-failure", action="store_true",
+                        help="start no further build or test once a test has failed")
     args = parser.parse_args()
 
     filters = args.filter or [""]
@@ -178,6 +180,11 @@ def main():
     pending, results, total_cpu = {}, [], 0.0
     with ProcessPoolExecutor(max_workers=args.jobs) as pool:
         while ready or pending:
+            if args.stop_at_failure and any(not ok and name not in known
+                                            for name, ok, _ in results):
+                ready.clear()
+                if not pending:
+                    break
             ready.sort(key=priority, reverse=True)
             while ready and len(pending) < args.jobs:
                 job = ready.pop(0)

@@ -72,24 +72,27 @@ def selected(copy, row):
 def outcome(copy, names):
     """'killed', 'survived' or 'no-build' from the results files of the named tests.
 
-    A test with no results file could not run, and then the row is not
-    counted as killed even when another of its tests failed.
+    The row is killed when a test ran and failed. The run stops starting tests
+    after that first failure, so the others may have no results. A row with no
+    failing test survives only if every test ran; a test with no results file
+    could not run, and then the row is 'no-build'.
     """
     if not names:
         return "no-build"
-    killed = False
+    missing = False
     for name in names:
         results = list((copy / "build" / name).glob("results_*.xml"))
         if not results:
-            return "no-build"
+            missing = True
+            continue
         for path in results:
             cases = list(ET.parse(path).iter("testcase"))
             if not cases:
-                return "no-build"
+                missing = True
             if any(case.find("failure") is not None or case.find("error") is not None
                    for case in cases):
-                killed = True
-    return "killed" if killed else "survived"
+                return "killed"
+    return "no-build" if missing else "survived"
 
 
 def run(row):
@@ -105,7 +108,8 @@ def run(row):
     # share it. Each test keeps its own time allowance.
     names = selected(copy, row)
     try:
-        subprocess.run([sys.executable, str(copy / "dv" / "run_tests.py"), "-j", "1"] + filters(row),
+        subprocess.run([sys.executable, str(copy / "dv" / "run_tests.py"), "-j", "1",
+                        "--stop-at-failure"] + filters(row),
                        cwd=copy, capture_output=True, text=True,
                        timeout=TIMEOUT * max(1, len(names)), env=env)
     except subprocess.TimeoutExpired:
