@@ -778,3 +778,97 @@ Limits
   for 5 cycles in a flush.
 * Neither proof checks the timestamp arithmetic (offsets, carries, lane and
   bit-slide corrections). Simulation checks it bit for bit.
+
+Transparent clock path
+----------------------
+
+``dv/formal/sq_tc_path_props.sv`` checks one forwarding direction,
+``sq_tc_path``, in two halves. A frame passes from the writer to the reader
+only through the buffer and the descriptor queue, so each half is checked
+with the other one cut out (``--blackboxed-module`` and ``cutpoint
+-blackbox``). Its outputs then become free, and the wrapper gives them the
+rules that the cut half keeps, which the other half's own task checks. A
+whole path with frames of the minimum forwardable length (24 words) was too
+deep for the solvers: two such frames need more than 50 cycles before the
+reader starts on the second one.
+
+Both halves share these environment rules:
+
+* ``flush`` is raised in every cycle in which the egress link or the mode
+  falls, as ``sq_tc`` does, and freely at other times. ``step``, the link,
+  the mode and every timestamp are free in every cycle.
+* ``cycle`` starts from 0 after a reset and counts up, as in ``sq_tc``, so
+  its wrap after 2^26 cycles is not reached. ``cfg_max_residence`` is a free
+  value that never changes, so age drops happen from the first cycle on for
+  small values and never for large ones.
+* ``rst`` is free after the first cycle.
+
+Writer
+^^^^^^
+
+The task ``writer`` drives the RX frame bus with frames of 1 to 32 words,
+free data, free status on the last word, free keep on the last word, gaps
+inside a frame and no gap needed between frames. The cut reader may take
+descriptors and report a frame held at any time, and its ``release_ptr`` is 0
+after a reset and only moves forward, never past the previous
+``commit_ptr``. The wrapper classifies every frame itself from the table in
+the unit description. Frames of at most 32 words can only be Layer 2 frames,
+because the UDP transports need 76 bytes for the common header. It asserts
+that:
+
+* a frame that passes the forwarding rules, apart from the link and the
+  room, is committed or counted exactly once in the cycle after its last
+  word: as a flush when the link was down at its first word or a flush came
+  from its first word to that cycle, otherwise committed or counted as a
+  space drop. No other frame is committed or counted,
+* a space drop comes only when one of the frame's words would have landed
+  on the first word in use or the queue holds two frames, and a commit only
+  when neither,
+* the descriptor holds the frame's start (``commit_ptr``), length in bytes,
+  transport, event flag, the timestamp and cycle of its first word, and the
+  step mark of any step from the first word to the push,
+* ``commit_ptr`` moves only past a committed frame and by its words,
+* a word that the solver picks is written at the frame's start plus its
+  index with its data, and a committed frame has had it written,
+* the committed words never outgrow the buffer, the queue never overflows,
+  and no word is written between ``release_ptr`` and ``commit_ptr``.
+
+Reader
+^^^^^^
+
+In the tasks ``reader``, ``checks`` and ``order`` the writer is cut out. The
+wrapper stores frames of 4 to 8 words in its place (event frames of 15 or 16
+words), with their room checked at the start, and pushes each in the cycle
+after its last word unless a flush met it, the queue is full or the solver
+drops it. Its descriptors carry a free ``ts_valid``, the start cycle and the
+step mark. The wrapper models MAC TX: it selects the forwarded source at a
+frame boundary when ``valid`` is high and the solver chooses, takes the
+first word four cycles later and then one word in every cycle, and drains
+the rest of the frame after a link drop. It keeps a queue of the frames
+committed and not yet selected or dropped. ``reader`` asserts that:
+
+* the frames held equal the descriptors in the queue plus the one in the
+  reader, never more than the queue's depth, and ``release_ptr`` never
+  passes the first word still in use,
+* a flush counts every frame held and the frame the writer loses in that
+  cycle, and no frame is dropped by its checks in a flush cycle,
+* nothing is offered in a flush or with the link down, an offer is a first
+  word, the first word stays valid until it is taken, ``valid`` never falls
+  once MAC TX takes words, and only word 0 carries ``first``,
+* a frame that the solver picks leaves in its place: the frames ahead of it
+  count down with every selection or drop, and it is selected when none is
+  left, or dropped or flushed. It leaves whole, with ``last`` and ``keep``
+  on its last word only and one word that the solver picks with its data.
+
+``checks`` asserts that a frame is selected only when it passes its step and
+age checks in that cycle, that a timestamp drop is an event frame with an
+invalid timestamp or a step since its first word, that an age drop is a
+frame older than the maximum residence and not a timestamp drop, that
+``inc_fwd`` and ``inc_corrected`` follow the selection and that the
+residence is reported five cycles later. ``order`` is the same with one
+rule more: a step in the cycle of an age drop makes the frame a timestamp
+drop, as the order of reasons in the unit description asks.
+
+Event frames shorter than the 29 words the writer requires keep the reader
+proofs short. Their correctionField words are not compared. Neither half
+checks the correction arithmetic, which the unit test checks bit for bit.

@@ -1,6 +1,8 @@
 [tasks]
 writer
 reader
+checks
+order
 writer_cover
 reader_cover
 
@@ -8,25 +10,33 @@ reader_cover
 timeout 2400
 vcd_sim on
 writer: mode bmc
-writer: depth 70
+writer: depth 56
 reader: mode bmc
-reader: depth 26
+reader: depth 29
+checks: mode bmc
+checks: depth 26
+order: mode bmc
+order: depth 24
 writer_cover: mode cover
-writer_cover: depth 70
+writer_cover: depth 56
 reader_cover: mode cover
 reader_cover: depth 40
 
 [engines]
 writer: abc scorr; dc2; bmc3
 reader: abc scorr; dc2; bmc3
+checks: abc scorr; dc2; bmc3
+order: abc scorr; dc2; bmc3
 writer_cover: smtbmc yices
 reader_cover: smtbmc yices
 
 [script]
-writer: read_slang sq_ram_2p.v sq_sync_fifo.v sq_tc_ingress.v sq_tc_correct.v sq_tc_egress.v sq_tc_path.v sq_tc_path_props.sv --top sq_tc_path_props --blackboxed-module sq_tc_egress -G SIDE=0 -G ADDR_W=6 -G DESC_DEPTH_LOG2=1 -G MAX_WORDS=32
-writer_cover: read_slang sq_ram_2p.v sq_sync_fifo.v sq_tc_ingress.v sq_tc_correct.v sq_tc_egress.v sq_tc_path.v sq_tc_path_props.sv --top sq_tc_path_props --blackboxed-module sq_tc_egress -G SIDE=0 -G ADDR_W=6 -G DESC_DEPTH_LOG2=1 -G MAX_WORDS=32
-reader: read_slang sq_ram_2p.v sq_sync_fifo.v sq_tc_ingress.v sq_tc_correct.v sq_tc_egress.v sq_tc_path.v sq_tc_path_props.sv --top sq_tc_path_props --blackboxed-module sq_tc_ingress -G SIDE=1 -G ADDR_W=5 -G DESC_DEPTH_LOG2=2 -G MIN_WORDS=4 -G MAX_WORDS=8 -G STRICT_ORDER=0
-reader_cover: read_slang sq_ram_2p.v sq_sync_fifo.v sq_tc_ingress.v sq_tc_correct.v sq_tc_egress.v sq_tc_path.v sq_tc_path_props.sv --top sq_tc_path_props --blackboxed-module sq_tc_ingress -G SIDE=1 -G ADDR_W=5 -G DESC_DEPTH_LOG2=2 -G MIN_WORDS=4 -G MAX_WORDS=8 -G STRICT_ORDER=0
+writer: read_slang sq_ram_2p.v sq_sync_fifo.v sq_tc_ingress.v sq_tc_correct.v sq_tc_egress.v sq_tc_path.v sq_tc_path_props.sv --top sq_tc_path_props --blackboxed-module sq_tc_egress -G SIDE=0 -G ADDR_W=5 -G DESC_DEPTH_LOG2=1 -G MAX_WORDS=32
+writer_cover: read_slang sq_ram_2p.v sq_sync_fifo.v sq_tc_ingress.v sq_tc_correct.v sq_tc_egress.v sq_tc_path.v sq_tc_path_props.sv --top sq_tc_path_props --blackboxed-module sq_tc_egress -G SIDE=0 -G ADDR_W=5 -G DESC_DEPTH_LOG2=1 -G MAX_WORDS=32
+reader: read_slang sq_ram_2p.v sq_sync_fifo.v sq_tc_ingress.v sq_tc_correct.v sq_tc_egress.v sq_tc_path.v sq_tc_path_props.sv --top sq_tc_path_props --blackboxed-module sq_tc_ingress -G SIDE=1 -G ADDR_W=5 -G DESC_DEPTH_LOG2=2 -G MIN_WORDS=4 -G MAX_WORDS=8 -G STRICT_ORDER=0 -G GROUP=1
+checks: read_slang sq_ram_2p.v sq_sync_fifo.v sq_tc_ingress.v sq_tc_correct.v sq_tc_egress.v sq_tc_path.v sq_tc_path_props.sv --top sq_tc_path_props --blackboxed-module sq_tc_ingress -G SIDE=1 -G ADDR_W=5 -G DESC_DEPTH_LOG2=2 -G MIN_WORDS=4 -G MAX_WORDS=8 -G STRICT_ORDER=0 -G GROUP=2
+order: read_slang sq_ram_2p.v sq_sync_fifo.v sq_tc_ingress.v sq_tc_correct.v sq_tc_egress.v sq_tc_path.v sq_tc_path_props.sv --top sq_tc_path_props --blackboxed-module sq_tc_ingress -G SIDE=1 -G ADDR_W=5 -G DESC_DEPTH_LOG2=2 -G MIN_WORDS=4 -G MAX_WORDS=8 -G STRICT_ORDER=1 -G GROUP=2
+reader_cover: read_slang sq_ram_2p.v sq_sync_fifo.v sq_tc_ingress.v sq_tc_correct.v sq_tc_egress.v sq_tc_path.v sq_tc_path_props.sv --top sq_tc_path_props --blackboxed-module sq_tc_ingress -G SIDE=1 -G ADDR_W=5 -G DESC_DEPTH_LOG2=2 -G MIN_WORDS=4 -G MAX_WORDS=8 -G STRICT_ORDER=0 -G GROUP=1
 prep -top sq_tc_path_props
 cutpoint -blackbox
 flatten

@@ -10,7 +10,9 @@ module sq_tc_path_props #(
     parameter integer MAX_WORDS       = 32,
     parameter integer EVENTS          = 1,
     // a step in the cycle of an age drop makes it a timestamp drop
-    parameter integer STRICT_ORDER    = 1
+    parameter integer STRICT_ORDER    = 1,
+    // reader properties: 1 frames and stream, 2 checks of the head frame
+    parameter integer GROUP           = 1
 ) (
     input logic                          clk,
     input logic                          rst,
@@ -225,8 +227,11 @@ module sq_tc_path_props #(
 
     always @(*) begin
       if (started && !rst) begin
-        if (rst_last) assume (release_ptr == '0);
-        else assume (release_ptr - release_last <= commit_last - release_last);
+        if (rst_last) begin
+          assume (release_ptr == '0);
+        end else begin
+          assume (release_ptr - release_last <= commit_last - release_last);
+        end
       end
     end
 
@@ -296,14 +301,14 @@ module sq_tc_path_props #(
     // committed in this same cycle included
     assign base_now       = rx_first ? (dut.push_valid ? commit_ptr + PTR_W'(d_words) : commit_ptr) :
         f_base;
-    assign match_now      = (rx_first || f_match) && word_ok;
-    assign mode_now       = rx_first ? cfg_transparent : f_mode;
-    assign link_down_now  = rx_first ? cfg_transparent && !egress_link_up : f_link_down;
-    assign flushed_now    = (!rx_first && f_flushed) || flush;
+    assign match_now = (rx_first || f_match) && word_ok;
+    assign mode_now = rx_first ? cfg_transparent : f_mode;
+    assign link_down_now = rx_first ? cfg_transparent && !egress_link_up : f_link_down;
+    assign flushed_now = (!rx_first && f_flushed) || flush;
     assign event_type_now = (rx_index == WORD_PTP) ? rx_data[3:1] == 3'd0 : f_event_type;
-    assign mark_now       = (!rx_first && f_mark) || step;
-    assign words_now      = rx_index + 1'b1;
-    assign bytes_now      = {words_now, 1'b0} - (WORDS_W + 1)'(rx_keep == 2'b01);
+    assign mark_now = (!rx_first && f_mark) || step;
+    assign words_now = rx_index + 1'b1;
+    assign bytes_now = {words_now, 1'b0} - (WORDS_W + 1)'(rx_keep == 2'b01);
 
     // The word may find the buffer full when it would land on the first
     // word still in use.
@@ -352,8 +357,8 @@ module sq_tc_path_props #(
     end
 
     assign d_flush_now = d_flushed || flush;
-    assign d_full_now  = d_full || HELD_W'(desc_count) + HELD_W'(reader_held) >= HELD_W'(DESC_DEPTH);
-    assign d_forward   = decide && d_candidate && !d_flush_now;
+    assign d_full_now = d_full || HELD_W'(desc_count) + HELD_W'(reader_held) >= HELD_W'(DESC_DEPTH);
+    assign d_forward = decide && d_candidate && !d_flush_now;
 
     // One frame, chosen by the solver as it arrives, is followed into the
     // buffer with one of its words.
@@ -422,8 +427,7 @@ module sq_tc_path_props #(
             dut.push_desc[SQ_TC_DESC_NS_LSB+:SQ_NS_W] == d_ts[SQ_TS_NS_LSB+:SQ_NS_W]);
         assert (!dut.push_valid ||
             dut.push_desc[SQ_TC_DESC_FRAC_LSB+:SQ_FRAC_W] == d_ts[SQ_FRAC_W-1:0]);
-        assert (!dut.push_valid ||
-            dut.push_desc[SQ_TC_DESC_ARRIVAL_LSB+:ARRIVAL_W] == d_arrival);
+        assert (!dut.push_valid || dut.push_desc[SQ_TC_DESC_ARRIVAL_LSB+:ARRIVAL_W] == d_arrival);
         assert (!dut.push_valid || dut.push_mark == (d_mark || step));
 
         // commit_ptr moves past a pushed frame only, by its words
@@ -492,7 +496,7 @@ module sq_tc_path_props #(
     logic                 wm_room;
     logic                 wm_start;
 
-    assign wm_room  = in_use + PTR_W'(write_words) <= PTR_W'(DEPTH);
+    assign wm_room = in_use + PTR_W'(write_words) <= PTR_W'(DEPTH);
     assign wm_start = !rst && !wm_active && !wm_decide && write_start && wm_room;
     assign wm_write = !rst && wm_active && rx_valid;
     assign wm_push = !rst && wm_decide && !wm_dropped && !wm_flushed && !flush
@@ -653,12 +657,12 @@ module sq_tc_path_props #(
     logic                   head_ts_bad;
     logic                   age_ts_bad;
 
-    assign head_age        = cycle - q_arrival[0];
-    assign head_wait_ns    = {head_age, 4'd0};
+    assign head_age = cycle - q_arrival[0];
+    assign head_wait_ns = {head_age, 4'd0};
     assign residence_limit = (cfg_max_residence > RESIDENCE_CAP) ? RESIDENCE_CAP : cfg_max_residence;
-    assign head_old        = head_wait_ns > residence_limit;
-    assign head_ts_bad     = q_event[0] && (q_ts_bad[0] || step);
-    assign age_ts_bad      = q_event[0] && (q_ts_bad[0] || (STRICT_ORDER != 0 && step));
+    assign head_old = head_wait_ns > residence_limit;
+    assign head_ts_bad = q_event[0] && (q_ts_bad[0] || step);
+    assign age_ts_bad = q_event[0] && (q_ts_bad[0] || (STRICT_ORDER != 0 && step));
 
     // the frame being sent, and the first word still in use
     logic             sending;
@@ -764,7 +768,7 @@ module sq_tc_path_props #(
     end
 
     always @(posedge clk) begin
-      if (checking) begin
+      if (checking && GROUP == 1) begin
         // frames held, and the pointers
         assert (held <= HELD_W'(DESC_DEPTH));
         assert (HELD_W'(desc_count) + HELD_W'(reader_held) == held);
@@ -778,7 +782,8 @@ module sq_tc_path_props #(
         // flush counts every frame held and the one the writer loses
         assert (inc_drop_flush == FLUSH_W'(wm_drop_flush) + (flush ? FLUSH_W'(held) : '0));
         assert (!(flush && drop_head));
-
+      end
+      if (checking && GROUP == 2) begin
         // selection and drops of the head frame, in the order timestamp, age
         assert (inc_fwd == fwd_select);
         assert (!fwd_select || (!head_old && !head_ts_bad));
@@ -786,7 +791,8 @@ module sq_tc_path_props #(
         assert (!inc_drop_age || (head_old && !age_ts_bad));
         assert (inc_corrected == (fwd_select && q_event[0]));
         assert (residence_valid == corrected_history[4]);
-
+      end
+      if (checking && GROUP == 1) begin
         // the stream: nothing offered in a flush or with the link down, the
         // first word held until taken, no gap inside a selected frame
         assert (!(tx_state == TX_IDLE && (flush || !egress_link_up)) || !m_fwd_valid);
