@@ -8,9 +8,10 @@ flush, an event that vanishes when the log is full, two resets that overlap
 by one cycle), so we let the solver search for them. Each proof has a wrapper
 ``dv/formal/<module>_props.sv`` that instantiates the module with free
 inputs, keeps a small reference model of what must come out, and states the
-properties as immediate assertions of one expression. Of the 23 tasks, 11
+properties as immediate assertions of one expression. Of the 29 tasks, 11
 are unbounded proofs (``mode prove``), 3 are bounded checks of the MAC RX
-binding (MAC timestamp paths, below) and 9 are covers.
+binding (MAC timestamp paths, below), 4 are bounded checks of the
+transparent clock path (below) and 11 are covers.
 
 Running them
 ------------
@@ -39,7 +40,9 @@ it the async FIFO's ``refill`` cover (99 s). CPU time grows with the load
 of the machine: ``bmc`` took 96 s run alone at a load of about 10 and 113 s
 in this run. The run was made before MAC TX gained its ESMC input, so the
 two MAC TX tasks ran on the earlier MAC TX with PTP and host sources only.
-All 23 tasks pass on the RTL of this tree, in the last ``.ci/run``.
+All 23 tasks pass on the RTL of this tree, in the last ``.ci/run``. The six
+transparent clock tasks came later and were run on their own (Transparent
+clock path, below).
 
 Method
 ------
@@ -872,3 +875,155 @@ drop, as the order of reasons in the unit description asks.
 Event frames shorter than the 29 words the writer requires keep the reader
 proofs short. Their correctionField words are not compared. Neither half
 checks the correction arithmetic, which the unit test checks bit for bit.
+
+Concurrent assertions
+^^^^^^^^^^^^^^^^^^^^^
+
+``sq_tc_checker`` is bound to ``sq_tc_path``, so it runs for both directions
+in the unit test and in the two-port top-level tests. In simulation the
+checker can keep whole frames, so it is stronger than the proofs in one
+respect: it classifies every frame on the RX bus itself (all three
+transports), keeps the words of every committed frame in a reference queue
+and compares every word that leaves, the correctionField and checksum words
+of event frames excepted. Seeded with one inverted data word in the reader,
+the unit test stopped at ``sq_tc: word 20 sent as 670b, 98f4 stored`` on the
+first frame of that word.
+
+.. list-table::
+   :header-rows: 1
+
+   * - property
+     - assertion in ``sq_tc_checker``
+   * - a forwardable frame is committed or counted once in the cycle after
+       its last word, flush before space, space only with the buffer or the
+       queue full, nothing for other frames
+     - immediate, in the reference model
+   * - a flush counts every frame held and the frame lost at the writer
+     - immediate, in the reference model
+   * - frames held equal the queue's descriptors plus the reader's, within
+       the queue's depth, and the pointers within the buffer
+     - immediate, ``a_queue_bound``, ``a_pointers_in_range``
+   * - selection only of a frame offered that passes its checks, timestamp
+       drops of event frames with an invalid timestamp or a step, age drops
+       of frames too old and not timestamp drops, one outcome per cycle,
+       none in a flush
+     - immediate, ``a_one_head_outcome``, ``a_no_head_drop_in_flush``
+   * - counts follow the selection, residence five cycles later
+     - ``a_fwd_count``, ``a_residence_after_select``, ``a_residence_owed``
+   * - every word of a selected frame as stored, ``first`` and ``last`` on
+       its first and last word
+     - immediate, in the reference model
+   * - no commit in a flush, nothing offered in a flush, with the link down
+       or in boundary mode, an offer is a first word
+     - ``a_no_commit_in_flush``, ``a_no_offer``, ``a_offer_first``,
+       ``a_select_offered``
+   * - the selected frame's word held until taken, valid in the cycle after
+       the selection and with no gap once MAC TX takes words
+     - ``a_word_held``, ``a_first_ready``, ``a_no_gap``, ``a_keep``,
+       ``a_sending_after_select``
+
+Results
+^^^^^^^
+
+The tasks were run one or two at a time with ``sby`` on the shared machine,
+on the RTL of this tree. The bounded tasks simplify the model with
+``scorr`` and ``dc2`` before ``bmc3``, as the MAC RX tasks do. Their depths
+are those that finish within a few minutes at that load, and the covers
+show what fits in them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - task
+     - size
+     - mode, engine, depth
+     - result
+     - CPU s (wall s)
+   * - ``writer``
+     - ``ADDR_W`` 5 (32 words), ``DESC_DEPTH_LOG2`` 1, frames of 1 to 32 words
+     - bmc, abc bmc3 after scorr and dc2, 56
+     - pass
+     - 831 (839)
+   * - ``reader``
+     - ``ADDR_W`` 5, ``DESC_DEPTH_LOG2`` 2, frames of 4 to 8 words, event
+       frames of 15 or 16
+     - bmc, abc bmc3 after scorr and dc2, 29
+     - pass
+     - 267 (266)
+   * - ``checks``
+     - as ``reader``
+     - bmc, abc bmc3 after scorr and dc2, 26
+     - pass
+     - 62 (62)
+   * - ``order``
+     - as ``reader``
+     - bmc, abc bmc3 after scorr and dc2, 24
+     - fail at step 21 (finding 8)
+     - 14 (15)
+   * - ``writer_cover``
+     - as ``writer``
+     - cover, smtbmc yices, 56
+     - every cover reached
+     - 391 (390)
+   * - ``reader_cover``
+     - as ``reader``
+     - cover, smtbmc yices, 40
+     - every cover reached
+     - 45 (42)
+
+In ``writer_cover`` a frame is committed in the cycle in which the next one
+starts, a flush in the cycle after a last word counts that frame, and a
+followed word past word 3 is committed, all at step 26. An event frame is
+committed at step 31, and a second committed frame, a space drop for a full
+buffer and one for a full queue come at step 50. In ``reader_cover`` a frame that
+passes its checks is dropped for its age at step 10, the flush counts two
+frames at step 13, a frame is selected while the next is written at step
+15, a timestamp drop comes at step 21, a followed frame with a word past
+word 3 leaves whole at step 22, a followed frame that waited behind another
+leaves whole at step 28, two frames leave whole at step 31, and the queue
+holds four frames while a fifth is sent at step 32. So ``reader`` at depth
+29 sees a frame leave after one held ahead of it, but not yet two whole
+frames in a row.
+
+The depths are the limit of these tasks. Each further step of ``reader``
+took about twice as long as the one before, and ``writer`` needed about a
+minute per step at depth 55. ``abc pdr`` on an earlier reader wrapper,
+without the data compare and with a fixed maximum residence, proved 10 of
+its properties in 6 minutes and left the others open, so the tasks stay
+bounded. With a free start value of ``cycle`` the age arithmetic made every
+step of the reader many times slower, which is why the count starts from 0
+here.
+
+Each task was checked against seeded faults in a copy of the RTL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - fault
+     - caught by
+   * - the reader inverts frame word 5 on its way to MAC TX
+     - ``reader``, the followed word (step 24)
+   * - the head stage keeps a frame after its selection, so it is offered
+       twice
+     - ``reader``, frames held against the queue and the reader, and the
+       flush count (step 16)
+   * - the writer ignores a full descriptor queue
+     - ``writer``, a commit with the queue full (step 50)
+
+Finding
+^^^^^^^
+
+8. ``sq_tc_egress`` counts an event frame as an age drop when a step comes
+   in the same cycle in which the frame is too old (task ``order``). In the
+   trace ``TC_MAX_RESIDENCE`` is 272 ns. An event frame with a valid RX
+   timestamp arrives in cycle 1 and reaches the head stage in cycle 18. In
+   cycle 19 it has waited 18 cycles (288 ns), and the time of day is stepped
+   in that cycle. The unit description gives the order flush, space,
+   timestamp, age, and the step marks the frame from that cycle, so
+   ``CNT_TC_DROP_TS`` is expected. The reader counts ``CNT_TC_DROP_AGE``,
+   because its timestamp drop takes the step mark one cycle later through
+   ``head_mark_reg`` while the age check is combinational. The frame is
+   dropped either way, and selection already takes the step of its own
+   cycle into account. The ``reader`` and ``checks`` tasks accept either
+   count in that cycle, and ``order`` keeps the strict rule and fails until
+   the reader is changed or the description relaxed.

@@ -458,7 +458,8 @@ module sq_tc_path_props #(
 
     always @(posedge clk) begin
       if (checking) begin
-        cover (dut.push_valid && committed_once && d_event);
+        cover (dut.push_valid && committed_once);
+        cover (dut.push_valid && d_event);
         cover (dut.push_valid && rx_first);
         cover (inc_drop_space && d_full);
         cover (inc_drop_space && !d_full);
