@@ -872,6 +872,16 @@ residence is reported five cycles later. ``order`` is the same with one
 rule more: a step in the cycle of an age drop makes the frame a timestamp
 drop, as the order of reasons in the unit description asks.
 
+The two halves meet at the buffer and the queue. What ``writer`` proves of
+the writer (each frame written at ``commit_ptr`` word by word, never over a
+word in use, its descriptor naming it, the commit only with room in the
+queue) is what the reader tasks assume of their model writer, except that
+the model frames are shorter and their room is checked once at the start,
+which the writer's per-word check gives as well. Together they give that a
+committed frame leaves whole and in its place or is counted as dropped, and
+that a dropped frame never reaches MAC TX. The lengths enter the reader only
+through its word counts, so the short frames stand for long ones.
+
 Event frames shorter than the 29 words the writer requires keep the reader
 proofs short. Their correctionField words are not compared. Neither half
 checks the correction arithmetic, which the unit test checks bit for bit.
@@ -885,9 +895,9 @@ checker can keep whole frames, so it is stronger than the proofs in one
 respect: it classifies every frame on the RX bus itself (all three
 transports), keeps the words of every committed frame in a reference queue
 and compares every word that leaves, the correctionField and checksum words
-of event frames excepted. Seeded with one inverted data word in the reader,
-the unit test stopped at ``sq_tc: word 20 sent as 670b, 98f4 stored`` on the
-first frame of that word.
+of event frames excepted. With frame word 20 inverted in the reader, the
+unit test stopped at ``sq_tc: word 20 sent as 670b, 98f4 stored`` on the
+first frame long enough to have that word.
 
 .. list-table::
    :header-rows: 1
