@@ -45,7 +45,8 @@ module sq_tc_path_cover #(
     input wire                     inc_drop_space,
     input wire                     fwd_select,
     input wire [              1:0] transport,
-    input wire                     writing,
+    input wire                     in_frame,
+    input wire                     storing,
     input wire                     buffer_full,
     input wire                     queue_full,
     input wire [DESC_DEPTH_LOG2:0] desc_count,
@@ -55,11 +56,18 @@ module sq_tc_path_cover #(
     input wire [             15:0] checksum_old,
     input wire [             15:0] checksum_updated,
     input wire                     correction_done,
-    input wire                     correction_saturated
+    input wire [             63:0] correction_old,
+    input wire                     correction_overflow
 );
 
   // the burst of minimum frames that arrives behind one maximum-length frame
   localparam int BURST_FRAMES = 19;
+
+  localparam logic [63:0] CORRECTION_MAX = 64'h7FFF_FFFF_FFFF_FFFF;
+
+  // a frame in the middle of being written, and a correction that saturates
+  wire writing = in_frame && storing;
+  wire saturated = correction_old == CORRECTION_MAX || correction_overflow;
 
   wire [DESC_DEPTH_LOG2+1:0] held = {1'b0, desc_count} + {{(DESC_DEPTH_LOG2 + 1) {1'b0}}, reader_held};
 
@@ -74,7 +82,7 @@ module sq_tc_path_cover #(
         && checksum_old != 16'h0000 && checksum_updated == 16'h0000 {
       bins hit = {1'b1};
     }
-    saturated: coverpoint correction_done && correction_saturated {bins hit = {1'b1};}
+    saturated: coverpoint correction_done && saturated {bins hit = {1'b1};}
     select_while_writing: coverpoint fwd_select && writing {bins hit = {1'b1};}
     drop_buffer_full: coverpoint inc_drop_space && buffer_full {bins hit = {1'b1};}
     drop_queue_full: coverpoint inc_drop_space && !buffer_full && queue_full {bins hit = {1'b1};}
@@ -108,7 +116,8 @@ bind sq_tc_path sq_tc_path_cover #(
     .inc_drop_space(inc_drop_space),
     .fwd_select(fwd_select),
     .transport(egress.head_transport_reg),
-    .writing(ingress.storing_reg),
+    .in_frame(ingress.in_frame_reg),
+    .storing(ingress.storing_reg),
     .buffer_full(ingress.full_reg),
     .queue_full(desc_full),
     .desc_count(desc_count),
@@ -118,6 +127,6 @@ bind sq_tc_path sq_tc_path_cover #(
     .checksum_old(egress.correct.old_checksum_reg[8]),
     .checksum_updated(egress.correct.updated),
     .correction_done(egress.correct.valid_reg[3]),
-    .correction_saturated(egress.correct.old_value_reg[4] == 64'h7FFF_FFFF_FFFF_FFFF ||
-                          egress.correct.overflow_up)
+    .correction_old(egress.correct.old_value_reg[4]),
+    .correction_overflow(egress.correct.overflow_up)
 );
