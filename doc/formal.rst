@@ -895,8 +895,9 @@ checker can keep whole frames, so it is stronger than the proofs in one
 respect: it classifies every frame on the RX bus itself (all three
 transports), keeps the words of every committed frame in a reference queue
 and compares every word that leaves, the correctionField and checksum words
-of event frames excepted. With frame word 20 inverted in the reader, the
-unit test stopped at ``sq_tc: word 20 sent as 670b, 98f4 stored`` on the
+of event frames excepted. The unit test ``tc_unit`` and the top-level frame
+test ``top_tc_x_frames`` pass with it bound. With frame word 20 inverted in
+the reader, the unit test stopped at ``sq_tc: word 20 sent as 670b, 98f4 stored`` on the
 first frame long enough to have that word.
 
 .. list-table::
