@@ -8,9 +8,10 @@ flush, an event that vanishes when the log is full, two resets that overlap
 by one cycle), so we let the solver search for them. Each proof has a wrapper
 ``dv/formal/<module>_props.sv`` that instantiates the module with free
 inputs, keeps a small reference model of what must come out, and states the
-properties as immediate assertions of one expression. Of the 23 tasks, 11
+properties as immediate assertions of one expression. Of the 29 tasks, 11
 are unbounded proofs (``mode prove``), 3 are bounded checks of the MAC RX
-binding (MAC timestamp paths, below) and 9 are covers.
+binding (MAC timestamp paths, below), 4 are bounded checks of the
+transparent clock path (below) and 11 are covers.
 
 Running them
 ------------
@@ -39,7 +40,9 @@ it the async FIFO's ``refill`` cover (99 s). CPU time grows with the load
 of the machine: ``bmc`` took 96 s run alone at a load of about 10 and 113 s
 in this run. The run was made before MAC TX gained its ESMC input, so the
 two MAC TX tasks ran on the earlier MAC TX with PTP and host sources only.
-All 23 tasks pass on the RTL of this tree, in the last ``.ci/run``.
+All 23 tasks pass on the RTL of this tree, in the last ``.ci/run``. The six
+transparent clock tasks came later and were run on their own (Transparent
+clock path, below).
 
 Method
 ------
@@ -791,3 +794,260 @@ Limits
   for 5 cycles in a flush.
 * Neither proof checks the timestamp arithmetic (offsets, carries, lane and
   bit-slide corrections). Simulation checks it bit for bit.
+
+Transparent clock path
+----------------------
+
+``dv/formal/sq_tc_path_props.sv`` checks one forwarding direction,
+``sq_tc_path``, in two halves. A frame passes from the writer to the reader
+only through the buffer and the descriptor queue, so each half is checked
+with the other one cut out (``--blackboxed-module`` and ``cutpoint
+-blackbox``). Its outputs then become free, and the wrapper gives them the
+rules that the cut half keeps, which the other half's own task checks. A
+whole path with frames of the minimum forwardable length (24 words) was too
+deep for the solvers: two such frames need more than 50 cycles before the
+reader starts on the second one.
+
+Both halves share these environment rules:
+
+* ``flush`` is raised in every cycle in which the egress link or the mode
+  falls, as ``sq_tc`` does, and freely at other times. ``step``, the link,
+  the mode and every timestamp are free in every cycle.
+* ``cycle`` starts from 0 after a reset and counts up, as in ``sq_tc``, so
+  its wrap after 2^26 cycles is not reached. ``cfg_max_residence`` is a free
+  value that never changes, so age drops happen from the first cycle on for
+  small values and never for large ones.
+* ``rst`` is free after the first cycle.
+
+Writer
+^^^^^^
+
+The task ``writer`` drives the RX frame bus with frames of 1 to 32 words,
+free data, free status on the last word, free keep on the last word, gaps
+inside a frame and no gap needed between frames. The cut reader may take
+descriptors and report a frame held at any time, and its ``release_ptr`` is 0
+after a reset and only moves forward, never past the previous
+``commit_ptr``. The wrapper classifies every frame itself from the table in
+the unit description. Frames of at most 32 words can only be Layer 2 frames,
+because the UDP transports need 76 bytes for the common header. It asserts
+that:
+
+* a frame that passes the forwarding rules, apart from the link and the
+  room, is committed or counted exactly once in the cycle after its last
+  word: as a flush when the link was down at its first word or a flush came
+  from its first word to that cycle, otherwise committed or counted as a
+  space drop. No other frame is committed or counted,
+* a space drop comes only when one of the frame's words would have landed
+  on the first word in use or the queue holds two frames, and a commit only
+  when neither,
+* the descriptor holds the frame's start (``commit_ptr``), length in bytes,
+  transport, event flag, the timestamp and cycle of its first word, and the
+  step mark of any step from the first word to the push,
+* ``commit_ptr`` moves only past a committed frame and by its words,
+* a word that the solver picks is written at the frame's start plus its
+  index with its data, and a committed frame has had it written,
+* the committed words never outgrow the buffer, the queue never overflows,
+  and no word is written between ``release_ptr`` and ``commit_ptr``.
+
+Reader
+^^^^^^
+
+In the tasks ``reader``, ``checks`` and ``order`` the writer is cut out. The
+wrapper stores frames of 4 to 8 words in its place (event frames of 15 or 16
+words), with their room checked at the start, and pushes each in the cycle
+after its last word unless a flush met it, the queue is full or the solver
+drops it. Its descriptors carry a free ``ts_valid``, the start cycle and the
+step mark. The wrapper models MAC TX: it selects the forwarded source at a
+frame boundary when ``valid`` is high and the solver chooses, takes the
+first word four cycles later and then one word in every cycle, and drains
+the rest of the frame after a link drop. It keeps a queue of the frames
+committed and not yet selected or dropped. ``reader`` asserts that:
+
+* the frames held equal the descriptors in the queue plus the one in the
+  reader, never more than the queue's depth, and ``release_ptr`` never
+  passes the first word still in use,
+* a flush counts every frame held and the frame the writer loses in that
+  cycle, and no frame is dropped by its checks in a flush cycle,
+* nothing is offered in a flush or with the link down, an offer is a first
+  word, the first word stays valid until it is taken, ``valid`` never falls
+  once MAC TX takes words, and only word 0 carries ``first``,
+* a frame that the solver picks leaves in its place: the frames ahead of it
+  count down with every selection or drop, and it is selected when none is
+  left, or dropped or flushed. It leaves whole, with ``last`` and ``keep``
+  on its last word only and one word that the solver picks with its data.
+
+``checks`` asserts that a frame is selected only when it passes its step and
+age checks in that cycle, that a timestamp drop is an event frame with an
+invalid timestamp or a step since its first word, that an age drop is a
+frame older than the maximum residence and not a timestamp drop, that
+``inc_fwd`` and ``inc_corrected`` follow the selection and that the
+residence is reported five cycles later. ``order`` is the same with one
+rule more: a step in the cycle of an age drop makes the frame a timestamp
+drop, as the order of reasons in the unit description asks.
+
+The two halves meet at the buffer and the queue. What ``writer`` proves of
+the writer (each frame written at ``commit_ptr`` word by word, never over a
+word in use, its descriptor naming it, the commit only with room in the
+queue) is what the reader tasks assume of their model writer, except that
+the model frames are shorter and their room is checked once at the start,
+which the writer's per-word check gives as well. Together they give that a
+committed frame leaves whole and in its place or is counted as dropped, and
+that a dropped frame never reaches MAC TX. The lengths enter the reader only
+through its word counts, so the short frames stand for long ones.
+
+Event frames shorter than the 29 words the writer requires keep the reader
+proofs short. Their correctionField words are not compared. Neither half
+checks the correction arithmetic, which the unit test checks bit for bit.
+
+Concurrent assertions
+^^^^^^^^^^^^^^^^^^^^^
+
+``sq_tc_checker`` is bound to ``sq_tc_path``, so it runs for both directions
+in the unit test and in the two-port top-level tests. In simulation the
+checker can keep whole frames, so it is stronger than the proofs in one
+respect: it classifies every frame on the RX bus itself (all three
+transports), keeps the words of every committed frame in a reference queue
+and compares every word that leaves, the correctionField and checksum words
+of event frames excepted. The unit test ``tc_unit`` and the top-level frame
+test ``top_tc_x_frames`` pass with it bound. With frame word 20 inverted in
+the reader, the unit test stopped at ``sq_tc: word 20 sent as 670b, 98f4 stored`` on the
+first frame long enough to have that word.
+
+.. list-table::
+   :header-rows: 1
+
+   * - property
+     - assertion in ``sq_tc_checker``
+   * - a forwardable frame is committed or counted once in the cycle after
+       its last word, flush before space, space only with the buffer or the
+       queue full, nothing for other frames
+     - immediate, in the reference model
+   * - a flush counts every frame held and the frame lost at the writer
+     - immediate, in the reference model
+   * - frames held equal the queue's descriptors plus the reader's, within
+       the queue's depth, and the pointers within the buffer
+     - immediate, ``a_queue_bound``, ``a_pointers_in_range``
+   * - selection only of a frame offered that passes its checks, timestamp
+       drops of event frames with an invalid timestamp or a step, age drops
+       of frames too old and not timestamp drops, one outcome per cycle,
+       none in a flush
+     - immediate, ``a_one_head_outcome``, ``a_no_head_drop_in_flush``
+   * - counts follow the selection, residence five cycles later
+     - ``a_fwd_count``, ``a_residence_after_select``, ``a_residence_owed``
+   * - every word of a selected frame as stored, ``first`` and ``last`` on
+       its first and last word
+     - immediate, in the reference model
+   * - no commit in a flush, nothing offered in a flush, with the link down
+       or in boundary mode, an offer is a first word
+     - ``a_no_commit_in_flush``, ``a_no_offer``, ``a_offer_first``,
+       ``a_select_offered``
+   * - the selected frame's word held until taken, valid in the cycle after
+       the selection and with no gap once MAC TX takes words
+     - ``a_word_held``, ``a_first_ready``, ``a_no_gap``, ``a_keep``,
+       ``a_sending_after_select``
+
+Results
+^^^^^^^
+
+The tasks were run one or two at a time with ``sby`` on the shared machine,
+on the RTL of this tree. The bounded tasks simplify the model with
+``scorr`` and ``dc2`` before ``bmc3``, as the MAC RX tasks do. Their depths
+are those that finish within a few minutes at that load, and the covers
+show what fits in them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - task
+     - size
+     - mode, engine, depth
+     - result
+     - CPU s (wall s)
+   * - ``writer``
+     - ``ADDR_W`` 5 (32 words), ``DESC_DEPTH_LOG2`` 1, frames of 1 to 32 words
+     - bmc, abc bmc3 after scorr and dc2, 56
+     - pass
+     - 831 (839)
+   * - ``reader``
+     - ``ADDR_W`` 5, ``DESC_DEPTH_LOG2`` 2, frames of 4 to 8 words, event
+       frames of 15 or 16
+     - bmc, abc bmc3 after scorr and dc2, 29
+     - pass
+     - 267 (266)
+   * - ``checks``
+     - as ``reader``
+     - bmc, abc bmc3 after scorr and dc2, 26
+     - pass
+     - 62 (62)
+   * - ``order``
+     - as ``reader``
+     - bmc, abc bmc3 after scorr and dc2, 24
+     - fail at step 21 (finding 8)
+     - 14 (15)
+   * - ``writer_cover``
+     - as ``writer``
+     - cover, smtbmc yices, 56
+     - every cover reached
+     - 391 (390)
+   * - ``reader_cover``
+     - as ``reader``
+     - cover, smtbmc yices, 40
+     - every cover reached
+     - 45 (42)
+
+In ``writer_cover`` a frame is committed in the cycle in which the next one
+starts, a flush in the cycle after a last word counts that frame, and a
+followed word past word 3 is committed, all at step 26. An event frame is
+committed at step 31, and a second committed frame, a space drop for a full
+buffer and one for a full queue come at step 50. In ``reader_cover`` a frame that
+passes its checks is dropped for its age at step 10, the flush counts two
+frames at step 13, a frame is selected while the next is written at step
+15, a timestamp drop comes at step 21, a followed frame with a word past
+word 3 leaves whole at step 22, a followed frame that waited behind another
+leaves whole at step 28, two frames leave whole at step 31, and the queue
+holds four frames while a fifth is sent at step 32. So ``reader`` at depth
+29 sees a frame leave after one held ahead of it, but not yet two whole
+frames in a row.
+
+The depths are the limit of these tasks. Each further step of ``reader``
+took about twice as long as the one before, and ``writer`` needed about a
+minute per step at depth 55. ``abc pdr`` on an earlier reader wrapper,
+without the data compare and with a fixed maximum residence, proved 10 of
+its properties in 6 minutes and left the others open, so the tasks stay
+bounded. With a free start value of ``cycle`` the age arithmetic made every
+step of the reader many times slower, which is why the count starts from 0
+here.
+
+Each task was checked against seeded faults in a copy of the RTL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - fault
+     - caught by
+   * - the reader inverts frame word 5 on its way to MAC TX
+     - ``reader``, the followed word (step 24)
+   * - the head stage keeps a frame after its selection, so it is offered
+       twice
+     - ``reader``, frames held against the queue and the reader, and the
+       flush count (step 16)
+   * - the writer ignores a full descriptor queue
+     - ``writer``, a commit with the queue full (step 50)
+
+Finding
+^^^^^^^
+
+8. ``sq_tc_egress`` counts an event frame as an age drop when a step comes
+   in the same cycle in which the frame is too old (task ``order``). In the
+   trace ``TC_MAX_RESIDENCE`` is 272 ns. An event frame with a valid RX
+   timestamp arrives in cycle 1 and reaches the head stage in cycle 18. In
+   cycle 19 it has waited 18 cycles (288 ns), and the time of day is stepped
+   in that cycle. The unit description gives the order flush, space,
+   timestamp, age, and the step marks the frame from that cycle, so
+   ``CNT_TC_DROP_TS`` is expected. The reader counts ``CNT_TC_DROP_AGE``,
+   because its timestamp drop takes the step mark one cycle later through
+   ``head_mark_reg`` while the age check is combinational. The frame is
+   dropped either way, and selection already takes the step of its own
+   cycle into account. The ``reader`` and ``checks`` tasks accept either
+   count in that cycle, and ``order`` keeps the strict rule and fails until
+   the reader is changed or the description relaxed.
