@@ -982,8 +982,8 @@ show what fits in them.
    * - ``order``
      - as ``reader``
      - bmc, abc bmc3 after scorr and dc2, 24
-     - fail at step 21 (finding 8)
-     - 14 (15)
+     - pass (failed at step 21 before the fix of finding 8)
+     - 20 (21)
    * - ``writer_cover``
      - as ``writer``
      - cover, smtbmc yices, 56
@@ -1049,5 +1049,6 @@ Finding
    ``head_mark_reg`` while the age check is combinational. The frame is
    dropped either way, and selection already takes the step of its own
    cycle into account. The ``reader`` and ``checks`` tasks accept either
-   count in that cycle, and ``order`` keeps the strict rule and fails until
-   the reader is changed or the description relaxed.
+   count in that cycle, and ``order`` keeps the strict rule. The reader now
+   takes the step of the current cycle into its timestamp drop as well, and
+   ``order`` passes.

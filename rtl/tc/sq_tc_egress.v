@@ -190,7 +190,10 @@ module sq_tc_egress #(
   assign too_old = {age, 4'd0} > limit;
   assign held = head_state_reg != HEAD_EMPTY;
   assign drop_flush = held && flush;
-  assign drop_ts = held && !flush && head_correct_reg && (!head_ts_valid_reg || head_mark_reg);
+  // A step marks the frame from its own cycle, so it takes precedence over an
+  // age drop in that cycle as the order of drop reasons asks.
+  assign drop_ts = held && !flush && head_correct_reg &&
+      (!head_ts_valid_reg || head_mark_reg || step);
   assign drop_age = held && !flush && !drop_ts && too_old;
 
   assign offer = (head_state_reg == HEAD_READY) && !send_reg && cfg_transparent &&
