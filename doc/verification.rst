@@ -518,12 +518,64 @@ frames can exceed it from the noise alone. ``test_tc_lock_udp4`` does so once.
      - the master, the slave and both ports change to UDP/IPv6 at one commit. The block must be LOCKED again within 40 intervals and forward UDP/IPv6, and then 64 intervals must pass the checks above
      - residence error mean 19.5 ps, RMS 37.3 ps, largest 98.6 ps. Model slave mean -0.6 ps, RMS 23.1 ps, largest 70.3 ps. PPS mean -10.5 ps, RMS 13.0 ps. 352 forwarded frames, every UDP checksum validated by tshark
 
+   * - ``test_tc_faults_group`` (``top_tc_f_faults``)
+     - ten scenarios on one lock, with test frames of all three transports in
+       a domain of their own so that the time transfer ignores them. A host
+       step swept cycle by cycle across a Sync's departure (each Sync dropped
+       and counted in ``CNT_TC_DROP_TS`` or forwarded with the residence of
+       the block's own clock edges, within 250 ps), a step while frames wait
+       behind a host frame, a servo step under a stream of Syncs,
+       ``TC_MAX_RESIDENCE`` before and after its commit, three egress link
+       losses (frames waiting, frames arriving while down, Syncs through the
+       link's return), a commit of boundary mode with a long frame being
+       written at the commit tick and the commit back, ``rst_rx`` of the
+       ingress and of the egress port and ``rst_ref`` in the middle of
+       forwarded frames. Every scenario checks that each forwardable frame
+       ends in exactly one counter, ``IRQ_STATUS.TC_DROP`` and ``irq``, and
+       decodes both lines with tshark
+     - passes. A host step lands 47 cycles after its request. The SFD leaves
+       8 cycles after the frame's selection on every transport. Steps that
+       landed between the SFD and the first word of a Sync gave a residence
+       wrong by the step in the first RTL (design review F-12). The largest
+       residence error outside the steps was 115 ps, against the 250 ps of
+       this test
+   * - ``test_tc_frames_group`` (``top_tc_x_frames``)
+     - equal datasets with the block's clockIdentity lower (locks, forwards,
+       sends nothing of its own), frames that must not be forwarded from both
+       ports (Pdelay_Req to the three peer-delay groups, unicast by MAC and by
+       IP, a bad CRC, one byte over ``MAX_FRAME_LEN``, non-PTP, versionPTP 1
+       and 3, IPv6 Syncs of 64, 77 and 99 bytes, an IPv4 Sync of 79 bytes)
+       with their host decision unchanged, frames that hold the header but
+       not the whole message forwarded unchanged, IPv4 and IPv6 checksums
+       that come out 0x0000 after the update, negative and saturating
+       correctionFields, bursts of 19 minimum frames behind 1,518-byte host
+       frames in both directions, an overload of 24 Sync intervals at line
+       rate, and a seconds rollover inside a residence. Every frame is
+       compared byte for byte with the model, every counter exactly, and
+       every frame decoded by tshark with IP and UDP checksum validation
+     - passes. Five of the six bursts reached 19 frames held at once and all
+       were forwarded in order with no drop. In the overload 11 of 2,181
+       frames toward port 0 were dropped whole, and ``CNT_TC_DROP_SPACE_1``
+       read 11. Syncs across the rollover left with residences of 10.3 and
+       9.5 us, correct
+
 The bench checks themselves run in ``model_tc`` against an ideal forwarder
 built from the model, with no RTL. There they must be quiet on good
 forwarding over each transport (residence error below 0.1 ps, slave offset
 error below 1 ps) and must fail on a Sync residence 200 ps too long (which also
 moves the slave by 100 ps), a slave bound exceeded, a dropped or changed
 frame, a UDP checksum left stale and a Sync of the block's own.
+
+The unit is also checked on its own. ``tc_ingress_1024`` and
+``tc_ingress_64`` drive the writer at both buffer sizes with every row of the
+forwarding table, the length limits, each status bit, full buffers and
+queues, flushes and steps, against a Python reading of the rules.
+``tc_unit`` drives ``sq_tc`` with both directions, a stand-in for MAC TX per
+port and an independent computation of the residence, the saturating add
+and the UDP checksum (also recomputed from scratch over the pseudo-header),
+and covers the burst behind a host frame, the age limit at its edge, invalid
+and stale timestamps, steps while waiting and in the selection cycle,
+flushes and the buffer and queue limits.
 
 ESMC tests
 ----------

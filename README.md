@@ -8,9 +8,10 @@ reference clock, the time of day and the PPS output follow the link master.
 The ordinary clock (one port) and the boundary clock (two ports) are built
 from one source. The `ID` register reads 0x53510100, which is block
 identifier 0x5351 and release 1.0. Since that release the frame engine has
-gained PTP over UDP/IPv6, and every port carries the Ethernet
+gained PTP over UDP/IPv6, every port carries the Ethernet
 synchronization messaging channel (ESMC) of ITU-T G.8264 with the quality
-levels of ITU-T G.781 option I.
+levels of ITU-T G.781 option I, and the boundary clock can work as an
+end-to-end transparent clock between its two ports.
 
 The hierarchy, with the instance name, the module and the top-level ports
 of each unit:
@@ -32,6 +33,7 @@ sq_ptp_top
  +-- u_port_sel         sq_port_sel
  +-- u_fault            sq_fault_mgr     ==> irq
  +-- u_regs             sq_regs          <=> s_apb_*
+ +-- g_tc.u_tc          sq_tc            two-port build only
 ```
 
 The path that recovers time, for the recovery port p:
@@ -65,6 +67,10 @@ The other connections between the units:
 | `u_mac` of each port | `u_host_rx` | RX frames with their status |
 | `u_engine` of each port | `u_host_rx` | the decision to keep or drop each RX frame, low for a PDU that `u_esmc` accepts |
 | `u_esmc` of each port | `u_mac` of the port | ESMC PDUs, after PTP frames and before host frames |
+| `u_mac` of each port | `u_tc` | RX frames with their status and RX timestamp |
+| `u_tc` | `u_mac` of the other port | forwarded PTP frames, after ESMC and before host frames, with their correctionField updated |
+| `u_mac` of each port | `u_tc` | the selection of a forwarded frame and the time of its SFD |
+| `u_tc` | `u_regs`, `u_fault` | forwarding counters and last residence, drop interrupt |
 | `u_esmc` of each port | `u_port_sel`, `u_fault` | eligibility, received QL, ESMC fault events |
 | `u_fault` | `u_esmc` of each port | block QL, and when to forward the locked port's extended QL TLV |
 | `u_engine` of each port | `u_port_sel` | Announce records, Sync seen and Sync pairs by source |
@@ -118,6 +124,18 @@ Each item is done by the RTL and checked by a test of `make test`.
   a minimum QL and a wait-to-restore time. An ineligible port never becomes
   the recovery port, and the loss of eligibility of the recovery port fails
   over or goes to holdover like a master loss. Every enable resets to off.
+- Transparent clock in the two-port build (`TC_CTRL.MODE`, reset boundary):
+  PTP frames to the primary group of each transport, of any domain, are
+  stored and forwarded from each port to the other, and each Sync and
+  Delay_Req leaves with the residence time added to its correctionField
+  (saturating) and its UDP checksum updated incrementally. Both ports then
+  decide as ports of a slave-only clock, so the block sends no Sync,
+  Follow_Up, Announce or Delay_Resp of its own and still locks to the best
+  master on either port. Frames stepped over, with an invalid timestamp,
+  older than the maximum residence, or caught by an egress link loss or a
+  commit of boundary mode are dropped whole and counted, never sent with a
+  wrong correction. Each direction holds 2 KB in a 1024 x 16 SRAM macro and
+  32 frame descriptors.
 - Time of day with 48-bit seconds, 30-bit nanoseconds and a 16-bit fraction,
   rate trim, whole-cycle steps and sets, PPS output and external event
   capture.
