@@ -205,7 +205,8 @@ Registers and interrupt
 
 ``TC_CTRL.MODE`` and ``TC_MAX_RESIDENCE`` are shadowed global registers. Each
 direction, named by its ingress port ``d``, has six counters and the last
-residence time added (64 bits, in 2^-16 ns, 0 until the first correction) at
+residence time (64 bits, in 2^-16 ns, 0 until the first correction, and the
+residence itself also when the sum saturated) at
 ``0x320 + 0x20 * d``, with ``_d`` at the end of each register name
 (``CNT_TC_FWD_0``, ``TC_RESIDENCE_HI_1``). In the one-port build these read 0. Because the
 residence is read in two halves, software that needs both reads ``HI``, ``LO``
@@ -417,7 +418,7 @@ Per-direction and per-port vectors pack index 0 in the low bits.
    * - ``sts_residence``
      - out
      - 2 x 64
-     - last residence time added in each direction
+     - last residence time measured in each direction
    * - ``evt_drop``
      - out
      - 1
