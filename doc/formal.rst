@@ -958,14 +958,14 @@ show what fits in them.
    * - ``reader``
      - ``ADDR_W`` 5, ``DESC_DEPTH_LOG2`` 2, frames of 4 to 8 words, event
        frames of 15 or 16
-     - bmc, abc bmc3 after scorr and dc2, 29
+     - bmc, abc bmc3 after scorr and dc2, 31
      - pass
-     - 267 (266)
+     - 548 (555)
    * - ``checks``
      - as ``reader``
-     - bmc, abc bmc3 after scorr and dc2, 26
+     - bmc, abc bmc3 after scorr and dc2, 30
      - pass
-     - 62 (62)
+     - 138 (137)
    * - ``order``
      - as ``reader``
      - bmc, abc bmc3 after scorr and dc2, 24
@@ -992,13 +992,14 @@ frames at step 13, a frame is selected while the next is written at step
 15, a timestamp drop comes at step 21, a followed frame with a word past
 word 3 leaves whole at step 22, a followed frame that waited behind another
 leaves whole at step 28, two frames leave whole at step 31, and the queue
-holds four frames while a fifth is sent at step 32. So ``reader`` at depth
-29 sees a frame leave after one held ahead of it, but not yet two whole
-frames in a row.
+holds four frames while a fifth is sent at step 32. A depth of n checks
+steps 0 to n - 1, so ``reader`` at depth 31 sees a followed frame leave
+whole after one held ahead of it, and ends one step before two whole frames
+have left in a row.
 
 The depths are the limit of these tasks. Each further step of ``reader``
-took about twice as long as the one before, and ``writer`` needed about a
-minute per step at depth 55. ``abc pdr`` on an earlier reader wrapper,
+took up to twice as long as the one before (depth 29 took 267 s of CPU
+time), and ``writer`` needed about a minute per step at depth 55. ``abc pdr`` on an earlier reader wrapper,
 without the data compare and with a fixed maximum residence, proved 10 of
 its properties in 6 minutes and left the others open, so the tasks stay
 bounded. With a free start value of ``cycle`` the age arithmetic made every

@@ -12,9 +12,9 @@ vcd_sim on
 writer: mode bmc
 writer: depth 56
 reader: mode bmc
-reader: depth 29
+reader: depth 31
 checks: mode bmc
-checks: depth 26
+checks: depth 30
 order: mode bmc
 order: depth 24
 writer_cover: mode cover
