@@ -1000,9 +1000,9 @@ have left in a row.
 The depths are the limit of these tasks. Each further step of ``reader``
 took up to twice as long as the one before (depth 29 took 267 s of CPU
 time), and ``writer`` needed about a minute per step at depth 55. ``abc pdr`` on an earlier reader wrapper,
-without the data compare and with a fixed maximum residence, proved 10 of
-its properties in 6 minutes and left the others open, so the tasks stay
-bounded. With a free start value of ``cycle`` the age arithmetic made every
+without the data compare and with a fixed maximum residence, had proved 10
+of its properties and left the others open when it was stopped after 3.5
+minutes, so the tasks stay bounded. With a free start value of ``cycle`` the age arithmetic made every
 step of the reader many times slower, which is why the count starts from 0
 here.
 
