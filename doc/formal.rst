@@ -936,8 +936,9 @@ first frame long enough to have that word.
 Results
 ^^^^^^^
 
-The tasks were run one or two at a time with ``sby`` on the shared machine,
-on the RTL of this tree. The bounded tasks simplify the model with
+The tasks were run one or two at a time with ``run_formal.sh --task`` or
+``sby`` on the shared machine, on the RTL of this tree. CPU time varies with
+the load by up to a factor of two (an earlier run of ``writer`` took 831 s). The bounded tasks simplify the model with
 ``scorr`` and ``dc2`` before ``bmc3``, as the MAC RX tasks do. Their depths
 are those that finish within a few minutes at that load, and the covers
 show what fits in them.
@@ -954,7 +955,7 @@ show what fits in them.
      - ``ADDR_W`` 5 (32 words), ``DESC_DEPTH_LOG2`` 1, frames of 1 to 32 words
      - bmc, abc bmc3 after scorr and dc2, 56
      - pass
-     - 831 (839)
+     - 470 (478)
    * - ``reader``
      - ``ADDR_W`` 5, ``DESC_DEPTH_LOG2`` 2, frames of 4 to 8 words, event
        frames of 15 or 16
@@ -965,12 +966,12 @@ show what fits in them.
      - as ``reader``
      - bmc, abc bmc3 after scorr and dc2, 30
      - pass
-     - 138 (137)
+     - 198 (201)
    * - ``order``
      - as ``reader``
      - bmc, abc bmc3 after scorr and dc2, 24
      - fail at step 21 (finding 8)
-     - 14 (15)
+     - 11 (12)
    * - ``writer_cover``
      - as ``writer``
      - cover, smtbmc yices, 56
@@ -980,7 +981,7 @@ show what fits in them.
      - as ``reader``
      - cover, smtbmc yices, 40
      - every cover reached
-     - 45 (42)
+     - 38 (39)
 
 In ``writer_cover`` a frame is committed in the cycle in which the next one
 starts, a flush in the cycle after a last word counts that frame, and a
