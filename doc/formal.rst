@@ -949,8 +949,9 @@ first frame long enough to have that word.
 Results
 ^^^^^^^
 
-The tasks were run one or two at a time with ``sby`` on the shared machine,
-on the RTL of this tree. The bounded tasks simplify the model with
+The tasks were run one or two at a time with ``run_formal.sh --task`` or
+``sby`` on the shared machine, on the RTL of this tree. CPU time varies with
+the load by up to a factor of two (an earlier run of ``writer`` took 831 s). The bounded tasks simplify the model with
 ``scorr`` and ``dc2`` before ``bmc3``, as the MAC RX tasks do. Their depths
 are those that finish within a few minutes at that load, and the covers
 show what fits in them.
@@ -967,18 +968,18 @@ show what fits in them.
      - ``ADDR_W`` 5 (32 words), ``DESC_DEPTH_LOG2`` 1, frames of 1 to 32 words
      - bmc, abc bmc3 after scorr and dc2, 56
      - pass
-     - 831 (839)
+     - 470 (478)
    * - ``reader``
      - ``ADDR_W`` 5, ``DESC_DEPTH_LOG2`` 2, frames of 4 to 8 words, event
        frames of 15 or 16
-     - bmc, abc bmc3 after scorr and dc2, 29
+     - bmc, abc bmc3 after scorr and dc2, 31
      - pass
-     - 267 (266)
+     - 548 (555)
    * - ``checks``
      - as ``reader``
-     - bmc, abc bmc3 after scorr and dc2, 26
+     - bmc, abc bmc3 after scorr and dc2, 30
      - pass
-     - 62 (62)
+     - 198 (201)
    * - ``order``
      - as ``reader``
      - bmc, abc bmc3 after scorr and dc2, 24
@@ -993,7 +994,7 @@ show what fits in them.
      - as ``reader``
      - cover, smtbmc yices, 40
      - every cover reached
-     - 45 (42)
+     - 38 (39)
 
 In ``writer_cover`` a frame is committed in the cycle in which the next one
 starts, a flush in the cycle after a last word counts that frame, and a
@@ -1005,16 +1006,17 @@ frames at step 13, a frame is selected while the next is written at step
 15, a timestamp drop comes at step 21, a followed frame with a word past
 word 3 leaves whole at step 22, a followed frame that waited behind another
 leaves whole at step 28, two frames leave whole at step 31, and the queue
-holds four frames while a fifth is sent at step 32. So ``reader`` at depth
-29 sees a frame leave after one held ahead of it, but not yet two whole
-frames in a row.
+holds four frames while a fifth is sent at step 32. A depth of n checks
+steps 0 to n - 1, so ``reader`` at depth 31 sees a followed frame leave
+whole after one held ahead of it, and ends one step before two whole frames
+have left in a row.
 
 The depths are the limit of these tasks. Each further step of ``reader``
-took about twice as long as the one before, and ``writer`` needed about a
-minute per step at depth 55. ``abc pdr`` on an earlier reader wrapper,
-without the data compare and with a fixed maximum residence, proved 10 of
-its properties in 6 minutes and left the others open, so the tasks stay
-bounded. With a free start value of ``cycle`` the age arithmetic made every
+took up to twice as long as the one before (depth 29 took 267 s of CPU
+time), and ``writer`` needed about a minute per step at depth 55. ``abc pdr`` on an earlier reader wrapper,
+without the data compare and with a fixed maximum residence, had proved 10
+of its properties and left the others open when it was stopped after 3.5
+minutes, so the tasks stay bounded. With a free start value of ``cycle`` the age arithmetic made every
 step of the reader many times slower, which is why the count starts from 0
 here.
 

@@ -183,18 +183,13 @@ Limitations of the units
        entry ages out. The flags sent as grandmaster come from the
        ``GM_FLAGS`` parameter, there is no register for them
    * - port selection
-     - a link that drops and comes back inside one comparison run is not
-       seen by port selection, so the port neither goes to FAULTY nor
-       reports a master loss. The PCS
-       link-down record is still written. No test makes such a short drop
-   * - port selection
-     - eligibility for Ebest is taken when a comparison run starts, so a
-       port whose link drops inside a run still offers its master as Ebest
-       in that run. The port itself takes no decision and goes to FAULTY in
-       the next cycle, but in a boundary clock the other port decides on the
-       lost master once more and moves to SLAVE only in the next run. This
-       delays a failover by one run and was found by reading the design, no
-       test shows it
+     - the per-port ``PORT_CTRL.SLAVE_ONLY`` bit keeps the released
+       behaviour, in which a slave-only port whose master's dataset is worse
+       than the block's own takes LISTENING (the port selection description,
+       decisions M1 to M3). A slave-only clock of IEEE 1588 tracks such a
+       master. Transparent mode does not use the bit and decides as a
+       slave-only clock (``portsel_transparent_bc``). The bit was left as it
+       is because changing it changes the released behaviour
    * - fault manager
      - phase jump and servo saturation count as loss of reference only in
        LOCKED. During acquisition the stage timeouts cover them
@@ -211,8 +206,7 @@ Limitations of the units
        the record. The unit test ``esmc_state::recovery_judged_before_the_fall``
        checks the rule cycle by cycle. The PCS link-down record is always
        written. The master-loss record (cause 3) is written inside a run as
-       well as between runs, unless the link comes back within the run (see
-       the port selection row above)
+       well as between runs
    * - ESMC
      - the top-level tests cannot see the block's own periodic state
        decision, so they place the QL-DNU PDUs at their distances from the
@@ -229,9 +223,33 @@ Limitations of the units
        that receives no extended TLV
    * - RAM wrapper
      - the mapping onto SG13G2 macros (define ``SQ_SRAM_MACROS``) has been
-       through place and route in the host units only. ``host_tx`` passes
-       on the RTL that lands, and ``host_rx`` passed on the same RTL with the
-       earlier sign-off
+       through place and route in the host units only, with the 1024 x 32
+       macro. The 1024 x 16 macro of the transparent clock has been
+       synthesized and timed (``make synth``) and simulated at the macro
+       model (``common_ram_macros_1024x16``), but not laid out
+   * - transparent clock
+     - the unit is 80,062 cells in synthesis (``syn/synth.sh tc``), the
+       largest of the block, and about 6,300 of its flops hold the two
+       descriptor queues of 32 records of 98 bits. A header stored with
+       each frame in the buffer would remove most of them. The unit has no
+       layout yet
+   * - transparent clock
+     - ``fwd_egress_ts`` is the time of day of the selection cycle plus four
+       cycles of 16 ns, so with a rate trim of t per cycle it differs from
+       the TX timestamp that MAC TX would take by 4t. Trim is only accepted
+       while the main loop is not engaged, and 4t stays below 32 ns x
+       2^-16 even at the trim limit
+   * - transparent clock
+     - 802.1Q-tagged PTP frames are not forwarded, because the forwarding
+       table takes the Ethertype at byte 12. Frames of another domain are
+       timed with a clock syntonized to this domain's master (transparent
+       clock description, Accuracy)
+   * - transparent clock
+     - in one early run of ``top_tc_f_faults`` the egress link scenario
+       counted one frame more in ``CNT_TC_FWD_0`` than arrived whole at the
+       far end, around the link's return, while the test still accepted
+       line errors up to link-up. With that allowance narrowed it has not
+       come back in three runs, so it is unexplained and not reproduced
    * - counters
      - the shared counter wrapper is tested to saturation at 2^WIDTH - 1
        (``counter_32`` with its state preloaded, ``counter_8`` counted

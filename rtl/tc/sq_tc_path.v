@@ -90,7 +90,6 @@ module sq_tc_path #(
   wire [         ADDR_W-1:0] rd_addr;
   wire [               15:0] rd_data;
   wire                       reader_drop_flush;
-  wire                       lost_push;
 
   sq_tc_ingress #(
       .ADDR_W(ADDR_W)
@@ -229,13 +228,11 @@ module sq_tc_path #(
   );
 
   // counter increments
-  // A descriptor offered in a flush cycle finds the queue in reset and is
-  // lost, so it is counted with the flushed frames.
-  assign lost_push = push_valid && flush;
+  // The writer makes no push in a flush cycle and counts that frame itself,
+  // so a flush adds the queue, the reader's frame and the writer's.
   assign inc_drop_space = ingress_drop_space;
   assign inc_drop_flush = (flush ? {1'b0, desc_count} : {FLUSH_W{1'b0}}) +
       {{(FLUSH_W - 1) {1'b0}}, reader_drop_flush} +
-      {{(FLUSH_W - 1) {1'b0}}, ingress_drop_flush} +
-      {{(FLUSH_W - 1) {1'b0}}, lost_push};
+      {{(FLUSH_W - 1) {1'b0}}, ingress_drop_flush};
 
 endmodule
