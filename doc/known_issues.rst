@@ -3,8 +3,8 @@ Known issues
 
 This list holds every missed target, failing check and feature not yet
 built, a line and a reason each. Tests listed in ``dv/known_failures.txt``
-run in ``make test`` and are reported without failing it. That list has no
-entry.
+run in ``make test`` and are reported without failing it. That list has one
+entry, ``top_tc_udp`` (see the residence row below).
 
 Failing or incomplete checks
 ----------------------------
@@ -237,8 +237,8 @@ Limitations of the units
      - ``fwd_egress_ts`` is the time of day of the selection cycle plus four
        cycles of 16 ns, so with a rate trim of t per cycle it differs from
        the TX timestamp that MAC TX would take by 4t. Trim is only accepted
-       while the main loop is not engaged, and 4t stays below 32 ns x
-       2^-16 even at the trim limit
+       while the main loop is not engaged, and a trim of 2 ppm (32 fs per
+       cycle) gives 0.13 ps
    * - transparent clock
      - 802.1Q-tagged PTP frames are not forwarded, because the forwarding
        table takes the Ethertype at byte 12. Frames of another domain are
