@@ -394,6 +394,25 @@ timing step.
      - 9.00
      - ``cfg_announce_interval[0]`` to
        ``g_table[1].u_table.age_cycles_reg[2][29]`` (32)
+   * - ``tc``
+     - 80,062
+     - 2
+     - ``clk_ref``
+     - 1.46
+     - 5.56
+     - ``link_up[1]`` to ``count_reg[1][58]`` (57), the flush count of a
+       link loss into a drop counter
+
+The ``tc`` row is the transparent-clock unit with both directions, on the
+RTL that lands (revision 82d7ecd, ``syn/synth.sh tc``). Of its 80,062 cells
+about 40,000 are the buffers of Yosys's fanout repair and 10,300 are flops,
+6,300 of them the two descriptor queues of 32 records of 98 bits behind the
+RAM wrapper (each under the 4,096 bits that go to a macro). The two buffers
+are one 1024 x 16 macro each. The worst path between registers runs from
+the cycle counter through the age check into a drop counter. An earlier
+version took the clamp of the maximum residence and the drop pulse from
+ports to ports in one cycle (0.224 ns of slack with the port delays of the
+SDC), and both are registered now.
 
 Port selection runs every dataset comparison of a decision on one
 time-shared comparator instead of a tree of comparators. A decision then
