@@ -955,45 +955,47 @@ the nets with an antenna violation and the untimed ports or endpoints.
      - 0.299 / 0.191
      - 25
 
-``servo`` and ``host_rx`` were started last, when the larger units had
-freed their slots, and were stopped unfinished when the time set aside for
-the layouts ran out (``host_rx`` in its first pass of detailed routing).
-Their RTL has not changed since their last layouts (only shared width and
-code definitions that they do not use were added), and those layouts passed
-with the fitted wire RC and the routing tracks above, but with the earlier
-sign-off: nets of type SIGNAL only, and no antenna, port or endpoint check.
+``servo`` and ``host_rx`` were laid out later, two at a time on two cores
+beside the other work, on revision 0bdb4db with the same scripts and checks.
+Their RTL is that of bf6aad8. Since then the RAM wrapper has gained the
+1024 x 16 macro, which ``host_rx`` does not use (its arrays still map to the
+1024 x 32 macro), and ``syn/config.mk`` lists that macro's files beside the
+other's. Both pass every check.
 
 .. list-table::
    :header-rows: 1
 
    * - unit
-     - RTL
      - cells
      - die, um
      - routed nets
      - router violations
+     - checks
      - setup slow / fast
      - hold slow / fast
      - minutes
    * - ``servo``
-     - d12835d
      - 18,008
      - 865 x 865
-     - 20,497
-     - 0
+     - 20,652
+     - 6,719 / 0 (6)
+     - 0 / 0
      - 4.588 / 8.530
      - 0.241 / 0.190
-     - 80
+     - 149
    * - ``host_rx``
-     - d12835d
      - 8,562
      - 1,100 x 1,000
-     - 12,132
-     - 0
+     - 12,303
+     - 5,724 / 0 (11)
+     - 0 / 0
      - 1.521 / 5.592
      - 0.139 / 0.170
-     - 51
+     - 144
 
+The units of the transparent clock (the new ``tc`` and the changed
+``mac``, ``port_sel``, ``regs`` and ``fault_mgr``) have no layout on the RTL
+that lands. Their rows above are from the RTL before the transparent clock.
 
 Congestion
 ~~~~~~~~~~
