@@ -877,6 +877,47 @@ async def buffer_limits(dut):
 
 
 @cocotb.test()
+async def mirrored_directions(dut):
+    """An age drop and a link flush from port 1, and a descriptor limit from port 0."""
+    bench = Bench(dut, 5151)
+    bench.max_residence = 1600
+    await bench.start()
+    await bench.run(20)
+
+    # waits 101 cycles behind a busy port 0
+    old = bench.frame(1, "ipv4", SYNC, start_at=bench.cycle + 2)
+    bench.macs[0].busy_until = bench.cycle + 2 + 101
+    await bench.run(200)
+    bench.expect(old.outcome is None, "frame past the limit was forwarded")
+    bench.expect_counters(1, fwd=0, age=1, ts=0, space=0, flush=0)
+    bench.max_residence = 1_000_000
+
+    # port 0 loses its link with two frames from port 1 waiting
+    start = bench.cycle + 2
+    bench.macs[0].busy_until = start + 3000
+    waiting = [bench.frame(1, "l2", SYNC, start_at=start), bench.frame(1, "ipv6", FOLLOW_UP)]
+    await bench.run(300)
+    bench.link = [0, 1]
+    await bench.run(50)
+    bench.link = [1, 1]
+    bench.macs[0].busy_until = 0
+    await bench.drain()
+    bench.expect(all(f.outcome == "dropped" for f in waiting), "a flushed frame was sent")
+    bench.expect_counters(1, fwd=0, age=1, flush=2)
+
+    # 33 minimum frames from port 0 behind a busy port 1
+    start = bench.cycle + 2
+    bench.macs[1].busy_until = start + 3000
+    frames = [bench.frame(0, "l2", FOLLOW_UP, gap=12, start_at=start) for _ in range(33)]
+    await bench.drain()
+    outcomes = [f.outcome for f in frames]
+    bench.expect(outcomes == ["forwarded"] * 32 + ["dropped"],
+                 f"descriptor limit outcomes: {outcomes}")
+    bench.expect_counters(0, fwd=32, space=1, ts=0, age=0, flush=0)
+    bench.finish()
+
+
+@cocotb.test()
 async def reset_clears(dut):
     """rst_ref drops every stored frame and clears the counters and the residence."""
     bench = Bench(dut, 555)
