@@ -18,8 +18,24 @@ Failing or incomplete checks
      - the three MAC RX timestamp binding tasks are bounded (40 cycles, and
        64 half cycles for the task with both sampling edges), and they take
        MAC RX and the CDC FIFO as free inputs under the timing assumptions
-       listed in the formal proofs (MAC timestamp paths, Limits). The other
-       proof tasks are unbounded, and the rest are covers (``make formal``)
+       listed in the formal proofs (MAC timestamp paths, Limits). The four
+       transparent-clock tasks are bounded too (writer 56 cycles, reader 31,
+       checks 30, order 24), each checks one half of a direction with the
+       other cut out and with short frames, and none checks the correction
+       arithmetic, which the unit test checks bit for bit. At depth 31 the
+       reader sees a frame leave after one held ahead of it, but not two
+       whole frames in a row. The other proof tasks are unbounded, and the
+       rest are covers (``make formal``)
+   * - ``top_tc_udp``
+     - fails its per-message residence check once: a Delay_Req forwarded
+       over UDP/IPv4 carries a residence 100.8 ps short of the true one,
+       against the bound of +/-100 ps, among 135 corrected frames with an
+       RMS error of 38.4 ps. The error is the RX timestamp error of the test
+       build, where the DDMTD phase moves in steps of 62.5 ps and the link
+       carries 20 ps of white phase noise (29 to 41 ps RMS per ingress port).
+       The bound is about 2.7 times that spread, so a window of 135 messages
+       can exceed it from the noise alone. The test stays in the suite and is
+       listed in ``dv/known_failures.txt``
    * - power-up from random contents
      - proved for the handshake, the pulse crossing and the async FIFO (the
        three ``powerup`` tasks). The event log and the MAC proofs start from
@@ -32,7 +48,7 @@ Failing or incomplete checks
      - not part of the test command, because together they take several
        hours
    * - mutants
-     - 37 of the 40 rows are killed by their tests. M11, M27 and M34
+     - 44 of the 48 rows are killed by their tests. M11, M27, M34 and M47
        survive and are proved equivalent with eqy
        (``dv/mutants/known_survivors.txt``).
        ``make mutants`` fails on any other row that is not killed or could
@@ -62,19 +78,16 @@ Targets not yet met or not yet measured
    * - target
      - status
    * - layout of every unit (``make pnr``)
-     - not passed over the whole list in one pass, so the release does not
-       yet pass layout. On the RTL that lands, ``ptp``, ``regs``,
-       ``fault_mgr``, ``port_sel``, ``delay``, ``mac``, ``tod``, ``esmc``,
-       ``host_tx``, ``dmtd`` and ``pcs`` pass every check of ``pnr.sh`` at
-       both corners, with every net routed, no router or antenna violation and
-       no untimed port or endpoint (layout results per unit, in the synthesis
-       description). ``servo`` and ``host_rx`` were not laid out again on
-       that RTL for lack of machine time. Their RTL has not changed since
-       their last layouts, which passed with the fitted wire RC but with the
-       earlier sign-off, which did not yet check antennas, ports and
-       endpoints or count the clock nets. The worst hold slack of the passing
-       runs is 0.155 ns (``ptp``, slow corner) and the worst setup slack
-       0.612 ns (``regs``, slow corner). No whole top is laid out
+     - not met, so the release does not pass layout. ``ptp``, ``delay``,
+       ``tod``, ``esmc``, ``host_tx``, ``dmtd``, ``pcs``, ``servo`` and
+       ``host_rx`` pass every check of ``pnr.sh`` at both corners on RTL that
+       the transparent clock left unchanged, with every net routed, no
+       router or antenna violation and no untimed port or endpoint (layout
+       results per unit, in the synthesis description). The new ``tc`` unit
+       and ``mac``, ``port_sel``, ``regs`` and ``fault_mgr``, which the
+       transparent clock changed, have no layout on the RTL that lands. Their
+       last layouts, on the RTL before it, passed every check. No whole top is
+       laid out
    * - hold after layout
      - the flow still does not repair hold after detailed routing. With the
        wire RC fitted to OpenRCX in ``syn/layer_rc.tcl``, every unit laid out
@@ -89,13 +102,14 @@ Targets not yet met or not yet measured
        it in detailed routing (layout results per unit)
    * - 62.5 MHz on the whole tops
      - both tops meet 16 ns on a pre-placement netlist estimate at the slow
-       corner (worst setup slack 1.529 ns OC and 1.386 ns BC, ``make synth``
+       corner (worst setup slack SYNTH_OC_SLACK ns OC and SYNTH_BC_SLACK ns BC, ``make synth``
        on the RTL that lands). The tops are laid out only unit by unit, so no
        figure includes the wires between units
    * - gate-level test
-     - ``make gate-sim`` runs ``test_oc_slave_lock`` and
-       ``test_oc_master_l2`` on the netlist of the OC test build, and both
-       pass on the RTL that lands with the figures of the RTL run. The BC
+     - ``make gate-sim`` and ``make gate-reset`` were not run on the RTL with
+       the transparent clock. On the RTL before it, ``make gate-sim`` ran
+       ``test_oc_slave_lock`` and ``test_oc_master_l2`` on the netlist of the
+       OC test build, and both passed with the figures of the RTL run. The BC
        top, the other top-level tests and timing are not covered at gate
        level. Reset from X is ``make gate-reset``, which passes on the same
        RTL

@@ -1237,8 +1237,8 @@ Builds and run order
 ``dv/run_tests.py`` builds each Verilator model once and runs every test that
 needs it on that build. Two entries of the runners share a build when their
 toplevel, sources, file lists, parameters, build arguments and time scale are
-the same, so the seventeen top-level entries need two builds (one port and
-two ports) and the 66 entries of the suite 38. A build goes to
+the same, so the 21 top-level entries need two builds (one port and
+two ports) and the 76 entries of the suite 42. A build goes to
 ``build/sim/<toplevel>_<hash>`` and is made, with its own ``build.log``,
 before the first test that uses it starts. Each test keeps its results,
 ``coverage.dat``, ``results.json`` and ``run.log`` in ``build/<test>``, and
@@ -1592,6 +1592,18 @@ transition read as not hit in the fault manager unit tests.
      - ``sq_esmc_build``
      - one
      - hit
+   * - transparent clock drops, per direction
+     - ``sq_tc``
+     - a space, timestamp and age drop and a flush by link loss and by mode
+       change, in each direction
+     - all hit
+   * - transparent clock path
+     - ``sq_tc_path``
+     - a correction over each transport, an incoming zero checksum kept and
+       a computed zero sent as 0xFFFF, a saturated correctionField, a
+       selection while a frame is written, a space drop on a full buffer and
+       one on a full queue, 19 frames held
+     - all hit
 
 Results
 ~~~~~~~

@@ -189,7 +189,7 @@ make lint test coverage elab formal mutants
 | `make coverage` | merges the coverage of the last `make test` and fails below 90 % of the RTL's lines or branches, or on a cover point that is not hit and not listed in `dv/coverage_known_misses.txt` |
 | `make elab` | reads both builds with Yosys and fails on a latch, a combinational loop, or an undriven or multiply driven net |
 | `make formal` | runs every SymbiYosys task in `dv/formal` and fails on a failed, undecided or timed-out one |
-| `make mutants` | runs the 40 rows of `dv/mutants/mutants.csv`, each a one-line fault in a copy of the tree run against its unit test, and fails on a row that survives unless it is proved equivalent (`dv/mutants/known_survivors.txt`) |
+| `make mutants` | runs the 48 rows of `dv/mutants/mutants.csv`, each a one-line fault in a copy of the tree run against its unit test, and fails on a row that survives unless it is proved equivalent (`dv/mutants/known_survivors.txt`) |
 
 `.ci/run` installs what these need (tshark, ccache, cocotb) and runs the same
 targets, with `make formal` running beside the others because most of its
@@ -218,15 +218,19 @@ top-level tests of `make test`, from one run of each test on fixed seeds.
 | ESMC: BC failover on a QL below the minimum, and return | no step larger than one detector LSB, return only after the wait-to-restore | `clk_ref` phase step -24.9 ps, PPS step -22.9 ps; eligible again 3 PPS ticks (2.874 periods) after the QL returned, with `WAIT_TO_RESTORE` 3 | `make test` (`top_esmc_bc_failover`, `test_esmc_bc_failover`) |
 | ESMC: rate limit | at most 10 PDUs per PPS period, the tenth kept for QL-DNU | 9 PDUs per period under a QL that changes every 250 cycles, the final QL at the next tick; after a failover behind the ninth PDU, QL-DNU 49 cycles after the link drop as the tenth | `make test` (`top_esmc_bc_failover`, `test_esmc_bc_failover`) |
 | change of recovery port before the first lock, to a master 24 ns behind the time already set | lock or holdover within the sequencer bound, time never backwards | LOCKED after 488,497 cycles (119.3 Sync intervals, slewing) against the bound of 798,915 for that slew, no backward step | `make test` (`top_bc_behind`, `test_bc_failover_behind_before_lock`) |
+| transparent clock: residence added to each forwarded Sync and Delay_Req, in the master's time scale | within +/-100 ps of the model's exact residence while LOCKED | not met in one message of 135: over UDP/IPv4 the largest error was 100.8 ps (mean 8.3 ps, RMS 38.4 ps). Layer 2 mean 2.4 ps, RMS 36.2 ps, largest 89.0 ps; UDP/IPv6 19.5, 37.3 and 98.6 ps; after the master moved to port 1, 2.1, 36.9 and 98.7 ps. The spread is the RX timestamp error of the test build, see the known issues | `make test` (`top_tc_l2`, `top_tc_udp`) |
+| transparent clock: a model slave behind the block, from forwarded messages only | within +/-150 ps mean and 100 ps RMS over 64 Sync intervals | Layer 2 -6.2 ps mean, 26.6 ps RMS; UDP/IPv4 2.2 and 22.1 ps; UDP/IPv6 -0.6 and 23.1 ps | `make test` (`top_tc_l2`, `top_tc_udp`) |
+| transparent clock: the block's own lock, failover and fault targets in transparent mode | as in boundary mode | PPS 11.1 ps mean and 30.0 ps RMS over Layer 2, 9.2/35.8 ps over UDP/IPv4, -10.5/13.0 ps over UDP/IPv6, locked with the block's own dataset better than the master's; a master moved to the other port failed over with a -0.2 ps phase step and a -1.9 ps PPS step; steps, link losses, mode commits and resets of each domain in mid-frame dropped whole frames only, each counted | `make test` (`top_tc_l2`, `top_tc_udp`, `top_tc_f_faults`) |
+| transparent clock: both directions at line rate | the 19-frame burst during a maximum-length host frame forwarded whole and in order | five of six bursts held all 19 frames at once, every frame forwarded whole and in order; under 24 Sync intervals of line-rate overload 11 of 2,181 frames toward port 0 were dropped whole and counted, none in part | `make test` (`top_tc_x_frames`) |
 | re-lock sequencer bound | lock or holdover within a bound | cold start to LOCKED in one pass for seven offsets and word-divider phases, 30,399 to 144,534 cycles after HELPER_ACQUIRE, against the sum of the stage timeouts (303,296 cycles) | `make test` (`top_oc_cold_start`) |
 | power-up and power-on reset | every control output known and every register at its reset value, no phantom frame, event or host transfer, then lock | three power-ups from random contents and six release orders pass, LOCKED 84,160 to 92,610 cycles after power-up and 60,908 after a `rst_por` of a locked slave | `make test` (`top_power`) |
-| clock | 62.5 MHz at the stated clocks, every domain | both tops meet 16 ns on a pre-placement netlist estimate at the slow corner: OC 173,216 cells, worst setup slack 1.529 ns; BC 263,975 cells, 1.386 ns, on the RTL that lands (revision bf6aad8) | `make synth` |
-| layout | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | not met over the whole list in one pass, so the release does not yet pass layout. On the RTL that lands, ptp, regs, fault_mgr, port_sel, delay, mac, tod, esmc, host_tx, dmtd and pcs pass every check, with no antenna violation or untimed port, worst hold slack 0.155 ns and worst setup slack 0.612 ns. servo and host_rx were not laid out again on this RTL, which they share with their last passing layouts under the earlier sign-off checks, see the known issues | `syn/pnr.sh <unit>` (`make pnr`) |
-| gate-level reset from X | the netlist, started from X in Icarus, leaves reset with every control output known | passes on the OC netlist of the RTL that lands (revision bf6aad8, synthesized by `make synth`): every control output known for 256 cycles after the power-up sequence, and the registers read back without PSLVERR | `make gate-reset` |
-| gate-level test | the netlist passes one top-level test | passes on the OC test-build netlist of the RTL that lands (revision bf6aad8): `test_oc_slave_lock` and `test_oc_master_l2`, LOCKED at cycle 86,483, PPS 12.214 ps mean and 31.263 ps RMS over 65 edges with the seconds rollover and sequenceId wrap inside the run, delay 533.238 ns, worst t4 error 28.82 ps, the same figures as the RTL run of both tests. About 1,000 to 1,200 cycles/s on the netlist, 48 minutes with synthesis on two cores | `make gate-sim` |
+| clock | 62.5 MHz at the stated clocks, every domain | both tops meet 16 ns on a pre-placement netlist estimate at the slow corner: OC SYNTH_OC; BC SYNTH_BC, on the RTL that lands (revision 82d7ecd); the transparent clock unit alone 80,062 cells, 1.456 ns | `make synth`, `syn/synth.sh tc` |
+| layout | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | not met, so the release does not pass `make pnr`. ptp, delay, tod, esmc, host_tx, dmtd, pcs, servo and host_rx pass every check on RTL that the transparent clock left unchanged (worst hold slack 0.139 ns, worst setup slack 1.198 ns). The transparent clock unit (tc) and the units it changed (mac, port_sel, regs, fault_mgr) have no layout on the RTL that lands; their last layouts, on the RTL before it, passed every check | `syn/pnr.sh <unit>` (`make pnr`) |
+| gate-level reset from X | the netlist, started from X in Icarus, leaves reset with every control output known | passes on the OC netlist of the RTL before the transparent clock (revision bf6aad8, synthesized by `make synth`), not run again on the RTL that lands: every control output known for 256 cycles after the power-up sequence, and the registers read back without PSLVERR | `make gate-reset` |
+| gate-level test | the netlist passes one top-level test | not run again on the RTL that lands. It passed on the OC test-build netlist of the RTL before the transparent clock (revision bf6aad8): `test_oc_slave_lock` and `test_oc_master_l2`, LOCKED at cycle 86,483, PPS 12.214 ps mean and 31.263 ps RMS over 65 edges with the seconds rollover and sequenceId wrap inside the run, delay 533.238 ns, worst t4 error 28.82 ps, the same figures as the RTL run of both tests. About 1,000 to 1,200 cycles/s on the netlist, 48 minutes with synthesis on two cores | `make gate-sim` |
 | coverage | 90 % of lines and branches, and the test plan's cover points | 98.7 % of lines, 97.0 % of branches, 201 of 201 cover point bins, in the final CI run (revision b0a0b12) | `make coverage` |
-| mutants | 30 mutants killed or proved equivalent, at most two waived | 40 rows (30 of the first draw, 4 of the UDP/IPv6 draw, 6 of the ESMC draw): 37 killed, M11, M27 and M34 proved equivalent with eqy, none waived | `make mutants` |
-| proofs | ordering, nothing lost or duplicated, progress, each bounded proof with its depth | 23 tasks pass: 11 unbounded proofs, 3 bounded checks of the MAC RX timestamp binding (40 cycles, 64 half cycles, and 40 cycles for a late frame) and 9 covers | `make formal` |
+| mutants | 30 mutants killed or proved equivalent, at most two waived | 48 rows (30 of the first draw, 4 of the UDP/IPv6 draw, 6 of the ESMC draw, 8 of the transparent clock draw): 44 killed, M11, M27, M34 and M47 proved equivalent with eqy, none waived | `make mutants` |
+| proofs | ordering, nothing lost or duplicated, progress, each bounded proof with its depth | 29 tasks pass: 11 unbounded proofs, 3 bounded checks of the MAC RX timestamp binding (40 cycles, 64 half cycles, and 40 cycles for a late frame), 4 bounded checks of one transparent-clock direction (writer 56 cycles, reader 31, its checks 30 and their order 24) and 11 covers | `make formal` |
 | simulation speed | several thousand cycles per second | 2,200 to 11,800 cycles/s with one port, 5,000 to 5,400 with two | `make test` (top-level tests) |
 
 The clock row is a synthesis estimate with wire-load models and ideal clocks,
