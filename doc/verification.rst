@@ -1609,9 +1609,10 @@ Results
 ~~~~~~~
 
 The line and branch figures come from the ``make test`` and ``make coverage``
-of the final ``.ci/run`` on a clean clone of revision b0a0b12, over all 66
-tests of the suite on their 38 builds, every one of which passed. No line or
-branch is excluded.
+of the final ``.ci/run`` on a clean clone of revision b58ca28, over all 76
+tests of the suite on their 42 builds. Every test passed except
+``top_tc_udp``, which is a listed known failure and still counts its
+coverage. No line or branch is excluded.
 
 Coverage costs build time rather than simulation time. Built from scratch
 side by side under the same load, ``top_oc_master`` took 286 s with coverage
@@ -1633,10 +1634,10 @@ noise of the shared machine.
      - 56 of 56
      - 100.0 %
    * - ``rtl/ctrl``
-     - 670 of 672
+     - 687 of 689
      - 99.7 %
-     - 200 of 204
-     - 98.0 %
+     - 206 of 210
+     - 98.1 %
    * - ``rtl/delay``
      - 644 of 648
      - 99.4 %
@@ -1658,10 +1659,10 @@ noise of the shared machine.
      - 71 of 72
      - 98.6 %
    * - ``rtl/mac``
-     - 601 of 622
-     - 96.6 %
-     - 164 of 174
-     - 94.3 %
+     - 614 of 630
+     - 97.5 %
+     - 177 of 186
+     - 95.2 %
    * - ``rtl/pcs``
      - 701 of 720
      - 97.4 %
@@ -1673,15 +1674,20 @@ noise of the shared machine.
      - 206 of 206
      - 100.0 %
    * - ``rtl/regs``
-     - 333 of 333
+     - 342 of 342
      - 100.0 %
-     - 40 of 40
+     - 44 of 44
      - 100.0 %
    * - ``rtl/servo``
      - 536 of 548
      - 97.8 %
      - 169 of 184
      - 91.8 %
+   * - ``rtl/tc``
+     - 439 of 441
+     - 99.5 %
+     - 135 of 136
+     - 99.3 %
    * - ``rtl/tod``
      - 156 of 162
      - 96.3 %
@@ -1693,12 +1699,12 @@ noise of the shared machine.
      - 8 of 8
      - 100.0 %
    * - **total**
-     - 4990 of 5058
-     - 98.7 %
-     - 1475 of 1520
-     - 97.0 %
+     - 5,468 of 5,533
+     - 98.8 %
+     - 1,633 of 1,678
+     - 97.3 %
 
-All 201 cover point bins are hit in that run, so
+All 225 cover point bins are hit in that run, so
 ``dv/coverage_known_misses.txt`` is empty.
 
 Diagnostic switch

@@ -228,7 +228,7 @@ top-level tests of `make test`, from one run of each test on fixed seeds.
 | layout | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | not met, so the release does not pass `make pnr`. ptp, delay, tod, esmc, host_tx, dmtd, pcs, servo and host_rx pass every check on RTL that the transparent clock left unchanged (worst hold slack 0.139 ns, worst setup slack 1.198 ns). The transparent clock unit (tc) and the units it changed (mac, port_sel, regs, fault_mgr) have no layout on the RTL that lands; their last layouts, on the RTL before it, passed every check | `syn/pnr.sh <unit>` (`make pnr`) |
 | gate-level reset from X | the netlist, started from X in Icarus, leaves reset with every control output known | passes on the OC netlist of the RTL before the transparent clock (revision bf6aad8, synthesized by `make synth`), not run again on the RTL that lands: every control output known for 256 cycles after the power-up sequence, and the registers read back without PSLVERR | `make gate-reset` |
 | gate-level test | the netlist passes one top-level test | not run again on the RTL that lands. It passed on the OC test-build netlist of the RTL before the transparent clock (revision bf6aad8): `test_oc_slave_lock` and `test_oc_master_l2`, LOCKED at cycle 86,483, PPS 12.214 ps mean and 31.263 ps RMS over 65 edges with the seconds rollover and sequenceId wrap inside the run, delay 533.238 ns, worst t4 error 28.82 ps, the same figures as the RTL run of both tests. About 1,000 to 1,200 cycles/s on the netlist, 48 minutes with synthesis on two cores | `make gate-sim` |
-| coverage | 90 % of lines and branches, and the test plan's cover points | 98.7 % of lines, 97.0 % of branches, 201 of 201 cover point bins, in the final CI run (revision b0a0b12) | `make coverage` |
+| coverage | 90 % of lines and branches, and the test plan's cover points | 98.8 % of lines, 97.3 % of branches, 225 of 225 cover point bins, in the final CI run (revision b58ca28) | `make coverage` |
 | mutants | 30 mutants killed or proved equivalent, at most two waived | 48 rows (30 of the first draw, 4 of the UDP/IPv6 draw, 6 of the ESMC draw, 8 of the transparent clock draw): 44 killed, M11, M27, M34 and M47 proved equivalent with eqy, none waived | `make mutants` |
 | proofs | ordering, nothing lost or duplicated, progress, each bounded proof with its depth | 29 tasks pass: 11 unbounded proofs, 3 bounded checks of the MAC RX timestamp binding (40 cycles, 64 half cycles, and 40 cycles for a late frame), 4 bounded checks of one transparent-clock direction (writer 56 cycles, reader 31, its checks 30 and their order 24) and 11 covers | `make formal` |
 | simulation speed | several thousand cycles per second | 2,200 to 11,800 cycles/s with one port, 5,000 to 5,400 with two | `make test` (top-level tests) |
