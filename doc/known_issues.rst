@@ -102,7 +102,7 @@ Targets not yet met or not yet measured
        it in detailed routing (layout results per unit)
    * - 62.5 MHz on the whole tops
      - both tops meet 16 ns on a pre-placement netlist estimate at the slow
-       corner (worst setup slack SYNTH_OC_SLACK ns OC and SYNTH_BC_SLACK ns BC, ``make synth``
+       corner (worst setup slack 1.258 ns OC and 1.285 ns BC, ``make synth``
        on the RTL that lands). The tops are laid out only unit by unit, so no
        figure includes the wires between units
    * - gate-level test

@@ -579,6 +579,19 @@ than 7.6 ns, and the worst crossing is the DDMTD reset synchronizer
 (2.403 ns OC, 2.364 ns BC). Both tops took 51 minutes together on two cores
 beside the layout runs.
 
+``make synth`` on the RTL with the transparent clock (revision 82d7ecd; of
+the later commits only one touches the RTL, and it removes a term of the
+flush count that was always zero) gave 175,663 cells and 2 macros
+for the OC top and 347,850 cells and 6 macros for the BC top, with a worst
+setup slack of 1.258 ns and 1.285 ns, again on the half-cycle path of the
+reset to the falling-edge sampler. Between registers of ``clk_ref`` the
+worst OC path still runs from the host TX SRAM read data into the MAC FCS
+register (3.851 ns, 17 levels) and the worst BC path from the sequencer
+stage to the PPS counter of the time of day (2.753 ns, 62 levels). The
+transparent clock adds 80,545 cells and its two 1024 x 16 macros to the BC
+top. The OC top holds no forwarding logic, and its MAC, port selection,
+registers and fault manager moved by a few hundred cells.
+
 Each ESMC unit is about 3,600 cells, most of them the snapshot and word table
 of the builder and the captured extended TLV of the parser. The fault
 manager of the BC top grew by 7,763 cells with the ESMC, far more than in the
