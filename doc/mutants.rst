@@ -15,7 +15,10 @@ adds rows by a draw over the units it changed, so the UDP/IPv6 transport
 added M32 to M35 (``draw.py --units ptp regs --count 4``), two of them in
 control logic. The ESMC added M36 to M41 (``draw.py --units esmc mac ctrl regs
 --count 6``), three of them in control logic, over the new unit and the units
-it changed, and the table now holds 40 rows. Where a file holds
+it changed. The transparent clock added M42 to M49 (``draw.py --units tc mac
+ctrl regs common --count 8 --changed-since 0bdb4db``), drawn only from the
+lines that it added or changed, four of them in control logic, and the table
+now holds 48 rows. Where a file holds
 several identical copies of a row's line, the first one is mutated. A row
 leaves the table only if its copy does not build or its line is gone, and a
 new draw only adds rows, numbered after the highest row ever drawn. M14 (the
@@ -38,7 +41,12 @@ marked.
 The mutant builds turn coverage off (``SQ_COVERAGE=0``), because it only
 slows them. A row's tests run one after the other and stop at the first one
 that fails, which kills the row (``run_tests.py --stop-at-failure``). A row
-survives only when every one of its tests ran and passed.
+survives only when every one of its tests ran and passed. The rows of
+``rtl/ctrl`` name their tests as ``portsel fault_``, so that the filter
+takes the port selection and fault manager unit tests and not the
+top-level ``top_tc_f_faults``, which the plain ``fault`` also matched. With
+both changes the 48 rows took 39 CPU minutes (``make mutants`` on six
+cores, 7 min 21 s), against about 88 in the CI run before them.
 
 Results
 -------
@@ -49,13 +57,13 @@ Results
    * - rows
      - result
      - measured by
-   * - 37
+   * - 44
      - killed by their unit tests
      - ``make mutants``
-   * - M11, M27, M34
+   * - M11, M27, M34, M47
      - survive, proved equivalent with eqy
      - ``dv/mutants/equivalence/run_eqy.sh M11``, ``run_eqy.sh M27``,
-       ``run_eqy.sh M34``
+       ``run_eqy.sh M34``, ``run_eqy.sh M47``
 
 M27 widens a sign replication that is then cut back to the same 32 bits.
 M34 adds the port block offset where the original subtracts it, which gives

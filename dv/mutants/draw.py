@@ -22,7 +22,7 @@ UNIT_TESTS = {
     "delay": "delay",
     "dmtd": "dmtd",
     "servo": "servo",
-    "ctrl": "portsel fault",
+    "ctrl": "portsel fault_",
     "regs": "regs",
     "esmc": "esmc_rx esmc_state esmc_tx esmc_jump",
     "tc": "tc_unit tc_ingress",
