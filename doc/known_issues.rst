@@ -54,20 +54,24 @@ Failing or incomplete checks
        ``make mutants`` fails on any other row that is not killed or could
        not run
    * - CI time
-     - ``.ci/run`` on a clean clone of b0a0b12 with an empty HOME passed on
-       two cores (``taskset -c 0,1``) in 79 min 9 s with 9,078 s of user and
-       314 s of system CPU time (``/usr/bin/time -v``), inside the budget of
-       90 minutes. Layout runs held the other six cores of the machine
-       throughout. The 66 entries of ``make test`` took 89.5 CPU minutes,
-       the 23 proof tasks 840 CPU seconds beside them, and all 40 mutant
-       rows ran. The eight-core figure of this revision was not taken. An
-       earlier clean clone on six cores (26939d8, before four unit entries
-       were added to builds the suite already had) passed in 31 min 31 s, so
-       the half-hour aim on eight cores is met or missed by well under a
-       minute. A two-core run of 40fdfae stopped at ``make coverage``,
-       because four sequencer transition bins read as not hit in one
-       Verilator build of the fault manager (covergroup sampling, see the
-       coverage section of the verification description)
+     - ``.ci/run`` on a clean clone of b58ca28 with an empty HOME passed on
+       six cores (``taskset -c 0-5``) in 51 min 11 s with 15,372 s of user
+       and 510 s of system CPU time (``/usr/bin/time -v``), 265 CPU minutes,
+       while a layout and a synthesis ran on the other two cores and shared
+       two of the six. The 76 entries of ``make test`` took 122.8 CPU
+       minutes, the 29 proof tasks 2,916 CPU seconds (the six
+       transparent-clock tasks 2,061 of them), and the 48 mutant rows about
+       88 CPU minutes. That is far over the budget of 150 CPU minutes, and a
+       two-core run would take over two hours, so the two-core figure was
+       not taken. After that run the control mutant rows stopped running the
+       top-level ``top_tc_f_faults`` (their ``fault`` filter matched it), and
+       ``make mutants`` alone then took 39 CPU minutes, which puts the whole
+       run at about 215 CPU minutes, still over the budget. The eight-core
+       figure was not taken either. The top-level tests each start from a
+       cold lock of about 180,000 cycles, and the transparent-clock proofs
+       are bounded model checks whose depth sets their time, so a run within
+       the budget needs a shared lock for more of the top-level scenarios
+       and cheaper proofs
 
 Targets not yet met or not yet measured
 ---------------------------------------
