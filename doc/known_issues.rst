@@ -89,8 +89,20 @@ Targets not yet met or not yet measured
        router or antenna violation and no untimed port or endpoint (layout
        results per unit, in the synthesis description). The new ``tc`` unit
        and ``mac``, ``port_sel``, ``regs`` and ``fault_mgr``, which the
-       transparent clock changed, have no layout on the RTL that lands. Their
-       last layouts, on the RTL before it, passed every check. No whole top is
+       transparent clock changed, have no passing layout on the RTL that
+       lands. Their last layouts, on the RTL before it, passed every check.
+       ``mac`` was laid out on the RTL with the transparent clock (revision
+       15e61e8) and fails setup at the slow corner by 0.127 ns: the new
+       ``fwd_egress_ts`` output is combinational from the ``tod`` input
+       (an add of the SFD distance and a carry into the seconds), so the
+       unit's input and output delays of 4.8 ns each and the output hold
+       buffers leave too little of the cycle. Every other check passed
+       (every net routed, no router or antenna violation, hold 0.188 ns at
+       the fast corner). In the tops the path starts at the time-of-day
+       register and ends at the reader's first pipeline register, and both
+       tops meet timing. The fix is to register ``fwd_egress_ts`` in MAC TX
+       at the selection and start the correction pipeline one cycle later,
+       which the correction words still meet by nine cycles. No whole top is
        laid out
    * - hold after layout
      - the flow still does not repair hold after detailed routing. With the
