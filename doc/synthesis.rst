@@ -1007,8 +1007,14 @@ other's. Both pass every check.
      - 144
 
 The units of the transparent clock (the new ``tc`` and the changed
-``mac``, ``port_sel``, ``regs`` and ``fault_mgr``) have no layout on the RTL
-that lands. Their rows above are from the RTL before the transparent clock.
+``mac``, ``port_sel``, ``regs`` and ``fault_mgr``) have no passing layout on
+the RTL that lands. Their rows above are from the RTL before the transparent
+clock. ``mac`` was laid out once on that RTL (revision 15e61e8, 18,956 routed
+nets, no router or antenna violation, 67 minutes) and fails setup at the slow
+corner by 0.127 ns (2.911 ns at the fast corner, hold 0.240 and 0.188 ns).
+The failing paths run from the ``tod`` input through the add of the SFD
+distance to the ``fwd_egress_ts`` output, with 4.8 ns of input and of output
+delay and two hold buffers at the output (known issues, layout).
 
 Congestion
 ~~~~~~~~~~
