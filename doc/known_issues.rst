@@ -65,9 +65,11 @@ Failing or incomplete checks
        two-core run would take over two hours, so the two-core figure was
        not taken. After that run the control mutant rows stopped running the
        top-level ``top_tc_f_faults`` (their ``fault`` filter matched it), and
-       ``make mutants`` alone then took 39 CPU minutes, which puts the whole
-       run at about 215 CPU minutes, still over the budget. The eight-core
-       figure was not taken either. The top-level tests each start from a
+       a second ``.ci/run`` on a clean clone of 64f279a (empty HOME,
+       ``taskset -c 0-5``) passed in 35 min 31 s with 11,884 s of user and
+       423 s of system CPU time, 205 CPU minutes (tests 119.3, the 29 proof
+       tasks 2,778 s), still over the budget, and a two-core run would take
+       over 100 minutes. The eight-core figure was not taken either. The top-level tests each start from a
        cold lock of about 180,000 cycles, and the transparent-clock proofs
        are bounded model checks whose depth sets their time, so a run within
        the budget needs a shared lock for more of the top-level scenarios
