@@ -633,6 +633,25 @@ def esmc_payloads(rng, count, first_id=2000):
     return random_payloads(rng, count, first_id, sizes=[60])
 
 
+async def check_full_rate_priority(dut, bench, frames, limit, pairs):
+    """Drain the offered frames and check that all of them left whole at full
+    rate, and that each input of every pair was chosen over the other while
+    that one waited at least five times."""
+    await bench.drain(limit=limit)
+    good, _ = bench.check(allow_cut=False, host_drop_expected=0)
+    if len(good) != frames:
+        bench.error(f"{len(good)} of {frames} frames sent")
+    for frame in good[1:]:
+        if frame["gap"] not in (12, 13):
+            bench.error(f"frame at cycle {frame['start']} after a gap of {frame['gap']} octets")
+    chosen_over = bench.check_priority()
+    dut._log.info("choices with another input waiting: %s", chosen_over)
+    for pair in pairs:
+        if chosen_over.get(pair, 0) < 5:
+            bench.error(f"{pair[0]} chosen over a waiting {pair[1]} only "
+                        f"{chosen_over.get(pair, 0)} times")
+
+
 @cocotb.test()
 async def tx_three_sources_priority(dut):
     """PTP, ESMC and host frames offered together and held off by the MAC.
@@ -645,19 +664,8 @@ async def tx_three_sources_priority(dut):
     bench.sources = {"ptp": Source("ptp", rng, random_payloads(rng, 40), 120, tagged=0.7),
                      "esmc": Source("esmc", rng, esmc_payloads(rng, 40), 60),
                      "host": Source("host", rng, random_payloads(rng, 80, 1000), 0)}
-    await bench.drain(limit=40000)
-    good, _ = bench.check(allow_cut=False, host_drop_expected=0)
-    if len(good) != 160:
-        bench.error(f"{len(good)} of 160 frames sent")
-    for frame in good[1:]:
-        if frame["gap"] not in (12, 13):
-            bench.error(f"frame at cycle {frame['start']} after a gap of {frame['gap']} octets")
-    chosen_over = bench.check_priority()
-    dut._log.info("choices with another input waiting: %s", chosen_over)
-    for pair in (("ptp", "esmc"), ("ptp", "host"), ("esmc", "host")):
-        if chosen_over.get(pair, 0) < 5:
-            bench.error(f"{pair[0]} chosen over a waiting {pair[1]} only "
-                        f"{chosen_over.get(pair, 0)} times")
+    await check_full_rate_priority(dut, bench, 160, 40000,
+                                   (("ptp", "esmc"), ("ptp", "host"), ("esmc", "host")))
     if any(c["abort"] for c in bench.completions) or len(bench.completions) < 20:
         bench.error(f"{len(bench.completions)} completions, aborted ones among them")
     finish(bench)
@@ -813,19 +821,8 @@ async def tx_four_sources_priority(dut):
                      "esmc": Source("esmc", rng, esmc_payloads(rng, 40), 80),
                      "fwd": Source("fwd", rng, random_payloads(rng, 60, 3000), 30),
                      "host": Source("host", rng, random_payloads(rng, 80, 1000), 0)}
-    await bench.drain(limit=60000)
-    good, _ = bench.check(allow_cut=False, host_drop_expected=0)
-    if len(good) != 220:
-        bench.error(f"{len(good)} of 220 frames sent")
-    for frame in good[1:]:
-        if frame["gap"] not in (12, 13):
-            bench.error(f"frame at cycle {frame['start']} after a gap of {frame['gap']} octets")
-    chosen_over = bench.check_priority()
-    dut._log.info("choices with another input waiting: %s", chosen_over)
-    for pair in (("ptp", "fwd"), ("esmc", "fwd"), ("fwd", "host")):
-        if chosen_over.get(pair, 0) < 5:
-            bench.error(f"{pair[0]} chosen over a waiting {pair[1]} only "
-                        f"{chosen_over.get(pair, 0)} times")
+    await check_full_rate_priority(dut, bench, 220, 60000,
+                                   (("ptp", "fwd"), ("esmc", "fwd"), ("fwd", "host")))
     checked = bench.check_forwarded()
     seconds = {s["ts"] >> 46 for s in bench.fwd_selects}
     if checked != 60 or len(seconds) < 2:
