@@ -881,7 +881,7 @@ age checks in that cycle, that a timestamp drop is an event frame with an
 invalid timestamp or a step since its first word, that an age drop is a
 frame older than the maximum residence and not a timestamp drop, that
 ``inc_fwd`` and ``inc_corrected`` follow the selection and that the
-residence is reported five cycles later. ``order`` is the same with one
+residence is reported six cycles later. ``order`` is the same with one
 rule more: a step in the cycle of an age drop makes the frame a timestamp
 drop, as the order of reasons in the unit description asks.
 
@@ -932,7 +932,7 @@ first frame long enough to have that word.
        of frames too old and not timestamp drops, one outcome per cycle,
        none in a flush
      - immediate, ``a_one_head_outcome``, ``a_no_head_drop_in_flush``
-   * - counts follow the selection, residence five cycles later
+   * - counts follow the selection, residence six cycles later
      - ``a_fwd_count``, ``a_residence_after_select``, ``a_residence_owed``
    * - every word of a selected frame as stored, ``first`` and ``last`` on
        its first and last word

@@ -64,11 +64,9 @@ timestamp the frame would get as a tagged frame, as long as the time of day
 advances by 16 ns a cycle. With ``tod`` = 5 s 999,999,900 ns at selection
 ``fwd_egress_ts`` is 6 s 36 ns.
 
-``fwd_egress_ts`` is valid in the cycle of ``fwd_select`` and is driven
-from ``tod`` of that cycle without a register (two adds of a constant to
-the nanoseconds and a 48-bit increment side by side, then a select), so the
-unit takes it into a register in that cycle with at most one add in front
-of it. ``fwd_select`` itself depends on ``s_fwd_valid`` of the same cycle. It is also raised when
+``fwd_egress_ts`` is computed from ``tod`` of the selection cycle and
+registered there, so it is valid from the cycle after ``fwd_select`` and
+holds until the next selection. ``fwd_select`` itself depends on ``s_fwd_valid`` of the same cycle. It is also raised when
 the link is down and the frame is taken only to be discarded, which cannot
 happen with the transparent clock unit because it holds ``s_fwd_valid`` low
 while the link of that port is down. The forwarded input has no tag and no

@@ -340,9 +340,10 @@ word pulled. The head stage fetches the next frame in the cycles the send
 stage leaves free on the read port, so minimum frames held in the buffer
 leave back to back, one every 42 cycles.
 
-``sq_tc_correct`` starts in the selection cycle and has the new
-correctionField five cycles later and the checksum nine cycles later, before
-MAC TX pulls frame word 11 at selection + 15 at the earliest. A sum below
+``sq_tc_correct`` starts in the cycle after selection and has the new
+correctionField five cycles later and the checksum nine cycles later, that
+is 6 and 10 cycles after selection, before MAC TX pulls frame word 11 at
+selection + 15 at the earliest. A sum below
 -2^63, which needs a negative residence, saturates at
 0x8000_0000_0000_0000.
 
@@ -404,7 +405,8 @@ Per-direction and per-port vectors pack index 0 in the low bits.
    * - ``fwd_egress_ts``
      - in
      - 2 x 94
-     - ``t_egress`` of the frame selected, valid with ``fwd_select``
+     - ``t_egress`` of the frame selected, valid in the cycle after
+       ``fwd_select``
    * - ``cnt_clear``
      - in
      - 1
@@ -528,10 +530,10 @@ cycle (three preamble words come first), so
 
 with ``tod`` of the selection cycle. For example, a frame selected at
 ``tod`` = 5 s 999,999,900 ns gets ``fwd_egress_ts`` = 6 s 36 ns, with the
-fraction of ``tod``. ``fwd_egress_ts`` is not registered in MAC TX (a
-constant add and a seconds increment on ``tod``), so ``sq_tc`` takes it
-into its first pipeline stage in the selection cycle with no more than one
-add in front of that register. ``fwd_select`` depends on ``s_fwd_valid``
+fraction of ``tod``. MAC TX registers ``fwd_egress_ts`` in the selection
+cycle, and ``sq_tc`` reads it in the cycle after. The step and age checks
+stay in the selection cycle, so a step in the cycle after selection no
+longer matters to the frame. ``fwd_select`` depends on ``s_fwd_valid``
 in the same cycle, and ``s_fwd_valid`` must not depend on ``fwd_select``.
 Before selection the unit may lower ``valid`` or offer another frame, and
 MAC TX takes nothing from it. After selection ``valid`` must stay high up to

@@ -683,12 +683,12 @@ module sq_tc_path_props #(
 
     assign first_in_use = sending ? send_start : (held != '0) ? q_start[0] : wm_commit;
 
-    // residence reported five cycles after each corrected selection
-    logic [4:0] corrected_history;
+    // residence reported six cycles after each corrected selection
+    logic [5:0] corrected_history;
 
     always @(posedge clk) begin
       if (rst) corrected_history <= '0;
-      else corrected_history <= {corrected_history[3:0], inc_corrected};
+      else corrected_history <= {corrected_history[4:0], inc_corrected};
     end
 
     // One frame, chosen by the solver as it is written, is followed to MAC
@@ -791,7 +791,7 @@ module sq_tc_path_props #(
         assert (!inc_drop_ts || head_ts_bad);
         assert (!inc_drop_age || (head_old && !age_ts_bad));
         assert (inc_corrected == (fwd_select && q_event[0]));
-        assert (residence_valid == corrected_history[4]);
+        assert (residence_valid == corrected_history[5]);
       end
       if (checking && GROUP == 1) begin
         // the stream: nothing offered in a flush or with the link down, the

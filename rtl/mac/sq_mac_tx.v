@@ -149,6 +149,7 @@ module sq_mac_tx (
   wire [   SQ_NS_W-1:0] fwd_ns_sum;
   wire [     SQ_NS_W:0] fwd_ns_wrapped;
   wire [  SQ_SEC_W-1:0] fwd_sec_next;
+  reg  [   SQ_TS_W-1:0] fwd_egress_ts_reg;
 
   reg                   cpl_valid_reg;
   reg  [           2:0] cpl_tag_reg;
@@ -436,9 +437,8 @@ module sq_mac_tx (
 
   // forwarded frame egress time
   // The SFD time is known at selection, because the preamble always takes
-  // the same four cycles. The result comes from tod without a register (two
-  // constant adds and a 48-bit increment side by side), so the receiver
-  // registers it in that cycle with at most one add in front.
+  // the same four cycles. It is registered in the selection cycle and read
+  // by the forwarding path in the cycle after.
   assign fwd_select = !rst && state_reg == STATE_IDLE && s_fwd_valid && !s_ptp_valid
       && !s_esmc_valid;
 
@@ -446,9 +446,16 @@ module sq_mac_tx (
   assign fwd_ns_wrapped = {1'b0, tod[SQ_TS_NS_LSB+:SQ_NS_W]}
       + (FWD_TS_OFFSET_NS[SQ_NS_W:0] - {1'b0, SQ_NS_PER_SEC});
   assign fwd_sec_next = tod[SQ_TS_SEC_LSB+:SQ_SEC_W] + 1'b1;
-  assign fwd_egress_ts = fwd_ns_wrapped[SQ_NS_W] ?
-      {tod[SQ_TS_SEC_LSB+:SQ_SEC_W], fwd_ns_sum, tod[SQ_FRAC_W-1:0]} :
-      {fwd_sec_next, fwd_ns_wrapped[SQ_NS_W-1:0], tod[SQ_FRAC_W-1:0]};
+
+  always @(posedge clk) begin
+    if (fwd_select) begin
+      fwd_egress_ts_reg <= fwd_ns_wrapped[SQ_NS_W] ?
+          {tod[SQ_TS_SEC_LSB+:SQ_SEC_W], fwd_ns_sum, tod[SQ_FRAC_W-1:0]} :
+          {fwd_sec_next, fwd_ns_wrapped[SQ_NS_W-1:0], tod[SQ_FRAC_W-1:0]};
+    end
+  end
+
+  assign fwd_egress_ts = fwd_egress_ts_reg;
 
   // completion
   always @(posedge clk) begin

@@ -384,9 +384,9 @@ module sq_tc_checker #(
   a_fwd_count :
   assert property (inc_fwd == fwd_select);
   a_residence_after_select :
-  assert property (inc_corrected |-> ##5 residence_valid);
+  assert property (inc_corrected |-> ##6 residence_valid);
   a_residence_owed :
-  assert property (residence_valid |-> $past(inc_corrected, 5));
+  assert property (residence_valid |-> $past(inc_corrected, 6));
   a_no_head_drop_in_flush :
   assert property (flush |-> !inc_drop_ts && !inc_drop_age);
 

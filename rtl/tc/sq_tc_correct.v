@@ -1,5 +1,5 @@
 // Residence time, new correctionField and incremental UDP checksum of one
-// event frame. The pipeline starts in the selection cycle and has the new
+// event frame. The pipeline starts in the cycle after selection and has the new
 // correctionField after five cycles and the checksum after nine, well before
 // MAC TX pulls those words. Values enter and leave as frame-bus words, word j
 // holding correctionField bytes 2j and 2j+1 with the earlier byte low.

@@ -422,10 +422,23 @@ module sq_tc_egress #(
   assign m_fwd_keep  = (send_reg && out_last_reg && send_odd_reg) ? 2'b01 : 2'b11;
 
   // correction
+  // MAC TX registers the egress time at selection, so the pipeline starts
+  // one cycle later. The head fields still hold the selected frame then,
+  // because a new frame taken in that cycle loads them only at its end.
+  reg correct_start_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      correct_start_reg <= 1'b0;
+    end else begin
+      correct_start_reg <= select && head_correct_reg;
+    end
+  end
+
   sq_tc_correct correct (
       .clk            (clk),
       .rst            (rst),
-      .start          (select && head_correct_reg),
+      .start          (correct_start_reg),
       .udp            (head_udp),
       .egress_ts      (fwd_egress_ts),
       .ingress_sec_lsb(head_sec_reg),

@@ -68,6 +68,7 @@ class TxBench:
         self.host_waiting_at_start = []
         self.offered = {}
         self.fwd_selects = []
+        self.select_pending = None
 
     def error(self, text):
         if len(self.errors) < 20:
@@ -199,11 +200,15 @@ class TxBench:
                 self.idle_octets += 1
 
     def sample_select(self):
+        # fwd_egress_ts is registered at selection and read one cycle later.
+        if self.select_pending is not None:
+            self.select_pending["ts"] = int(self.dut.fwd_egress_ts.value)
+            self.select_pending = None
         if int(self.dut.fwd_select.value):
             if self.in_reset:
                 self.error(f"cycle {self.cycle}: fwd_select during reset")
-            self.fwd_selects.append({"cycle": self.cycle,
-                                     "ts": int(self.dut.fwd_egress_ts.value)})
+            self.select_pending = {"cycle": self.cycle, "ts": None}
+            self.fwd_selects.append(self.select_pending)
 
     def sample_completion(self):
         dut = self.dut

@@ -279,6 +279,7 @@ class Bench:
         self.residences = [[], []]
         self.macs = [MacTx(self, 0), MacTx(self, 1)]
         self.valid_log = {}
+        self.egress_ts = 0
         self.evt_drop_cycles = 0
 
     def error(self, text):
@@ -444,16 +445,20 @@ class Bench:
         keep = int(dut.m_fwd_keep.value)
         self.valid_log[self.cycle] = valid
         self.evt_drop_cycles += int(dut.evt_drop.value)
-        select = ready = ts = 0
+        select = ready = 0
+        # MAC TX registers the egress time at selection, so it reaches the
+        # unit in the cycle after fwd_select and holds until the next one.
+        dut.fwd_egress_ts.value = self.egress_ts
         for port in range(2):
             s, t, r = self.macs[port].step(self.cycle, (valid >> port) & 1,
                                            (data >> (16 * port)) & 0xFFFF, (first >> port) & 1,
                                            (last >> port) & 1, (keep >> (2 * port)) & 3)
             select |= s << port
             ready |= r << port
-            ts |= t << (TS_W * port)
+            if s:
+                mask = ((1 << TS_W) - 1) << (TS_W * port)
+                self.egress_ts = (self.egress_ts & ~mask) | (t << (TS_W * port))
         dut.fwd_select.value = select
-        dut.fwd_egress_ts.value = ts
         dut.m_fwd_ready.value = ready
         self.cycle += 1
 
