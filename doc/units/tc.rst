@@ -105,8 +105,8 @@ in 2^-16 ns. ``t_ingress`` is the frame's RX timestamp from the binder.
 MAC TX gives when it selects the frame (see Egress). Both are times of the
 local time of day. The delays are the 32-bit unsigned registers of the two
 ports, which cover what lies beyond the SerDes ports. The time difference
-borrows across 10^9 ns, and its seconds part is 0 or 1 because no frame waits
-longer than the maximum residence.
+borrows across 10^9 ns, and its seconds part is 0, 1 or 2 (see Frame
+header).
 
 correctionField (frame bytes 8 to 15 of the PTP header, most significant byte
 first) is a signed 64-bit value. The sum is taken in signed arithmetic and
@@ -148,20 +148,21 @@ Buffer
 ------
 
 Each direction stores frames in a 2 KB buffer, a 1024 x 16 two-port RAM
-(``sq_ram_2p``, an SG13G2 macro in the layout), one word per frame-bus word.
-The metadata of up to 32 frames waits in a descriptor queue beside it. A frame
-is written as it arrives, from the first free word after the frames already
-stored, and is committed at its last word only when it is forwarded by the
-rules above. Otherwise the write position goes back to where the frame
-started, so frames that are not forwarded take no room. A frame that reaches
-a full buffer, or that ends while 32 descriptors are held, is dropped whole
-and counted in ``CNT_TC_DROP_SPACE``. Nothing is ever forwarded in part.
+(``sq_ram_2p``, an SG13G2 macro in the layout). A stored frame takes two
+header words followed by its frame words, one buffer word per frame-bus
+word, and frames lie back to back. A frame is written as it arrives, from the
+first free word after the frames already stored, and is committed after its
+last word only when it is forwarded by the rules above. Otherwise the write
+position goes back to where the frame started, so frames that are not
+forwarded take no room. A frame that reaches a full buffer, or that ends
+while 32 frames are held, is dropped whole and counted in
+``CNT_TC_DROP_SPACE``. Nothing is ever forwarded in part.
 
 The buffer holds the burst that the budget asks for. While a maximum-length
 host frame occupies the egress port (1,542 bytes on the wire with preamble
 and gap, 771 cycles) up to 19 minimum frames (84 bytes on the wire, 60
-stored) arrive, 570 words, and all of them are held and then forwarded in
-order. The egress drains the buffer only when its own PTP, ESMC and the
+bytes without FCS) arrive, 608 buffer words with their headers, and all of
+them are held and then forwarded in order. The egress drains the buffer only when its own PTP, ESMC and the
 arrivals leave it time, so a sustained line-rate PTP stream on top of the
 egress port's own traffic fills the buffer, drops forwarded frames (counted)
 and holds host frames back.
@@ -267,78 +268,128 @@ Structure
      - the unit: two paths (port 0 to 1, port 1 to 0), the cycle counter,
        the step and mode-change detection, the counters
    * - ``sq_tc_path``
-     - one direction: writer, buffer, descriptor queue with its step marks,
+     - one direction: writer, buffer, frame count with the step marks,
        reader
    * - ``sq_tc_ingress``
      - classifier and writer on the ingress RX frame bus
    * - ``sq_tc_egress``
-     - reader: descriptor fetch, correction word fetch, checks, stream to
-       MAC TX
+     - reader: header and correction word fetch, checks, stream to MAC TX
    * - ``sq_tc_correct``
      - residence, correctionField and checksum pipeline, one 64-bit add per
        stage
 
-Descriptor record
-~~~~~~~~~~~~~~~~~
+Frame header
+~~~~~~~~~~~~
 
-The writer pushes one record per committed frame (``SQ_TC_DESC_W`` = 98 bits),
-as ``{arrival[25:0], ts_frac[15:0], ts_ns[29:0], ts_sec_lsb, ts_valid,
-correct, transport[1:0], length[10:0], start[9:0]}`` from the high bits down.
+A frame stored from buffer address ``start`` takes the words ``start`` to
+``start + 1 + ceil(length / 2)``. The next frame starts right after it, so no
+start address is kept. The frame's metadata is stored with it: two header
+words in front, and four frame words whose contents every forwarded frame
+has in common. Words 0 to 2 (the destination address) and word 6 (the
+Ethertype) of a forwarded frame are fixed by its transport, so the writer
+stores the RX timestamp and the low half of the arrival cycle in their
+place, and the reader sends the group address and Ethertype of the
+transport there.
+
+.. list-table::
+   :header-rows: 1
+
+   * - buffer word
+     - bits
+     - contents
+   * - ``start``
+     - 10:0, 12:11, 13, 14, 15
+     - ``length``, ``transport``, ``correct``, ``ts_valid``, zero
+   * - ``start + 1``
+     - 9:0, 15:10
+     - ``arrival[25:16]``, zero
+   * - ``start + 2`` (frame word 0)
+     - 15:0
+     - ``ts_frac``
+   * - ``start + 3`` (frame word 1)
+     - 15:0
+     - ``ts_ns[15:0]``
+   * - ``start + 4`` (frame word 2)
+     - 13:0, 15:14
+     - ``ts_ns[29:16]``, ``ts_sec[1:0]``
+   * - ``start + 8`` (frame word 6)
+     - 15:0
+     - ``arrival[15:0]``
+   * - ``start + 2 + n``, other ``n``
+     - 15:0
+     - frame word ``n`` as received
 
 .. list-table::
    :header-rows: 1
 
    * - field
      - meaning
-   * - ``start``
-     - buffer address of frame word 0
    * - ``length``
      - frame bytes without FCS (60 to 1,522)
    * - ``transport``
      - 0 Layer 2, 1 UDP/IPv4, 2 UDP/IPv6
    * - ``correct``
      - the frame is an event frame
-   * - ``ts_valid``, ``ts_sec_lsb``, ``ts_ns``, ``ts_frac``
-     - RX timestamp: its valid flag, bit 0 of its seconds, its nanoseconds
-       and fraction
+   * - ``ts_valid``, ``ts_sec``, ``ts_ns``, ``ts_frac``
+     - RX timestamp: its valid flag, bits 1:0 of its seconds, its
+       nanoseconds and fraction
    * - ``arrival``
      - cycle counter in the cycle of the first word, modulo 2^26
 
-Bit 0 of the seconds is enough for the residence, because the difference of
-the seconds is 0 or 1. The cycle counter wraps after 2^26 cycles (1.07 s),
-longer than the largest maximum residence, and the age is taken modulo 2^26.
-Beside the queue each slot has a step mark, which the writer's own mark sets
-at the push and every step sets in every slot. The reader takes the mark
-with the record.
+Two bits of the seconds are needed. At the largest maximum residence
+(999,999,999 ns, counted in cycles of 16 ns) and a positive rate trim, the
+time of day can advance by more than one second while a frame waits, so the
+seconds of ``t_egress`` and ``t_ingress`` can differ by 2. They never differ
+by 3, because a frame waits less than 1 s of cycles and the trim is far
+below 100 %, and a step marks every event frame, so the difference modulo 4
+is the true one. The cycle counter wraps after 2^26 cycles (1.07 s), longer
+than the largest maximum residence, and the age is taken modulo 2^26.
+
+The frame words arrive one per cycle, so the write port is busy for the
+whole frame, and the header words can only be written after it. The writer
+decides on a frame in the cycle after its last word, and for a frame it
+commits writes the header words to ``start`` and ``start + 1`` in the next
+two cycles, then commits the frame. A frame whose first word arrives in
+either of the two cycles after the decision cycle would need the write port
+in one of those cycles, so it is not stored, and counted in
+``CNT_TC_DROP_SPACE`` if it would have been forwarded. MAC RX never delivers
+frames that close on the ref side, because its shortest gap between the last
+word of one frame and the first word of the next is several cycles longer
+(an FCS, an end of packet, an idle and an SFD lie between them).
+
+Beside the buffer each of the 32 frame slots has a step mark, which the
+writer's own mark sets at the commit and every step sets in every slot. The
+reader takes the mark with the frame.
 
 Writer and reader
 ~~~~~~~~~~~~~~~~~
 
 Pointers into the buffer have 11 bits, the buffer address and a wrap bit.
 The writer owns ``commit_ptr``, the word after the last committed frame, and
-writes the frame in progress from there. The reader owns ``release_ptr``, the
-first word still in use: the start of the frame being read, or else of the
-oldest frame held, or ``commit_ptr`` when none is held. The buffer is full for
-the writer when ``write_ptr - release_ptr`` reaches 1024.
+writes the frame in progress from there, the two header words first left
+free. The reader owns ``release_ptr``, the first word still in use: the
+start of the frame being read, or else of the oldest frame held, or
+``commit_ptr`` when none is held. The buffer is full for the writer when
+``write_ptr - release_ptr`` reaches 1024. ``frame_count`` counts the frames
+committed and not yet taken by the reader. The frame held by the reader
+counts among the 32 that can wait, so the writer finds no free slot when
+``frame_count`` is 31 and the reader holds one.
 
-The reader fetches the old correctionField and checksum words from the buffer
-before it offers an event frame, because the checksum precedes the
-correctionField in the UDP transports. It reads the buffer through a
-registered port (one cycle of latency) and keeps a few words ahead of MAC TX,
-so that ``valid`` never falls inside a selected frame.
-
-The reader has two stages. The head stage takes the oldest descriptor with
-its step mark, and from the next cycle on makes the checks of every cycle and
-drops the frame at once when one fails. It then fetches the checksum word (UDP
-only), the four correctionField words (event frames only) and frame words 0
-to 3, and offers the frame while no selected frame is being sent. The frame
-held by the head stage counts among the 32 that can wait, so the writer sees
-the descriptor queue as full when it holds 31 and the head stage holds one.
-At selection the frame moves to the send stage, which gives words 0 to 3 from
-the head stage's copy and reads the rest into a four-word queue, a read per
-word pulled. The head stage fetches the next frame in the cycles the send
-stage leaves free on the read port, so minimum frames held in the buffer
-leave back to back, one every 42 cycles.
+The reader follows the frames with its own pointer to the start of the next
+one, which moves by the frame's two header words and its length. It reads
+the buffer through a registered port (one cycle of latency) and has two
+stages. The head stage takes the oldest frame with its step mark, reads its
+header words and the low arrival word, and from then on makes the checks of
+every cycle and drops the frame at once when one fails. For an event frame
+it also reads the timestamp words, the checksum word (UDP only) and the four
+correctionField words, because the checksum precedes the correctionField in
+the UDP transports. It offers the frame while no selected frame is being
+sent. At selection the frame moves to the send stage, which gives words 0 to
+2 and 6 from the transport and reads the others into a short queue a few
+words ahead of MAC TX, a read per word pulled, so that ``valid`` never falls
+inside a selected frame. The head stage fetches the next frame in the cycles
+the send stage leaves free on the read port, so minimum frames held in the
+buffer leave back to back, one every 42 cycles.
 
 ``sq_tc_correct`` starts in the cycle after selection and has the new
 correctionField five cycles later and the checksum nine cycles later, that
@@ -431,7 +482,7 @@ Ports of sq_tc_path
 ~~~~~~~~~~~~~~~~~~~
 
 ``sq_tc_path`` is one direction, with parameters ``ADDR_W`` (buffer address
-bits, 10) and ``DESC_DEPTH_LOG2`` (descriptor queue depth, 5). ``sq_tc``
+bits, 10) and ``SLOTS_LOG2`` (frame slots, 5). ``sq_tc``
 derives ``step``, ``cycle`` and ``flush`` once and gives them to both paths.
 The counters live in ``sq_tc``, and the path gives their increments. The
 last five outputs are for the checkers and do not leave the unit.
@@ -487,17 +538,17 @@ last five outputs are for the checkers and do not leave the unit.
      - counter increments of this cycle
    * - ``inc_drop_flush``
      - out
-     - ``DESC_DEPTH_LOG2`` + 2
+     - ``SLOTS_LOG2`` + 2
      - frames dropped by a flush in this cycle. A flush drops every queued
        frame at once
    * - ``residence_valid``, ``residence``
      - out
      - 1, 64
      - pulse with the residence time just added to a correctionField
-   * - ``desc_count``
+   * - ``frame_count``
      - out
-     - ``DESC_DEPTH_LOG2`` + 1
-     - descriptors in the queue, the one the reader holds not included
+     - ``SLOTS_LOG2`` + 1
+     - frames committed and not yet taken by the reader
    * - ``commit_ptr``, ``release_ptr``
      - out
      - ``ADDR_W`` + 1 each
