@@ -340,9 +340,10 @@ Two bits of the seconds are needed. At the largest maximum residence
 (999,999,999 ns, counted in cycles of 16 ns) and a positive rate trim, the
 time of day can advance by more than one second while a frame waits, so the
 seconds of ``t_egress`` and ``t_ingress`` can differ by 2. They never differ
-by 3, because a frame waits less than 1 s of cycles and the trim is far
-below 100 %, and a step marks every event frame, so the difference modulo 4
-is the true one. The cycle counter wraps after 2^26 cycles (1.07 s), longer
+by 3: a frame leaves within 62,500,000 cycles, and the time of day adds at
+most 24 ns a cycle (the trim saturates at +8 ns), so at most 1.5 s pass. A
+step or set marks every event frame, so for a corrected frame the difference
+modulo 4 is the true one. The cycle counter wraps after 2^26 cycles (1.07 s), longer
 than the largest maximum residence, and the age is taken modulo 2^26.
 
 The frame words arrive one per cycle, so the write port is busy for the
