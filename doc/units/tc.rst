@@ -224,7 +224,9 @@ not faults of the local time and never enter the event log.
    * - ``CNT_TC_CORRECTED``
      - event frames selected, with their correctionField updated
    * - ``CNT_TC_DROP_SPACE``
-     - frames dropped because the buffer or the descriptor queue was full
+     - frames dropped because the buffer or the 32 frame slots were full,
+       or because the frame started fewer than three cycles after a
+       committed one
    * - ``CNT_TC_DROP_TS``
      - event frames dropped for an invalid RX timestamp or a step
    * - ``CNT_TC_DROP_AGE``
@@ -350,9 +352,11 @@ The frame words arrive one per cycle, so the write port is busy for the
 whole frame, and the header words can only be written after it. The writer
 decides on a frame in the cycle after its last word, and for a frame it
 commits writes the header words to ``start`` and ``start + 1`` in the next
-two cycles, then commits the frame. A frame whose first word arrives in
-either of the two cycles after the decision cycle would need the write port
-in one of those cycles, so it is not stored, and counted in
+two cycles, then commits the frame at the end of the second. A frame whose
+first word arrives in the decision cycle or in either of the two cycles after
+it (fewer than three idle cycles after the last word of a committed frame)
+is not stored, because its first words would meet the header writes on the
+write port or its start is not yet known, and it is counted in
 ``CNT_TC_DROP_SPACE`` if it would have been forwarded. MAC RX never delivers
 frames that close on the ref side, because its shortest gap between the last
 word of one frame and the first word of the next is several cycles longer
