@@ -11,9 +11,14 @@ IDLE_WORDS_MIN = 6
 
 
 class PcsTx:
-    """Two code groups per word, lane 0 first. Frames are Ethernet frames with FCS."""
+    """Two code groups per word, lane 0 first. Frames are Ethernet frames with FCS.
 
-    def __init__(self):
+    `preamble` is the number of 0x55 octets between /S/ and the SFD, and `idle_words`
+    the least number of idle words between frames (IDLE_WORDS_MIN when None). The
+    shortest spacing a receiver must take is a preamble of 0 and one idle word.
+    """
+
+    def __init__(self, preamble=6, idle_words=None):
         self.encoder = Encoder()
         self.frames = deque()
         self.groups = deque()
@@ -22,6 +27,8 @@ class PcsTx:
         self.config_last = 0
         self.config_c1 = True
         self.idle_words = IDLE_WORDS_MIN
+        self.preamble = preamble
+        self.min_idle_words = idle_words
         self._idle = {}
 
     def queue(self, frame, tag=None):
@@ -31,7 +38,7 @@ class PcsTx:
         return bool(self.groups) or bool(self.frames)
 
     def _load(self, frame, tag):
-        groups = [(cg.K27_7, True, False)] + [(0x55, False, False)] * 6
+        groups = [(cg.K27_7, True, False)] + [(0x55, False, False)] * self.preamble
         groups.append((0xD5, False, True))
         groups += [(b, False, False) for b in frame]
         groups += [(cg.K29_7, True, False), (cg.K23_7, True, False)]
@@ -56,7 +63,8 @@ class PcsTx:
                 self.config_c1 = not self.config_c1
             self.config_second = not self.config_second
             return self._encode(pair), None
-        if not self.groups and self.frames and self.idle_words >= IDLE_WORDS_MIN:
+        gap = IDLE_WORDS_MIN if self.min_idle_words is None else self.min_idle_words
+        if not self.groups and self.frames and self.idle_words >= gap:
             self._load(*self.frames.popleft())
         if not self.groups:
             self.idle_words += 1

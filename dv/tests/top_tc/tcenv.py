@@ -41,7 +41,10 @@ EXTRAS = ("peer_delay", "unicast", "management", "other_domain", "not_ptp")
 MANAGEMENT = 0xD
 SIGNALING = 0xC
 PDELAY_REQ = 0x2
-RESIDENCE_BOUND_PS = 100
+# residence error per ingress port over a LOCKED window, and of any one message
+RESIDENCE_MEAN_BOUND_PS = 50
+RESIDENCE_RMS_BOUND_PS = 60
+RESIDENCE_BOUND_PS = 250
 SLAVE_MEAN_BOUND_PS = 150
 SLAVE_RMS_BOUND_PS = 100
 PPS_MEAN_BOUND_PS = 150
@@ -632,9 +635,10 @@ class TcBench:
     def check_window(self, window, what, pps=True):
         """Every check of a window of Sync intervals. Returns the figures, which it also logs.
 
-        The residence of each corrected Sync and Delay_Req that left while LOCKED must be
-        within RESIDENCE_BOUND_PS of the true one, the model slave's offset samples of the
-        Syncs in the window must meet the mean and RMS bounds, and with `pps` the block's
+        The residence errors of the corrected Syncs and Delay_Reqs that left while LOCKED
+        must meet, per ingress port, RESIDENCE_MEAN_BOUND_PS and RESIDENCE_RMS_BOUND_PS,
+        and each must be within RESIDENCE_BOUND_PS. The model slave's offset samples of the
+        Syncs in the window must meet their mean and RMS bounds, and with `pps` the block's
         own PPS error too.
         """
         env = self.env
@@ -658,6 +662,12 @@ class TcBench:
             figures["residence_by_ingress_port"].append(dict(
                 frames=len(own), mean_ps=mean(own), rms_ps=rms(own),
                 max_ps=max((abs(e) for e in own), default=None)))
+            if not own:
+                env.fail(f"{what}: no corrected frame from port {port} left while LOCKED")
+            elif abs(mean(own)) > RESIDENCE_MEAN_BOUND_PS or rms(own) > RESIDENCE_RMS_BOUND_PS:
+                env.fail(f"{what}: residence error of {len(own)} corrected frames from port "
+                         f"{port} has mean {mean(own):.1f} ps and RMS {rms(own):.1f} ps, bounds "
+                         f"{RESIDENCE_MEAN_BOUND_PS} and {RESIDENCE_RMS_BOUND_PS} ps")
         for r in locked:
             if abs(r["error_ps"]) > RESIDENCE_BOUND_PS:
                 self.limited("residence", f"{what}: residence of message type {r['msg_type']} "

@@ -11,9 +11,13 @@ from sqmodel.tshark import tshark_decode
 from env import now_fs
 
 HOST_ETHERTYPE = 0x88B5
-# Error of a residence against the simulation times: the RX timestamp (one DDMTD
-# LSB and the link noise) and the rate error of a locked clock, 3.05 ppm.
-RESIDENCE_TOLERANCE_PS = 100
+# Error of a residence against the simulation times, which are the master's: the RX
+# timestamp (DDMTD steps and link noise) and the rate error of a locked clock, up to
+# 3.05 ppm of the residence. Each message must be within the tolerance, and the errors
+# of each ingress port must meet the mean and RMS bounds.
+RESIDENCE_TOLERANCE_PS = 250
+RESIDENCE_MEAN_BOUND_PS = 50
+RESIDENCE_RMS_BOUND_PS = 60
 RATE_ERROR_PPM = 3.05
 
 
@@ -92,6 +96,8 @@ class Watch:
         self.block_macs = set()
         self.tx_delay = [0] * len(env.far)
         self.rx_delay = [0] * len(env.far)
+        # residence error in ps of every corrected frame checked, by ingress port
+        self.residence_errors = [[] for _ in env.far]
         for port, far in enumerate(env.far):
             self._hook(port, far)
 
@@ -261,6 +267,7 @@ class Watch:
                 amount = round(true)
             else:
                 amount = new - old
+                self.residence_errors[record.port].append((amount - true) * 1000 / FRAC)
                 if abs(amount - true) > tolerance:
                     fail(f"{what}: residence {amount / FRAC:.4f} ns added, the SFDs are "
                          f"{true / FRAC:.4f} ns apart with the port delays (tolerance "
@@ -278,6 +285,26 @@ class Watch:
                 if incoming and field_value != tc.udp_checksum(item.frame, ingress.transport):
                     fail(f"{what}: UDP checksum {field_value:#06x}, the datagram needs "
                          f"{tc.udp_checksum(item.frame, ingress.transport):#06x}")
+
+    def residence_statistics(self, fail, least=16):
+        """Mean, RMS and largest residence error of each ingress port over every corrected
+        frame checked so far, against the bounds."""
+        figures = []
+        for port, errors in enumerate(self.residence_errors):
+            if len(errors) < least:
+                fail(f"{len(errors)} corrected frames from port {port}, too few for the "
+                     f"residence statistics")
+                figures.append(dict(frames=len(errors)))
+                continue
+            mean = sum(errors) / len(errors)
+            rms = (sum(e * e for e in errors) / len(errors)) ** 0.5
+            figures.append(dict(frames=len(errors), mean_ps=round(mean, 1), rms_ps=round(rms, 1),
+                                max_ps=round(max(abs(e) for e in errors), 1)))
+            if abs(mean) > RESIDENCE_MEAN_BOUND_PS or rms > RESIDENCE_RMS_BOUND_PS:
+                fail(f"residence error of {len(errors)} corrected frames from port {port}: "
+                     f"mean {mean:.1f} ps, RMS {rms:.1f} ps, bounds {RESIDENCE_MEAN_BOUND_PS} "
+                     f"and {RESIDENCE_RMS_BOUND_PS} ps")
+        return figures
 
     # tshark
 

@@ -28,6 +28,14 @@ PS_LISTENING = 4
 PS_PASSIVE = 7
 LONG_EXTRA = 960
 HOST_FRAME = 1514
+# A window starts and ends at a point the master leaves quiet for QUIET_CYCLES. The
+# counters are read SETTLE_CYCLES after it, when every frame that arrived before it has
+# been selected, and the lines are matched LINE_CYCLES after the read, when every frame
+# selected before the read has left whole. A frame on the line at the read would
+# otherwise count in CNT_TC_FWD and not yet be seen at the far end.
+QUIET_CYCLES = 500
+SETTLE_CYCLES = 200
+LINE_CYCLES = 800
 
 
 class FaultRun:
@@ -219,18 +227,20 @@ class FaultRun:
         the flows through the 'check' entry, a function of the two flows.
         """
         env = self.env
-        await self.wait_quiet(300)
+        await self.wait_quiet(QUIET_CYCLES)
+        await env.wait_cycles(SETTLE_CYCLES)
         await drop_flag(env, clear=True)
         if await drop_flag(env) or int(env.dut.irq.value):
             env.fail(f"{what}: IRQ_STATUS.TC_DROP or irq still set after the W1C clear")
         before = await read_counters(env)
         since = now_fs()
         found = await body() or {}
-        await self.wait_quiet(300)
+        await self.wait_quiet(QUIET_CYCLES)
         until = now_fs()
+        await env.wait_cycles(SETTLE_CYCLES)
         after = await read_counters(env)
         flag = await drop_flag(env)
-        await env.wait_cycles(4)
+        await env.wait_cycles(LINE_CYCLES)
         flows = self.flows(since, until, tolerance_ps)
         figures = await self.account(what, flows, before, after, flag, listening, extra_forwarded)
         check = found.pop("check", None)
@@ -767,6 +777,179 @@ async def link_down(run):
     await run.window("link_down", body)
 
 
+# egress link lost under a forwarded frame and back under a stream
+
+STREAM_SPACING = 45
+
+
+async def change_round(run, offset, gap=600):
+    """One loss of the port 1 link while a long forwarded frame is on its line and two
+    frames wait behind it, and its return `gap` cycles later under a stream of Layer 2
+    frames, one every STREAM_SPACING cycles from `offset` on, so that a frame is stored
+    in the first cycles of link-up and selected at once."""
+    env = run.env
+    regs = env.regs
+    marks = dict(offset=offset)
+    await run.wait_quiet(1600)
+    await env.wait_cycles(SETTLE_CYCLES)
+    marks["since"] = since = now_fs()
+    before = await read_counters(env)
+    host = await run.host_frame(1)
+    taken = env.cycles()
+    marks["long"] = run.inject(0, run.frame("l2", ptp.ANNOUNCE, extra=LONG_EXTRA), taken + 100)
+    marks["waiting"] = [run.inject(0, run.frame("udp"), taken + 700),
+                        run.inject(0, run.frame("udp6", ptp.FOLLOW_UP), taken + 760)]
+    span = None
+    while span is None:
+        if env.cycles() - taken > 3000:
+            raise AssertionError("the host frame never left port 1 whole")
+        await env.wait_cycles(16)
+        span = run.host_span(1, host, since)
+    marks["host_end_fs"] = env.far[1].frame_spans[-1]["end_fs"]
+    await reach_cycle(env, span[1] + 150)
+    marks["selected"] = deltas(before, await read_counters(env))[0]
+    await reach_cycle(env, span[1] + 250)
+    drop_fs = now_fs()
+    env.disconnect(1)
+    marks["disconnect"] = env.cycles()
+    polls = 0
+    while await regs.field("PORT_STATUS", "LINK_UP", 1):
+        polls += 1
+        if polls > 100:
+            raise AssertionError("port 1 link still up 100 polls after the fiber was cut")
+    marks["down"] = env.apb.setup_cycle
+    at_down = await read_counters(env)
+    marks["at_down"] = deltas(before, at_down)[0]
+
+    # the stream runs from the link's loss until it has been up for 600 cycles
+    errors = len(env.far[1].errors)
+    stream = []
+    due = env.cycles() + 100 + offset
+    reconnect = env.cycles() + gap
+    reconnect_fs = None
+    link = [(marks["down"], 0)]
+    while True:
+        if reconnect_fs is None and env.cycles() >= reconnect:
+            env.connect(1)
+            reconnect_fs = now_fs()
+            marks["reconnect"] = env.cycles()
+        while due < env.cycles() + 200:
+            kind = (ptp.SYNC, ptp.FOLLOW_UP)[len(stream) % 2]
+            stream.append(run.inject(0, run.frame("l2", kind), due))
+            due += STREAM_SPACING
+        value = await regs.field("PORT_STATUS", "LINK_UP", 1)
+        if link[-1][1] != value:
+            link.append((env.apb.setup_cycle, value))
+        if reconnect_fs is not None and value and env.cycles() - link[-1][0] > 600:
+            break
+        if reconnect_fs is not None and env.cycles() - marks["reconnect"] > 60_000:
+            raise AssertionError(f"port 1 link not steadily up 60,000 cycles after "
+                                 f"reconnection: {link[:6]}")
+    marks["stream"] = stream
+    marks["link_changes"] = link
+    marks["up"] = next(c for c, v in link if v)
+    # The far end closes the frame it was receiving when the fiber was cut at its return,
+    # stamped with the time that frame started.
+    marks["closed_at_return"] = [(t, text) for t, text in env.far[1].errors[errors:]
+                                 if t < reconnect_fs]
+    run.line_cuts[1].append((drop_fs - 1600 * CYCLE_FS, reconnect_fs))
+    while env.far[0].pending or env.far[0].tx.busy():
+        await env.wait_cycles(32)
+    await run.wait_quiet(QUIET_CYCLES)
+    marks["until"] = now_fs()
+    await env.wait_cycles(SETTLE_CYCLES)
+    marks["counters"] = deltas(before, await read_counters(env))
+    marks["state"] = await env.port_state(1)
+    return marks
+
+
+async def link_change(run):
+    """The port 1 link lost under a forwarded frame with frames waiting behind it, and back
+    under a stream, three times. A frame counts in CNT_TC_FWD from its selection, also
+    when the link drops under it and MAC TX cuts it. The frames not selected at the drop
+    and those that arrive while the link is down count in CNT_TC_DROP_FLUSH, and from
+    link-up every frame is forwarded whole. The counters must be the model's exactly."""
+    env = run.env
+    if run.latency is None:
+        await run.measure_latency()
+    rounds = []
+
+    async def body():
+        for offset in (0, 15, 30):
+            rounds.append(await change_round(run, offset))
+        return dict(check=check)
+
+    def check(flows, delta):
+        clock = env.clock
+        found = []
+        for marks in rounds:
+            since, until = marks["since"], marks["until"]
+            expected = tc.Counters()
+            hops = [[h for h in flow.hops if since <= h.sent.arrival_fs < until] for flow in flows]
+            long = next((h for h in hops[0] if h.sent.frame == marks["long"]), None)
+            if long is None:
+                env.fail(f"link change: the long frame of round {marks['offset']} never "
+                         f"reached the block")
+                continue
+            on_line = [t for t, _ in marks["closed_at_return"] if t > marks["host_end_fs"]]
+            if long.forwarded or not on_line:
+                env.fail(f"link change: the long frame of round {marks['offset']} was not cut "
+                         f"on the line (forwarded {long.forwarded}, frames closed at the "
+                         f"return {marks['closed_at_return']})")
+            # after the long frame, flushed frames first and forwarded ones after them
+            later = [h for h in hops[0] if h.sent.arrival_fs > long.sent.arrival_fs]
+            states = [h.forwarded for h in later]
+            first_out = states.index(True) if True in states else len(states)
+            if False in states[first_out:]:
+                env.fail(f"link change: round {marks['offset']}: a frame flushed after one "
+                         f"forwarded after the return: {states}")
+            for d, direction in enumerate(hops):
+                for hop in direction:
+                    selected = hop.forwarded or hop is long
+                    expected.add(d, tc.counters_of(hop.kind, flushed=not selected))
+            for d in range(2):
+                got = marks["counters"][d]
+                if got != expected.values[d]:
+                    env.fail(f"link change: round {marks['offset']} direction {d}: counters "
+                             f"moved by {got}, the model gives {expected.values[d]}")
+            if marks["selected"][tc.FWD] != 1 or drops(marks["selected"]):
+                env.fail(f"link change: round {marks['offset']}: the long frame on the line, "
+                         f"counters moved by {marks['selected']}, CNT_TC_FWD_0 by 1 expected")
+            at_drop = {name: marks["at_down"][name] - marks["selected"][name]
+                       for name in tc.COUNTERS}
+            if at_drop[tc.FWD] or at_drop[tc.DROP_FLUSH] != len(marks["waiting"]):
+                env.fail(f"link change: round {marks['offset']}: with {len(marks['waiting'])} "
+                         f"frames waiting at the drop, the counters moved by {at_drop}")
+            if marks["state"] not in (PS_LISTENING, PS_PASSIVE):
+                env.fail(f"link change: port 1 in state {marks['state']} after link-up")
+            # the first frames either side of link-up
+            up = marks["up"]
+            arrivals = [(first_edge_at(clock, h.sent.arrival_fs) - up, h) for h in later]
+            last_flushed = max((a for a, h in arrivals if not h.forwarded), default=None)
+            first = next(((a, h) for a, h in arrivals if h.forwarded), None)
+            figures = dict(offset=marks["offset"], up=up, down=marks["down"],
+                           reconnect=marks["reconnect"], link_changes=marks["link_changes"],
+                           counters=marks["counters"], last_flushed_arrival=last_flushed)
+            if first is None:
+                env.fail(f"link change: round {marks['offset']}: no frame of the stream "
+                         f"forwarded after link-up")
+            else:
+                arrival, hop = first
+                left = edge_index(clock, hop.egress_fs - LANE_FS) - up
+                wait = left - arrival
+                figures.update(first_forwarded_arrival=arrival, first_forwarded_sfd=left,
+                               first_forwarded_wait=wait,
+                               idle_latency=run.latency_for(hop.sent.frame))
+                if wait > run.latency_for(hop.sent.frame) + 1:
+                    env.fail(f"link change: round {marks['offset']}: the first frame after "
+                             f"link-up waited {wait} cycles, {run.latency_for(hop.sent.frame)} "
+                             f"through an idle egress")
+            found.append(figures)
+        return dict(rounds=found)
+
+    await run.window("link_change", body, extra_forwarded=(3, 0))
+
+
 # mode commits
 
 async def next_tick(env):
@@ -1126,6 +1309,7 @@ async def test_tc_faults_group(dut):
             ("test_tc_servo_step", lambda: servo_step(run)),
             ("test_tc_max_residence", lambda: max_residence(run)),
             ("test_tc_link_down", lambda: link_down(run)),
+            ("test_tc_link_change", lambda: link_change(run)),
             ("test_tc_mode_to_boundary", lambda: mode_to_boundary(run)),
             ("test_tc_mode_to_transparent", lambda: mode_to_transparent(run)),
             ("test_tc_rx_reset_ingress", lambda: rx_reset_ingress(run)),

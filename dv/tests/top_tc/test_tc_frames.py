@@ -766,6 +766,92 @@ async def overload(env, watch, results, intervals=24):
     return figures
 
 
+# shortest spacing on the line
+
+GAP_FRAMES = 48
+
+
+def gap_frame(cases, n):
+    """Frame n of the shortest-gap burst: every transport, event and general messages,
+    and odd lengths so that the end of packet falls in either lane.
+
+    The odd lengths come from an Ethernet trailer of one byte after the datagram, or of
+    three after a Layer 2 message, which tshark leaves alone. It reads four or more
+    bytes after a Layer 2 message as a TLV.
+    """
+    seq = cases.next_seq()
+    kind = (ptp.SYNC, ptp.FOLLOW_UP, ptp.SYNC, ptp.SYNC, ptp.DELAY_REQ, ptp.SYNC, ptp.SYNC,
+            ptp.FOLLOW_UP)[n % 8]
+    payload = message(kind, seq, DOMAIN, correction=seq << 12)
+    if n % 8 in (3, 5):
+        return udp4(payload) + bytes(n % 8 == 5)
+    if n % 8 == 6:
+        return udp6(payload + bytes(2)) + bytes(1)
+    return l2(payload) + bytes(3 if n % 8 in (1, 7) else 0)
+
+
+def words_per_frame(wire, preamble=0, idle_words=1):
+    """Words from one SFD to the next for a frame (with FCS) sent back to back: /S/, the
+    preamble, the SFD, the frame, /T/ /R/ made even, then the idle words."""
+    groups = 1 + preamble + 1 + len(wire) + 2
+    return (groups + 1) // 2 + idle_words
+
+
+async def shortest_gap(env, watch, results):
+    """A burst into port 0 at the shortest spacing its PCS and MAC RX take: the end of
+    packet, one idle ordered set, and the next /S/ followed at once by the SFD, so the
+    preamble is the one octet that /S/ stands for. Every frame is forwarded whole and in
+    order."""
+    tx = env.far[0].tx
+    cases = Cases(watch)
+
+    async def inject():
+        await master_silent(env, watch, GAP_FRAMES * 42)
+        tx.preamble, tx.min_idle_words = 0, 1
+        try:
+            for n in range(GAP_FRAMES):
+                cases.send(0, f"gap_{n}", gap_frame(cases, n))
+            while tx.busy():
+                await env.wait_cycles(32)
+        finally:
+            tx.preamble, tx.min_idle_words = 6, None
+
+    try:
+        figures = await window(env, watch, "shortest_gap", inject, results)
+    finally:
+        tx.preamble, tx.min_idle_words = 6, None
+    records = [r for r in watch.sent[0] if r.name and ":gap_" in r.name]
+    if len(records) != GAP_FRAMES:
+        env.fail(f"shortest gap: {len(records)} of {GAP_FRAMES} frames sent")
+        return
+    first, last = watch.sent[0].index(records[0]), watch.sent[0].index(records[-1])
+    spacing = []
+    for a, b in zip(watch.sent[0][first:last], watch.sent[0][first + 1:last + 1]):
+        words = (b.plane_fs - a.plane_fs) // CYCLE_FS
+        spacing.append(words)
+        if words != words_per_frame(a.wire):
+            env.fail(f"shortest gap: {a.name or a.index} and {b.name or b.index} came "
+                     f"{words} words apart, the shortest spacing is {words_per_frame(a.wire)}")
+    out = [item for item in watch.match(0, 0, 1 << 80).forwarded if item.sent in records]
+    order = [records.index(item.sent) for item in out]
+    if order != list(range(GAP_FRAMES)):
+        env.fail(f"shortest gap: forwarded {len(out)} of {GAP_FRAMES}, in the order "
+                 f"{order[:12]}")
+    results["shortest_gap_spacing_words"] = sorted(set(spacing))
+    results["shortest_gap_held_peak"] = held_peak(out)
+    return figures
+
+
+async def residence_statistics(env, watch, results):
+    """Residence error of every corrected frame of the run, per ingress port."""
+    state = await state_of(env)
+    if state["stage"] != STAGE_LOCKED or state["recovery"] != 0:
+        env.fail(f"not LOCKED on port 0 at the end of the run: {STAGES.get(state['stage'])}")
+    figures = watch.residence_statistics(env.fail)
+    results["residence_by_ingress_port"] = figures
+    env.dut._log.info(f"residence error by ingress port over the run: {figures}")
+
+
 # the simulation
 
 @cocotb.test(timeout_time=400, timeout_unit="ms")
@@ -802,6 +888,8 @@ async def test_tc_frames_group(dut):
             ("test_tc_burst", lambda: burst(env, watch, results)),
             ("test_tc_overload", lambda: overload(env, watch, results)),
             ("test_tc_rollover", lambda: rollover(env, watch, results)),
+            ("test_tc_shortest_gap", lambda: shortest_gap(env, watch, results)),
+            ("test_tc_residence", lambda: residence_statistics(env, watch, results)),
         ])
     finally:
         results["cycles"] = env.cycles()
