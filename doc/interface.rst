@@ -457,6 +457,16 @@ non-PTP frames are never forwarded, and every frame keeps its host decision.
 The rules, the drops and their counters are in the transparent clock
 description, which is part of this specification.
 
+A forwarded frame counts in ``CNT_TC_FWD`` in the cycle in which MAC TX selects
+it, before its preamble is on the line. If the egress link drops while the
+frame is on the line, MAC TX cuts it and it stays counted in ``CNT_TC_FWD``,
+although it never arrives whole. A frame that passes the forwarding rules
+counts in ``CNT_TC_DROP_FLUSH`` instead when it is stored and not yet
+selected at the drop, when it is being written at the drop, or when its first
+word arrives while the link is down. A frame whose first word arrives after
+link-up is stored and forwarded as usual. Note that a counter read while a
+frame is on the line already includes that frame.
+
 Resets
 ------
 
