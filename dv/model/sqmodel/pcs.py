@@ -14,8 +14,9 @@ class PcsTx:
     """Two code groups per word, lane 0 first. Frames are Ethernet frames with FCS.
 
     `preamble` is the number of 0x55 octets between /S/ and the SFD, and `idle_words`
-    the least number of idle words between frames (IDLE_WORDS_MIN when None). The
-    shortest spacing a receiver must take is a preamble of 0 and one idle word.
+    the least number of idle words between frames (IDLE_WORDS_MIN when None). A
+    preamble of 0 and one idle word give the shortest spacing the block's PCS and MAC
+    RX take, where /S/ stands for the one preamble octet.
     """
 
     def __init__(self, preamble=6, idle_words=None):
