@@ -3,8 +3,8 @@ Known issues
 
 This list holds every missed target, failing check and feature not yet
 built, a line and a reason each. Tests listed in ``dv/known_failures.txt``
-run in ``make test`` and are reported without failing it. That list has one
-entry, ``top_tc_udp`` (see the residence row below).
+run in ``make test`` and are reported without failing it. That list is
+empty.
 
 Failing or incomplete checks
 ----------------------------
@@ -26,16 +26,6 @@ Failing or incomplete checks
        reader sees a frame leave after one held ahead of it, but not two
        whole frames in a row. The other proof tasks are unbounded, and the
        rest are covers (``make formal``)
-   * - ``top_tc_udp``
-     - fails its per-message residence check once: a Delay_Req forwarded
-       over UDP/IPv4 carries a residence 100.8 ps short of the true one,
-       against the bound of +/-100 ps, among 135 corrected frames with an
-       RMS error of 38.4 ps. The error is the RX timestamp error of the test
-       build, where the DDMTD phase moves in steps of 62.5 ps and the link
-       carries 20 ps of white phase noise (29 to 41 ps RMS per ingress port).
-       The bound is about 2.7 times that spread, so a window of 135 messages
-       can exceed it from the noise alone. The test stays in the suite and is
-       listed in ``dv/known_failures.txt``
    * - power-up from random contents
      - proved for the handshake, the pulse crossing and the async FIFO (the
        three ``powerup`` tasks). The event log and the MAC proofs start from
@@ -276,12 +266,6 @@ Limitations of the units
        table takes the Ethertype at byte 12. Frames of another domain are
        timed with a clock syntonized to this domain's master (transparent
        clock description, Accuracy)
-   * - transparent clock
-     - in one early run of ``top_tc_f_faults`` the egress link scenario
-       counted one frame more in ``CNT_TC_FWD_0`` than arrived whole at the
-       far end, around the link's return, while the test still accepted
-       line errors up to link-up. With that allowance narrowed it has not
-       come back in three runs, so it is unexplained and not reproduced
    * - counters
      - the shared counter wrapper is tested to saturation at 2^WIDTH - 1
        (``counter_32`` with its state preloaded, ``counter_8`` counted
