@@ -615,7 +615,9 @@ them are faults that the top-level tests found in the first RTL.
      - the transparent clock description bounds the rate error by the slew
        limit and gives the bound per microsecond of residence
      - ``top_tc_l2``, ``top_tc_udp`` (every corrected Sync and Delay_Req
-       checked against the model's residence while LOCKED)
+       checked against the model's residence while LOCKED: mean within
+       +/-50 ps and RMS at most 60 ps per ingress port and window, no
+       message off by more than 250 ps)
    * - TC-8
      - A Sync of another domain is timed with a clock syntonized to this
        domain's master
