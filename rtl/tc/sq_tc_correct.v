@@ -1,8 +1,10 @@
 // Residence time, new correctionField and incremental UDP checksum of one
-// event frame. The pipeline starts in the cycle after selection and has the new
-// correctionField after five cycles and the checksum after nine, well before
-// MAC TX pulls those words. Values enter and leave as frame-bus words, word j
-// holding correctionField bytes 2j and 2j+1 with the earlier byte low.
+// event frame. The pipeline starts in the cycle after selection and has the
+// new correctionField after five cycles and the checksum after nine. The
+// seconds enter as their two low bits, and their difference modulo 4 adds
+// whole seconds to the nanoseconds before the 64-bit sums. correctionField
+// and checksum enter and leave as frame-bus words, word j holding
+// correctionField bytes 2j and 2j+1 with the earlier byte low.
 `include "sq_widths.vh"
 
 module sq_tc_correct (
@@ -11,8 +13,11 @@ module sq_tc_correct (
 
     input wire                  start,
     input wire                  udp,
+    // only bits 1:0 of the seconds enter
+    /* verilator lint_off UNUSEDSIGNAL */
     input wire [  `SQ_TS_W-1:0] egress_ts,
-    input wire                  ingress_sec_lsb,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [           1:0] ingress_sec,
     input wire [  `SQ_NS_W-1:0] ingress_ns,
     input wire [`SQ_FRAC_W-1:0] ingress_frac,
     input wire [          31:0] tx_delay,
@@ -32,10 +37,14 @@ module sq_tc_correct (
   localparam [SQ_TI_W-1:0] CORRECTION_MIN = {1'b1, {(SQ_TI_W - 1) {1'b0}}};
   localparam integer WORDS = SQ_TI_W / 16;
   localparam integer STAGES = 8;
+  localparam integer SPAN_W = SQ_NS_W + 3;
+  localparam [SPAN_W-1:0] ONE_SECOND = 33'd1000000000;
+  localparam [SPAN_W-1:0] TWO_SECONDS = 33'd2000000000;
+  localparam [SPAN_W-1:0] THREE_SECONDS = 33'd3000000000;
 
   integer                 word;
 
-  wire                    egress_sec_lsb;
+  wire    [          1:0] egress_sec;
   wire    [  SQ_NS_W-1:0] egress_ns;
   wire    [SQ_FRAC_W-1:0] egress_frac;
   reg     [  SQ_TI_W-1:0] old_value;
@@ -47,11 +56,12 @@ module sq_tc_correct (
   // stage 1: differences
   reg     [    SQ_NS_W:0] ns_diff_reg;
   reg     [  SQ_FRAC_W:0] frac_diff_reg;
-  reg                     sec_wrap_reg;
+  reg     [          1:0] sec_diff_reg;
   reg     [         32:0] delay_sum_reg;
 
-  // stage 2: nanoseconds across the second
-  reg     [         31:0] ns_total_reg;
+  // stage 2: nanoseconds with the whole seconds
+  reg     [   SPAN_W-1:0] ns_total_reg;
+  reg     [   SPAN_W-1:0] seconds_ns;
   reg     [  SQ_FRAC_W:0] frac_total_reg;
   reg     [         32:0] delay_total_reg;
 
@@ -81,7 +91,7 @@ module sq_tc_correct (
   wire    [         15:0] folded;
   wire    [         15:0] updated;
 
-  assign egress_sec_lsb = egress_ts[SQ_TS_SEC_LSB];
+  assign egress_sec     = egress_ts[SQ_TS_SEC_LSB+:2];
   assign egress_ns      = egress_ts[SQ_TS_NS_LSB+:SQ_NS_W];
   assign egress_frac    = egress_ts[SQ_FRAC_W-1:0];
 
@@ -106,6 +116,16 @@ module sq_tc_correct (
     end
   end
 
+  // whole seconds between the two times
+  always @* begin
+    case (sec_diff_reg)
+      2'd1: seconds_ns = ONE_SECOND;
+      2'd2: seconds_ns = TWO_SECONDS;
+      2'd3: seconds_ns = THREE_SECONDS;
+      default: seconds_ns = {SPAN_W{1'b0}};
+    endcase
+  end
+
   // residence
   assign frac_extended = {{(SQ_TI_W - SQ_FRAC_W - 1) {frac_total_reg[SQ_FRAC_W]}}, frac_total_reg};
 
@@ -113,17 +133,17 @@ module sq_tc_correct (
     if (start) begin
       ns_diff_reg   <= {1'b0, egress_ns} - {1'b0, ingress_ns};
       frac_diff_reg <= {1'b0, egress_frac} - {1'b0, ingress_frac};
-      sec_wrap_reg  <= egress_sec_lsb ^ ingress_sec_lsb;
+      sec_diff_reg  <= egress_sec - ingress_sec;
       delay_sum_reg <= {1'b0, tx_delay} + {1'b0, rx_delay};
     end
     if (valid_reg[0]) begin
-      ns_total_reg <= {ns_diff_reg[SQ_NS_W], ns_diff_reg} +
-          (sec_wrap_reg ? {2'b00, SQ_NS_PER_SEC} : 32'd0);
+      ns_total_reg <= {{(SPAN_W - SQ_NS_W - 1) {ns_diff_reg[SQ_NS_W]}}, ns_diff_reg} + seconds_ns;
       frac_total_reg <= frac_diff_reg;
       delay_total_reg <= delay_sum_reg;
     end
     if (valid_reg[1]) begin
-      interval_reg <= {{(SQ_TI_W - 48) {ns_total_reg[31]}}, ns_total_reg, 16'd0} + frac_extended;
+      interval_reg <= {{(SQ_TI_W - SPAN_W - 16) {ns_total_reg[SPAN_W-1]}}, ns_total_reg, 16'd0} +
+          frac_extended;
       delay_interval_reg <= delay_total_reg;
     end
     if (valid_reg[2]) begin

@@ -1,15 +1,16 @@
-// Reader of one forwarding direction. The head stage takes the oldest
-// descriptor with its step mark, drops it at once when it cannot leave, and
-// otherwise fetches the old correctionField and checksum words and the first
-// four frame words before it offers the frame to MAC TX. At selection the
-// frame moves to the send stage, which reads the rest of it a few words
-// ahead of MAC TX and puts in the corrected words, while the head stage
-// already fetches the next frame.
+// Reader of one forwarding direction. The head stage takes the oldest frame
+// with its step mark, reads its two header words and arrival word from the
+// buffer, and for an event frame also its timestamp, checksum and
+// correctionField words, then checks it in every cycle and offers it to MAC
+// TX. At selection the frame moves to the send stage, which gives the
+// transport's address and Ethertype words from constants and reads the rest
+// a few words ahead of MAC TX with the corrected words put in, while the head
+// stage fetches the next frame in the cycles the send stage leaves free.
 `include "sq_widths.vh"
 
 module sq_tc_egress #(
     parameter integer ADDR_W = 10,
-    parameter integer DESC_DEPTH_LOG2 = 5
+    parameter integer SLOTS_LOG2 = 5
 ) (
     input wire clk,
     input wire rst,
@@ -23,14 +24,13 @@ module sq_tc_egress #(
     input wire [  `SQ_TC_ARRIVAL_W-1:0] cycle,
     input wire                          flush,
 
-    input  wire [         ADDR_W:0] commit_ptr,
-    output wire [         ADDR_W:0] release_ptr,
-    input  wire [DESC_DEPTH_LOG2:0] desc_count,
+    input  wire [    ADDR_W:0] commit_ptr,
+    output wire [    ADDR_W:0] release_ptr,
+    input  wire [SLOTS_LOG2:0] frame_count,
 
-    input  wire                     head_valid,
-    output wire                     head_ready,
-    input  wire [`SQ_TC_DESC_W-1:0] head_desc,
-    input  wire                     head_mark,
+    input  wire head_valid,
+    output wire head_ready,
+    input  wire head_mark,
 
     output wire              rd_en,
     output wire [ADDR_W-1:0] rd_addr,
@@ -61,20 +61,28 @@ module sq_tc_egress #(
   `include "sq_defs.vh"
 
   localparam integer PTR_W = ADDR_W + 1;
-  localparam integer LENGTH_W = SQ_TC_LENGTH_W;
-  localparam integer PRELOAD_WORDS = 4;
+  localparam integer LENGTH_W = 11;
+  localparam integer ARRIVAL_LOW_W = 16;
+  localparam integer ARRIVAL_HIGH_W = SQ_TC_ARRIVAL_W - ARRIVAL_LOW_W;
+  localparam integer NS_LOW_W = 16;
+  localparam integer NS_HIGH_W = SQ_NS_W - NS_LOW_W;
+  localparam integer SEC_W = 2;
   localparam [3:0] QUEUE_DEPTH = 4'd4;
 
-  localparam [1:0] HEAD_EMPTY = 2'd0;
-  localparam [1:0] HEAD_FETCH = 2'd1;
-  localparam [1:0] HEAD_READY = 2'd2;
+  // header word fields
+  localparam integer HEADER_LENGTH_LSB = 0;
+  localparam integer HEADER_TRANSPORT_LSB = 11;
+  localparam integer HEADER_CORRECT = 13;
+  localparam integer HEADER_TS_VALID = 14;
+  localparam integer TIME_SEC_LSB = 14;
+  localparam [LENGTH_W-1:0] HEADER_WORDS = 11'd2;
 
-  // head fetches: checksum, four correctionField words, four frame words
-  localparam [3:0] FETCH_CHECKSUM = 4'd0;
-  localparam [3:0] FETCH_CORRECTION = 4'd1;
-  localparam [3:0] FETCH_DATA = 4'd5;
-  localparam [3:0] FETCH_LAST = 4'd8;
-  localparam [3:0] FETCH_DONE = 4'd9;
+  // frame words held in the buffer in place of fixed ones
+  localparam [LENGTH_W-1:0] FRAC_WORD = 11'd0;
+  localparam [LENGTH_W-1:0] NS_LOW_WORD = 11'd1;
+  localparam [LENGTH_W-1:0] NS_HIGH_WORD = 11'd2;
+  localparam [LENGTH_W-1:0] TYPE_WORD = 11'd6;
+  localparam [LENGTH_W-1:0] ADDRESS_WORDS = 11'd3;
 
   localparam [LENGTH_W-1:0] L2_CORRECTION_WORD = 11'd11;
   localparam [LENGTH_W-1:0] IPV4_CORRECTION_WORD = 11'd25;
@@ -82,102 +90,124 @@ module sq_tc_egress #(
   localparam [LENGTH_W-1:0] IPV4_CHECKSUM_WORD = 11'd20;
   localparam [LENGTH_W-1:0] IPV6_CHECKSUM_WORD = 11'd30;
 
+  // group addresses and Ethertypes, earlier byte low
+  localparam [15:0] L2_ADDRESS_0 = 16'h1B01;
+  localparam [15:0] L2_ADDRESS_1 = 16'h0019;
+  localparam [15:0] L2_ADDRESS_2 = 16'h0000;
+  localparam [15:0] L2_TYPE = 16'hF788;
+  localparam [15:0] IPV4_ADDRESS_0 = 16'h0001;
+  localparam [15:0] IPV4_ADDRESS_1 = 16'h005E;
+  localparam [15:0] IPV4_ADDRESS_2 = 16'h8101;
+  localparam [15:0] IPV4_TYPE = 16'h0008;
+  localparam [15:0] IPV6_ADDRESS_0 = 16'h3333;
+  localparam [15:0] IPV6_ADDRESS_1 = 16'h0000;
+  localparam [15:0] IPV6_ADDRESS_2 = 16'h8101;
+  localparam [15:0] IPV6_TYPE = 16'hDD86;
+
+  localparam [1:0] HEAD_EMPTY = 2'd0;
+  localparam [1:0] HEAD_HEADER = 2'd1;
+  localparam [1:0] HEAD_FETCH = 2'd2;
+  localparam [1:0] HEAD_READY = 2'd3;
+
+  // head fetches in order, the event words only for an event frame
+  localparam [3:0] FETCH_HEADER = 4'd0;
+  localparam [3:0] FETCH_ARRIVAL_HIGH = 4'd1;
+  localparam [3:0] FETCH_ARRIVAL_LOW = 4'd2;
+  localparam [3:0] FETCH_FRAC = 4'd3;
+  localparam [3:0] FETCH_NS_LOW = 4'd4;
+  localparam [3:0] FETCH_NS_HIGH = 4'd5;
+  localparam [3:0] FETCH_CHECKSUM = 4'd6;
+  localparam [3:0] FETCH_CORRECTION = 4'd7;
+  localparam [3:0] FETCH_LAST = 4'd10;
+  localparam [3:0] FETCH_DONE = 4'd11;
+
   localparam [SQ_TC_RESIDENCE_W-1:0] RESIDENCE_LIMIT = 30'd999999999;
 
-  integer                         index;
-
-  // head descriptor fields
-  wire    [     SQ_TC_ADDR_W-1:0] desc_start;
-  wire    [         LENGTH_W-1:0] desc_length;
-  wire    [         LENGTH_W-1:0] desc_words;
-  wire    [   SQ_TRANSPORT_W-1:0] desc_transport;
-  wire                            pop;
-
   // head stage
-  reg     [                  1:0] head_state_reg;
-  reg     [            PTR_W-1:0] head_ptr_reg;
-  reg     [           ADDR_W-1:0] head_start_reg;
-  reg     [         LENGTH_W-1:0] head_length_reg;
-  reg     [   SQ_TRANSPORT_W-1:0] head_transport_reg;
-  reg                             head_correct_reg;
-  reg                             head_ts_valid_reg;
-  reg                             head_sec_reg;
-  reg     [          SQ_NS_W-1:0] head_ns_reg;
-  reg     [        SQ_FRAC_W-1:0] head_frac_reg;
-  reg     [  SQ_TC_ARRIVAL_W-1:0] head_arrival_reg;
-  reg                             head_mark_reg;
-  reg     [                  3:0] fetch_index_reg;
-  reg     [                 15:0] old_checksum_reg;
-  reg     [          SQ_TI_W-1:0] old_correction_reg;
-  reg     [                 15:0] preload_reg              [0:PRELOAD_WORDS-1];
-  reg                             head_return_reg;
-  reg     [                  3:0] head_return_index_reg;
-  wire    [                  1:0] return_slot;
-  reg     [           ADDR_W-1:0] fetch_offset;
-  reg     [         LENGTH_W-1:0] correction_word;
-  reg     [         LENGTH_W-1:0] checksum_word;
-  wire                            head_udp;
-  wire                            head_read;
-  wire    [           ADDR_W-1:0] head_read_addr;
-  reg     [            PTR_W-1:0] read_end_reg;
+  reg  [                  1:0] head_state_reg;
+  reg  [            PTR_W-1:0] head_ptr_reg;
+  reg  [           ADDR_W-1:0] head_start_reg;
+  reg  [         LENGTH_W-1:0] head_length_reg;
+  reg  [   SQ_TRANSPORT_W-1:0] head_transport_reg;
+  reg                          head_correct_reg;
+  reg                          head_ts_valid_reg;
+  reg  [            SEC_W-1:0] head_sec_reg;
+  reg  [          SQ_NS_W-1:0] head_ns_reg;
+  reg  [        SQ_FRAC_W-1:0] head_frac_reg;
+  reg  [  SQ_TC_ARRIVAL_W-1:0] head_arrival_reg;
+  reg                          head_mark_reg;
+  reg  [                  3:0] fetch_index_reg;
+  reg  [                  3:0] fetch_next;
+  reg  [                 15:0] old_checksum_reg;
+  reg  [          SQ_TI_W-1:0] old_correction_reg;
+  reg                          head_return_reg;
+  reg  [                  3:0] head_return_index_reg;
+  wire [                  1:0] return_slot;
+  reg  [           ADDR_W-1:0] fetch_offset;
+  reg  [         LENGTH_W-1:0] correction_word;
+  reg  [         LENGTH_W-1:0] checksum_word;
+  wire                         head_udp;
+  wire                         pop;
+  wire                         head_read;
+  wire [           ADDR_W-1:0] head_base;
+  wire [           ADDR_W-1:0] head_read_addr;
+  wire                         header_return;
+  wire [         LENGTH_W-1:0] return_length;
+  wire [         LENGTH_W-1:0] return_words;
+  reg  [            PTR_W-1:0] read_end_reg;
 
   // checks
-  wire    [  SQ_TC_ARRIVAL_W-1:0] age;
-  wire    [SQ_TC_RESIDENCE_W-1:0] limit;
-  wire                            too_old;
-  wire                            held;
-  wire                            drop_ts;
-  wire                            drop_age;
-  wire                            offer;
-  wire                            select;
+  reg  [SQ_TC_RESIDENCE_W-1:0] limit_reg;
+  wire [  SQ_TC_ARRIVAL_W-1:0] age;
+  wire                         too_old;
+  wire                         held;
+  wire                         checked;
+  wire                         drop_ts;
+  wire                         drop_age;
+  wire                         offer;
+  wire                         select;
 
   // send stage
-  reg                             send_reg;
-  reg     [            PTR_W-1:0] send_ptr_reg;
-  reg     [         LENGTH_W-1:0] send_words_reg;
-  reg                             send_odd_reg;
-  reg                             send_correct_reg;
-  reg                             send_udp_reg;
-  reg     [         LENGTH_W-1:0] send_correction_word_reg;
-  reg     [         LENGTH_W-1:0] send_checksum_word_reg;
-  reg     [                 15:0] send_preload_reg         [0:PRELOAD_WORDS-1];
-  reg     [         LENGTH_W-1:0] out_index_reg;
-  reg     [           ADDR_W-1:0] read_addr_reg;
-  reg     [         LENGTH_W-1:0] read_left_reg;
-  reg                             send_return_reg;
-  reg     [                 15:0] queue_reg                [  0:QUEUE_DEPTH-1];
-  reg     [                  1:0] queue_wr_reg;
-  reg     [                  1:0] queue_rd_reg;
-  reg     [                  2:0] queue_count_reg;
-  wire                            send_read;
-  wire                            pull;
-  wire    [         LENGTH_W-1:0] next_index;
-  wire    [         LENGTH_W-1:0] next_offset;
-  reg                             out_preload_reg;
-  reg                             out_last_reg;
-  reg                             out_correction_reg;
-  reg     [                  1:0] out_slot_reg;
-  reg                             out_checksum_reg;
-  reg     [                 15:0] out_data;
+  reg                          send_reg;
+  reg  [            PTR_W-1:0] send_ptr_reg;
+  reg  [         LENGTH_W-1:0] send_words_reg;
+  reg                          send_odd_reg;
+  reg                          send_correct_reg;
+  reg                          send_udp_reg;
+  reg  [   SQ_TRANSPORT_W-1:0] send_transport_reg;
+  reg  [         LENGTH_W-1:0] send_correction_word_reg;
+  reg  [         LENGTH_W-1:0] send_checksum_word_reg;
+  reg  [         LENGTH_W-1:0] out_index_reg;
+  reg  [           ADDR_W-1:0] read_addr_reg;
+  reg  [         LENGTH_W-1:0] read_left_reg;
+  reg                          send_return_reg;
+  reg  [                 15:0] queue_reg                [0:QUEUE_DEPTH-1];
+  reg  [                  1:0] queue_wr_reg;
+  reg  [                  1:0] queue_rd_reg;
+  reg  [                  2:0] queue_count_reg;
+  wire                         send_read;
+  wire                         pull;
+  wire                         queue_pop;
+  wire [         LENGTH_W-1:0] next_index;
+  wire [         LENGTH_W-1:0] next_offset;
+  reg                          out_address_reg;
+  reg                          out_type_reg;
+  reg                          out_last_reg;
+  reg                          out_correction_reg;
+  reg  [                  1:0] out_slot_reg;
+  reg                          out_checksum_reg;
+  reg  [                 15:0] out_data;
+  reg  [                 15:0] send_address;
+  reg  [                 15:0] send_type;
+  reg  [                 15:0] head_address;
 
   // corrected words
-  wire    [          SQ_TI_W-1:0] new_correction;
-  wire    [                 15:0] new_checksum;
-
-  // descriptor fields
-  assign desc_start = head_desc[SQ_TC_DESC_START_LSB+:SQ_TC_ADDR_W];
-  assign desc_length = head_desc[SQ_TC_DESC_LENGTH_LSB+:LENGTH_W];
-  assign desc_transport = head_desc[SQ_TC_DESC_TRANSPORT_LSB+:SQ_TRANSPORT_W];
-  assign desc_words = (desc_length + 1'b1) >> 1;
-
-  assign head_ready = (head_state_reg == HEAD_EMPTY) && !flush;
-  assign pop = head_valid && head_ready;
+  reg                          correct_start_reg;
+  wire [          SQ_TI_W-1:0] new_correction;
+  wire [                 15:0] new_checksum;
 
   // checks of the head frame
-  assign age = cycle - head_arrival_reg;
   // The limit changes only at a commit, so its clamp is registered.
-  reg [SQ_TC_RESIDENCE_W-1:0] limit_reg;
-
   always @(posedge clk) begin
     if (rst) begin
       limit_reg <= RESIDENCE_LIMIT;
@@ -186,15 +216,16 @@ module sq_tc_egress #(
     end
   end
 
-  assign limit = limit_reg;
-  assign too_old = {age, 4'd0} > limit;
+  assign age = cycle - head_arrival_reg;
+  assign too_old = {age, 4'd0} > limit_reg;
   assign held = head_state_reg != HEAD_EMPTY;
+  assign checked = head_state_reg == HEAD_FETCH || head_state_reg == HEAD_READY;
   assign drop_flush = held && flush;
   // A step marks the frame from its own cycle, so it takes precedence over an
   // age drop in that cycle as the order of drop reasons asks.
-  assign drop_ts = held && !flush && head_correct_reg &&
+  assign drop_ts = checked && !flush && head_correct_reg &&
       (!head_ts_valid_reg || head_mark_reg || step);
-  assign drop_age = held && !flush && !drop_ts && too_old;
+  assign drop_age = checked && !flush && !drop_ts && too_old;
 
   assign offer = (head_state_reg == HEAD_READY) && !send_reg && cfg_transparent &&
       egress_link_up && !flush && !too_old &&
@@ -220,93 +251,127 @@ module sq_tc_egress #(
       end
     endcase
 
-    if (fetch_index_reg == FETCH_CHECKSUM) begin
-      fetch_offset = checksum_word[ADDR_W-1:0];
-    end else if (fetch_index_reg < FETCH_DATA) begin
-      fetch_offset = correction_word[ADDR_W-1:0] +
+    case (fetch_index_reg)
+      FETCH_HEADER: fetch_offset = {ADDR_W{1'b0}};
+      FETCH_ARRIVAL_HIGH: fetch_offset = {{(ADDR_W - 1) {1'b0}}, 1'b1};
+      FETCH_ARRIVAL_LOW: fetch_offset = HEADER_WORDS[ADDR_W-1:0] + TYPE_WORD[ADDR_W-1:0];
+      FETCH_FRAC: fetch_offset = HEADER_WORDS[ADDR_W-1:0] + FRAC_WORD[ADDR_W-1:0];
+      FETCH_NS_LOW: fetch_offset = HEADER_WORDS[ADDR_W-1:0] + NS_LOW_WORD[ADDR_W-1:0];
+      FETCH_NS_HIGH: fetch_offset = HEADER_WORDS[ADDR_W-1:0] + NS_HIGH_WORD[ADDR_W-1:0];
+      FETCH_CHECKSUM: fetch_offset = HEADER_WORDS[ADDR_W-1:0] + checksum_word[ADDR_W-1:0];
+      default:
+      fetch_offset = HEADER_WORDS[ADDR_W-1:0] + correction_word[ADDR_W-1:0] +
           {{(ADDR_W - 4) {1'b0}}, fetch_index_reg - FETCH_CORRECTION};
-    end else begin
-      fetch_offset = {{(ADDR_W - 4) {1'b0}}, fetch_index_reg - FETCH_DATA};
-    end
+    endcase
+
+    // The header word is back before the arrival word is read, so the frame
+    // kind is known when the event words would start.
+    case (fetch_index_reg)
+      FETCH_ARRIVAL_LOW: fetch_next = head_correct_reg ? FETCH_FRAC : FETCH_DONE;
+      FETCH_NS_HIGH: fetch_next = head_udp ? FETCH_CHECKSUM : FETCH_CORRECTION;
+      FETCH_LAST: fetch_next = FETCH_DONE;
+      default: fetch_next = fetch_index_reg + 1'b1;
+    endcase
   end
 
-  // Both groups of four fetches start at an index of 1 modulo 4.
+  // A frame taken in this cycle is read at once from the next-frame pointer.
+  assign head_ready = (head_state_reg == HEAD_EMPTY) && !flush;
+  assign pop = head_valid && head_ready;
+  assign head_base = held ? head_start_reg : read_end_reg[ADDR_W-1:0];
+  assign head_read_addr = head_base + fetch_offset;
+  assign head_read = (pop || head_state_reg == HEAD_HEADER || head_state_reg == HEAD_FETCH) &&
+      fetch_index_reg != FETCH_DONE && !send_read;
+
+  // correctionField word of a return
   assign return_slot = head_return_index_reg[1:0] - FETCH_CORRECTION[1:0];
-  assign head_read_addr = head_start_reg + fetch_offset;
-  assign head_read = (head_state_reg == HEAD_FETCH) && (fetch_index_reg != FETCH_DONE) &&
-      !send_read;
+  assign header_return = head_return_reg && head_state_reg == HEAD_HEADER &&
+      head_return_index_reg == FETCH_HEADER;
+  assign return_length = rd_data[HEADER_LENGTH_LSB+:LENGTH_W];
+  assign return_words = (return_length + 1'b1) >> 1;
 
   // head stage
   always @(posedge clk) begin
     if (rst) begin
       head_state_reg        <= HEAD_EMPTY;
       head_mark_reg         <= 1'b0;
-      fetch_index_reg       <= FETCH_DONE;
+      fetch_index_reg       <= FETCH_HEADER;
       head_return_reg       <= 1'b0;
-      head_return_index_reg <= FETCH_CHECKSUM;
+      head_return_index_reg <= FETCH_HEADER;
     end else begin
       head_return_reg       <= head_read;
       head_return_index_reg <= fetch_index_reg;
       head_mark_reg         <= (pop ? head_mark : head_mark_reg) || step;
 
       if (pop) begin
-        head_state_reg <= HEAD_FETCH;
-        if (!head_desc[SQ_TC_DESC_CORRECT]) begin
-          fetch_index_reg <= FETCH_DATA;
-        end else if (desc_transport == SQ_TRANSPORT_L2) begin
-          fetch_index_reg <= FETCH_CORRECTION;
-        end else begin
-          fetch_index_reg <= FETCH_CHECKSUM;
-        end
+        head_state_reg <= HEAD_HEADER;
       end else if (drop_flush || drop_ts || drop_age || select) begin
         head_state_reg <= HEAD_EMPTY;
-      end else begin
-        if (head_read) begin
-          fetch_index_reg <= fetch_index_reg + 1'b1;
-        end
-        if (head_state_reg == HEAD_FETCH && head_return_reg &&
-            head_return_index_reg == FETCH_LAST) begin
-          head_state_reg <= HEAD_READY;
-        end
+      end else if (head_return_reg && head_state_reg == HEAD_HEADER &&
+                   head_return_index_reg == FETCH_ARRIVAL_LOW) begin
+        head_state_reg <= head_correct_reg ? HEAD_FETCH : HEAD_READY;
+      end else if (head_return_reg && head_state_reg == HEAD_FETCH &&
+                   head_return_index_reg == FETCH_LAST) begin
+        head_state_reg <= HEAD_READY;
+      end
+
+      if (held && (drop_flush || drop_ts || drop_age || select)) begin
+        fetch_index_reg <= FETCH_HEADER;
+      end else if (head_read) begin
+        fetch_index_reg <= fetch_next;
       end
     end
   end
 
   always @(posedge clk) begin
     if (pop) begin
-      head_start_reg     <= desc_start[ADDR_W-1:0];
-      head_ptr_reg       <= read_end_reg;
-      head_length_reg    <= desc_length;
-      head_transport_reg <= desc_transport;
-      head_correct_reg   <= head_desc[SQ_TC_DESC_CORRECT];
-      head_ts_valid_reg  <= head_desc[SQ_TC_DESC_TS_VALID];
-      head_sec_reg       <= head_desc[SQ_TC_DESC_SEC_LSB];
-      head_ns_reg        <= head_desc[SQ_TC_DESC_NS_LSB+:SQ_NS_W];
-      head_frac_reg      <= head_desc[SQ_TC_DESC_FRAC_LSB+:SQ_FRAC_W];
-      head_arrival_reg   <= head_desc[SQ_TC_DESC_ARRIVAL_LSB+:SQ_TC_ARRIVAL_W];
+      head_ptr_reg   <= read_end_reg;
+      head_start_reg <= read_end_reg[ADDR_W-1:0];
     end
-    if (head_return_reg && head_state_reg == HEAD_FETCH) begin
-      if (head_return_index_reg == FETCH_CHECKSUM) begin
-        old_checksum_reg <= rd_data;
-      end else if (head_return_index_reg < FETCH_DATA) begin
-        old_correction_reg[16*return_slot+:16] <= rd_data;
-      end else begin
-        preload_reg[return_slot] <= rd_data;
-      end
+    if (head_return_reg && (head_state_reg == HEAD_HEADER || head_state_reg == HEAD_FETCH)) begin
+      case (head_return_index_reg)
+        FETCH_HEADER: begin
+          head_length_reg    <= return_length;
+          head_transport_reg <= rd_data[HEADER_TRANSPORT_LSB+:SQ_TRANSPORT_W];
+          head_correct_reg   <= rd_data[HEADER_CORRECT];
+          head_ts_valid_reg  <= rd_data[HEADER_TS_VALID];
+        end
+        FETCH_ARRIVAL_HIGH: begin
+          head_arrival_reg[ARRIVAL_LOW_W+:ARRIVAL_HIGH_W] <= rd_data[ARRIVAL_HIGH_W-1:0];
+        end
+        FETCH_ARRIVAL_LOW: begin
+          head_arrival_reg[ARRIVAL_LOW_W-1:0] <= rd_data;
+        end
+        FETCH_FRAC: begin
+          head_frac_reg <= rd_data;
+        end
+        FETCH_NS_LOW: begin
+          head_ns_reg[NS_LOW_W-1:0] <= rd_data;
+        end
+        FETCH_NS_HIGH: begin
+          head_ns_reg[NS_LOW_W+:NS_HIGH_W] <= rd_data[NS_HIGH_W-1:0];
+          head_sec_reg <= rd_data[TIME_SEC_LSB+:SEC_W];
+        end
+        FETCH_CHECKSUM: begin
+          old_checksum_reg <= rd_data;
+        end
+        default: begin
+          old_correction_reg[16*return_slot+:16] <= rd_data;
+        end
+      endcase
     end
   end
 
-  // release pointer
-  // Frames lie back to back in the buffer, so the reader follows them with
-  // the end of the last descriptor it took, and falls back to commit_ptr
-  // whenever the queue is empty (after a flush, for example).
+  // next-frame pointer
+  // Frames lie back to back, so the next one starts after the header words
+  // and the length of the one taken. With no frame waiting the pointer
+  // follows commit_ptr, which also brings it past the frames of a flush.
   always @(posedge clk) begin
     if (rst) begin
       read_end_reg <= {PTR_W{1'b0}};
-    end else if (pop) begin
-      read_end_reg <= read_end_reg + desc_words[PTR_W-1:0];
-    end else if (desc_count == {(DESC_DEPTH_LOG2 + 1) {1'b0}}) begin
+    end else if (frame_count == {(SLOTS_LOG2 + 1) {1'b0}}) begin
       read_end_reg <= commit_ptr;
+    end else if (header_return) begin
+      read_end_reg <= head_ptr_reg + {1'b0, HEADER_WORDS[ADDR_W-1:0]} + return_words[PTR_W-1:0];
     end
   end
 
@@ -316,6 +381,7 @@ module sq_tc_egress #(
   assign send_read = send_reg && (read_left_reg != {LENGTH_W{1'b0}}) &&
       (({1'b0, queue_count_reg} + {3'd0, send_return_reg}) < QUEUE_DEPTH);
   assign pull = send_reg && m_fwd_ready && m_fwd_valid;
+  assign queue_pop = pull && !out_address_reg;
 
   // The flags of the next word are registered one pull ahead, which keeps
   // the index compares off the data path to MAC TX.
@@ -331,7 +397,8 @@ module sq_tc_egress #(
       queue_count_reg    <= 3'd0;
       out_index_reg      <= {LENGTH_W{1'b0}};
       read_left_reg      <= {LENGTH_W{1'b0}};
-      out_preload_reg    <= 1'b1;
+      out_address_reg    <= 1'b1;
+      out_type_reg       <= 1'b0;
       out_last_reg       <= 1'b0;
       out_correction_reg <= 1'b0;
       out_slot_reg       <= 2'd0;
@@ -344,8 +411,9 @@ module sq_tc_egress #(
         queue_rd_reg       <= 2'd0;
         queue_count_reg    <= 3'd0;
         out_index_reg      <= {LENGTH_W{1'b0}};
-        read_left_reg      <= ((head_length_reg + 1'b1) >> 1) - PRELOAD_WORDS[LENGTH_W-1:0];
-        out_preload_reg    <= 1'b1;
+        read_left_reg      <= ((head_length_reg + 1'b1) >> 1) - ADDRESS_WORDS;
+        out_address_reg    <= 1'b1;
+        out_type_reg       <= 1'b0;
         out_last_reg       <= 1'b0;
         out_correction_reg <= 1'b0;
         out_checksum_reg   <= 1'b0;
@@ -356,14 +424,14 @@ module sq_tc_egress #(
         if (send_return_reg) begin
           queue_wr_reg <= queue_wr_reg + 1'b1;
         end
-        if (pull && !out_preload_reg) begin
+        if (queue_pop) begin
           queue_rd_reg <= queue_rd_reg + 1'b1;
         end
-        queue_count_reg <= queue_count_reg + {2'd0, send_return_reg} -
-            {2'd0, pull && !out_preload_reg};
+        queue_count_reg <= queue_count_reg + {2'd0, send_return_reg} - {2'd0, queue_pop};
         if (pull) begin
           out_index_reg <= next_index;
-          out_preload_reg <= next_index < PRELOAD_WORDS[LENGTH_W-1:0];
+          out_address_reg <= next_index < ADDRESS_WORDS;
+          out_type_reg <= next_index == TYPE_WORD;
           out_last_reg <= next_index == send_words_reg - 1'b1;
           out_correction_reg <= send_correct_reg && (next_offset < 11'd4);
           out_slot_reg <= next_offset[1:0];
@@ -384,12 +452,11 @@ module sq_tc_egress #(
       send_odd_reg             <= head_length_reg[0];
       send_correct_reg         <= head_correct_reg;
       send_udp_reg             <= head_udp;
+      send_transport_reg       <= head_transport_reg;
       send_correction_word_reg <= correction_word;
       send_checksum_word_reg   <= checksum_word;
-      read_addr_reg            <= head_start_reg + PRELOAD_WORDS[ADDR_W-1:0];
-      for (index = 0; index < PRELOAD_WORDS; index = index + 1) begin
-        send_preload_reg[index] <= preload_reg[index];
-      end
+      read_addr_reg            <= head_start_reg + HEADER_WORDS[ADDR_W-1:0] +
+                                  ADDRESS_WORDS[ADDR_W-1:0];
     end else if (send_read) begin
       read_addr_reg <= read_addr_reg + 1'b1;
     end
@@ -402,21 +469,59 @@ module sq_tc_egress #(
   assign rd_en   = send_read || head_read;
   assign rd_addr = send_read ? read_addr_reg : head_read_addr;
 
+  // fixed words of each transport
+  always @* begin
+    case (send_transport_reg)
+      SQ_TRANSPORT_IPV4: begin
+        send_type = IPV4_TYPE;
+        case (out_index_reg[1:0])
+          2'd0: send_address = IPV4_ADDRESS_0;
+          2'd1: send_address = IPV4_ADDRESS_1;
+          default: send_address = IPV4_ADDRESS_2;
+        endcase
+      end
+      SQ_TRANSPORT_IPV6: begin
+        send_type = IPV6_TYPE;
+        case (out_index_reg[1:0])
+          2'd0: send_address = IPV6_ADDRESS_0;
+          2'd1: send_address = IPV6_ADDRESS_1;
+          default: send_address = IPV6_ADDRESS_2;
+        endcase
+      end
+      default: begin
+        send_type = L2_TYPE;
+        case (out_index_reg[1:0])
+          2'd0: send_address = L2_ADDRESS_0;
+          2'd1: send_address = L2_ADDRESS_1;
+          default: send_address = L2_ADDRESS_2;
+        endcase
+      end
+    endcase
+
+    case (head_transport_reg)
+      SQ_TRANSPORT_IPV4: head_address = IPV4_ADDRESS_0;
+      SQ_TRANSPORT_IPV6: head_address = IPV6_ADDRESS_0;
+      default: head_address = L2_ADDRESS_0;
+    endcase
+  end
+
   // stream to MAC TX
   always @* begin
     if (out_correction_reg) begin
       out_data = new_correction[16*out_slot_reg+:16];
     end else if (out_checksum_reg) begin
       out_data = new_checksum;
-    end else if (out_preload_reg) begin
-      out_data = send_preload_reg[out_index_reg[1:0]];
+    end else if (out_address_reg) begin
+      out_data = send_address;
+    end else if (out_type_reg) begin
+      out_data = send_type;
     end else begin
       out_data = queue_reg[queue_rd_reg];
     end
   end
 
-  assign m_fwd_valid = send_reg ? (out_preload_reg || queue_count_reg != 3'd0) : offer;
-  assign m_fwd_data  = send_reg ? out_data : preload_reg[0];
+  assign m_fwd_valid = send_reg ? (out_address_reg || queue_count_reg != 3'd0) : offer;
+  assign m_fwd_data  = send_reg ? out_data : head_address;
   assign m_fwd_first = send_reg ? (out_index_reg == {LENGTH_W{1'b0}}) : 1'b1;
   assign m_fwd_last  = send_reg && out_last_reg;
   assign m_fwd_keep  = (send_reg && out_last_reg && send_odd_reg) ? 2'b01 : 2'b11;
@@ -424,9 +529,8 @@ module sq_tc_egress #(
   // correction
   // MAC TX registers the egress time at selection, so the pipeline starts
   // one cycle later. The head fields still hold the selected frame then,
-  // because a new frame taken in that cycle loads them only at its end.
-  reg correct_start_reg;
-
+  // because the next frame's words come back from the buffer no earlier
+  // than the cycle after its pop.
   always @(posedge clk) begin
     if (rst) begin
       correct_start_reg <= 1'b0;
@@ -441,7 +545,7 @@ module sq_tc_egress #(
       .start          (correct_start_reg),
       .udp            (head_udp),
       .egress_ts      (fwd_egress_ts),
-      .ingress_sec_lsb(head_sec_reg),
+      .ingress_sec    (head_sec_reg),
       .ingress_ns     (head_ns_reg),
       .ingress_frac   (head_frac_reg),
       .tx_delay       (cfg_tx_delay),
