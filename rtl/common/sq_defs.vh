@@ -49,22 +49,30 @@ localparam integer SQ_PCS_TX_LATENCY = 4;
 localparam integer SQ_PCS_RX_LATENCY = 3;
 localparam integer SQ_RX_SFD_LATENCY = SQ_PCS_RX_LATENCY + 1;
 
-// transparent clock descriptor, from bit 0 up
-localparam integer SQ_TC_DESC_W = `SQ_TC_DESC_W;
+// transparent clock buffer
 localparam integer SQ_TC_ARRIVAL_W = `SQ_TC_ARRIVAL_W;
 localparam integer SQ_TC_RESIDENCE_W = `SQ_TC_RESIDENCE_W;
 localparam integer SQ_TC_ADDR_W = 10;
 localparam integer SQ_TC_PTR_W = SQ_TC_ADDR_W + 1;
 localparam integer SQ_TC_LENGTH_W = 11;
-localparam integer SQ_TC_DESC_START_LSB = 0;
-localparam integer SQ_TC_DESC_LENGTH_LSB = SQ_TC_DESC_START_LSB + SQ_TC_ADDR_W;
-localparam integer SQ_TC_DESC_TRANSPORT_LSB = SQ_TC_DESC_LENGTH_LSB + SQ_TC_LENGTH_W;
-localparam integer SQ_TC_DESC_CORRECT = SQ_TC_DESC_TRANSPORT_LSB + SQ_TRANSPORT_W;
-localparam integer SQ_TC_DESC_TS_VALID = SQ_TC_DESC_CORRECT + 1;
-localparam integer SQ_TC_DESC_SEC_LSB = SQ_TC_DESC_TS_VALID + 1;
-localparam integer SQ_TC_DESC_NS_LSB = SQ_TC_DESC_SEC_LSB + 1;
-localparam integer SQ_TC_DESC_FRAC_LSB = SQ_TC_DESC_NS_LSB + SQ_NS_W;
-localparam integer SQ_TC_DESC_ARRIVAL_LSB = SQ_TC_DESC_FRAC_LSB + SQ_FRAC_W;
+
+// Two header words lead every stored frame. The first holds length,
+// transport, correct and ts_valid from bit 0 up, the second arrival[25:16].
+localparam integer SQ_TC_HEADER_WORDS = 2;
+localparam integer SQ_TC_H0_LENGTH_LSB = 0;
+localparam integer SQ_TC_H0_TRANSPORT_LSB = SQ_TC_H0_LENGTH_LSB + SQ_TC_LENGTH_W;
+localparam integer SQ_TC_H0_CORRECT = SQ_TC_H0_TRANSPORT_LSB + SQ_TRANSPORT_W;
+localparam integer SQ_TC_H0_TS_VALID = SQ_TC_H0_CORRECT + 1;
+localparam integer SQ_TC_H1_ARRIVAL_LSB = 0;
+localparam integer SQ_TC_ARRIVAL_LOW_W = 16;
+localparam integer SQ_TC_ARRIVAL_HIGH_W = SQ_TC_ARRIVAL_W - SQ_TC_ARRIVAL_LOW_W;
+
+// frame words that carry the RX timestamp and arrival in place of the data
+localparam integer SQ_TC_TS_SEC_W = 2;
+localparam integer SQ_TC_WORD_TS_FRAC = 0;
+localparam integer SQ_TC_WORD_TS_NS_LOW = 1;
+localparam integer SQ_TC_WORD_TS_NS_HIGH = 2;
+localparam integer SQ_TC_WORD_ARRIVAL = 6;
 
 // PTP identities
 localparam integer SQ_CLOCK_ID_W = `SQ_CLOCK_ID_W;

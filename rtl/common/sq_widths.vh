@@ -43,7 +43,6 @@
 
 // register slots and counter indices
 // transparent clock
-`define SQ_TC_DESC_W 98
 `define SQ_TC_ARRIVAL_W 26
 `define SQ_TC_RESIDENCE_W 30
 

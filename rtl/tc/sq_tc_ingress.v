@@ -1,10 +1,12 @@
 // Transparent clock writer of one direction. We write every frame that starts
-// in transparent mode with the egress link up into the buffer from commit_ptr,
-// one buffer word per bus word, and classify it on the way with one registered
-// compare per word. In the cycle after the last word the registered flags give
-// the decision: a forwardable frame stored whole with a free descriptor is
-// pushed and committed, every other frame is rolled back, and a forwardable
-// frame that is lost is counted once, flush before space.
+// in transparent mode with the egress link up into the buffer two words past
+// commit_ptr, one buffer word per bus word, with the RX timestamp and arrival
+// cycle in place of the address and Ethertype words, and classify it on the
+// way with one registered compare per word. In the cycle after the last word
+// the registered flags decide. A frame we commit gets its two header words in
+// front in the next two cycles and is pushed with the second, every other
+// frame is rolled back, and a forwardable frame that is lost is counted once,
+// flush before space.
 
 `include "sq_widths.vh"
 
@@ -29,7 +31,7 @@ module sq_tc_ingress #(
     input wire [                1:0] s_rx_keep,
     /* verilator lint_on UNUSEDSIGNAL */
     input wire [`SQ_RX_STATUS_W-1:0] s_rx_status,
-    // the descriptor takes bit 0 of the seconds only
+    // the buffer takes bits 1:0 of the seconds only
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [       `SQ_TS_W-1:0] s_rx_ts,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -42,10 +44,9 @@ module sq_tc_ingress #(
     output wire [ADDR_W-1:0] wr_addr,
     output wire [      15:0] wr_data,
 
-    input  wire                     desc_full,
-    output wire                     push_valid,
-    output wire [`SQ_TC_DESC_W-1:0] push_desc,
-    output wire                     push_mark,
+    input  wire slots_full,
+    output wire push_valid,
+    output wire push_mark,
 
     output wire drop_space,
     output wire drop_flush
@@ -118,6 +119,11 @@ module sq_tc_ingress #(
   localparam [15:0] BUS_PTP_VERSION = 16'h0200;
   localparam [15:0] MASK_PTP_VERSION = 16'h0F00;
 
+  // frame words written with the RX timestamp and arrival
+  localparam [WORDS_W-1:0] WORD_TS_NS_LOW = SQ_TC_WORD_TS_NS_LOW[WORDS_W-1:0];
+  localparam [WORDS_W-1:0] WORD_TS_NS_HIGH = SQ_TC_WORD_TS_NS_HIGH[WORDS_W-1:0];
+  localparam [WORDS_W-1:0] WORD_ARRIVAL = SQ_TC_WORD_ARRIVAL[WORDS_W-1:0];
+
   // word of the PTP header's first two bytes
   localparam [WORDS_W-1:0] WORD_PTP_L2 = 11'd7;
   localparam [WORDS_W-1:0] WORD_PTP_IPV4 = 11'd21;
@@ -148,6 +154,7 @@ module sq_tc_ingress #(
   // storage and loss
   reg tracked_reg;
   reg link_down_reg;
+  reg blocked_reg;
   reg storing_reg;
   reg full_reg;
   reg flushed_reg;
@@ -159,11 +166,16 @@ module sq_tc_ingress #(
   reg [ADDR_W-1:0] wr_addr_reg;
   reg [15:0] wr_data_reg;
 
-  // taken with the first word
+  // header writes of the frame being committed
+  reg header_first_reg;
+  reg header_second_reg;
+  reg header_live_reg;
+  reg commit_mark_reg;
+
+  // taken with the first word stored
   reg ts_valid_reg;
-  reg ts_sec_lsb_reg;
+  reg [SQ_TC_TS_SEC_W-1:0] ts_sec_reg;
   reg [SQ_NS_W-1:0] ts_ns_reg;
-  reg [SQ_FRAC_W-1:0] ts_frac_reg;
   reg [SQ_TC_ARRIVAL_W-1:0] arrival_reg;
 
   wire accept = s_rx_valid && (s_rx_first || in_frame_reg);
@@ -174,19 +186,24 @@ module sq_tc_ingress #(
   wire oversize = word_count_reg > WORDS_LIMIT || (word_count_reg == WORDS_LIMIT && !half_reg);
   wire forwardable = tracked_reg && match_reg && header_whole_reg && status_clean_reg;
   wire flush_hit = link_down_reg || flushed_reg || flush;
-  wire space_hit = full_reg || oversize || desc_full;
+  wire space_hit = full_reg || blocked_reg || oversize || slots_full;
   wire commit_now = end_reg && forwardable && !flush_hit && !space_hit;
 
-  // A frame can start in the decision cycle of the one before, so its first
-  // word goes after the frame being committed in that same cycle.
-  wire [PTR_W-1:0] frame_base = commit_now ? write_ptr_reg : commit_ptr_reg;
-  wire [PTR_W-1:0] word_ptr = s_rx_first ? frame_base : write_ptr_reg;
+  // The header writes take the write port in the two cycles after the
+  // decision, and a frame that starts in the decision cycle would need it in
+  // the first of them, so no frame starts to be stored in any of the three.
+  wire header_busy = commit_now || header_first_reg || header_second_reg;
+  wire header_flush = header_live_reg && (header_first_reg || header_second_reg) && flush;
 
-  // full when the word would land on the first word still in use
-  wire buffer_full = word_ptr[ADDR_W] != release_ptr[ADDR_W] &&
-      word_ptr[ADDR_W-1:0] == release_ptr[ADDR_W-1:0];
-  wire store_wanted = s_rx_first ? cfg_transparent && egress_link_up : storing_reg;
+  // The first frame word goes after the two header words, so the room check
+  // of the first word covers all three.
+  wire [PTR_W-1:0] first_ptr = commit_ptr_reg + SQ_TC_HEADER_WORDS[PTR_W-1:0];
+  wire [PTR_W-1:0] word_ptr = s_rx_first ? first_ptr : write_ptr_reg;
+  wire [PTR_W-1:0] word_room = word_ptr - release_ptr;
+  wire buffer_full = word_room[ADDR_W];
+  wire store_wanted = s_rx_first ? cfg_transparent && egress_link_up && !header_busy : storing_reg;
   wire store_word = accept && store_wanted && !flush && !buffer_full;
+  wire store_first = store_word && s_rx_first;
 
   // frame position
   always @(posedge clk) begin
@@ -360,6 +377,7 @@ module sq_tc_ingress #(
     if (rst) begin
       tracked_reg   <= 1'b0;
       link_down_reg <= 1'b0;
+      blocked_reg   <= 1'b0;
       storing_reg   <= 1'b0;
       full_reg      <= 1'b0;
       flushed_reg   <= 1'b0;
@@ -368,6 +386,7 @@ module sq_tc_ingress #(
       if (accept_first) begin
         tracked_reg   <= cfg_transparent;
         link_down_reg <= cfg_transparent && !egress_link_up;
+        blocked_reg   <= header_busy;
         flushed_reg   <= flush;
         mark_reg      <= step;
       end else begin
@@ -385,6 +404,49 @@ module sq_tc_ingress #(
     end
   end
 
+  // header writes and push
+  always @(posedge clk) begin
+    if (rst) begin
+      header_first_reg  <= 1'b0;
+      header_second_reg <= 1'b0;
+      header_live_reg   <= 1'b0;
+      commit_mark_reg   <= 1'b0;
+    end else begin
+      header_first_reg  <= commit_now;
+      header_second_reg <= header_first_reg;
+      if (commit_now) begin
+        header_live_reg <= 1'b1;
+        commit_mark_reg <= mark_reg || step;
+      end else begin
+        header_live_reg <= header_live_reg && header_first_reg && !flush;
+        commit_mark_reg <= commit_mark_reg || step;
+      end
+    end
+  end
+
+  // frame word contents
+  wire [SQ_TC_ARRIVAL_HIGH_W-1:0] arrival_high =
+      arrival_reg[SQ_TC_ARRIVAL_LOW_W+:SQ_TC_ARRIVAL_HIGH_W];
+  wire [15:0] header_first_word;
+  wire [15:0] header_second_word;
+  reg [15:0] frame_word;
+
+  always @(*) begin
+    if (s_rx_first) begin
+      frame_word = s_rx_ts[SQ_FRAC_W-1:0];
+    end else begin
+      case (word_count_reg)
+        WORD_TS_NS_LOW:  frame_word = ts_ns_reg[15:0];
+        WORD_TS_NS_HIGH: frame_word = {ts_sec_reg, ts_ns_reg[SQ_NS_W-1:16]};
+        WORD_ARRIVAL:    frame_word = arrival_reg[SQ_TC_ARRIVAL_LOW_W-1:0];
+        default:         frame_word = s_rx_data;
+      endcase
+    end
+  end
+
+  // write port
+  // A flush in a header cycle takes back the header write already on the
+  // port, because the frame will not be committed.
   always @(posedge clk) begin
     if (rst) begin
       commit_ptr_reg <= {PTR_W{1'b0}};
@@ -392,77 +454,70 @@ module sq_tc_ingress #(
       start_ptr_reg  <= {ADDR_W{1'b0}};
       wr_en_reg      <= 1'b0;
     end else begin
-      wr_en_reg <= store_word;
-      if (commit_now) begin
+      wr_en_reg <= store_word || commit_now || (header_live_reg && header_first_reg && !flush);
+      if (push_valid) begin
         commit_ptr_reg <= write_ptr_reg;
       end
-      if (accept_first) begin
-        start_ptr_reg <= frame_base[ADDR_W-1:0];
+      if (store_first) begin
+        start_ptr_reg <= commit_ptr_reg[ADDR_W-1:0];
       end
       if (store_word) begin
         write_ptr_reg <= word_ptr + 1'b1;
-      end else if (accept_first) begin
-        write_ptr_reg <= frame_base;
       end
     end
   end
 
   always @(posedge clk) begin
-    if (store_word) begin
+    if (commit_now) begin
+      wr_addr_reg <= start_ptr_reg;
+      wr_data_reg <= header_first_word;
+    end else if (header_first_reg) begin
+      wr_addr_reg <= start_ptr_reg + 1'b1;
+      wr_data_reg <= header_second_word;
+    end else if (store_word) begin
       wr_addr_reg <= word_ptr[ADDR_W-1:0];
-      wr_data_reg <= s_rx_data;
+      wr_data_reg <= frame_word;
     end
   end
 
   // RX timestamp and arrival cycle
+  // They change only with a stored first word, so a frame turned away during
+  // the header writes leaves the ones of the frame being committed.
   always @(posedge clk) begin
     if (rst) begin
       ts_valid_reg <= 1'b0;
-    end else if (accept_first) begin
+    end else if (store_first) begin
       ts_valid_reg <= s_rx_ts_valid;
     end
   end
 
   always @(posedge clk) begin
-    if (accept_first) begin
-      ts_sec_lsb_reg <= s_rx_ts[SQ_TS_SEC_LSB];
-      ts_ns_reg      <= s_rx_ts[SQ_TS_NS_LSB+:SQ_NS_W];
-      ts_frac_reg    <= s_rx_ts[SQ_FRAC_W-1:0];
-      arrival_reg    <= cycle;
+    if (store_first) begin
+      ts_sec_reg  <= s_rx_ts[SQ_TS_SEC_LSB+:SQ_TC_TS_SEC_W];
+      ts_ns_reg   <= s_rx_ts[SQ_TS_NS_LSB+:SQ_NS_W];
+      arrival_reg <= cycle;
     end
   end
 
-  // descriptor
+  // header words
   // Modulo the field width, which holds every frame that is not oversize.
   wire [SQ_TC_LENGTH_W-1:0] length_bytes =
       {word_count_reg[WORDS_W-2:0], 1'b0} - {{(SQ_TC_LENGTH_W - 1) {1'b0}}, half_reg};
-  wire [SQ_TC_ADDR_W-1:0] start_field;
 
-  generate
-    if (ADDR_W < SQ_TC_ADDR_W) begin : g_start_short
-      assign start_field = {{(SQ_TC_ADDR_W - ADDR_W) {1'b0}}, start_ptr_reg};
-    end else begin : g_start_full
-      assign start_field = start_ptr_reg[SQ_TC_ADDR_W-1:0];
-    end
-  endgenerate
+  assign header_first_word[SQ_TC_H0_LENGTH_LSB+:SQ_TC_LENGTH_W] = length_bytes;
+  assign header_first_word[SQ_TC_H0_TRANSPORT_LSB+:SQ_TRANSPORT_W] = transport_reg;
+  assign header_first_word[SQ_TC_H0_CORRECT] = event_reg && event_whole_reg;
+  assign header_first_word[SQ_TC_H0_TS_VALID] = ts_valid_reg;
+  assign header_first_word[15] = 1'b0;
+  assign header_second_word = {{(16 - SQ_TC_ARRIVAL_HIGH_W) {1'b0}}, arrival_high};
 
-  assign push_desc[SQ_TC_DESC_START_LSB+:SQ_TC_ADDR_W] = start_field;
-  assign push_desc[SQ_TC_DESC_LENGTH_LSB+:SQ_TC_LENGTH_W] = length_bytes;
-  assign push_desc[SQ_TC_DESC_TRANSPORT_LSB+:SQ_TRANSPORT_W] = transport_reg;
-  assign push_desc[SQ_TC_DESC_CORRECT] = event_reg && event_whole_reg;
-  assign push_desc[SQ_TC_DESC_TS_VALID] = ts_valid_reg;
-  assign push_desc[SQ_TC_DESC_SEC_LSB] = ts_sec_lsb_reg;
-  assign push_desc[SQ_TC_DESC_NS_LSB+:SQ_NS_W] = ts_ns_reg;
-  assign push_desc[SQ_TC_DESC_FRAC_LSB+:SQ_FRAC_W] = ts_frac_reg;
-  assign push_desc[SQ_TC_DESC_ARRIVAL_LSB+:SQ_TC_ARRIVAL_W] = arrival_reg;
-
-  assign push_valid = commit_now;
-  assign push_mark = mark_reg || step;
-  assign drop_flush = end_reg && forwardable && flush_hit;
+  assign push_valid = header_live_reg && header_second_reg && !flush;
+  assign push_mark = commit_mark_reg || step;
+  assign drop_flush = (end_reg && forwardable && flush_hit) || header_flush;
   assign drop_space = end_reg && forwardable && !flush_hit && space_hit;
 
   assign commit_ptr = commit_ptr_reg;
-  assign wr_en = wr_en_reg;
+  assign wr_en = wr_en_reg && !header_flush;
   assign wr_addr = wr_addr_reg;
   assign wr_data = wr_data_reg;
 

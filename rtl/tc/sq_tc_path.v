@@ -1,12 +1,13 @@
 // One forwarding direction of the transparent clock. The writer stores the
-// frames it forwards in the buffer and pushes one descriptor per frame, the
-// queue keeps a step mark per slot beside each descriptor, and the reader
-// sends the frames in order to the egress MAC TX with their correction.
+// frames it forwards in the buffer, each behind two header words, and counts
+// them in with one push per frame. Beside the count we keep a step mark per
+// frame slot, and the reader follows the frames through the buffer and sends
+// them in order to the egress MAC TX with their correction.
 `include "sq_widths.vh"
 
 module sq_tc_path #(
     parameter integer ADDR_W = 10,
-    parameter integer DESC_DEPTH_LOG2 = 5
+    parameter integer SLOTS_LOG2 = 5
 ) (
     input wire clk,
     input wire rst,
@@ -39,57 +40,55 @@ module sq_tc_path #(
     input wire                fwd_select,
     input wire [`SQ_TS_W-1:0] fwd_egress_ts,
 
-    output wire                       inc_fwd,
-    output wire                       inc_corrected,
-    output wire                       inc_drop_space,
-    output wire                       inc_drop_ts,
-    output wire                       inc_drop_age,
-    output wire [DESC_DEPTH_LOG2+1:0] inc_drop_flush,
-    output wire                       residence_valid,
-    output wire [       `SQ_TI_W-1:0] residence,
+    output wire                  inc_fwd,
+    output wire                  inc_corrected,
+    output wire                  inc_drop_space,
+    output wire                  inc_drop_ts,
+    output wire                  inc_drop_age,
+    output wire [SLOTS_LOG2+1:0] inc_drop_flush,
+    output wire                  residence_valid,
+    output wire [  `SQ_TI_W-1:0] residence,
 
-    output wire [DESC_DEPTH_LOG2:0] desc_count,
-    output wire [         ADDR_W:0] commit_ptr,
-    output wire [         ADDR_W:0] release_ptr,
-    output wire                     reader_held,
-    output wire                     reader_sending
+    output wire [SLOTS_LOG2:0] frame_count,
+    output wire [    ADDR_W:0] commit_ptr,
+    output wire [    ADDR_W:0] release_ptr,
+    output wire                reader_held,
+    output wire                reader_sending
 );
 
   `include "sq_defs.vh"
 
-  localparam integer DESC_DEPTH = 1 << DESC_DEPTH_LOG2;
-  localparam integer FLUSH_W = DESC_DEPTH_LOG2 + 2;
-  localparam [DESC_DEPTH_LOG2+1:0] HELD_LIMIT = 1 << DESC_DEPTH_LOG2;
+  localparam integer SLOTS = 1 << SLOTS_LOG2;
+  localparam integer COUNT_W = SLOTS_LOG2 + 1;
+  localparam integer FLUSH_W = SLOTS_LOG2 + 2;
+  localparam [SLOTS_LOG2+1:0] HELD_LIMIT = 1 << SLOTS_LOG2;
 
   // writer
-  wire                       wr_en;
-  wire [         ADDR_W-1:0] wr_addr;
-  wire [               15:0] wr_data;
-  wire                       desc_full;
-  wire                       push_valid;
-  wire [   SQ_TC_DESC_W-1:0] push_desc;
-  wire                       push_mark;
-  wire                       ingress_drop_space;
-  wire                       ingress_drop_flush;
+  wire                  wr_en;
+  wire [    ADDR_W-1:0] wr_addr;
+  wire [          15:0] wr_data;
+  wire                  slots_full;
+  wire                  push_valid;
+  wire                  push_mark;
+  wire                  ingress_drop_space;
+  wire                  ingress_drop_flush;
 
-  // descriptor queue
-  wire                       queue_rst;
-  wire                       push_ready;
-  wire                       push;
-  wire                       head_valid;
-  wire                       head_ready;
-  wire                       pop;
-  wire [   SQ_TC_DESC_W-1:0] head_desc;
-  reg  [DESC_DEPTH_LOG2-1:0] push_slot_reg;
-  reg  [DESC_DEPTH_LOG2-1:0] pop_slot_reg;
-  reg  [     DESC_DEPTH-1:0] mark_reg;
-  wire                       head_mark;
+  // frame count and step marks
+  wire                  slots_rst;
+  wire                  head_valid;
+  wire                  head_ready;
+  wire                  pop;
+  reg  [   COUNT_W-1:0] frame_count_reg;
+  reg  [SLOTS_LOG2-1:0] push_slot_reg;
+  reg  [SLOTS_LOG2-1:0] pop_slot_reg;
+  reg  [     SLOTS-1:0] mark_reg;
+  wire                  head_mark;
 
   // reader
-  wire                       rd_en;
-  wire [         ADDR_W-1:0] rd_addr;
-  wire [               15:0] rd_data;
-  wire                       reader_drop_flush;
+  wire                  rd_en;
+  wire [    ADDR_W-1:0] rd_addr;
+  wire [          15:0] rd_data;
+  wire                  reader_drop_flush;
 
   sq_tc_ingress #(
       .ADDR_W(ADDR_W)
@@ -114,9 +113,8 @@ module sq_tc_path #(
       .wr_en          (wr_en),
       .wr_addr        (wr_addr),
       .wr_data        (wr_data),
-      .desc_full      (desc_full),
+      .slots_full     (slots_full),
       .push_valid     (push_valid),
-      .push_desc      (push_desc),
       .push_mark      (push_mark),
       .drop_space     (ingress_drop_space),
       .drop_flush     (ingress_drop_flush)
@@ -136,57 +134,47 @@ module sq_tc_path #(
       .rd_data(rd_data)
   );
 
-  // descriptor queue
-  // A flush empties the queue through its reset, so the slot numbers of the
-  // marks start again from 0 together with the queue's own pointers.
-  assign queue_rst = rst || flush;
-  assign push = push_valid && push_ready;
+  // frame count and step marks
+  // A flush empties every slot, so the slot numbers of the marks start again
+  // from 0 together with the count. The writer never pushes in a flush cycle.
+  assign slots_rst = rst || flush;
   assign pop = head_valid && head_ready;
+  assign head_valid = frame_count_reg != {COUNT_W{1'b0}};
   // The frame the reader holds still counts among the waiting ones.
-  assign desc_full = ({1'b0, desc_count} + {{(DESC_DEPTH_LOG2 + 1) {1'b0}}, reader_held}) >=
-      HELD_LIMIT;
+  assign slots_full = ({1'b0, frame_count_reg} + {{COUNT_W{1'b0}}, reader_held}) >= HELD_LIMIT;
 
-  sq_sync_fifo #(
-      .WIDTH (SQ_TC_DESC_W),
-      .ADDR_W(DESC_DEPTH_LOG2)
-  ) descriptors (
-      .clk     (clk),
-      .rst     (queue_rst),
-      .wr_valid(push_valid),
-      .wr_ready(push_ready),
-      .wr_data (push_desc),
-      .rd_valid(head_valid),
-      .rd_ready(head_ready),
-      .rd_data (head_desc),
-      .level   (desc_count)
-  );
-
-  // step marks
   always @(posedge clk) begin
-    if (queue_rst) begin
-      push_slot_reg <= {DESC_DEPTH_LOG2{1'b0}};
-      pop_slot_reg  <= {DESC_DEPTH_LOG2{1'b0}};
-      mark_reg      <= {DESC_DEPTH{1'b0}};
+    if (slots_rst) begin
+      frame_count_reg <= {COUNT_W{1'b0}};
+      push_slot_reg   <= {SLOTS_LOG2{1'b0}};
+      pop_slot_reg    <= {SLOTS_LOG2{1'b0}};
+      mark_reg        <= {SLOTS{1'b0}};
     end else begin
-      if (push) begin
+      if (push_valid && !pop) begin
+        frame_count_reg <= frame_count_reg + 1'b1;
+      end else if (pop && !push_valid) begin
+        frame_count_reg <= frame_count_reg - 1'b1;
+      end
+      if (push_valid) begin
         push_slot_reg <= push_slot_reg + 1'b1;
       end
       if (pop) begin
         pop_slot_reg <= pop_slot_reg + 1'b1;
       end
       if (step) begin
-        mark_reg <= {DESC_DEPTH{1'b1}};
-      end else if (push) begin
+        mark_reg <= {SLOTS{1'b1}};
+      end else if (push_valid) begin
         mark_reg[push_slot_reg] <= push_mark;
       end
     end
   end
 
-  assign head_mark = mark_reg[pop_slot_reg];
+  assign head_mark   = mark_reg[pop_slot_reg];
+  assign frame_count = frame_count_reg;
 
   sq_tc_egress #(
-      .ADDR_W         (ADDR_W),
-      .DESC_DEPTH_LOG2(DESC_DEPTH_LOG2)
+      .ADDR_W    (ADDR_W),
+      .SLOTS_LOG2(SLOTS_LOG2)
   ) egress (
       .clk              (clk),
       .rst              (rst),
@@ -200,10 +188,9 @@ module sq_tc_path #(
       .flush            (flush),
       .commit_ptr       (commit_ptr),
       .release_ptr      (release_ptr),
-      .desc_count       (desc_count),
+      .frame_count      (frame_count),
       .head_valid       (head_valid),
       .head_ready       (head_ready),
-      .head_desc        (head_desc),
       .head_mark        (head_mark),
       .rd_en            (rd_en),
       .rd_addr          (rd_addr),
@@ -228,10 +215,10 @@ module sq_tc_path #(
   );
 
   // counter increments
-  // The writer makes no push in a flush cycle and counts that frame itself,
-  // so a flush adds the queue, the reader's frame and the writer's.
+  // The writer makes no push in a flush cycle and counts its own frame, so a
+  // flush adds the frames counted in, the reader's frame and the writer's.
   assign inc_drop_space = ingress_drop_space;
-  assign inc_drop_flush = (flush ? {1'b0, desc_count} : {FLUSH_W{1'b0}}) +
+  assign inc_drop_flush = (flush ? {1'b0, frame_count_reg} : {FLUSH_W{1'b0}}) +
       {{(FLUSH_W - 1) {1'b0}}, reader_drop_flush} +
       {{(FLUSH_W - 1) {1'b0}}, ingress_drop_flush};
 
