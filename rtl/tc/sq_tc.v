@@ -51,10 +51,10 @@ module sq_tc (
   `include "sq_defs.vh"
 
   localparam integer ADDR_W = 10;
-  localparam integer DESC_DEPTH_LOG2 = 5;
+  localparam integer SLOTS_LOG2 = 5;
   localparam integer DIRECTIONS = 2;
   localparam integer COUNT_W = 32;
-  localparam integer FLUSH_W = DESC_DEPTH_LOG2 + 2;
+  localparam integer FLUSH_W = SLOTS_LOG2 + 2;
 
   // counter kinds, in the order of the outputs
   localparam integer KIND_FWD = 0;
@@ -129,8 +129,8 @@ module sq_tc (
       // Direction d feeds the MAC TX of port 1 - d, so the stream and the
       // selection of port e belong to direction 1 - e.
       sq_tc_path #(
-          .ADDR_W         (ADDR_W),
-          .DESC_DEPTH_LOG2(DESC_DEPTH_LOG2)
+          .ADDR_W    (ADDR_W),
+          .SLOTS_LOG2(SLOTS_LOG2)
       ) path (
           .clk              (clk),
           .rst              (rst),
@@ -168,7 +168,7 @@ module sq_tc (
           .residence        (residence[direction]),
           // the observation outputs serve the checkers only
           /* verilator lint_off PINCONNECTEMPTY */
-          .desc_count       (),
+          .frame_count      (),
           .commit_ptr       (),
           .release_ptr      (),
           .reader_held      (),

@@ -91,9 +91,9 @@ module sq_tc_correct (
   wire    [         15:0] folded;
   wire    [         15:0] updated;
 
-  assign egress_sec     = egress_ts[SQ_TS_SEC_LSB+:2];
-  assign egress_ns      = egress_ts[SQ_TS_NS_LSB+:SQ_NS_W];
-  assign egress_frac    = egress_ts[SQ_FRAC_W-1:0];
+  assign egress_sec  = egress_ts[SQ_TS_SEC_LSB+:2];
+  assign egress_ns   = egress_ts[SQ_TS_NS_LSB+:SQ_NS_W];
+  assign egress_frac = egress_ts[SQ_FRAC_W-1:0];
 
   // big-endian value from frame words, and ~m + ~HC of the old words
   always @* begin

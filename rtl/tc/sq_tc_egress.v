@@ -447,16 +447,15 @@ module sq_tc_egress #(
 
   always @(posedge clk) begin
     if (select) begin
-      send_ptr_reg             <= head_ptr_reg;
-      send_words_reg           <= (head_length_reg + 1'b1) >> 1;
-      send_odd_reg             <= head_length_reg[0];
-      send_correct_reg         <= head_correct_reg;
-      send_udp_reg             <= head_udp;
-      send_transport_reg       <= head_transport_reg;
+      send_ptr_reg <= head_ptr_reg;
+      send_words_reg <= (head_length_reg + 1'b1) >> 1;
+      send_odd_reg <= head_length_reg[0];
+      send_correct_reg <= head_correct_reg;
+      send_udp_reg <= head_udp;
+      send_transport_reg <= head_transport_reg;
       send_correction_word_reg <= correction_word;
-      send_checksum_word_reg   <= checksum_word;
-      read_addr_reg            <= head_start_reg + HEADER_WORDS[ADDR_W-1:0] +
-                                  ADDRESS_WORDS[ADDR_W-1:0];
+      send_checksum_word_reg <= checksum_word;
+      read_addr_reg <= head_start_reg + HEADER_WORDS[ADDR_W-1:0] + ADDRESS_WORDS[ADDR_W-1:0];
     end else if (send_read) begin
       read_addr_reg <= read_addr_reg + 1'b1;
     end
