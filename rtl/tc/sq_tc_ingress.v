@@ -445,8 +445,6 @@ module sq_tc_ingress #(
   end
 
   // write port
-  // A flush in a header cycle takes back the header write already on the
-  // port, because the frame will not be committed.
   always @(posedge clk) begin
     if (rst) begin
       commit_ptr_reg <= {PTR_W{1'b0}};
@@ -516,6 +514,8 @@ module sq_tc_ingress #(
   assign drop_flush = (end_reg && forwardable && flush_hit) || header_flush;
   assign drop_space = end_reg && forwardable && !flush_hit && space_hit;
 
+  // A flush in a header cycle takes back the header write already on the
+  // port, because the frame will not be committed.
   assign commit_ptr = commit_ptr_reg;
   assign wr_en = wr_en_reg && !header_flush;
   assign wr_addr = wr_addr_reg;
