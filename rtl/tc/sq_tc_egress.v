@@ -61,27 +61,18 @@ module sq_tc_egress #(
   `include "sq_defs.vh"
 
   localparam integer PTR_W = ADDR_W + 1;
-  localparam integer LENGTH_W = 11;
-  localparam integer ARRIVAL_LOW_W = 16;
-  localparam integer ARRIVAL_HIGH_W = SQ_TC_ARRIVAL_W - ARRIVAL_LOW_W;
+  localparam integer LENGTH_W = SQ_TC_LENGTH_W;
   localparam integer NS_LOW_W = 16;
   localparam integer NS_HIGH_W = SQ_NS_W - NS_LOW_W;
-  localparam integer SEC_W = 2;
+  localparam integer TIME_SEC_LSB = NS_HIGH_W;
   localparam [3:0] QUEUE_DEPTH = 4'd4;
-
-  // header word fields
-  localparam integer HEADER_LENGTH_LSB = 0;
-  localparam integer HEADER_TRANSPORT_LSB = 11;
-  localparam integer HEADER_CORRECT = 13;
-  localparam integer HEADER_TS_VALID = 14;
-  localparam integer TIME_SEC_LSB = 14;
-  localparam [LENGTH_W-1:0] HEADER_WORDS = 11'd2;
+  localparam [LENGTH_W-1:0] HEADER_WORDS = SQ_TC_HEADER_WORDS[LENGTH_W-1:0];
 
   // frame words held in the buffer in place of fixed ones
-  localparam [LENGTH_W-1:0] FRAC_WORD = 11'd0;
-  localparam [LENGTH_W-1:0] NS_LOW_WORD = 11'd1;
-  localparam [LENGTH_W-1:0] NS_HIGH_WORD = 11'd2;
-  localparam [LENGTH_W-1:0] TYPE_WORD = 11'd6;
+  localparam [LENGTH_W-1:0] FRAC_WORD = SQ_TC_WORD_TS_FRAC[LENGTH_W-1:0];
+  localparam [LENGTH_W-1:0] NS_LOW_WORD = SQ_TC_WORD_TS_NS_LOW[LENGTH_W-1:0];
+  localparam [LENGTH_W-1:0] NS_HIGH_WORD = SQ_TC_WORD_TS_NS_HIGH[LENGTH_W-1:0];
+  localparam [LENGTH_W-1:0] TYPE_WORD = SQ_TC_WORD_ARRIVAL[LENGTH_W-1:0];
   localparam [LENGTH_W-1:0] ADDRESS_WORDS = 11'd3;
 
   localparam [LENGTH_W-1:0] L2_CORRECTION_WORD = 11'd11;
@@ -131,7 +122,7 @@ module sq_tc_egress #(
   reg  [   SQ_TRANSPORT_W-1:0] head_transport_reg;
   reg                          head_correct_reg;
   reg                          head_ts_valid_reg;
-  reg  [            SEC_W-1:0] head_sec_reg;
+  reg  [   SQ_TC_TS_SEC_W-1:0] head_sec_reg;
   reg  [          SQ_NS_W-1:0] head_ns_reg;
   reg  [        SQ_FRAC_W-1:0] head_frac_reg;
   reg  [  SQ_TC_ARRIVAL_W-1:0] head_arrival_reg;
@@ -286,7 +277,7 @@ module sq_tc_egress #(
   assign return_slot = head_return_index_reg[1:0] - FETCH_CORRECTION[1:0];
   assign header_return = head_return_reg && head_state_reg == HEAD_HEADER &&
       head_return_index_reg == FETCH_HEADER;
-  assign return_length = rd_data[HEADER_LENGTH_LSB+:LENGTH_W];
+  assign return_length = rd_data[SQ_TC_H0_LENGTH_LSB+:LENGTH_W];
   assign return_words = (return_length + 1'b1) >> 1;
 
   // head stage
@@ -331,15 +322,15 @@ module sq_tc_egress #(
       case (head_return_index_reg)
         FETCH_HEADER: begin
           head_length_reg    <= return_length;
-          head_transport_reg <= rd_data[HEADER_TRANSPORT_LSB+:SQ_TRANSPORT_W];
-          head_correct_reg   <= rd_data[HEADER_CORRECT];
-          head_ts_valid_reg  <= rd_data[HEADER_TS_VALID];
+          head_transport_reg <= rd_data[SQ_TC_H0_TRANSPORT_LSB+:SQ_TRANSPORT_W];
+          head_correct_reg   <= rd_data[SQ_TC_H0_CORRECT];
+          head_ts_valid_reg  <= rd_data[SQ_TC_H0_TS_VALID];
         end
         FETCH_ARRIVAL_HIGH: begin
-          head_arrival_reg[ARRIVAL_LOW_W+:ARRIVAL_HIGH_W] <= rd_data[ARRIVAL_HIGH_W-1:0];
+          head_arrival_reg[SQ_TC_ARRIVAL_LOW_W+:SQ_TC_ARRIVAL_HIGH_W] <= rd_data[SQ_TC_ARRIVAL_HIGH_W-1:0];
         end
         FETCH_ARRIVAL_LOW: begin
-          head_arrival_reg[ARRIVAL_LOW_W-1:0] <= rd_data;
+          head_arrival_reg[SQ_TC_ARRIVAL_LOW_W-1:0] <= rd_data;
         end
         FETCH_FRAC: begin
           head_frac_reg <= rd_data;
@@ -349,7 +340,7 @@ module sq_tc_egress #(
         end
         FETCH_NS_HIGH: begin
           head_ns_reg[NS_LOW_W+:NS_HIGH_W] <= rd_data[NS_HIGH_W-1:0];
-          head_sec_reg <= rd_data[TIME_SEC_LSB+:SEC_W];
+          head_sec_reg <= rd_data[TIME_SEC_LSB+:SQ_TC_TS_SEC_W];
         end
         FETCH_CHECKSUM: begin
           old_checksum_reg <= rd_data;
