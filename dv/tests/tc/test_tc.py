@@ -251,7 +251,7 @@ class MacTx:
 
 
 class Bench:
-    def __init__(self, dut, seed, second_wrap_cycles=3000):
+    def __init__(self, dut, seed, second_wrap_cycles=3000, increment=SUBNS_PER_CYCLE, t0=None):
         self.dut = dut
         self.rng = random.Random(seed)
         self.cycle = 0
@@ -260,7 +260,8 @@ class Bench:
         # time of day in 2^-16 ns, crossing a second after second_wrap_cycles
         sec = 0x123456789ABC
         self.t0 = (sec * SUBNS_PER_SEC + (NS_PER_SEC - second_wrap_cycles * PERIOD_NS) * FRAC
-                   + self.rng.randrange(FRAC))
+                   + self.rng.randrange(FRAC)) if t0 is None else t0
+        self.increment = increment
         self.transparent = 1
         self.link = [1, 1]
         self.epoch = 0
@@ -287,7 +288,7 @@ class Bench:
         self.dut._log.error(text)
 
     def tod(self, cycle):
-        return self.t0 + cycle * SUBNS_PER_CYCLE
+        return self.t0 + cycle * self.increment
 
     def egress_time(self, port, cycle):
         base = self.tod(cycle) + (MAC_FIRST_PULL + 4) * SUBNS_PER_CYCLE + 8 * FRAC
@@ -465,6 +466,24 @@ class Bench:
     async def run(self, cycles):
         for _ in range(cycles):
             await self.tick()
+
+    async def skip(self, cycles):
+        """Let `cycles` cycles pass with both RX buses idle and no selection.
+
+        Nothing is sampled in these cycles, so a wait of a second of clk_ref
+        runs in the simulator alone.
+        """
+        dut = self.dut
+        self.expect(self.rx_current == [None, None]
+                    and all(m.state == "idle" and m.busy_until >= self.cycle + cycles
+                            for m in self.macs), "skip with a frame on a bus")
+        await FallingEdge(dut.clk)
+        for name in ("s_rx_valid", "s_rx_first", "s_rx_last", "fwd_select", "m_fwd_ready",
+                     "cnt_clear"):
+            getattr(dut, name).value = 0
+        dut.fwd_egress_ts.value = self.egress_ts
+        await Timer(cycles * PERIOD_NS - 4, "ns")
+        self.cycle += cycles
 
     async def run_to(self, cycle):
         while self.cycle < cycle:
@@ -852,7 +871,8 @@ async def buffer_limits(dut):
     await bench.start()
     await bench.run(20)
 
-    # 34 minimum frames behind a busy egress: the descriptors run out first
+    # 34 minimum frames behind a busy egress. 32 of them take the 32 slots and,
+    # with their header words, the 1,024 buffer words
     start = bench.cycle + 2
     bench.macs[0].busy_until = start + 3000
     frames = [bench.frame(1, "l2", FOLLOW_UP if index % 2 else SYNC, gap=12, start_at=start)
@@ -860,14 +880,15 @@ async def buffer_limits(dut):
     await bench.drain()
     outcomes = [f.outcome for f in frames]
     bench.expect(outcomes == ["forwarded"] * 32 + ["dropped"] * 2,
-                 f"descriptor limit outcomes: {outcomes}")
+                 f"slot limit outcomes: {outcomes}")
     bench.expect_counters(1, fwd=32, corrected=16, space=2, ts=0, age=0, flush=0)
 
-    # two frames of 497 words and one of 30 fill the buffer exactly, the next does not fit
+    # two frames of 494 words and one of 30, each with its two header words, fill the
+    # buffer exactly, and the next does not fit
     start = bench.cycle + 2
     bench.macs[0].busy_until = start + 3000
-    fill = [bench.frame(1, "l2", FOLLOW_UP, extra=994 - 58, start_at=start),
-            bench.frame(1, "ipv4", FOLLOW_UP, extra=994 - 86),
+    fill = [bench.frame(1, "l2", FOLLOW_UP, extra=988 - 58, start_at=start),
+            bench.frame(1, "ipv4", FOLLOW_UP, extra=988 - 86),
             bench.frame(1, "l2", SYNC)]
     over = bench.frame(1, "l2", SYNC)
     later = bench.frame(1, "ipv4", SYNC, start_at=start + 5000)
@@ -953,4 +974,158 @@ async def reset_clears(dut):
         bench.expect_counters(direction, fwd=1, corrected=1, space=0, ts=0, age=0, flush=0)
         bench.expect(bench.residence_register(direction) == bench.residences[direction][-1],
                      "residence after the reset")
+    bench.finish()
+
+
+# largest increment the time of day takes, 16 ns plus a trim of 2^19 - 1
+TRIM_MAX = (1 << 19) - 1
+RESIDENCE_CLAMP_NS = 999_999_999
+# cycles of 16 ns a frame may wait under the clamped limit, 62,499,999
+AGE_LIMIT_CYCLES = RESIDENCE_CLAMP_NS // PERIOD_NS
+
+
+async def seconds_corner_run(dut, seed, max_residence, ingress_sec):
+    """A Sync waits the longest allowed time one way while one waits a cycle longer the other way.
+
+    The time of day runs at the largest positive trim, so the first Sync
+    leaves about 1.5 s of time of day after its RX timestamp and the seconds
+    of the two times differ by 2.
+    """
+    start_ns = NS_PER_SEC - 10_000
+    bench = Bench(dut, seed, increment=SUBNS_PER_CYCLE + TRIM_MAX,
+                  t0=(ingress_sec * NS_PER_SEC + start_ns) * FRAC + 1234)
+    bench.max_residence = max_residence
+    await bench.start()
+    await bench.run(20)
+
+    start = bench.cycle + 2
+    inside = bench.frame(0, "l2", SYNC, correction=0x1234_5678, start_at=start)
+    past = bench.frame(1, "ipv4", SYNC, correction=-(7 << 16), start_at=start)
+    bench.macs[1].busy_until = start + AGE_LIMIT_CYCLES
+    bench.macs[0].busy_until = start + AGE_LIMIT_CYCLES + 1
+    await bench.run_to(start + 60)
+    bench.expect(inside.arrival == start and past.arrival == start, "frames late on the buses")
+    await bench.skip(start + AGE_LIMIT_CYCLES - 10 - bench.cycle)
+    await bench.run_to(start + AGE_LIMIT_CYCLES + 40)
+
+    # the residence from the full times, seconds and all
+    bench.expect(inside.outcome == "forwarded"
+                 and inside.select_cycle == start + AGE_LIMIT_CYCLES,
+                 f"Sync at the limit: {inside.outcome}, selected "
+                 f"{getattr(inside, 'select_cycle', None)}")
+    if inside.outcome == "forwarded":
+        egress = bench.macs[1].egress_subns
+        seconds = egress // SUBNS_PER_SEC - inside.ingress_subns // SUBNS_PER_SEC
+        bench.expect(seconds == 2, f"seconds of egress and ingress differ by {seconds}")
+        residence = ((egress + bench.tx_delay[1]) - (inside.ingress_subns - bench.rx_delay[0]))
+        bench.expect(residence > SUBNS_PER_SEC, "residence not above a second")
+        bench.expect(bench.residences[0] == [residence],
+                     f"residence {bench.residences[0]}, expected {residence}")
+        bench.expect(bench.residence_register(0) == residence,
+                     f"TC_RESIDENCE_0 {bench.residence_register(0)}, expected {residence}")
+    bench.expect(bench.valid_log[start + AGE_LIMIT_CYCLES] & 1,
+                 "frame toward port 0 not offered in its last cycle within the limit")
+    bench.expect(not bench.valid_log[start + AGE_LIMIT_CYCLES + 1] & 1,
+                 "frame toward port 0 offered past the limit")
+    await bench.drain()
+    bench.expect(past.outcome == "dropped", "Sync past the limit was forwarded")
+    bench.expect_counters(0, fwd=1, corrected=1, space=0, ts=0, age=0, flush=0)
+    bench.expect_counters(1, fwd=0, corrected=0, space=0, ts=0, age=1, flush=0)
+    bench.finish()
+
+
+@cocotb.test()
+async def seconds_corner(dut):
+    """Largest maximum residence at the largest trim: seconds 2 apart, and one cycle too old.
+
+    TC_MAX_RESIDENCE holds its largest value, which must act as 999,999,999 ns.
+    """
+    await seconds_corner_run(dut, 1999, (1 << 30) - 1, 0x123456789ABF)
+
+
+# Shortest gap MAC RX leaves on the RX frame bus. On the wire the last data
+# octet of one frame is followed by 4 FCS octets, /T/ /R/ (with a second /R/
+# when the first falls in lane 0, so the idle starts in lane 0), one /I/ of two
+# groups, and /S/, which MAC RX takes as a one-octet preamble, with the SFD in
+# lane 1. A frame of even length ends in lane 1 of word w, its FCS fills words
+# w+1 and w+2, /T/ /R/ is word w+3, /I/ word w+4, /S/ and SFD word w+5, and
+# the next frame's data starts in lane 0 of word w+6, so 5 words lie between.
+# A frame of odd length ends in lane 0 and the extra /R/ keeps the same 5
+# words, and an SFD in lane 0 would need a longer preamble. MAC RX holds every
+# word back by the same two words, so the rx side writes the two words 6
+# cycles apart. With clk_rx a few hundred ppm fast, the ref side can see them
+# one cycle closer, because the second pointer update can be sampled a cycle
+# earlier than the first, which leaves 4 idle cycles.
+MAC_RX_MIN_GAP = 4
+
+
+@cocotb.test()
+async def shortest_rx_gap(dut):
+    """Frames at the shortest gap MAC RX delivers, both ways at once: every one leaves whole."""
+    bench = Bench(dut, 802)
+    await bench.start()
+    await bench.run(20)
+    start = bench.cycle + 2
+    kinds = [("l2", SYNC, 0), ("ipv4", DELAY_REQ, 0), ("ipv6", SYNC, 0), ("l2", FOLLOW_UP, 0),
+             ("ipv4", SYNC, 1), ("ipv6", ANNOUNCE, 0), ("l2", DELAY_REQ, 7),
+             ("ipv4", FOLLOW_UP, 20)]
+    frames = [[], []]
+    for index in range(40):
+        for port in range(2):
+            transport, msg_type, extra = kinds[(index + 3 * port) % len(kinds)]
+            frames[port].append(bench.frame(port, transport, msg_type, extra=extra,
+                                            correction=bench.rng.randrange(1 << 40),
+                                            gap=MAC_RX_MIN_GAP,
+                                            start_at=start if index == 0 else 0))
+    await bench.drain()
+    for direction, forwarded, dropped in event_checks(bench):
+        sent = frames[direction]
+        gaps = [b.arrival - a.arrival - (len(a.data) + 1) // 2 for a, b in zip(sent, sent[1:])]
+        bench.expect(gaps == [MAC_RX_MIN_GAP] * (len(sent) - 1),
+                     f"direction {direction}: RX gaps {sorted(set(gaps))}")
+        bench.expect(forwarded == sent and not dropped,
+                     f"direction {direction}: {len(forwarded)} of {len(sent)} forwarded")
+        bench.expect_counters(direction, space=0, ts=0, age=0, flush=0)
+    bench.finish()
+
+
+@cocotb.test()
+async def held_event_frames_back_to_back(dut):
+    """Minimum event frames of each transport held in the buffer leave with no cycle lost."""
+    bench = Bench(dut, 1024)
+    await bench.start()
+    await bench.run(20)
+    rounds = [["l2"] * 12, ["ipv4"] * 12, ["ipv6"] * 11, ["ipv6", "l2", "ipv4", "l2"] * 3]
+    for transports in rounds:
+        start = bench.cycle + 2
+        held = [[], []]
+        for port in range(2):
+            for index, transport in enumerate(transports):
+                held[port].append(bench.frame(port, transport, SYNC if index % 2 else DELAY_REQ,
+                                              correction=index << 20, gap=12,
+                                              start_at=start if index == 0 else 0))
+        # the egress is held until every frame of the round is stored
+        arrivals = sum((len(f.data) + 1) // 2 + 12 for f in held[0]) + 20
+        for mac in bench.macs:
+            mac.busy_until = start + arrivals
+        await bench.drain()
+        for direction in range(2):
+            frames = held[direction]
+            bench.expect(all(f.outcome == "forwarded" and f.event for f in frames),
+                         f"{transports[0]} round, direction {direction}: "
+                         f"{[f.outcome for f in frames]}")
+            if not all(f.outcome == "forwarded" for f in frames):
+                continue
+            bench.expect(frames[0].select_cycle == start + arrivals,
+                         f"{transports[0]} round, direction {direction}: first selected at "
+                         f"{frames[0].select_cycle - start}, egress free at {arrivals}")
+            # MAC TX takes a frame of n words every n + 12 cycles
+            spacing = [b.select_cycle - a.select_cycle for a, b in zip(frames, frames[1:])]
+            wanted = [len(a.data) // 2 + 12 for a in frames[:-1]]
+            bench.expect(spacing == wanted, f"{transports[0]} round, direction {direction}: "
+                         f"spacings {spacing}, expected {wanted}")
+    for direction in range(2):
+        count = sum(len(r) for r in rounds)
+        bench.expect_counters(direction, fwd=count, corrected=count, space=0, ts=0, age=0,
+                              flush=0)
     bench.finish()
