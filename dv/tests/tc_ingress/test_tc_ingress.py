@@ -10,10 +10,10 @@ from cocotb.triggers import FallingEdge, ReadOnly
 ARRIVAL_W = 26
 LENGTH_MAX = 2047
 
-# descriptor, from bit 0 up
-DESC_FIELDS = (("start", 10), ("length", 11), ("transport", 2), ("correct", 1),
-               ("ts_valid", 1), ("ts_sec_lsb", 1), ("ts_ns", 30), ("ts_frac", 16),
-               ("arrival", 26))
+HEADER_WORDS = 2
+# the header words go out in the two cycles after the decision, and the frame
+# is committed at the end of the second
+PUSH_AFTER_LAST = 3
 
 L2, IPV4, IPV6 = 0, 1, 2
 MAC_L2 = bytes.fromhex("011b19000000")
@@ -158,7 +158,7 @@ class Cycle:
     link: int = 1
     flush: int = 0
     step: int = 0
-    desc_full: int = 0
+    slots_full: int = 0
     rst: int = 0
     hold: int = 0
 
@@ -180,7 +180,7 @@ class Plan:
     def __init__(self, rng):
         self.rng = rng
         self.cycles = []
-        self.levels = dict(mode=1, link=1, desc_full=0, hold=0)
+        self.levels = dict(mode=1, link=1, slots_full=0, hold=0)
 
     def now(self):
         return len(self.cycles)
@@ -245,12 +245,17 @@ class Plan:
 
 
 class Reader:
-    """Plays the buffer reader: holds each committed frame for a while, then releases it."""
+    """Plays the buffer reader: holds each committed frame for a while, then releases it.
+
+    Like the real reader it finds the extent of each frame from the length in
+    its first header word.
+    """
 
     def __init__(self, addr_w, latency):
         self.addr_w = addr_w
         self.latency = latency
         self.mem = {}
+        self.errors = []
         self.reset()
 
     def reset(self):
@@ -258,9 +263,6 @@ class Reader:
         self.tail = 0
         self.held = []
         self.released = []
-
-    def words_of(self, length):
-        return (length + 1) // 2
 
     def step(self, t, plan):
         """The release pointer of cycle t, from what was seen up to cycle t - 1."""
@@ -284,46 +286,34 @@ class Reader:
         if out["wr_en"]:
             self.mem[out["wr_addr"]] = out["wr_data"]
         if out["push_valid"]:
-            desc = out["desc"]
-            words = self.words_of(desc["length"])
+            size = 1 << self.addr_w
+            header = self.mem.get(self.tail % size)
+            if header is None:
+                self.errors.append(f"cycle {t}: push with no header word at {self.tail:#x}")
+                header = 0
+            words = HEADER_WORDS + ((header & 0x7FF) + 1) // 2
+            out["start"] = self.tail
+            out["content"] = [self.mem.get((self.tail + i) % size) for i in range(words)]
             self.held.append((t, self.tail, words))
             self.tail = (self.tail + words) % (1 << (self.addr_w + 1))
-            out["content"] = [self.mem.get((desc["start"] + i) % (1 << self.addr_w))
-                              for i in range(words)]
 
 
-def unpack_desc(value):
-    desc, shift = {}, 0
-    for name, width in DESC_FIELDS:
-        desc[name] = (value >> shift) & ((1 << width) - 1)
-        shift += width
-    return desc
+class Device:
+    """sq_tc_ingress driven on falling edges, every output sampled in the same cycle."""
 
+    def __init__(self, dut):
+        self.dut = dut
+        cocotb.start_soon(Clock(dut.clk, 16, unit="ns").start())
 
-async def run(dut, plan, latency=8, rng=None):
-    """Drive the plan on falling edges and sample every output in the same cycle.
-
-    The plan is replayed afterwards through the model, which decides each frame
-    from its bytes, its status, the levels at its first word and the pulses up
-    to its decision, and places it after the frames committed before it.
-    """
-    addr_w = int(dut.ADDR_W.value)
-    reader = Reader(addr_w, latency)
-    rng = rng or random.Random(7)
-    base = rng.randrange(1 << ARRIVAL_W)
-    cocotb.start_soon(Clock(dut.clk, 16, unit="ns").start())
-    cycles = [Cycle(rst=1, hold=1)] * 3 + plan.cycles + [Cycle() for _ in range(latency + 8)]
-    outs, releases = [], []
-    for t, c in enumerate(cycles):
+    async def cycle(self, c, count, release):
+        dut = self.dut
         await FallingEdge(dut.clk)
-        release = reader.step(t, cycles)
-        releases.append(release)
         dut.rst.value = c.rst
         dut.cfg_transparent.value = c.mode
         dut.egress_link_up.value = c.link
         dut.flush.value = c.flush
         dut.step.value = c.step
-        dut.cycle.value = (base + t) % (1 << ARRIVAL_W)
+        dut.cycle.value = count
         dut.s_rx_valid.value = c.valid
         dut.s_rx_first.value = c.first
         dut.s_rx_last.value = c.last
@@ -333,18 +323,45 @@ async def run(dut, plan, latency=8, rng=None):
         dut.s_rx_ts.value = c.ts
         dut.s_rx_ts_valid.value = c.ts_valid
         dut.release_ptr.value = release
-        dut.desc_full.value = c.desc_full
+        dut.slots_full.value = c.slots_full
         await ReadOnly()
         out = dict(push_valid=int(dut.push_valid.value), push_mark=int(dut.push_mark.value),
                    drop_space=int(dut.drop_space.value), drop_flush=int(dut.drop_flush.value),
                    commit=int(dut.commit_ptr.value), wr_en=int(dut.wr_en.value))
         if out["wr_en"]:
             out["wr_addr"], out["wr_data"] = int(dut.wr_addr.value), int(dut.wr_data.value)
-        if out["push_valid"]:
-            out["desc"] = unpack_desc(int(dut.push_desc.value))
+        return out
+
+
+async def play(device, addr_w, plan, latency, rng):
+    """Drive the plan and replay it through the model.
+
+    The model decides each frame from its bytes, its status, the levels at its
+    first word, the pulses up to its push and the frame before it, and places
+    it after the frames committed before it.
+    """
+    reader = Reader(addr_w, latency)
+    base = rng.randrange(1 << ARRIVAL_W)
+    cycles = [Cycle(rst=1, hold=1)] * 3 + plan.cycles + [Cycle() for _ in range(latency + 8)]
+    # In the path slots_full rises only at a commit, so once a decision has
+    # found it low it stays low up to the push.
+    for frame in frames_of(cycles):
+        if not cycles[frame.last + 1].slots_full:
+            for t in range(frame.last + 2, frame.last + PUSH_AFTER_LAST + 1):
+                cycles[t].slots_full = 0
+    outs, releases = [], []
+    for t, c in enumerate(cycles):
+        release = reader.step(t, cycles)
+        releases.append(release)
+        out = await device.cycle(c, (base + t) % (1 << ARRIVAL_W), release)
         reader.observe(t, out, cycles)
         outs.append(out)
     return check(cycles, outs, releases, reader, addr_w, base)
+
+
+async def run(dut, plan, latency=8, rng=None):
+    return await play(Device(dut), int(dut.ADDR_W.value), plan, latency,
+                      rng or random.Random(7))
 
 
 def frames_of(cycles):
@@ -369,58 +386,85 @@ def frames_of(cycles):
     return frames
 
 
-def outcome(frame, cycles, decision, full):
-    """What the rules make of a frame decided in cycle `decision`."""
+def decision(frame, cycles, full, blocked):
+    """What the rules make of a frame in the cycle after its last word."""
     f = cycles[frame.first]
     forwarded, _, _ = classify(frame.data)
     if not f.mode or not forwarded or frame.status:
         return None
-    if not f.link or any(c.flush for c in cycles[frame.first:decision + 1]):
+    if not f.link or any(c.flush for c in cycles[frame.first:frame.last + 2]):
         return "drop_flush"
-    if full or len(frame.data) > LENGTH_MAX or cycles[decision].desc_full:
+    if blocked or full or len(frame.data) > LENGTH_MAX or cycles[frame.last + 1].slots_full:
         return "drop_space"
     return "push"
 
 
-def holds(content, data):
-    """The buffer words carry the frame; the high byte of a half last word is free."""
-    words = bus_words(data)
-    if content is None or len(content) != len(words) or None in content:
-        return False
-    return all((got & (0xFFFF if keep == 3 else 0xFF)) == word
-               for got, (word, keep) in zip(content, words))
+def stored_words(frame, base):
+    """The buffer words of a committed frame, header first, and the bits that must match."""
+    _, transport, correct = classify(frame.data)
+    arrival = (base + frame.first) % (1 << ARRIVAL_W)
+    ts_sec = (frame.ts >> 46) & 3
+    ts_ns = (frame.ts >> 16) & ((1 << 30) - 1)
+    words = [(len(frame.data) | (transport << 11) | (int(correct) << 13)
+              | (frame.ts_valid << 14), 0xFFFF),
+             (arrival >> 16, 0xFFFF)]
+    for n, (word, keep) in enumerate(bus_words(frame.data)):
+        words.append((word, 0xFFFF if keep == 3 else 0xFF))
+    words[2 + 0] = (frame.ts & 0xFFFF, 0xFFFF)
+    words[2 + 1] = (ts_ns & 0xFFFF, 0xFFFF)
+    words[2 + 2] = ((ts_sec << 14) | (ts_ns >> 16), 0xFFFF)
+    words[2 + 6] = (arrival & 0xFFFF, 0xFFFF)
+    return words
+
+
+WORD_NAMES = {0: "H0", 1: "H1", 2: "ts_frac", 3: "ts_ns low", 4: "ts_sec and ts_ns high",
+              8: "arrival low"}
 
 
 def check(cycles, outs, releases, reader, addr_w, base):
     """Replay the plan through the model; return the outcome of every frame."""
     size, mod = 1 << addr_w, 1 << (addr_w + 1)
-    errors = []
+    errors = list(reader.errors)
     events = []
     for t, out in enumerate(outs):
-        kinds = [k for k in ("push_valid", "drop_space", "drop_flush") if out[k]]
         if cycles[t].rst:
             continue
-        if len(kinds) > 1:
-            errors.append(f"cycle {t}: {kinds} together")
-        if kinds:
-            events.append((t, {"push_valid": "push"}.get(kinds[0], kinds[0])))
-        if out["push_valid"] and cycles[t].desc_full:
-            errors.append(f"cycle {t}: push while desc_full")
+        for kind in ("push_valid", "drop_space", "drop_flush"):
+            if out[kind]:
+                events.append([t, {"push_valid": "push"}.get(kind, kind), False])
+        if out["push_valid"] and cycles[t].flush:
+            errors.append(f"cycle {t}: push in a flush cycle")
+
+    def take(kind, low, high):
+        for event in events:
+            if not event[2] and event[1] == kind and low <= event[0] <= high:
+                event[2] = True
+                return event[0]
+        return None
 
     frames = frames_of(cycles)
     results = []
     commit = 0
     change = []                      # (first cycle of the new value, value)
-    position = 0
     reset_cycles = [t for t, c in enumerate(cycles) if c.rst]
     reset_seen = -1
+    header_until = None              # last cycle in which a new first word is refused
+    late_flush = None
     for frame in frames:
         resets = [r for r in reset_cycles if reset_seen < r < frame.first]
         if resets:
-            commit, reset_seen = 0, resets[-1]
+            commit, reset_seen, header_until = 0, resets[-1], None
+        label = f"frame at {frame.first}..{frame.last} ({len(frame.data)} bytes)"
+        blocked = header_until is not None and frame.first <= header_until
+        if (blocked and late_flush is not None and late_flush < frame.first
+                and decision(frame, cycles, False, True) != decision(frame, cycles, False, False)):
+            raise AssertionError(f"{label}: the plan flushes the frame before it after its "
+                                 f"decision, which leaves open whether it is stored")
+        header_until = late_flush = None
+
         # room for each word, from the release pointer of its cycle
-        stored = cycles[frame.first].mode and cycles[frame.first].link
-        full, write = False, commit
+        stored = cycles[frame.first].mode and cycles[frame.first].link and not blocked
+        full, write = False, (commit + HEADER_WORDS) % mod
         for t in frame.cycles:
             if not stored:
                 break
@@ -428,54 +472,68 @@ def check(cycles, outs, releases, reader, addr_w, base):
                 full = True
                 break
             write = (write + 1) % mod
-        allowed = set()
-        for decision in (frame.last + 1, frame.last + 2):
-            kind = outcome(frame, cycles, decision, full)
-            if kind == "push":
-                allowed.add((kind, decision))
-            elif kind:
-                allowed.update((kind, seen) for seen in range(decision, frame.last + 3))
-        label = f"frame at {frame.first}..{frame.last} ({len(frame.data)} bytes)"
-        while position < len(events) and events[position][0] <= frame.last:
-            errors.append(f"cycle {events[position][0]}: {events[position][1]} with no frame")
-            position += 1
-        got = None
-        if position < len(events) and events[position][0] <= frame.last + 2:
-            got = events[position][1], events[position][0]
-            position += 1
-        if not allowed:
-            if got:
-                errors.append(f"{label}: {got[0]} at {got[1]}, expected nothing")
-            results.append(None)
-            continue
-        if got not in allowed:
-            errors.append(f"{label}: got {got}, expected one of {sorted(allowed)}")
+        kind = decision(frame, cycles, full, blocked)
+        push = frame.last + PUSH_AFTER_LAST
+        if kind == "push":
+            header_until = frame.last + 3
+            flushes = [t for t in range(frame.last + 2, push + 1) if cycles[t].flush]
+            if flushes:
+                kind, late_flush = "drop_flush", flushes[0]
+
+        if kind is None:
+            got = None
+        elif kind == "push":
+            got = take("push", push, push)
+        else:
+            got = take(kind, frame.last + 1, push + 1)
+        if kind is not None and got is None:
+            seen = [(e[1], e[0]) for e in events if frame.first <= e[0] <= push + 1]
+            errors.append(f"{label}: expected {kind} "
+                          + (f"at {push}" if kind == "push" else f"in {frame.last + 1}..{push + 1}")
+                          + f", outputs seen {seen}")
             results.append("error")
             continue
-        results.append(got[0])
-        if got[0] != "push":
+        results.append(kind)
+
+        start = commit % size
+        if kind != "push" and late_flush is None:
+            # a frame rolled back writes no header
+            for t in range(frame.last + 1, frame.last + 4):
+                if outs[t]["wr_en"] and outs[t]["wr_addr"] in (start, (start + 1) % size):
+                    errors.append(f"{label}: rolled back, but cycle {t} writes "
+                                  f"{outs[t]['wr_addr']:#x}")
             continue
-        push = got[1]
+        if kind != "push":
+            continue
         out = outs[push]
-        _, transport, correct = classify(frame.data)
-        want = dict(start=commit % size, length=len(frame.data), transport=transport,
-                    correct=int(correct), ts_valid=frame.ts_valid,
-                    ts_sec_lsb=(frame.ts >> 46) & 1, ts_ns=(frame.ts >> 16) & ((1 << 30) - 1),
-                    ts_frac=frame.ts & 0xFFFF, arrival=(base + frame.first) % (1 << ARRIVAL_W))
-        for key, value in want.items():
-            if out["desc"][key] != value:
-                errors.append(f"{label}: descriptor {key} {out['desc'][key]:#x}, "
-                              f"expected {value:#x}")
+        header_writes = sorted(outs[t]["wr_addr"] for t in (frame.last + 2, frame.last + 3)
+                               if outs[t]["wr_en"])
+        if header_writes != sorted([start, (start + 1) % size]):
+            errors.append(f"{label}: writes {header_writes} in the two cycles after its "
+                          f"decision, expected the header words {start:#x} and "
+                          f"{(start + 1) % size:#x}")
         mark = int(any(c.step for c in cycles[frame.first:push + 1]))
         if out["push_mark"] != mark:
             errors.append(f"{label}: push_mark {out['push_mark']}, expected {mark}")
-        if not holds(out["content"], frame.data):
-            errors.append(f"{label}: buffer holds {out['content']}, frame is {frame.data.hex()}")
-        commit = (commit + (len(frame.data) + 1) // 2) % mod
+        if out["start"] != commit:
+            errors.append(f"{label}: pushed after the frame at {out['start']:#x}, expected "
+                          f"{commit:#x}")
+        want = stored_words(frame, base)
+        content = out["content"]
+        if len(content) != len(want):
+            errors.append(f"{label}: header length gives {len(content)} buffer words, "
+                          f"expected {len(want)}")
+        for index, ((value, mask), got_word) in enumerate(zip(want, content)):
+            if got_word is None or (got_word & mask) != value:
+                name = WORD_NAMES.get(index, f"frame word {index - HEADER_WORDS}")
+                shown = "nothing" if got_word is None else f"{got_word:#06x}"
+                errors.append(f"{label}: buffer word {index} ({name}) holds {shown}, "
+                              f"expected {value:#06x}")
+        commit = (commit + len(want)) % mod
         change.append((push + 1, commit))
-    while position < len(events):
-        errors.append(f"cycle {events[position][0]}: {events[position][1]} with no frame")
-        position += 1
+    for event in events:
+        if not event[2]:
+            errors.append(f"cycle {event[0]}: {event[1]} with no frame")
 
     # commit_ptr: each value from the cycle after the push, 0 after a reset
     held_end = [0] * len(cycles)
@@ -505,7 +563,7 @@ def check(cycles, outs, releases, reader, addr_w, base):
                           f"from {releases[t]:#x} to {held_end[t]:#x}")
             break
 
-    # a frame still holds its bytes when the reader releases it
+    # a frame still holds its words when the reader releases it
     for push_cycle, release_cycle, content in reader.released:
         before = outs[push_cycle].get("content")
         if before is not None and content != before:
@@ -604,10 +662,12 @@ async def classification(dut):
     for data, forwarded in cases:
         assert classify(data)[0] == forwarded, f"case table and rules disagree on {data.hex()}"
         plan.frame(data)
-        plan.idle(rng.choice([1, 1, 2, 5]))
+        plan.idle(rng.choice([3, 3, 4, 7]))
     results = await run(dut, plan, rng=rng)
+    roomy = int(dut.ADDR_W.value) == 10
     for (data, forwarded), result in zip(cases, results):
         assert (result is not None) == forwarded, f"{data.hex()}: {result}"
+        assert result == "push" or not (forwarded and roomy), f"{data.hex()}: {result}"
     expect_counts(results, push=40, none=40)
 
 
@@ -626,7 +686,7 @@ async def lengths(dut):
     rng.shuffle(sizes)
     for transport, msg_type, size in sizes:
         plan.frame(build_frame(rng, transport, msg_type, size=size))
-        plan.idle(1)
+        plan.idle(3)
     results = await run(dut, plan, latency=2, rng=rng)
     expect_counts(results, push=60, none=20)
 
@@ -639,7 +699,7 @@ async def status_bits(dut):
     for transport in (L2, IPV4, IPV6):
         for status in (0, 1, 2, 4, 8, 0xF, 0):
             plan.frame(build_frame(rng, transport, SYNC), status=status)
-            plan.idle(1)
+            plan.idle(3)
     for status in (1, 2, 4, 8, 0):
         plan.frame(bytes([0x01, 0x1B]), status=status)
         plan.frame(bytes([0x01]), status=status)
@@ -652,7 +712,7 @@ async def status_bits(dut):
     plan.set(start, start + 3, rst=1)
     plan.words(data[20:], last_status=2)
     plan.frame(build_frame(rng, L2, DELAY_REQ))
-    plan.idle(1)
+    plan.idle(3)
     # the same tail with a clean status must not be taken for a frame either
     plan.frame(data[:20], last=False)
     start = plan.now()
@@ -669,7 +729,7 @@ async def status_bits(dut):
 
 @cocotb.test()
 async def back_to_back(dut):
-    """Frames with no and with one idle cycle between them, desc_full and flush mixed in."""
+    """Frames with 0 to 4 idle cycles between them, slots_full and flush mixed in."""
     rng = random.Random(4)
     plan = Plan(rng)
     for i in range(120):
@@ -684,18 +744,20 @@ async def back_to_back(dut):
         status = rng.choice([0] * 8 + [1, 8])
         full = int(rng.random() < 0.1)
         cycles = plan.frame(data, status=status)
-        plan.set(cycles[0], cycles[-1] + 1, desc_full=full)
-        plan.level(desc_full=full)
+        plan.set(cycles[0], cycles[-1] + 1, slots_full=full)
+        plan.level(slots_full=full)
         if rng.random() < 0.05:
             plan.pulse(rng.choice(cycles), "flush")
-        if rng.random() < 0.5:
+        gap = rng.choice([0, 1, 2, 3, 3, 4])
+        if gap:
             plan.idle(1)
-            plan.level(desc_full=0)
+            plan.level(slots_full=0)
+            plan.idle(gap - 1)
         else:
-            plan.level(desc_full=0)
+            plan.level(slots_full=0)
     plan.idle(3)
     results = await run(dut, plan, latency=4, rng=rng)
-    expect_counts(results, push=40, none=30)
+    expect_counts(results, push=30, drop_space=10, none=30)
 
 
 @cocotb.test()
@@ -710,27 +772,27 @@ async def full_buffer(dut):
         data = build_frame(rng, rng.choice([L2, IPV4, IPV6]), SYNC,
                            size=rng.choice([60, 90, 110, 124]))
         plan.frame(data)
-        total += (len(data) + 1) // 2
-        plan.idle(1)
+        total += (len(data) + 1) // 2 + HEADER_WORDS
+        plan.idle(3)
     # fill to the last word: release everything, then frames of known size with the reader held
     plan.level(hold=0)
     plan.idle(40)
     plan.level(hold=1)
     plan.idle(2)
-    for _ in range(size // 62 + 2):
+    for _ in range(size // 64 + 2):
         plan.frame(build_frame(rng, L2, FOLLOW_UP, size=124))
-        plan.idle(1)
+        plan.idle(3)
     plan.level(hold=0)
     plan.idle(60)
     plan.level(hold=1)
     # room freed while a frame is written
     for _ in range(4):
         plan.frame(build_frame(rng, IPV4, ANNOUNCE, size=120))
-        plan.idle(1)
+        plan.idle(3)
     plan.level(hold=0)
     for _ in range(60):
         plan.frame(build_frame(rng, IPV6, SYNC, size=rng.choice([106, 120])))
-        plan.idle(rng.choice([0, 1, 3]))
+        plan.idle(rng.choice([0, 1, 3, 4]))
     plan.idle(20)
     results = await run(dut, plan, latency=30, rng=rng)
     expect_counts(results, push=20, drop_space=5)
@@ -747,13 +809,13 @@ async def exact_fit(dut):
     used = 0
     while size - used > unit + 62:
         plan.frame(build_frame(rng, L2, SYNC, size=unit * 2))
-        plan.idle(1)
-        used += unit
-    rest = size - used
+        plan.idle(3)
+        used += unit + HEADER_WORDS
+    rest = size - used - HEADER_WORDS
     plan.frame(build_frame(rng, IPV6, FOLLOW_UP, size=2 * rest - 1))
-    plan.idle(1)
+    plan.idle(3)
     plan.frame(build_frame(rng, L2, SYNC, size=60))
-    plan.idle(1)
+    plan.idle(3)
     plan.level(hold=0)
     plan.idle(size // 4)
     plan.frame(build_frame(rng, L2, SYNC, size=60))
@@ -764,8 +826,8 @@ async def exact_fit(dut):
 
 
 @cocotb.test()
-async def descriptor_full(dut):
-    """desc_full over the decision drops for space; its edges next to the decision either way."""
+async def slots_full(dut):
+    """slots_full in the decision cycle drops for space, in the cycles around it it does not."""
     rng = random.Random(7)
     plan = Plan(rng)
     for i in range(60):
@@ -773,22 +835,19 @@ async def descriptor_full(dut):
         cycles = plan.frame(data, status=rng.choice([0, 0, 0, 4]))
         last = cycles[-1]
         plan.idle(4)
-        edge = rng.choice(["none", "over", "rise1", "rise2", "fall1", "fall2", "before",
-                           "after"])
+        edge = rng.choice(["none", "over", "rise1", "fall1", "fall2", "before", "after"])
         if edge == "over":
-            plan.set(last - 3, last + 4, desc_full=1)
+            plan.set(last - 3, last + 4, slots_full=1)
         elif edge == "rise1":
-            plan.set(last + 1, last + 4, desc_full=1)
-        elif edge == "rise2":
-            plan.set(last + 2, last + 4, desc_full=1)
+            plan.set(last + 1, last + 4, slots_full=1)
         elif edge == "fall1":
-            plan.set(last - 5, last + 1, desc_full=1)
+            plan.set(last - 5, last + 1, slots_full=1)
         elif edge == "fall2":
-            plan.set(last - 5, last + 2, desc_full=1)
+            plan.set(last - 5, last + 2, slots_full=1)
         elif edge == "before":
-            plan.set(last - 8, last, desc_full=1)
+            plan.set(last - 8, last, slots_full=1)
         elif edge == "after":
-            plan.set(last + 3, last + 5, desc_full=1)
+            plan.set(last + 4, last + 5, slots_full=1)
     results = await run(dut, plan, rng=rng)
     expect_counts(results, push=10, drop_space=10)
 
@@ -798,13 +857,14 @@ async def flush_and_link(dut):
     """Flush at every place in a frame, the egress link down at the first word, mode changes."""
     rng = random.Random(8)
     plan = Plan(rng)
-    for i in range(90):
+    for i in range(140):
         forwardable = rng.random() < 0.8
         data = build_frame(rng, rng.choice([L2, IPV4, IPV6]), rng.choice([SYNC, FOLLOW_UP]))
         if not forwardable:
             data = rng.choice([non_ptp_frame(rng, 80), build_frame(rng, L2, SYNC, version=1)])
         case = rng.choice(["flush_first", "flush_mid", "flush_last", "flush_after1",
-                           "flush_after2", "flush_after3", "link_down", "link_falls",
+                           "flush_after2", "flush_after3", "flush_after4", "link_down",
+                           "link_falls",
                            "link_returns", "mode_off", "mode_off_link_down", "mode_falls",
                            "mode_rises", "plain"])
         if case in ("link_down", "link_returns", "mode_off_link_down"):
@@ -814,7 +874,7 @@ async def flush_and_link(dut):
         cycles = plan.frame(data, status=rng.choice([0, 0, 0, 0, 1]))
         first, last = cycles[0], cycles[-1]
         mid = rng.choice(cycles[1:-1])
-        plan.idle(4)
+        plan.idle(5)
         if case == "flush_first":
             plan.pulse(first, "flush")
         elif case == "flush_mid":
@@ -836,7 +896,7 @@ async def flush_and_link(dut):
             plan.set(mid, last + 4, mode=1)
         elif case == "mode_off":
             plan.pulse(rng.choice([first, mid, last]), "flush")
-            plan.set(first, last + 4, desc_full=rng.randrange(2))
+            plan.set(first, last + 4, slots_full=rng.randrange(2))
         plan.level(link=1, mode=1)
     results = await run(dut, plan, rng=rng)
     expect_counts(results, push=10, drop_flush=15, none=10)
@@ -844,7 +904,7 @@ async def flush_and_link(dut):
 
 @cocotb.test()
 async def steps(dut):
-    """A step before, at the first word, inside, at the last word, at the push and after it."""
+    """A step before, at the first word, inside, at the last word, up to the push and after it."""
     rng = random.Random(9)
     plan = Plan(rng)
     for i in range(70):
@@ -852,9 +912,9 @@ async def steps(dut):
                                                                            ANNOUNCE]))
         cycles = plan.frame(data)
         first, last = cycles[0], cycles[-1]
-        plan.idle(rng.choice([1, 3, 5]))
+        plan.idle(rng.choice([3, 4, 6]))
         where = rng.choice(["none", "before", "first", "mid", "last", "push1", "push2",
-                            "after3", "two"])
+                            "push3", "after4", "two"])
         if where == "before":
             plan.pulse(first - 1, "step")
         elif where == "first":
@@ -867,8 +927,10 @@ async def steps(dut):
             plan.pulse(last + 1, "step")
         elif where == "push2":
             plan.pulse(last + 2, "step")
-        elif where == "after3":
+        elif where == "push3":
             plan.pulse(last + 3, "step")
+        elif where == "after4":
+            plan.pulse(last + 4, "step")
         elif where == "two":
             plan.pulse(first + 1, "step")
             plan.pulse(last - 1, "step")
@@ -881,7 +943,7 @@ async def random_traffic(dut):
     """Random frames and random control levels and pulses, with gaps inside frames."""
     rng = random.Random(10)
     plan = Plan(rng)
-    for i in range(500):
+    for i in range(560):
         r = rng.random()
         if r < 0.55:
             data = build_frame(rng, rng.choice([L2, IPV4, IPV6]),
@@ -895,7 +957,7 @@ async def random_traffic(dut):
         else:
             data = bytes(rng.randrange(256) for _ in range(rng.randrange(1, 30)))
         plan.level(mode=int(rng.random() > 0.05), link=int(rng.random() > 0.05),
-                   desc_full=int(rng.random() < 0.05))
+                   slots_full=int(rng.random() < 0.05))
         if rng.random() < 0.05:
             plan.level(hold=int(rng.random() < 0.3))
         cycles = plan.frame(data, status=rng.choice([0] * 30 + [1, 2, 4, 8]),
@@ -905,8 +967,8 @@ async def random_traffic(dut):
             plan.pulse(rng.choice(cycles), "flush")
         if rng.random() < 0.2:
             plan.pulse(rng.choice(cycles), "step")
-        plan.idle(rng.choice([0, 1, 1, 2, 4]))
-    plan.level(mode=1, link=1, desc_full=0, hold=0)
+        plan.idle(rng.choice([0, 1, 2, 3, 3, 4, 4, 6]))
+    plan.level(mode=1, link=1, slots_full=0, hold=0)
     plan.idle(20)
     results = await run(dut, plan, latency=20, rng=rng)
     expect_counts(results, push=100, drop_space=5, drop_flush=5, none=100)
@@ -914,15 +976,72 @@ async def random_traffic(dut):
 
 @cocotb.test()
 async def long_frames(dut):
-    """Frames up to and past the length field, each into an empty buffer."""
+    """Frames up to and past the buffer and the length field, each into an empty buffer."""
     rng = random.Random(11)
     plan = Plan(rng)
-    sizes = [1522, 1523, 2046, 2047, 2048, 2049, 2500]
+    # 2,044 bytes and the two header words fill the 1,024 words
+    sizes = [1522, 1523, 2043, 2044, 2045, 2046, 2047, 2048, 2049, 2500]
     for size in sizes:
         plan.frame(build_frame(rng, rng.choice([L2, IPV4, IPV6]), FOLLOW_UP, size=size))
         plan.idle(40)
     results = await run(dut, plan, latency=20, rng=rng)
     if int(dut.ADDR_W.value) == 10:
-        assert results == ["push"] * 4 + ["drop_space"] * 3, results
+        assert results == ["push"] * 4 + ["drop_space"] * 6, results
     else:
         assert results == ["drop_space"] * len(sizes), results
+
+
+@cocotb.test()
+async def gaps(dut):
+    """Frames 0 to 4 idle cycles behind a committed frame: fewer than 3 are not stored."""
+    rng = random.Random(12)
+    plan = Plan(rng)
+    expected = []
+
+    def ptp(transport=None):
+        # at most 55 buffer words, so that each fits the small buffer alone
+        return build_frame(rng, transport if transport is not None else rng.choice([L2, IPV4, IPV6]),
+                           rng.choice([SYNC, DELAY_REQ, FOLLOW_UP]))
+
+    for gap in (0, 1, 2, 3, 4) * 3:
+        plan.frame(ptp())
+        plan.idle(gap)
+        plan.frame(ptp())
+        plan.idle(6)
+        expected += ["push", "drop_space" if gap < 3 else "push"]
+    # a frame that is not committed leaves the next one its place
+    for gap in (0, 1, 2):
+        plan.frame(non_ptp_frame(rng, 80))
+        plan.idle(gap)
+        plan.frame(ptp())
+        plan.idle(6)
+        plan.frame(ptp(), status=1)
+        plan.idle(gap)
+        plan.frame(ptp())
+        plan.idle(6)
+        cycles = plan.frame(ptp())
+        plan.idle(gap)
+        plan.frame(ptp())
+        plan.idle(6)
+        plan.set(cycles[-1] + 1, cycles[-1] + 2, slots_full=1)
+        expected += [None, "push", None, "push", "drop_space", "push"]
+    # a refused frame commits nothing, so the one right behind it is stored
+    for gap in (0, 1, 2):
+        plan.frame(ptp())
+        plan.idle(1)
+        plan.frame(ptp())
+        plan.idle(gap)
+        plan.frame(ptp())
+        plan.idle(6)
+        expected += ["push", "drop_space", "push"]
+    # a frame that would not be forwarded is refused without a count
+    for gap in (0, 1, 2):
+        plan.frame(ptp())
+        plan.idle(gap)
+        plan.frame(build_frame(rng, L2, SYNC, version=1))
+        plan.idle(3)
+        plan.frame(ptp())
+        plan.idle(6)
+        expected += ["push", None, "push"]
+    results = await run(dut, plan, latency=3, rng=rng)
+    assert results == expected, f"outcomes {results}, expected {expected}"
