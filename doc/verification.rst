@@ -568,14 +568,30 @@ frame, a UDP checksum left stale and a Sync of the block's own.
 
 The unit is also checked on its own. ``tc_ingress_1024`` and
 ``tc_ingress_64`` drive the writer at both buffer sizes with every row of the
-forwarding table, the length limits, each status bit, full buffers and
-queues, flushes and steps, against a Python reading of the rules.
-``tc_unit`` drives ``sq_tc`` with both directions, a stand-in for MAC TX per
-port and an independent computation of the residence, the saturating add
-and the UDP checksum (also recomputed from scratch over the pseudo-header),
-and covers the burst behind a host frame, the age limit at its edge, invalid
-and stale timestamps, steps while waiting and in the selection cycle,
-flushes and the buffer and queue limits.
+forwarding table, the length limits, each status bit, full buffers and frame
+slots, flushes and steps, against a Python reading of the rules. The bench
+keeps its own copy of the buffer from the write port. At each commit it
+compares the two header words, the timestamp and arrival words and every
+other frame word with the frame, and it checks that the header words are
+written in the two cycles after the decision, that ``commit_ptr`` moves at
+the end of the second and that no held word is ever written. Frames 0 to 4
+idle cycles behind a committed frame are refused for space below 3 and
+stored from 3 on, and a frame behind one that was not committed is always
+stored. ``tc_unit`` drives ``sq_tc`` with both directions, a stand-in for
+MAC TX per port and an independent computation of the residence, the
+saturating add and the UDP checksum (also recomputed from scratch over the
+pseudo-header). It covers the burst behind a host frame, held minimum event
+frames of each transport leaving with no cycle lost (one every 42 cycles for
+Layer 2), frames in both directions at the shortest gap MAC RX delivers (4
+idle cycles), the age limit at its edge, invalid and stale timestamps, steps
+while waiting and in the selection cycle, flushes and the buffer and slot
+limits. In ``seconds_corner`` the time of day runs at its largest trim
+(24 ns a cycle) with ``TC_MAX_RESIDENCE`` above its clamp, so a Sync that
+waits the longest allowed 62,499,999 cycles leaves 1.5 s after its RX
+timestamp, with seconds 2 apart, and must carry the exact residence, while
+a Sync in the other direction that would wait one cycle longer is dropped
+for age. This test simulates a second of ``clk_ref`` and takes about five
+minutes.
 
 ESMC tests
 ----------

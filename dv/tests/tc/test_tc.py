@@ -904,7 +904,7 @@ async def buffer_limits(dut):
 
 @cocotb.test()
 async def mirrored_directions(dut):
-    """An age drop and a link flush from port 1, and a descriptor limit from port 0."""
+    """An age drop and a link flush from port 1, and the slot limit from port 0."""
     bench = Bench(dut, 5151)
     bench.max_residence = 1600
     await bench.start()
@@ -938,7 +938,7 @@ async def mirrored_directions(dut):
     await bench.drain()
     outcomes = [f.outcome for f in frames]
     bench.expect(outcomes == ["forwarded"] * 32 + ["dropped"],
-                 f"descriptor limit outcomes: {outcomes}")
+                 f"slot limit outcomes: {outcomes}")
     bench.expect_counters(0, fwd=32, space=1, ts=0, age=0, flush=0)
     bench.finish()
 
@@ -984,17 +984,19 @@ RESIDENCE_CLAMP_NS = 999_999_999
 AGE_LIMIT_CYCLES = RESIDENCE_CLAMP_NS // PERIOD_NS
 
 
-async def seconds_corner_run(dut, seed, max_residence, ingress_sec):
+@cocotb.test()
+async def seconds_corner(dut):
     """A Sync waits the longest allowed time one way while one waits a cycle longer the other way.
 
+    TC_MAX_RESIDENCE holds its largest value, which acts as 999,999,999 ns.
     The time of day runs at the largest positive trim, so the first Sync
     leaves about 1.5 s of time of day after its RX timestamp and the seconds
-    of the two times differ by 2.
+    of the two times differ by 2 (3 to 1 in their low two bits).
     """
     start_ns = NS_PER_SEC - 10_000
-    bench = Bench(dut, seed, increment=SUBNS_PER_CYCLE + TRIM_MAX,
-                  t0=(ingress_sec * NS_PER_SEC + start_ns) * FRAC + 1234)
-    bench.max_residence = max_residence
+    bench = Bench(dut, 1999, increment=SUBNS_PER_CYCLE + TRIM_MAX,
+                  t0=(0x123456789ABF * NS_PER_SEC + start_ns) * FRAC + 1234)
+    bench.max_residence = (1 << 30) - 1
     await bench.start()
     await bench.run(20)
 
@@ -1034,28 +1036,21 @@ async def seconds_corner_run(dut, seed, max_residence, ingress_sec):
     bench.finish()
 
 
-@cocotb.test()
-async def seconds_corner(dut):
-    """Largest maximum residence at the largest trim: seconds 2 apart, and one cycle too old.
-
-    TC_MAX_RESIDENCE holds its largest value, which must act as 999,999,999 ns.
-    """
-    await seconds_corner_run(dut, 1999, (1 << 30) - 1, 0x123456789ABF)
-
-
 # Shortest gap MAC RX leaves on the RX frame bus. On the wire the last data
-# octet of one frame is followed by 4 FCS octets, /T/ /R/ (with a second /R/
-# when the first falls in lane 0, so the idle starts in lane 0), one /I/ of two
-# groups, and /S/, which MAC RX takes as a one-octet preamble, with the SFD in
-# lane 1. A frame of even length ends in lane 1 of word w, its FCS fills words
-# w+1 and w+2, /T/ /R/ is word w+3, /I/ word w+4, /S/ and SFD word w+5, and
-# the next frame's data starts in lane 0 of word w+6, so 5 words lie between.
-# A frame of odd length ends in lane 0 and the extra /R/ keeps the same 5
-# words, and an SFD in lane 0 would need a longer preamble. MAC RX holds every
-# word back by the same two words, so the rx side writes the two words 6
-# cycles apart. With clk_rx a few hundred ppm fast, the ref side can see them
-# one cycle closer, because the second pointer update can be sampled a cycle
-# earlier than the first, which leaves 4 idle cycles.
+# octet of a frame is followed by 4 FCS octets, /T/ /R/ (with a second /R/
+# when the first falls in lane 0, so that the idle starts in lane 0), one /I/
+# of two groups, and /S/, which MAC RX takes as a one-octet preamble, with the
+# SFD after it in lane 1. A frame of even length ends in lane 1 of word w, its
+# FCS fills words w+1 and w+2, /T/ /R/ is word w+3, /I/ word w+4, /S/ and the
+# SFD word w+5, and the next frame's data starts in lane 0 of word w+6, so 5
+# words lie between the two bus words. An odd length ends in lane 0, and its
+# FCS, /T/ and the two /R/ fill the words up to w+3 just the same. An SFD in
+# lane 0 needs a longer preamble and a realigned first word, which come
+# later. MAC RX holds each word back by the same two words, so it writes the
+# two bus words into the FIFO 6 rx cycles apart. With clk_rx a few hundred
+# ppm fast those 6 cycles are a little shorter than 6 ref cycles, and the ref
+# side, which samples the write pointer on its own edges, can see the second
+# word 5 cycles after the first. That leaves 4 idle cycles on the ref side.
 MAC_RX_MIN_GAP = 4
 
 
