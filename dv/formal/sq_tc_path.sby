@@ -7,12 +7,12 @@ writer_cover
 reader_cover
 
 [options]
-timeout 2400
+timeout 1200
 vcd_sim on
 writer: mode bmc
 writer: depth 56
 reader: mode bmc
-reader: depth 31
+reader: depth 34
 checks: mode bmc
 checks: depth 30
 order: mode bmc
@@ -31,12 +31,12 @@ writer_cover: smtbmc yices
 reader_cover: smtbmc yices
 
 [script]
-writer: read_slang sq_ram_2p.v sq_sync_fifo.v sq_tc_ingress.v sq_tc_correct.v sq_tc_egress.v sq_tc_path.v sq_tc_path_props.sv --top sq_tc_path_props --blackboxed-module sq_tc_egress -G SIDE=0 -G ADDR_W=5 -G DESC_DEPTH_LOG2=1 -G MAX_WORDS=32
-writer_cover: read_slang sq_ram_2p.v sq_sync_fifo.v sq_tc_ingress.v sq_tc_correct.v sq_tc_egress.v sq_tc_path.v sq_tc_path_props.sv --top sq_tc_path_props --blackboxed-module sq_tc_egress -G SIDE=0 -G ADDR_W=5 -G DESC_DEPTH_LOG2=1 -G MAX_WORDS=32
-reader: read_slang sq_ram_2p.v sq_sync_fifo.v sq_tc_ingress.v sq_tc_correct.v sq_tc_egress.v sq_tc_path.v sq_tc_path_props.sv --top sq_tc_path_props --blackboxed-module sq_tc_ingress -G SIDE=1 -G ADDR_W=5 -G DESC_DEPTH_LOG2=2 -G MIN_WORDS=4 -G MAX_WORDS=8 -G STRICT_ORDER=0 -G GROUP=1
-checks: read_slang sq_ram_2p.v sq_sync_fifo.v sq_tc_ingress.v sq_tc_correct.v sq_tc_egress.v sq_tc_path.v sq_tc_path_props.sv --top sq_tc_path_props --blackboxed-module sq_tc_ingress -G SIDE=1 -G ADDR_W=5 -G DESC_DEPTH_LOG2=2 -G MIN_WORDS=4 -G MAX_WORDS=8 -G STRICT_ORDER=0 -G GROUP=2
-order: read_slang sq_ram_2p.v sq_sync_fifo.v sq_tc_ingress.v sq_tc_correct.v sq_tc_egress.v sq_tc_path.v sq_tc_path_props.sv --top sq_tc_path_props --blackboxed-module sq_tc_ingress -G SIDE=1 -G ADDR_W=5 -G DESC_DEPTH_LOG2=2 -G MIN_WORDS=4 -G MAX_WORDS=8 -G STRICT_ORDER=1 -G GROUP=2
-reader_cover: read_slang sq_ram_2p.v sq_sync_fifo.v sq_tc_ingress.v sq_tc_correct.v sq_tc_egress.v sq_tc_path.v sq_tc_path_props.sv --top sq_tc_path_props --blackboxed-module sq_tc_ingress -G SIDE=1 -G ADDR_W=5 -G DESC_DEPTH_LOG2=2 -G MIN_WORDS=4 -G MAX_WORDS=8 -G STRICT_ORDER=0 -G GROUP=1
+writer: read_slang sq_ram_2p.v sq_tc_ingress.v sq_tc_correct.v sq_tc_egress.v sq_tc_path.v sq_tc_path_props.sv --top sq_tc_path_props --blackboxed-module sq_tc_egress -G SIDE=0 -G ADDR_W=5 -G SLOTS_LOG2=1 -G MAX_WORDS=32
+writer_cover: read_slang sq_ram_2p.v sq_tc_ingress.v sq_tc_correct.v sq_tc_egress.v sq_tc_path.v sq_tc_path_props.sv --top sq_tc_path_props --blackboxed-module sq_tc_egress -G SIDE=0 -G ADDR_W=5 -G SLOTS_LOG2=1 -G MAX_WORDS=32
+reader: read_slang sq_ram_2p.v sq_tc_ingress.v sq_tc_correct.v sq_tc_egress.v sq_tc_path.v sq_tc_path_props.sv --top sq_tc_path_props --blackboxed-module sq_tc_ingress --blackboxed-module sq_tc_correct -G SIDE=1 -G ADDR_W=5 -G SLOTS_LOG2=2 -G MIN_WORDS=7 -G MAX_WORDS=8 -G STRICT_ORDER=0 -G GROUP=1
+checks: read_slang sq_ram_2p.v sq_tc_ingress.v sq_tc_correct.v sq_tc_egress.v sq_tc_path.v sq_tc_path_props.sv --top sq_tc_path_props --blackboxed-module sq_tc_ingress -G SIDE=1 -G ADDR_W=5 -G SLOTS_LOG2=2 -G MIN_WORDS=7 -G MAX_WORDS=8 -G STRICT_ORDER=0 -G GROUP=2
+order: read_slang sq_ram_2p.v sq_tc_ingress.v sq_tc_correct.v sq_tc_egress.v sq_tc_path.v sq_tc_path_props.sv --top sq_tc_path_props --blackboxed-module sq_tc_ingress -G SIDE=1 -G ADDR_W=5 -G SLOTS_LOG2=2 -G MIN_WORDS=7 -G MAX_WORDS=8 -G STRICT_ORDER=1 -G GROUP=2
+reader_cover: read_slang sq_ram_2p.v sq_tc_ingress.v sq_tc_correct.v sq_tc_egress.v sq_tc_path.v sq_tc_path_props.sv --top sq_tc_path_props --blackboxed-module sq_tc_ingress --blackboxed-module sq_tc_correct -G SIDE=1 -G ADDR_W=5 -G SLOTS_LOG2=2 -G MIN_WORDS=7 -G MAX_WORDS=8 -G STRICT_ORDER=0 -G GROUP=1
 prep -top sq_tc_path_props
 cutpoint -blackbox
 flatten
@@ -51,7 +51,6 @@ setundef -zero -init
 ../../rtl/common/sq_widths.vh
 ../../rtl/common/sq_defs.vh
 ../../rtl/common/sq_ram_2p.v
-../../rtl/common/sq_sync_fifo.v
 ../../rtl/tc/sq_tc_ingress.v
 ../../rtl/tc/sq_tc_correct.v
 ../../rtl/tc/sq_tc_egress.v

@@ -2,17 +2,17 @@
 `include "sq_widths.vh"
 
 module sq_tc_path_props #(
-    parameter integer ADDR_W          = 6,
-    parameter integer DESC_DEPTH_LOG2 = 1,
+    parameter integer ADDR_W       = 6,
+    parameter integer SLOTS_LOG2   = 1,
     // 0: writer with the reader cut, 1: reader with the writer cut
-    parameter integer SIDE            = 0,
-    parameter integer MIN_WORDS       = 4,
-    parameter integer MAX_WORDS       = 32,
-    parameter integer EVENTS          = 1,
+    parameter integer SIDE         = 0,
+    parameter integer MIN_WORDS    = 7,
+    parameter integer MAX_WORDS    = 32,
+    parameter integer EVENTS       = 1,
     // a step in the cycle of an age drop makes it a timestamp drop
-    parameter integer STRICT_ORDER    = 1,
+    parameter integer STRICT_ORDER = 1,
     // reader properties: 1 frames and stream, 2 checks of the head frame
-    parameter integer GROUP           = 1
+    parameter integer GROUP        = 1
 ) (
     input logic                          clk,
     input logic                          rst,
@@ -35,22 +35,28 @@ module sq_tc_path_props #(
     input logic                          select_pick,
     input logic                          watch_pick,
     input logic                          watch_word_pick,
+    input logic [                   6:0] watch_index,
+    input logic [                  15:0] watch_data,
     input logic                          write_start,
     input logic [                   6:0] write_words,
     input logic                          write_event,
+    input logic [                   1:0] write_transport,
+    input logic [                   6:0] write_offset,
+    input logic                          write_end,
     input logic                          write_drop
 );
 
   `include "sq_defs.vh"
 
   localparam integer DEPTH = 1 << ADDR_W;
-  localparam integer DESC_DEPTH = 1 << DESC_DEPTH_LOG2;
-  localparam integer FLUSH_W = DESC_DEPTH_LOG2 + 2;
+  localparam integer SLOTS = 1 << SLOTS_LOG2;
+  localparam integer FLUSH_W = SLOTS_LOG2 + 2;
   localparam integer PTR_W = ADDR_W + 1;
   localparam integer ARRIVAL_W = `SQ_TC_ARRIVAL_W;
   localparam integer RESIDENCE_W = `SQ_TC_RESIDENCE_W;
-  localparam integer HELD_W = DESC_DEPTH_LOG2 + 2;
+  localparam integer HELD_W = SLOTS_LOG2 + 2;
   localparam integer WORDS_W = 7;
+  localparam integer LENGTH_W = 11;
 
   // Layer 2 PTP frame: header words, sizes in bytes
   localparam [WORDS_W-1:0] WORD_PTP = 7'd7;
@@ -59,6 +65,42 @@ module sq_tc_path_props #(
   localparam [WORDS_W:0] HEADER_BYTES = 8'd48;
   localparam [WORDS_W:0] EVENT_BYTES = 8'd58;
   localparam [RESIDENCE_W-1:0] RESIDENCE_CAP = 30'd999_999_999;
+
+  // buffer header in front of every frame, and the frame words it replaces
+  localparam [PTR_W-1:0] HEADER_WORDS = 2;
+  localparam [WORDS_W-1:0] WORD_ARRIVAL = 7'd6;
+
+  // group address and Ethertype of each transport, in bus order
+  function automatic logic [15:0] fixed_word(input logic [1:0] transport,
+                                             input logic [WORDS_W-1:0] index);
+    case (transport)
+      SQ_TRANSPORT_IPV4:
+      case (index)
+        7'd0: fixed_word = 16'h0001;
+        7'd1: fixed_word = 16'h005E;
+        7'd2: fixed_word = 16'h8101;
+        default: fixed_word = 16'h0008;
+      endcase
+      SQ_TRANSPORT_IPV6:
+      case (index)
+        7'd0: fixed_word = 16'h3333;
+        7'd1: fixed_word = 16'h0000;
+        7'd2: fixed_word = 16'h8101;
+        default: fixed_word = 16'hDD86;
+      endcase
+      default:
+      case (index)
+        7'd0: fixed_word = 16'h1B01;
+        7'd1: fixed_word = 16'h0019;
+        7'd2: fixed_word = 16'h0000;
+        default: fixed_word = 16'hF788;
+      endcase
+    endcase
+  endfunction
+
+  function automatic logic is_fixed(input logic [WORDS_W-1:0] index);
+    is_fixed = index <= 7'd2 || index == WORD_ARRIVAL;
+  endfunction
 
   // start in reset
   logic started = 1'b0;
@@ -136,30 +178,30 @@ module sq_tc_path_props #(
   end
 
   // DUT
-  logic                     m_fwd_valid;
-  logic                     m_fwd_ready;
-  logic [             15:0] m_fwd_data;
-  logic                     m_fwd_first;
-  logic                     m_fwd_last;
-  logic [              1:0] m_fwd_keep;
-  logic                     fwd_select;
-  logic                     inc_fwd;
-  logic                     inc_corrected;
-  logic                     inc_drop_space;
-  logic                     inc_drop_ts;
-  logic                     inc_drop_age;
-  logic [      FLUSH_W-1:0] inc_drop_flush;
-  logic                     residence_valid;
-  logic [     `SQ_TI_W-1:0] residence;
-  logic [DESC_DEPTH_LOG2:0] desc_count;
-  logic [        PTR_W-1:0] commit_ptr;
-  logic [        PTR_W-1:0] release_ptr;
-  logic                     reader_held;
-  logic                     reader_sending;
+  logic                  m_fwd_valid;
+  logic                  m_fwd_ready;
+  logic [          15:0] m_fwd_data;
+  logic                  m_fwd_first;
+  logic                  m_fwd_last;
+  logic [           1:0] m_fwd_keep;
+  logic                  fwd_select;
+  logic                  inc_fwd;
+  logic                  inc_corrected;
+  logic                  inc_drop_space;
+  logic                  inc_drop_ts;
+  logic                  inc_drop_age;
+  logic [   FLUSH_W-1:0] inc_drop_flush;
+  logic                  residence_valid;
+  logic [  `SQ_TI_W-1:0] residence;
+  logic [SLOTS_LOG2:0] frame_count;
+  logic [     PTR_W-1:0] commit_ptr;
+  logic [     PTR_W-1:0] release_ptr;
+  logic                  reader_held;
+  logic                  reader_sending;
 
   sq_tc_path #(
-      .ADDR_W         (ADDR_W),
-      .DESC_DEPTH_LOG2(DESC_DEPTH_LOG2)
+      .ADDR_W    (ADDR_W),
+      .SLOTS_LOG2(SLOTS_LOG2)
   ) dut (
       .clk              (clk),
       .rst              (rst),
@@ -195,7 +237,7 @@ module sq_tc_path_props #(
       .inc_drop_flush   (inc_drop_flush),
       .residence_valid  (residence_valid),
       .residence        (residence),
-      .desc_count       (desc_count),
+      .frame_count      (frame_count),
       .commit_ptr       (commit_ptr),
       .release_ptr      (release_ptr),
       .reader_held      (reader_held),
@@ -213,7 +255,7 @@ module sq_tc_path_props #(
 
   if (SIDE == 0) begin : g_writer
     // Writer proof. The reader is cut out, and its pointer only moves forward
-    // and never past the committed words. It takes descriptors freely.
+    // and never past the committed words. It takes frames freely.
     logic [PTR_W-1:0] commit_last;
     logic [PTR_W-1:0] release_last;
 
@@ -252,6 +294,8 @@ module sq_tc_path_props #(
     logic                 f_event_type;
     logic                 f_mark;
     logic                 f_full;
+    logic                 f_blocked;
+    logic                 f_maybe_blocked;
     logic                 f_ts_valid;
     logic [ `SQ_TS_W-1:0] f_ts;
     logic [ARRIVAL_W-1:0] f_arrival;
@@ -263,9 +307,12 @@ module sq_tc_path_props #(
     logic                 event_type_now;
     logic                 mark_now;
     logic                 full_now;
+    logic                 blocked_now;
+    logic                 maybe_blocked_now;
     logic [  WORDS_W-1:0] words_now;
     logic [    WORDS_W:0] bytes_now;
     logic [    PTR_W-1:0] base_now;
+    logic [    PTR_W-1:0] next_base;
 
     // the frame that ended last cycle
     logic                 decide;
@@ -273,6 +320,8 @@ module sq_tc_path_props #(
     logic                 d_event;
     logic                 d_flushed;
     logic                 d_full;
+    logic                 d_blocked;
+    logic                 d_maybe_blocked;
     logic                 d_mark;
     logic [ `SQ_TS_W-1:0] d_ts;
     logic                 d_ts_valid;
@@ -283,8 +332,26 @@ module sq_tc_path_props #(
     logic                 d_flush_now;
     logic                 d_full_now;
     logic                 d_forward;
-    logic                 decide_last_push;
-    logic [  WORDS_W-1:0] d_words_last;
+    logic                 d_commit;
+
+    // a frame decided for commit whose header and push are still to come
+    logic                 p_active;
+    logic [          2:0] p_since;
+    logic                 p_flushed;
+    logic                 p_mark;
+    logic                 p_h0;
+    logic                 p_h1;
+    logic [         15:0] p_h0_word;
+    logic [         15:0] p_h1_word;
+    logic [  WORDS_W-1:0] p_words;
+    logic [    PTR_W-1:0] p_base;
+    logic                 p_end;
+    logic                 p_flush_drop;
+    logic [    PTR_W-1:0] commit_expected;
+
+    // cycles since the last decision to commit, and a flush since then
+    logic [          1:0] since_commit;
+    logic                 flush_since_commit;
 
     always @(*) begin
       case (rx_index)
@@ -297,10 +364,11 @@ module sq_tc_path_props #(
       endcase
     end
 
-    // the frame starts after the committed words, those of a frame
-    // committed in this same cycle included
-    assign base_now       = rx_first ? (dut.push_valid ? commit_ptr + PTR_W'(d_words) : commit_ptr) :
-        f_base;
+    // A frame starts after the committed words and after a frame decided
+    // for commit and not yet pushed, whose header is still being written.
+    assign next_base = d_commit ? d_base + HEADER_WORDS + PTR_W'(d_words) :
+        (p_active && !p_flushed) ? p_base + HEADER_WORDS + PTR_W'(p_words) : commit_ptr;
+    assign base_now = rx_first ? next_base : f_base;
     assign match_now = (rx_first || f_match) && word_ok;
     assign mode_now = rx_first ? cfg_transparent : f_mode;
     assign link_down_now = rx_first ? cfg_transparent && !egress_link_up : f_link_down;
@@ -310,10 +378,18 @@ module sq_tc_path_props #(
     assign words_now = rx_index + 1'b1;
     assign bytes_now = {words_now, 1'b0} - (WORDS_W + 1)'(rx_keep == 2'b01);
 
+    // The first word in the two cycles after a decision to commit finds the
+    // write port taken by the header. In the decision cycle itself, or after
+    // a flush in between, the writer may store the frame or not.
+    assign blocked_now = rx_first ? since_commit != 2'd0 && since_commit != 2'd3 &&
+        !flush_since_commit : f_blocked;
+    assign maybe_blocked_now = rx_first ? d_commit || (since_commit != 2'd0 &&
+        since_commit != 2'd3 && flush_since_commit) : f_maybe_blocked;
+
     // The word may find the buffer full when it would land on the first
-    // word still in use.
-    assign full_now = (!rx_first && f_full)
-        || (base_now + PTR_W'(rx_index) - release_ptr) >= PTR_W'(DEPTH);
+    // word still in use. The header words lie before word 0.
+    assign full_now = (!rx_first && f_full) ||
+        (base_now + HEADER_WORDS + PTR_W'(rx_index) - release_ptr) >= PTR_W'(DEPTH);
 
     always @(posedge clk) begin
       if (rx_first) begin
@@ -322,19 +398,20 @@ module sq_tc_path_props #(
         f_arrival  <= cycle;
       end
       if (rx_take) begin
-        f_base       <= base_now;
-        f_match      <= match_now;
-        f_mode       <= mode_now;
-        f_link_down  <= link_down_now;
-        f_event_type <= event_type_now;
-        f_full       <= full_now;
+        f_base          <= base_now;
+        f_match         <= match_now;
+        f_mode          <= mode_now;
+        f_link_down     <= link_down_now;
+        f_event_type    <= event_type_now;
+        f_full          <= full_now;
+        f_blocked       <= blocked_now;
+        f_maybe_blocked <= maybe_blocked_now;
       end
       f_flushed <= rx_take ? flushed_now : f_flushed || flush;
       f_mark    <= rx_take ? mark_now : f_mark || step;
     end
 
     // the frame that ended last cycle, decided in this one
-
     always @(posedge clk) begin
       if (rst) begin
         decide <= 1'b0;
@@ -342,110 +419,165 @@ module sq_tc_path_props #(
         decide <= rx_end;
       end
       if (rx_end) begin
-        d_candidate <= mode_now && match_now && bytes_now >= HEADER_BYTES && rx_status == '0;
-        d_event     <= event_type_now && bytes_now >= EVENT_BYTES;
-        d_flushed   <= link_down_now || flushed_now;
-        d_full      <= full_now;
-        d_mark      <= mark_now;
-        d_ts        <= rx_first ? rx_ts : f_ts;
-        d_ts_valid  <= rx_first ? rx_ts_valid : f_ts_valid;
-        d_arrival   <= rx_first ? cycle : f_arrival;
-        d_words     <= words_now;
-        d_bytes     <= bytes_now;
-        d_base      <= base_now;
+        d_candidate     <= mode_now && match_now && bytes_now >= HEADER_BYTES && rx_status == '0;
+        d_event         <= event_type_now && bytes_now >= EVENT_BYTES;
+        d_flushed       <= link_down_now || flushed_now;
+        d_full          <= full_now;
+        d_blocked       <= blocked_now;
+        d_maybe_blocked <= maybe_blocked_now;
+        d_mark          <= mark_now;
+        d_ts            <= rx_first ? rx_ts : f_ts;
+        d_ts_valid      <= rx_first ? rx_ts_valid : f_ts_valid;
+        d_arrival       <= rx_first ? cycle : f_arrival;
+        d_words         <= words_now;
+        d_bytes         <= bytes_now;
+        d_base          <= base_now;
       end
     end
 
     assign d_flush_now = d_flushed || flush;
-    assign d_full_now = d_full || HELD_W'(desc_count) + HELD_W'(reader_held) >= HELD_W'(DESC_DEPTH);
+    assign d_full_now = d_full || d_blocked ||
+        HELD_W'(frame_count) + HELD_W'(reader_held) >= HELD_W'(SLOTS);
     assign d_forward = decide && d_candidate && !d_flush_now;
+    // the writer's own choice, which the assertions below judge
+    assign d_commit = d_forward && !inc_drop_space;
+
+    // the pending frame ends in this cycle with its push or a flush drop
+    assign p_flush_drop = p_active && dut.ingress_drop_flush;
+    assign p_end = p_active && (dut.push_valid || dut.ingress_drop_flush);
+
+    always @(posedge clk) begin
+      if (rst) begin
+        p_active           <= 1'b0;
+        since_commit       <= 2'd0;
+        flush_since_commit <= 1'b0;
+        commit_expected    <= '0;
+      end else begin
+        if (d_commit) begin
+          since_commit       <= 2'd1;
+          flush_since_commit <= 1'b0;
+        end else begin
+          if (since_commit != 2'd0 && since_commit != 2'd3) since_commit <= since_commit + 1'b1;
+          flush_since_commit <= flush_since_commit || flush;
+        end
+        if (d_commit) begin
+          p_active  <= 1'b1;
+          p_since   <= 3'd1;
+          p_flushed <= 1'b0;
+          p_mark    <= d_mark || step;
+          p_h0      <= 1'b0;
+          p_h1      <= 1'b0;
+          p_h0_word <= {1'b0, d_ts_valid, d_event, SQ_TRANSPORT_L2, LENGTH_W'(d_bytes)};
+          p_h1_word <= {6'd0, d_arrival[ARRIVAL_W-1:16]};
+          p_words   <= d_words;
+          p_base    <= d_base;
+        end else if (p_active) begin
+          if (p_end) p_active <= 1'b0;
+          p_since   <= p_since + 1'b1;
+          p_flushed <= p_flushed || flush;
+          p_mark    <= p_mark || step;
+          if (dut.wr_en && dut.wr_addr == p_base[ADDR_W-1:0]) p_h0 <= 1'b1;
+          if (dut.wr_en && dut.wr_addr == ADDR_W'(p_base + 1'b1)) p_h1 <= 1'b1;
+        end
+        if (dut.push_valid) commit_expected <= p_base + HEADER_WORDS + PTR_W'(p_words);
+      end
+    end
 
     // One frame, chosen by the solver as it arrives, is followed into the
     // buffer with one of its words.
     logic               w_rx;
+    logic               w_pending;
     logic               w_have_word;
     logic [WORDS_W-1:0] w_index;
     logic [       15:0] w_data;
-    logic               w_write_due;
     logic [  PTR_W-1:0] w_addr;
     logic               w_written;
+    logic               w_due;
+    logic [       15:0] word_expected;
+
+    // what the writer stores in place of the fixed words
+    always @(*) begin
+      case (rx_index)
+        7'd0: word_expected = rx_first ? rx_ts[15:0] : f_ts[15:0];
+        7'd1: word_expected = f_ts[SQ_TS_NS_LSB+:16];
+        7'd2: word_expected = {f_ts[SQ_TS_SEC_LSB+:2], f_ts[SQ_TS_NS_LSB+16+:14]};
+        WORD_ARRIVAL: word_expected = f_arrival[15:0];
+        default: word_expected = rx_data;
+      endcase
+    end
+
+    assign w_due = (w_rx || w_pending) && w_have_word;
 
     always @(posedge clk) begin
-      w_write_due <= 1'b0;
       if (rst) begin
-        w_rx <= 1'b0;
-      end else if (!w_rx && rx_first && watch_pick) begin
+        w_rx      <= 1'b0;
+        w_pending <= 1'b0;
+      end else if (!w_rx && !w_pending && rx_first && watch_pick) begin
         w_rx        <= 1'b1;
         w_have_word <= watch_word_pick;
         w_index     <= '0;
-        w_data      <= rx_data;
-        w_write_due <= watch_word_pick;
-        w_addr      <= base_now;
+        w_data      <= word_expected;
+        w_addr      <= base_now + HEADER_WORDS;
         w_written   <= 1'b0;
-      end else if (w_rx) begin
-        if (rx_take && !rx_first && watch_word_pick && !w_have_word) begin
+      end else begin
+        if (w_rx && rx_take && !rx_first && watch_word_pick && !w_have_word) begin
           w_have_word <= 1'b1;
           w_index     <= rx_index;
-          w_data      <= rx_data;
-          w_write_due <= 1'b1;
-          w_addr      <= base_now + PTR_W'(rx_index);
+          w_data      <= word_expected;
+          w_addr      <= base_now + HEADER_WORDS + PTR_W'(rx_index);
         end
-        if (w_write_due && dut.wr_en) w_written <= 1'b1;
-        if (decide && !(rx_end && rx_first)) w_rx <= 1'b0;
+        if (w_due && dut.wr_en && dut.wr_addr == w_addr[ADDR_W-1:0]) w_written <= 1'b1;
+        if (w_rx && decide && !(rx_end && rx_first)) begin
+          w_rx      <= 1'b0;
+          w_pending <= d_commit;
+        end
+        if (w_pending && p_end) w_pending <= 1'b0;
       end
     end
-
-    // a write of the followed word in the cycle after it arrived
-    logic w_write_now;
-
-    assign w_write_now = w_write_due && dut.wr_en;
 
     always @(posedge clk) begin
       if (checking) begin
         // each forwardable frame committed or counted once, flush before
-        // space, space only when the buffer or the queue is full
-        assert (!dut.push_valid || d_forward);
+        // space, space only when the buffer or the slots are full or the
+        // header of the frame before holds the write port
         assert (!inc_drop_space || d_forward);
-        assert (!d_forward || dut.push_valid || inc_drop_space);
-        assert (!(dut.push_valid && inc_drop_space));
-        assert (!inc_drop_space || d_full_now);
-        assert (!dut.push_valid || !d_full_now);
-        assert (dut.ingress_drop_flush == (decide && d_candidate && d_flush_now));
-        assert (!dut.push_valid || dut.push_ready);
+        assert (!inc_drop_space || d_full_now || d_maybe_blocked);
+        assert (!(d_forward && d_full_now) || inc_drop_space);
+        assert (!dut.push_valid || (p_active && !p_flushed && !flush));
+        assert (!(dut.push_valid && dut.ingress_drop_flush));
+        assert (!dut.ingress_drop_flush || (decide && d_candidate && d_flush_now) ||
+            (p_active && (p_flushed || flush)));
+        assert (!(decide && d_candidate && d_flush_now) || dut.ingress_drop_flush);
+        assert (!p_active || p_since <= 3'd4);
+        assert (!dut.push_valid || !dut.slots_full);
 
-        // the descriptor names the frame's place and fields
-        assert (!dut.push_valid || dut.push_desc[SQ_TC_DESC_START_LSB+:ADDR_W] == d_base[ADDR_W-1:0]);
-        assert (!dut.push_valid || d_base == commit_ptr);
-        assert (!dut.push_valid || dut.push_desc[SQ_TC_DESC_LENGTH_LSB+:SQ_TC_LENGTH_W] ==
-            SQ_TC_LENGTH_W'(d_bytes));
-        assert (!dut.push_valid || dut.push_desc[SQ_TC_DESC_TRANSPORT_LSB+:SQ_TRANSPORT_W] ==
-            SQ_TRANSPORT_L2);
-        assert (!dut.push_valid || dut.push_desc[SQ_TC_DESC_CORRECT] == d_event);
-        assert (!dut.push_valid || dut.push_desc[SQ_TC_DESC_TS_VALID] == d_ts_valid);
-        assert (!dut.push_valid || dut.push_desc[SQ_TC_DESC_SEC_LSB] == d_ts[SQ_TS_SEC_LSB]);
-        assert (!dut.push_valid ||
-            dut.push_desc[SQ_TC_DESC_NS_LSB+:SQ_NS_W] == d_ts[SQ_TS_NS_LSB+:SQ_NS_W]);
-        assert (!dut.push_valid ||
-            dut.push_desc[SQ_TC_DESC_FRAC_LSB+:SQ_FRAC_W] == d_ts[SQ_FRAC_W-1:0]);
-        assert (!dut.push_valid || dut.push_desc[SQ_TC_DESC_ARRIVAL_LSB+:ARRIVAL_W] == d_arrival);
-        assert (!dut.push_valid || dut.push_mark == (d_mark || step));
+        // the header names the frame's fields, the push follows it
+        assert (!(p_active && dut.wr_en && dut.wr_addr == p_base[ADDR_W-1:0]) ||
+            dut.wr_data == p_h0_word);
+        assert (!(p_active && dut.wr_en && dut.wr_addr == ADDR_W'(p_base + 1'b1)) ||
+            dut.wr_data == p_h1_word);
+        assert (!dut.push_valid || p_h0 || (dut.wr_en && dut.wr_addr == p_base[ADDR_W-1:0]));
+        assert (!dut.push_valid || p_h1 || (dut.wr_en && dut.wr_addr == ADDR_W'(p_base + 1'b1)));
+        assert (!dut.push_valid || p_base == commit_ptr);
+        assert (!dut.push_valid || (dut.push_mark || step) == (p_mark || step));
 
-        // commit_ptr moves past a pushed frame only, by its words
-        assert (rst_last || commit_ptr == commit_last + (decide_last_push ? PTR_W'(d_words_last) : '0));
+        // commit_ptr moves only past a pushed frame, by its header and words
+        assert (rst_last || commit_ptr == commit_expected);
 
-        // the followed word lands at its place, the committed words and the
-        // queue never overflow, and no write lands on a word in use
-        assert (!w_write_now || (dut.wr_addr == w_addr[ADDR_W-1:0] && dut.wr_data == w_data));
-        assert (!(w_rx && decide && dut.push_valid && w_have_word) || w_written || w_write_now);
+        // The followed word lands at its place with the stored value, a
+        // committed frame has had it written, a blocked frame writes nothing
+        // but the header, the committed words and the slots never overflow,
+        // and no write lands on a word in use.
+        assert (!(w_due && dut.wr_en && dut.wr_addr == w_addr[ADDR_W-1:0]) ||
+            dut.wr_data == w_data);
+        assert (!(w_pending && dut.push_valid && w_have_word) || w_written ||
+            (dut.wr_en && dut.wr_addr == w_addr[ADDR_W-1:0]));
+        assert (!(f_blocked && rx_in_frame && dut.wr_en) || (p_active &&
+            (dut.wr_addr == p_base[ADDR_W-1:0] || dut.wr_addr == ADDR_W'(p_base + 1'b1))));
         assert (in_use <= PTR_W'(DEPTH));
-        assert (desc_count <= (DESC_DEPTH_LOG2 + 1)'(DESC_DEPTH));
+        assert (frame_count <= (SLOTS_LOG2 + 1)'(SLOTS));
         assert (!dut.wr_en || {1'b0, dut.wr_addr - release_ptr[ADDR_W-1:0]} >= in_use);
       end
-    end
-
-    always @(posedge clk) begin
-      decide_last_push <= !rst && dut.push_valid;
-      d_words_last     <= d_words;
     end
 
     // reachability
@@ -459,19 +591,23 @@ module sq_tc_path_props #(
     always @(posedge clk) begin
       if (checking) begin
         cover (dut.push_valid && committed_once);
-        cover (dut.push_valid && d_event);
+        cover (dut.push_valid && p_h0_word[13]);
         cover (dut.push_valid && rx_first);
         cover (inc_drop_space && d_full);
-        cover (inc_drop_space && !d_full);
-        cover (dut.ingress_drop_flush && !d_flushed);
-        cover (dut.push_valid && w_rx && w_have_word && w_index > 7'd3);
+        cover (inc_drop_space && !d_full && !d_blocked);
+        cover (inc_drop_space && d_blocked);
+        cover (dut.ingress_drop_flush && decide && !d_flushed);
+        cover (p_flush_drop);
+        cover (dut.push_valid && w_pending && w_have_word && w_index > 7'd3);
       end
     end
   end else begin : g_reader
     // Reader proof. The writer is cut out. In its place we store frames of
     // MIN_WORDS to MAX_WORDS words, event frames of 15 or 16, with the room
-    // checked at the start, and push them in the cycle after the last word
-    // unless a flush met them or the solver drops them.
+    // checked at the start. The model writes the header, the arrival word
+    // and the followed word in any order, leaves the other words as the
+    // buffer holds them, and pushes the frame at a cycle the solver picks
+    // unless a flush met it or the solver drops it.
     localparam [1:0] TX_IDLE = 2'd0;
     localparam [1:0] TX_PREAMBLE = 2'd1;
     localparam [1:0] TX_DATA = 2'd2;
@@ -480,83 +616,142 @@ module sq_tc_path_props #(
     localparam [WORDS_W-1:0] EVENT_MIN_WORDS = 7'd15;
     localparam [WORDS_W-1:0] EVENT_MAX_WORDS = 7'd16;
 
-    logic                 wm_active;
-    logic                 wm_decide;
-    logic [  WORDS_W-1:0] wm_words;
-    logic [  WORDS_W-1:0] wm_index;
-    logic                 wm_event;
-    logic                 wm_half;
-    logic                 wm_mark;
-    logic                 wm_flushed;
-    logic                 wm_dropped;
-    logic [ARRIVAL_W-1:0] wm_arrival;
-    logic [    PTR_W-1:0] wm_commit;
-    logic                 wm_write;
-    logic                 wm_push;
-    logic                 wm_drop_flush;
-    logic                 wm_room;
-    logic                 wm_start;
+    logic                      wm_active;
+    logic [       WORDS_W-1:0] wm_words;
+    logic                      wm_event;
+    logic [               1:0] wm_transport;
+    logic                      wm_half;
+    logic                      wm_ts_valid;
+    logic                      wm_mark;
+    logic                      wm_flushed;
+    logic                      wm_dropped;
+    logic [     ARRIVAL_W-1:0] wm_arrival;
+    logic                      wm_have_word;
+    logic [       WORDS_W-1:0] wm_index;
+    logic [              15:0] wm_data;
+    logic [         PTR_W-1:0] wm_commit;
+    logic                      wm_h0;
+    logic                      wm_h1;
+    logic                      wm_h6;
+    logic                      wm_hw;
+    logic                      wm_write;
+    logic [       WORDS_W-1:0] wm_offset;
+    logic [              15:0] wm_word;
+    logic                      wm_ready;
+    logic                      wm_decide;
+    logic                      wm_push;
+    logic                      wm_drop_flush;
+    logic                      wm_room;
+    logic                      wm_start;
 
-    assign wm_room = in_use + PTR_W'(write_words) <= PTR_W'(DEPTH);
-    assign wm_start = !rst && !wm_active && !wm_decide && write_start && wm_room;
-    assign wm_write = !rst && wm_active && rx_valid;
-    assign wm_push = !rst && wm_decide && !wm_dropped && !wm_flushed && !flush
-        && HELD_W'(desc_count) + HELD_W'(reader_held) < HELD_W'(DESC_DEPTH);
-    assign wm_drop_flush = !rst && wm_decide && !wm_dropped && (wm_flushed || flush);
+    // fields of the frame being written, taken at its start
+    logic [       WORDS_W-1:0] s_words;
+    logic                      s_event;
+    logic [               1:0] s_transport;
+    logic                      s_half;
+    logic                      s_ts_valid;
+    logic                      s_have_word;
+    logic [       WORDS_W-1:0] s_index;
+    logic [              15:0] s_data;
+    logic [     ARRIVAL_W-1:0] s_arrival;
+
+    assign wm_room = in_use + HEADER_WORDS + PTR_W'(write_words) <= PTR_W'(DEPTH);
+    assign wm_start = !rst && !wm_active && write_start && wm_room;
 
     always @(*) begin
       if (write_event && EVENTS != 0) begin
         assume (write_words >= EVENT_MIN_WORDS && write_words <= EVENT_MAX_WORDS);
       end else begin
         assume (write_words >= WORDS_W'(MIN_WORDS) && write_words <= WORDS_W'(MAX_WORDS));
+        assume (write_transport != 2'd3);
       end
+      assume (watch_index < write_words && !is_fixed(watch_index));
     end
+
+    // the start cycle already writes
+    assign s_words     = wm_start ? write_words : wm_words;
+    assign s_event     = wm_start ? write_event && EVENTS != 0 : wm_event;
+    assign s_transport = wm_start ? (s_event ? SQ_TRANSPORT_L2 : write_transport) : wm_transport;
+    assign s_half      = wm_start ? rx_half : wm_half;
+    assign s_ts_valid  = wm_start ? rx_ts_valid : wm_ts_valid;
+    assign s_have_word = wm_start ? watch_word_pick : wm_have_word;
+    assign s_index     = wm_start ? watch_index : wm_index;
+    assign s_data      = wm_start ? watch_data : wm_data;
+    assign s_arrival   = wm_start ? cycle : wm_arrival;
+
+    // one write per cycle at an offset the solver picks within the frame
+    assign wm_write  = (wm_active || wm_start) && rx_valid;
+    assign wm_offset = write_offset;
+
+    always @(*) begin
+      if (wm_active || wm_start) assume (write_offset < s_words + 7'd2);
+      case (wm_offset)
+        7'd0: wm_word = {1'b0, s_ts_valid, s_event, s_transport,
+                         LENGTH_W'({s_words, 1'b0} - (WORDS_W + 1)'(s_half))};
+        7'd1: wm_word = {6'd0, s_arrival[ARRIVAL_W-1:16]};
+        7'd8: wm_word = s_arrival[15:0];
+        default: wm_word = (s_have_word && wm_offset == s_index + 7'd2) ? s_data : rx_data;
+      endcase
+    end
+
+    // The push may come with the last header write, and the frame must have
+    // its header, its arrival word and the followed word by then.
+    assign wm_ready = (wm_h0 || (wm_write && wm_offset == 7'd0))
+        && (wm_h1 || (wm_write && wm_offset == 7'd1))
+        && (wm_h6 || (wm_write && wm_offset == 7'd8))
+        && (wm_hw || !s_have_word || (wm_write && wm_offset == s_index + 7'd2));
+    assign wm_decide = !rst && wm_active && write_end && wm_ready;
+    assign wm_push = wm_decide && !wm_dropped && !wm_flushed && !flush
+        && HELD_W'(frame_count) + HELD_W'(reader_held) < HELD_W'(SLOTS);
+    assign wm_drop_flush = wm_decide && !wm_dropped && (wm_flushed || flush);
 
     always @(posedge clk) begin
       if (rst) begin
         wm_active <= 1'b0;
-        wm_decide <= 1'b0;
         wm_commit <= '0;
       end else begin
-        wm_decide <= wm_write && wm_index == wm_words - 1'b1;
         if (wm_start) begin
-          wm_active  <= 1'b1;
-          wm_words   <= write_words;
-          wm_index   <= '0;
-          wm_event   <= write_event && EVENTS != 0;
-          wm_half    <= rx_half;
-          wm_mark    <= step;
-          wm_flushed <= flush;
-          wm_dropped <= write_drop;
-          wm_arrival <= cycle;
+          wm_active    <= 1'b1;
+          wm_words     <= s_words;
+          wm_event     <= s_event;
+          wm_transport <= s_transport;
+          wm_half      <= s_half;
+          wm_ts_valid  <= s_ts_valid;
+          wm_have_word <= s_have_word;
+          wm_index     <= s_index;
+          wm_data      <= s_data;
+          wm_arrival   <= s_arrival;
+          wm_mark      <= step;
+          wm_flushed   <= flush;
+          wm_dropped   <= write_drop;
+          wm_h0        <= wm_write && wm_offset == 7'd0;
+          wm_h1        <= wm_write && wm_offset == 7'd1;
+          wm_h6        <= wm_write && wm_offset == 7'd8;
+          wm_hw        <= wm_write && wm_offset == watch_index + 7'd2;
         end else begin
           wm_mark    <= wm_mark || step;
           wm_flushed <= wm_flushed || flush;
           if (wm_write) begin
-            wm_index <= wm_index + 1'b1;
-            if (wm_index == wm_words - 1'b1) wm_active <= 1'b0;
+            if (wm_offset == 7'd0) wm_h0 <= 1'b1;
+            if (wm_offset == 7'd1) wm_h1 <= 1'b1;
+            if (wm_offset == 7'd8) wm_h6 <= 1'b1;
+            if (wm_offset == wm_index + 7'd2) wm_hw <= 1'b1;
           end
+          if (wm_decide) wm_active <= 1'b0;
         end
-        if (wm_push) wm_commit <= wm_commit + PTR_W'(wm_words);
+        if (wm_push) wm_commit <= wm_commit + HEADER_WORDS + PTR_W'(wm_words);
       end
     end
 
     // what the cut writer gives the path
     always @(*) begin
       assume (dut.wr_en == wm_write);
-      assume (dut.wr_addr == (wm_commit[ADDR_W-1:0] + ADDR_W'(wm_index)));
-      assume (dut.wr_data == rx_data);
+      assume (dut.wr_addr == ADDR_W'(wm_commit + PTR_W'(wm_offset)));
+      assume (dut.wr_data == wm_word);
       assume (dut.commit_ptr == wm_commit);
       assume (dut.push_valid == wm_push);
-      assume (dut.push_desc[SQ_TC_DESC_START_LSB+:SQ_TC_ADDR_W] == SQ_TC_ADDR_W'(wm_commit[ADDR_W-1:0]));
-      assume (dut.push_desc[SQ_TC_DESC_LENGTH_LSB+:SQ_TC_LENGTH_W] ==
-          SQ_TC_LENGTH_W'({wm_words, 1'b0} - (WORDS_W + 1)'(wm_half)));
-      assume (dut.push_desc[SQ_TC_DESC_TRANSPORT_LSB+:SQ_TRANSPORT_W] == SQ_TRANSPORT_L2);
-      assume (dut.push_desc[SQ_TC_DESC_CORRECT] == wm_event);
-      assume (dut.push_desc[SQ_TC_DESC_TS_VALID] == rx_ts_valid);
-      assume (dut.push_desc[SQ_TC_DESC_ARRIVAL_LSB+:ARRIVAL_W] == wm_arrival);
       assume (dut.push_mark == (wm_mark || step));
-      assume (dut.ingress_drop_space == (!rst && wm_decide && !wm_dropped && !wm_flushed && !flush
+      assume (dut.ingress_drop_space == (wm_decide && !wm_dropped && !wm_flushed && !flush
           && !wm_push));
       assume (dut.ingress_drop_flush == wm_drop_flush);
     end
@@ -611,11 +806,10 @@ module sq_tc_path_props #(
     // Frames committed and not yet selected or dropped, oldest first, with
     // what the checks need of each.
     logic [   HELD_W-1:0] held;
-    logic [  WORDS_W-1:0] q_words   [DESC_DEPTH];
-    logic [    PTR_W-1:0] q_start   [DESC_DEPTH];
-    logic                 q_event   [DESC_DEPTH];
-    logic                 q_ts_bad  [DESC_DEPTH];
-    logic [ARRIVAL_W-1:0] q_arrival [DESC_DEPTH];
+    logic [    PTR_W-1:0] q_start   [SLOTS];
+    logic                 q_event   [SLOTS];
+    logic                 q_ts_bad  [SLOTS];
+    logic [ARRIVAL_W-1:0] q_arrival [SLOTS];
     logic                 drop_head;
     logic                 pop;
     logic [   HELD_W-1:0] tail;
@@ -628,9 +822,8 @@ module sq_tc_path_props #(
       if (rst || flush) begin
         held <= '0;
       end else begin
-        for (int i = 0; i < DESC_DEPTH; i++) begin
-          if (pop && i < DESC_DEPTH - 1) begin
-            q_words[i]   <= q_words[i+1];
+        for (int i = 0; i < SLOTS; i++) begin
+          if (pop && i < SLOTS - 1) begin
             q_start[i]   <= q_start[i+1];
             q_event[i]   <= q_event[i+1];
             q_ts_bad[i]  <= q_ts_bad[i+1] || step;
@@ -639,10 +832,9 @@ module sq_tc_path_props #(
             q_ts_bad[i] <= q_ts_bad[i] || step;
           end
           if (wm_push && HELD_W'(i) == tail) begin
-            q_words[i]   <= wm_words;
             q_start[i]   <= wm_commit;
             q_event[i]   <= wm_event;
-            q_ts_bad[i]  <= wm_event && (!rx_ts_valid || wm_mark || step);
+            q_ts_bad[i]  <= wm_event && (!wm_ts_valid || wm_mark || step);
             q_arrival[i] <= wm_arrival;
           end
         end
@@ -693,13 +885,12 @@ module sq_tc_path_props #(
 
     // One frame, chosen by the solver as it is written, is followed to MAC
     // TX with one of its words. Its position counts the frames ahead of it.
-    localparam [2:0] W_IDLE = 3'd0;
-    localparam [2:0] W_WRITE = 3'd1;
-    localparam [2:0] W_DECIDE = 3'd2;
-    localparam [2:0] W_HELD = 3'd3;
-    localparam [2:0] W_OUT = 3'd4;
+    localparam [1:0] W_IDLE = 2'd0;
+    localparam [1:0] W_WRITE = 2'd1;
+    localparam [1:0] W_HELD = 2'd2;
+    localparam [1:0] W_OUT = 2'd3;
 
-    logic [        2:0] w_state;
+    logic [        1:0] w_state;
     logic [ HELD_W-1:0] w_ahead;
     logic               w_behind;
     logic               w_have_word;
@@ -708,12 +899,13 @@ module sq_tc_path_props #(
     logic [WORDS_W-1:0] w_words;
     logic               w_half;
     logic               w_event;
+    logic [        1:0] w_transport;
     logic [WORDS_W-1:0] w_sent;
     logic               w_check;
     logic               w_corrected_word;
 
-    assign w_corrected_word = w_event && w_index >= WORD_CORRECTION_FIRST
-        && w_index <= WORD_CORRECTION_LAST;
+    assign w_corrected_word = w_event && w_sent >= WORD_CORRECTION_FIRST
+        && w_sent <= WORD_CORRECTION_LAST;
     assign w_check = w_state == W_OUT && take;
 
     always @(posedge clk) begin
@@ -724,26 +916,21 @@ module sq_tc_path_props #(
           W_IDLE: begin
             if (wm_start && watch_pick) begin
               w_state     <= W_WRITE;
-              w_have_word <= 1'b0;
-              w_words     <= write_words;
-              w_half      <= rx_half;
-              w_event     <= write_event && EVENTS != 0;
+              w_have_word <= s_have_word;
+              w_index     <= s_index;
+              w_data      <= s_data;
+              w_words     <= s_words;
+              w_half      <= s_half;
+              w_event     <= s_event;
+              w_transport <= s_transport;
             end
           end
           W_WRITE: begin
-            if (wm_write && watch_word_pick && !w_have_word) begin
-              w_have_word <= 1'b1;
-              w_index     <= wm_index;
-              w_data      <= rx_data;
-            end
-            if (wm_write && wm_index == wm_words - 1'b1) w_state <= W_DECIDE;
-          end
-          W_DECIDE: begin
             if (wm_push) begin
               w_state  <= W_HELD;
               w_ahead  <= tail;
               w_behind <= tail != '0;
-            end else begin
+            end else if (wm_decide) begin
               w_state <= W_IDLE;
             end
           end
@@ -757,13 +944,12 @@ module sq_tc_path_props #(
               w_ahead <= w_ahead - 1'b1;
             end
           end
-          W_OUT: begin
+          default: begin
             if (take) begin
               w_sent <= w_sent + 1'b1;
               if (m_fwd_last) w_state <= W_IDLE;
             end
           end
-          default: w_state <= W_IDLE;
         endcase
       end
     end
@@ -771,8 +957,8 @@ module sq_tc_path_props #(
     always @(posedge clk) begin
       if (checking && GROUP == 1) begin
         // frames held, and the pointers
-        assert (held <= HELD_W'(DESC_DEPTH));
-        assert (HELD_W'(desc_count) + HELD_W'(reader_held) == held);
+        assert (held <= HELD_W'(SLOTS));
+        assert (HELD_W'(frame_count) + HELD_W'(reader_held) == held);
         assert (in_use <= PTR_W'(DEPTH));
         assert (first_in_use - release_ptr <= in_use);
         assert (!pop || held != '0);
@@ -802,12 +988,14 @@ module sq_tc_path_props #(
         assert (!(tx_state == TX_DATA && egress_link_up) || m_fwd_valid);
         assert (!take || m_fwd_first == !tx_started);
 
-        // the followed frame leaves whole, in its place, with its words
+        // The followed frame leaves whole and in its place, with the group
+        // address and Ethertype of its transport and its stored words.
         assert (!(w_state == W_HELD) || w_ahead < held);
         assert (!w_check || m_fwd_first == (w_sent == '0));
         assert (!w_check || m_fwd_last == (w_sent == w_words - 1'b1));
         assert (!(w_check && m_fwd_last) || m_fwd_keep == (w_half ? 2'b01 : 2'b11));
         assert (!(w_check && !m_fwd_last) || m_fwd_keep == 2'b11);
+        assert (!(w_check && is_fixed(w_sent)) || m_fwd_data == fixed_word(w_transport, w_sent));
         assert (!(w_check && w_have_word && w_sent == w_index && !w_corrected_word)
             || m_fwd_data == w_data);
       end
@@ -829,14 +1017,15 @@ module sq_tc_path_props #(
 
     always @(posedge clk) begin
       if (checking) begin
-        cover (w_check && m_fwd_last && w_have_word && w_index > 7'd3);
+        cover (w_check && m_fwd_last && w_have_word && w_index > 7'd6);
         cover (w_check && m_fwd_last && w_have_word && w_behind);
+        cover (w_check && m_fwd_last && w_transport == SQ_TRANSPORT_IPV6);
         cover (sent_two);
         cover (fwd_select && wm_active);
         cover (inc_drop_ts);
         cover (inc_drop_age);
         cover (inc_drop_flush > FLUSH_W'(1));
-        cover (held == HELD_W'(DESC_DEPTH) && sending);
+        cover (held == HELD_W'(SLOTS) && sending);
       end
     end
   end
