@@ -527,7 +527,7 @@ module sq_tc_path_props #(
           w_addr      <= base_now + HEADER_WORDS + PTR_W'(rx_index);
         end
         if (w_due && dut.wr_en && dut.wr_addr == w_addr[ADDR_W-1:0]) w_written <= 1'b1;
-        if (w_rx && decide && !(rx_end && rx_first)) begin
+        if (w_rx && decide) begin
           w_rx      <= 1'b0;
           w_pending <= d_commit;
         end

@@ -1,7 +1,7 @@
 // Assertions for one transparent clock direction: whole frames, in order, each counted once
 module sq_tc_checker #(
-    parameter integer ADDR_W          = 10,
-    parameter integer DESC_DEPTH_LOG2 = 5
+    parameter integer ADDR_W     = 10,
+    parameter integer SLOTS_LOG2 = 5
 ) (
     input wire                       clk,
     input wire                       rst,
@@ -17,6 +17,7 @@ module sq_tc_checker #(
     input wire [               15:0] s_rx_data,
     input wire [                1:0] s_rx_keep,
     input wire [                3:0] s_rx_status,
+    input wire [               93:0] s_rx_ts,
     input wire                       s_rx_ts_valid,
     input wire                       m_fwd_valid,
     input wire                       m_fwd_ready,
@@ -30,18 +31,24 @@ module sq_tc_checker #(
     input wire                       inc_drop_space,
     input wire                       inc_drop_ts,
     input wire                       inc_drop_age,
-    input wire [DESC_DEPTH_LOG2+1:0] inc_drop_flush,
+    input wire [     SLOTS_LOG2+1:0] inc_drop_flush,
     input wire                       residence_valid,
-    input wire [  DESC_DEPTH_LOG2:0] desc_count,
+    input wire [       SLOTS_LOG2:0] frame_count,
     input wire [           ADDR_W:0] commit_ptr,
     input wire [           ADDR_W:0] release_ptr,
     input wire                       reader_held,
     input wire                       reader_sending,
-    input wire                       push_valid
+    input wire                       push_valid,
+    input wire                       ingress_drop_flush,
+    input wire                       wr_en,
+    input wire [         ADDR_W-1:0] wr_addr,
+    input wire [               15:0] wr_data
 );
 
   localparam int DEPTH = 1 << ADDR_W;
-  localparam int DESC_DEPTH = 1 << DESC_DEPTH_LOG2;
+  localparam int SLOTS = 1 << SLOTS_LOG2;
+  localparam int HEADER_WORDS = 2;
+  localparam int PUSH_LIMIT = 4;
   localparam int L2 = 0;
   localparam int IPV4 = 1;
   localparam int IPV6 = 2;
@@ -144,6 +151,10 @@ module sq_tc_checker #(
   bit              rx_flushed;
   bit              rx_ts_bad;
   bit              rx_full;
+  bit              rx_blocked;
+  bit              rx_maybe_blocked;
+  logic [    93:0] rx_ts;
+  bit              rx_ts_valid;
   logic [    25:0] rx_arrival;
   logic [ADDR_W:0] rx_base;
   bit              in_frame;
@@ -154,10 +165,30 @@ module sq_tc_checker #(
   bit              end_candidate;
   bit              end_event;
   int              end_transport;
+  int              end_bytes;
   bit              end_flushed;
   bit              end_full;
+  bit              end_blocked;
+  bit              end_maybe_blocked;
   bit              end_ts_bad;
+  logic [    93:0] end_ts;
+  bit              end_ts_valid;
   logic [    25:0] end_arrival;
+
+  // a frame decided for commit, waiting for its header writes and push
+  logic [    15:0] pend_words                                                         [$];
+  bit              pending;
+  int              pend_age;
+  bit              pend_flushed;
+  bit              pend_event;
+  int              pend_transport;
+  int              pend_bytes;
+  bit              pend_ts_bad;
+  logic [    93:0] pend_ts;
+  bit              pend_ts_valid;
+  logic [    25:0] pend_arrival;
+  int              since_commit;
+  bit              commit_decided;
 
   // frames committed and not yet selected or dropped, oldest first
   logic [    15:0] held_words                                                         [$];
@@ -173,21 +204,43 @@ module sq_tc_checker #(
   int              send_transport;
   int              send_index;
 
+  // buffer contents as written, and where commit_ptr must be
+  logic [    15:0] shadow                                                             [DEPTH];
+  logic [ADDR_W:0] commit_expected;
+
   wire             accept = s_rx_valid && (s_rx_first || in_frame);
   wire             take = m_fwd_valid && m_fwd_ready;
   wire             drop_head = inc_drop_ts || inc_drop_age;
-  wire             flush_expected = decide && end_candidate && (end_flushed || flush);
   wire  [ADDR_W:0] in_use = commit_ptr - release_ptr;
 
   int              expected_flush;
   bit              head_bad;
   bit              head_old;
+  bit              forwardable;
+  bit              blocked_now;
+
+  // what the writer stores for frame word n: the RX timestamp in words 0 to
+  // 2, the low arrival bits in word 6, the received word elsewhere
+  function automatic logic [15:0] stored_word(int index, logic [15:0] word, logic [93:0] ts,
+                                              logic [25:0] arrival);
+    case (index)
+      0: return ts[15:0];
+      1: return ts[31:16];
+      2: return {ts[47:46], ts[45:32]};
+      6: return arrival[15:0];
+      default: return word;
+    endcase
+  endfunction
 
   always @(posedge clk) begin
     if (rst) begin
-      in_frame = 1'b0;
-      decide   = 1'b0;
+      in_frame        = 1'b0;
+      decide          = 1'b0;
+      pending         = 1'b0;
+      since_commit    = 0;
+      commit_expected = '0;
       rx_words.delete();
+      pend_words.delete();
       held_words.delete();
       held_length.delete();
       held_event.delete();
@@ -196,36 +249,93 @@ module sq_tc_checker #(
       held_arrival.delete();
       send_words.delete();
     end else begin
+      assert (commit_ptr == commit_expected)
+      else $error("sq_tc: commit_ptr %0h, %0h expected", commit_ptr, commit_expected);
+      if (wr_en) shadow[wr_addr] = wr_data;
+
       expected_flush = (decide && end_candidate && (end_flushed || flush)) ? 1 : 0;
       if (flush) expected_flush += held_length.size();
       head_bad = held_length.size() > 0 && held_event[0] && (held_ts_bad[0] || step);
       head_old = held_length.size() > 0 && too_old(held_arrival[0]);
 
-      // decision on the frame that ended last cycle
-      if (decide) begin
+      // the frame decided for commit: pushed with its header and words in
+      // place, or counted as a flush drop when a flush came first
+      if (pending) begin
+        pend_age++;
+        pend_ts_bad = pend_ts_bad || step;
         if (push_valid) begin
-          assert (end_candidate && !end_flushed && !flush)
-          else $error("sq_tc: frame committed that is not forwardable or met a flush");
-          held_length.push_back(end_words.size());
-          held_event.push_back(end_event);
-          held_transport.push_back(end_transport);
-          held_ts_bad.push_back(end_ts_bad);
-          held_arrival.push_back(end_arrival);
-          foreach (end_words[i]) held_words.push_back(end_words[i]);
+          logic [ADDR_W-1:0] start;
+          logic [15:0] header;
+          start  = commit_ptr[ADDR_W-1:0];
+          header = {1'b0, pend_ts_valid, pend_event, 2'(pend_transport), 11'(pend_bytes)};
+          assert (!pend_flushed && !flush)
+          else $error("sq_tc: frame committed after a flush");
+          assert (shadow[start] == header)
+          else $error("sq_tc: header word 0 holds %h, %h expected", shadow[start], header);
+          assert (shadow[ADDR_W'(start+1)] == {6'd0, pend_arrival[25:16]})
+          else $error("sq_tc: header word 1 holds %h", shadow[ADDR_W'(start+1)]);
+          foreach (pend_words[i]) begin
+            logic [15:0] expected;
+            expected = stored_word(i, pend_words[i], pend_ts, pend_arrival);
+            assert (shadow[ADDR_W'(start+HEADER_WORDS+i)] == expected)
+            else
+              $error(
+                  "sq_tc: frame word %0d stored as %h, %h expected",
+                  i,
+                  shadow[ADDR_W'(start+HEADER_WORDS+i)],
+                  expected
+              );
+          end
+          commit_expected = commit_ptr + (ADDR_W + 1)'(HEADER_WORDS + pend_words.size());
+          held_length.push_back(pend_words.size());
+          held_event.push_back(pend_event);
+          held_transport.push_back(pend_transport);
+          held_ts_bad.push_back(pend_ts_bad);
+          held_arrival.push_back(pend_arrival);
+          foreach (pend_words[i]) held_words.push_back(pend_words[i]);
+          pending = 1'b0;
+        end else if (ingress_drop_flush && !(decide && end_candidate && (end_flushed || flush))) begin
+          assert (pend_flushed || flush)
+          else $error("sq_tc: frame decided for commit counted as a flush drop without a flush");
+          expected_flush += 1;
+          pending = 1'b0;
+        end else begin
+          assert (pend_age < PUSH_LIMIT)
+          else $error("sq_tc: frame decided for commit neither pushed nor counted");
         end
-        if (inc_drop_space) begin
-          assert (end_candidate && !end_flushed && !flush)
-          else $error("sq_tc: space drop of a frame that is not forwardable or met a flush");
-          assert (end_full || 32'(desc_count) + 32'(reader_held) >= DESC_DEPTH)
-          else $error("sq_tc: space drop with room in the buffer and the queue");
-        end
-        if (end_candidate && !end_flushed && !flush) begin
-          assert (push_valid != inc_drop_space)
-          else $error("sq_tc: forwardable frame neither committed nor counted once");
-        end
+        pend_flushed = pend_flushed || flush;
       end else begin
-        assert (!push_valid && !inc_drop_space)
-        else $error("sq_tc: commit or space drop without a frame ending");
+        assert (!push_valid)
+        else $error("sq_tc: push without a frame decided for commit");
+      end
+
+      // decision on the frame that ended last cycle
+      commit_decided = 1'b0;
+      forwardable = decide && end_candidate && !end_flushed && !flush;
+      if (inc_drop_space) begin
+        assert (forwardable)
+        else $error("sq_tc: space drop of a frame that is not forwardable or met a flush");
+        assert (end_full || end_blocked || end_maybe_blocked ||
+            32'(frame_count) + 32'(reader_held) >= SLOTS)
+        else $error("sq_tc: space drop with room in the buffer and the slots");
+      end
+      if (forwardable && !inc_drop_space) begin
+        assert (!end_full && !end_blocked && 32'(frame_count) + 32'(reader_held) < SLOTS)
+        else $error("sq_tc: frame taken for commit without room");
+        assert (!pending)
+        else $error("sq_tc: frame decided for commit while another waits");
+        pending        = 1'b1;
+        commit_decided = 1'b1;
+        pend_age       = 0;
+        pend_flushed   = 1'b0;
+        pend_words     = end_words;
+        pend_event     = end_event;
+        pend_transport = end_transport;
+        pend_bytes     = end_bytes;
+        pend_ts_bad    = end_ts_bad || step;
+        pend_ts        = end_ts;
+        pend_ts_valid  = end_ts_valid;
+        pend_arrival   = end_arrival;
       end
 
       assert (32'(inc_drop_flush) == expected_flush)
@@ -302,21 +412,32 @@ module sq_tc_checker #(
         send_index = send_index + 1;
       end
 
+      // The header writes hold the write port in the two cycles after a
+      // decision to commit, so a frame that starts then is not stored.
+      blocked_now = since_commit == 1 || since_commit == 2;
+      if (commit_decided) since_commit = 1;
+      else if (since_commit > 0 && since_commit < 3) since_commit++;
+      else since_commit = 0;
+
       // frame on the RX bus
       decide = 1'b0;
       if (accept) begin
         if (s_rx_first) begin
           rx_words.delete();
-          rx_transport  = transport_of(s_rx_data);
-          rx_match      = rx_transport != OTHER;
-          rx_event_type = 1'b0;
-          rx_mode       = cfg_transparent;
-          rx_link_down  = cfg_transparent && !egress_link_up;
-          rx_flushed    = flush;
-          rx_ts_bad     = !s_rx_ts_valid || step;
-          rx_arrival    = cycle;
-          rx_base       = push_valid ? commit_ptr + (ADDR_W + 1)'(end_words.size()) : commit_ptr;
-          rx_full       = 1'b0;
+          rx_transport     = transport_of(s_rx_data);
+          rx_match         = rx_transport != OTHER;
+          rx_event_type    = 1'b0;
+          rx_mode          = cfg_transparent;
+          rx_link_down     = cfg_transparent && !egress_link_up;
+          rx_flushed       = flush;
+          rx_ts_bad        = !s_rx_ts_valid || step;
+          rx_ts            = s_rx_ts;
+          rx_ts_valid      = s_rx_ts_valid;
+          rx_arrival       = cycle;
+          rx_base          = push_valid ? commit_expected : commit_ptr;
+          rx_full          = 1'b0;
+          rx_blocked       = blocked_now;
+          rx_maybe_blocked = commit_decided;
         end else begin
           rx_match   = rx_match && word_ok(rx_transport, rx_words.size(), s_rx_data);
           rx_flushed = rx_flushed || flush;
@@ -325,7 +446,8 @@ module sq_tc_checker #(
             rx_event_type = s_rx_data[3:1] == 3'd0;
           end
         end
-        if (rx_base + (ADDR_W + 1)'(rx_words.size()) - release_ptr >= (ADDR_W + 1)'(DEPTH)) begin
+        if (rx_base + (ADDR_W + 1)'(HEADER_WORDS + rx_words.size()) - release_ptr >=
+            (ADDR_W + 1)'(DEPTH)) begin
           rx_full = 1'b1;
         end
         rx_words.push_back(s_rx_data);
@@ -336,12 +458,17 @@ module sq_tc_checker #(
           decide = 1'b1;
           end_words = rx_words;
           end_transport = rx_transport;
+          end_bytes = bytes;
           end_candidate = rx_mode && rx_match && bytes >= header_bytes(rx_transport) &&
               s_rx_status == 4'd0;
           end_event = rx_event_type && bytes >= event_bytes(rx_transport);
           end_flushed = rx_link_down || rx_flushed;
           end_full = rx_full;
+          end_blocked = rx_blocked;
+          end_maybe_blocked = rx_maybe_blocked;
           end_ts_bad = rx_ts_bad;
+          end_ts = rx_ts;
+          end_ts_valid = rx_ts_valid;
           end_arrival = rx_arrival;
         end
       end else if (in_frame) begin
@@ -359,22 +486,22 @@ module sq_tc_checker #(
     else if (take) send_started <= !m_fwd_last;
   end
 
-  // frames held, against the descriptor queue and the reader
+  // frames held, against the frame count and the reader
   always @(posedge clk) begin
     if (!rst) begin
-      assert (held_length.size() == 32'(desc_count) + 32'(reader_held))
+      assert (held_length.size() == 32'(frame_count) + 32'(reader_held))
       else
         $error(
-            "sq_tc: %0d frames held, %0d in the queue and the reader",
+            "sq_tc: %0d frames held, %0d counted in and in the reader",
             held_length.size(),
-            32'(desc_count) + 32'(reader_held)
+            32'(frame_count) + 32'(reader_held)
         );
     end
   end
 
   // handshakes and invariants
   a_queue_bound :
-  assert property (32'(desc_count) + 32'(reader_held) <= DESC_DEPTH);
+  assert property (32'(frame_count) + 32'(reader_held) <= SLOTS);
   a_pointers_in_range :
   assert property (in_use <= (ADDR_W + 1)'(DEPTH));
   a_no_commit_in_flush :
@@ -418,42 +545,47 @@ module sq_tc_checker #(
 endmodule
 
 bind sq_tc_path sq_tc_checker #(
-    .ADDR_W         (ADDR_W),
-    .DESC_DEPTH_LOG2(DESC_DEPTH_LOG2)
+    .ADDR_W    (ADDR_W),
+    .SLOTS_LOG2(SLOTS_LOG2)
 ) checker_inst (
-    .clk              (clk),
-    .rst              (rst),
-    .cfg_transparent  (cfg_transparent),
-    .cfg_max_residence(cfg_max_residence),
-    .egress_link_up   (egress_link_up),
-    .step             (step),
-    .cycle            (cycle),
-    .flush            (flush),
-    .s_rx_valid       (s_rx_valid),
-    .s_rx_first       (s_rx_first),
-    .s_rx_last        (s_rx_last),
-    .s_rx_data        (s_rx_data),
-    .s_rx_keep        (s_rx_keep),
-    .s_rx_status      (s_rx_status),
-    .s_rx_ts_valid    (s_rx_ts_valid),
-    .m_fwd_valid      (m_fwd_valid),
-    .m_fwd_ready      (m_fwd_ready),
-    .m_fwd_data       (m_fwd_data),
-    .m_fwd_first      (m_fwd_first),
-    .m_fwd_last       (m_fwd_last),
-    .m_fwd_keep       (m_fwd_keep),
-    .fwd_select       (fwd_select),
-    .inc_fwd          (inc_fwd),
-    .inc_corrected    (inc_corrected),
-    .inc_drop_space   (inc_drop_space),
-    .inc_drop_ts      (inc_drop_ts),
-    .inc_drop_age     (inc_drop_age),
-    .inc_drop_flush   (inc_drop_flush),
-    .residence_valid  (residence_valid),
-    .desc_count       (desc_count),
-    .commit_ptr       (commit_ptr),
-    .release_ptr      (release_ptr),
-    .reader_held      (reader_held),
-    .reader_sending   (reader_sending),
-    .push_valid       (push_valid)
+    .clk               (clk),
+    .rst               (rst),
+    .cfg_transparent   (cfg_transparent),
+    .cfg_max_residence (cfg_max_residence),
+    .egress_link_up    (egress_link_up),
+    .step              (step),
+    .cycle             (cycle),
+    .flush             (flush),
+    .s_rx_valid        (s_rx_valid),
+    .s_rx_first        (s_rx_first),
+    .s_rx_last         (s_rx_last),
+    .s_rx_data         (s_rx_data),
+    .s_rx_keep         (s_rx_keep),
+    .s_rx_status       (s_rx_status),
+    .s_rx_ts           (s_rx_ts),
+    .s_rx_ts_valid     (s_rx_ts_valid),
+    .m_fwd_valid       (m_fwd_valid),
+    .m_fwd_ready       (m_fwd_ready),
+    .m_fwd_data        (m_fwd_data),
+    .m_fwd_first       (m_fwd_first),
+    .m_fwd_last        (m_fwd_last),
+    .m_fwd_keep        (m_fwd_keep),
+    .fwd_select        (fwd_select),
+    .inc_fwd           (inc_fwd),
+    .inc_corrected     (inc_corrected),
+    .inc_drop_space    (inc_drop_space),
+    .inc_drop_ts       (inc_drop_ts),
+    .inc_drop_age      (inc_drop_age),
+    .inc_drop_flush    (inc_drop_flush),
+    .residence_valid   (residence_valid),
+    .frame_count       (frame_count),
+    .commit_ptr        (commit_ptr),
+    .release_ptr       (release_ptr),
+    .reader_held       (reader_held),
+    .reader_sending    (reader_sending),
+    .push_valid        (push_valid),
+    .ingress_drop_flush(ingress_drop_flush),
+    .wr_en             (wr_en),
+    .wr_addr           (wr_addr),
+    .wr_data           (wr_data)
 );

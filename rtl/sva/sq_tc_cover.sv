@@ -35,9 +35,9 @@ module sq_tc_cover #(
 
 endmodule
 
-// per direction, summed over both: corrections, buffer and queue levels
+// per direction, summed over both: corrections, buffer and slot levels
 module sq_tc_path_cover #(
-    parameter integer DESC_DEPTH_LOG2 = 5
+    parameter integer SLOTS_LOG2 = 5
 ) (
     input wire                     clk,
     input wire                     rst,
@@ -49,7 +49,7 @@ module sq_tc_path_cover #(
     input wire                     storing,
     input wire                     buffer_full,
     input wire                     queue_full,
-    input wire [DESC_DEPTH_LOG2:0] desc_count,
+    input wire [SLOTS_LOG2:0] frame_count,
     input wire                     reader_held,
     input wire                     checksum_done,
     input wire                     checksum_udp,
@@ -69,7 +69,7 @@ module sq_tc_path_cover #(
   wire writing = in_frame && storing;
   wire saturated = correction_old == CORRECTION_MAX || correction_overflow;
 
-  wire [DESC_DEPTH_LOG2+1:0] held = {1'b0, desc_count} + {{(DESC_DEPTH_LOG2 + 1) {1'b0}}, reader_held};
+  wire [SLOTS_LOG2+1:0] held = {1'b0, frame_count} + {{(SLOTS_LOG2 + 1) {1'b0}}, reader_held};
 
   covergroup cg_tc_path @(posedge clk iff (!rst));
     corrected: coverpoint transport iff (inc_corrected) {
@@ -86,7 +86,7 @@ module sq_tc_path_cover #(
     select_while_writing: coverpoint fwd_select && writing {bins hit = {1'b1};}
     drop_buffer_full: coverpoint inc_drop_space && buffer_full {bins hit = {1'b1};}
     drop_queue_full: coverpoint inc_drop_space && !buffer_full && queue_full {bins hit = {1'b1};}
-    burst_held: coverpoint held >= (DESC_DEPTH_LOG2 + 2)'(BURST_FRAMES) {bins hit = {1'b1};}
+    burst_held: coverpoint held >= (SLOTS_LOG2 + 2)'(BURST_FRAMES) {bins hit = {1'b1};}
   endgroup
 
   cg_tc_path tc_path = new();
@@ -108,7 +108,7 @@ bind sq_tc sq_tc_cover #(
 );
 
 bind sq_tc_path sq_tc_path_cover #(
-    .DESC_DEPTH_LOG2(DESC_DEPTH_LOG2)
+    .SLOTS_LOG2(SLOTS_LOG2)
 ) cover_inst (
     .clk(clk),
     .rst(rst),
@@ -119,8 +119,8 @@ bind sq_tc_path sq_tc_path_cover #(
     .in_frame(ingress.in_frame_reg),
     .storing(ingress.storing_reg),
     .buffer_full(ingress.full_reg),
-    .queue_full(desc_full),
-    .desc_count(desc_count),
+    .queue_full(slots_full),
+    .frame_count(frame_count),
     .reader_held(reader_held),
     .checksum_done(egress.correct.valid_reg[7]),
     .checksum_udp(egress.correct.udp_reg[8]),

@@ -5,7 +5,7 @@ module sq_tc_ingress_checker #(
     input wire              clk,
     input wire              rst,
     input wire              end_reg,
-    input wire              desc_full,
+    input wire              slots_full,
     input wire              push_valid,
     input wire              drop_space,
     input wire              drop_flush,
@@ -25,15 +25,21 @@ module sq_tc_ingress_checker #(
   endclocking
   default disable iff (rst);
 
-  // one outcome per frame, in the cycle after its last word
+  // One outcome per frame. A space drop comes in the cycle after the last
+  // word, a push two cycles later with the second header write, and a flush
+  // drop in either or in a header cycle.
   a_one_outcome :
   assert property ($onehot0({push_valid, drop_space, drop_flush}));
-  a_outcome_after_last :
-  assert property (push_valid || drop_space || drop_flush |-> end_reg);
+  a_space_after_last :
+  assert property (drop_space |-> end_reg);
+  a_push_after_header :
+  assert property (push_valid |-> $past(end_reg, 2) && wr_en);
+  a_flush_drop_in_time :
+  assert property (drop_flush |-> end_reg || $past(end_reg) || $past(end_reg, 2));
 
-  // a push always finds a free descriptor
+  // a push always finds a free slot
   a_push_not_full :
-  assert property (push_valid |-> !desc_full);
+  assert property (push_valid |-> !slots_full);
 
   // commit_ptr moves only past a pushed frame
   a_commit_on_push :
@@ -53,7 +59,7 @@ bind sq_tc_ingress sq_tc_ingress_checker #(
     .clk        (clk),
     .rst        (rst),
     .end_reg    (end_reg),
-    .desc_full  (desc_full),
+    .slots_full (slots_full),
     .push_valid (push_valid),
     .drop_space (drop_space),
     .drop_flush (drop_flush),
