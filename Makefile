@@ -9,7 +9,7 @@ LINT_WAIVERS := -Wno-DECLFILENAME
 
 SYNTH_UNITS := pcs mac ptp esmc tod dmtd delay servo regs host_tx host_rx fault_mgr port_sel tc
 # layout order, smallest first
-PNR_UNITS ?= dmtd esmc pcs host_tx host_rx tod mac servo ptp regs fault_mgr port_sel delay
+PNR_UNITS ?= dmtd esmc pcs host_tx host_rx tod mac servo ptp regs fault_mgr port_sel delay tc
 
 all: lint test elab
 

@@ -427,9 +427,9 @@ Storage
    * - transparent clock buffers
      - 2 KB each, per direction, two-port build
      - SG13G2 two-port SRAM macro (1024 x 16) behind ``sq_ram_2p``
-   * - transparent clock descriptor queues
-     - 32 x 98 bits, per direction
-     - flops
+   * - transparent clock frame metadata
+     - two header words and four frame words per stored frame
+     - in the transparent clock buffers
    * - event log
      - 32 x 128 bits
      - flops

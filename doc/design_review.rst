@@ -585,8 +585,9 @@ them are faults that the top-level tests found in the first RTL.
      - During one maximum-length host frame up to 19 minimum frames arrive,
        which an 8-entry descriptor queue cannot hold
      - high
-     - 32 descriptors and a 2 KB buffer in a 1024 x 16 macro, the budget
-       stated as a burst absorbed
+     - 32 frame slots and a 2 KB buffer in a 1024 x 16 macro, the frame
+       metadata stored with each frame in the buffer, the budget stated as
+       a burst absorbed
      - ``tc_unit::burst_behind_host_frame``. Top level:
        ``top_tc_x_frames`` (19-frame bursts behind 1,518-byte host frames in
        both directions, and an overload that drops whole frames, counted)
@@ -643,3 +644,16 @@ them are faults that the top-level tests found in the first RTL.
        timestamp, so the frame is dropped and counted
      - ``tc_unit::timestamps_and_steps``. Top level: ``top_tc_f_faults``
        (step sweep)
+   * - F-13
+     - ``TC_MAX_RESIDENCE`` at its largest value (999,999,999 ns) and the
+       largest positive rate trim: a Sync that leaves just inside the limit
+       has waited 1.5 s of time of day, the seconds of ingress and egress
+       differ by 2, bit 0 of the seconds reads the difference as 0, and the
+       frame leaves with a residence 2 s short
+     - high
+     - the stored RX timestamp carries two bits of the seconds and the
+       correction takes their difference modulo 4, which is 0, 1 or 2 for
+       every frame that can leave
+     - ``tc_seconds`` (a Sync selected 62,499,999 cycles after arrival at
+       the largest trim, corrected exactly, and one a cycle later dropped
+       for age)

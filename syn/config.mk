@@ -145,8 +145,10 @@ export MAKE_TRACKS = $(SQ_ROOT)/syn/make_tracks.tcl
 # 97 % of the wire on Metal2 and Metal3 and left Metal4 and Metal5 nearly
 # empty. For these units syn/fastroute.tcl holds back Metal2 and Metal3 so
 # that long wires move up, and placement spreads the cells close to the
-# core utilization, so that fewer pins compete for each Metal2 track.
-SQ_CONGESTED := ptp regs fault_mgr port_sel delay
+# core utilization, so that fewer pins compete for each Metal2 track. The
+# transparent clock unit, of the same size and with as many wide buses, gets
+# these settings from its first layout on.
+SQ_CONGESTED := ptp regs fault_mgr port_sel delay tc
 ifneq ($(filter $(DESIGN),$(SQ_CONGESTED)),)
   export FASTROUTE_TCL = $(SQ_ROOT)/syn/fastroute.tcl
   export PLACE_DENSITY = 0.40
@@ -180,6 +182,11 @@ endif
 ifneq ($(filter $(DESIGN),host_tx host_rx),)
   export DIE_AREA = 0 0 1100 1000
   export CORE_AREA = 20 20 1080 980
+else ifeq ($(DESIGN),tc)
+  # two macros of 403 x 385 um and about 370,000 um2 of cells, which leaves
+  # the cells 29 % of the core beside the macros
+  export DIE_AREA = 0 0 1300 1300
+  export CORE_AREA = 20 20 1280 1280
 else
   export CORE_UTILIZATION = $(or $(SQ_UTILIZATION.$(DESIGN)),$(SQ_UTILIZATION.default),35)
 endif

@@ -134,8 +134,8 @@ Each item is done by the RTL and checked by a test of `make test`.
   master on either port. Frames stepped over, with an invalid timestamp,
   older than the maximum residence, or caught by an egress link loss or a
   commit of boundary mode are dropped whole and counted, never sent with a
-  wrong correction. Each direction holds 2 KB in a 1024 x 16 SRAM macro and
-  32 frame descriptors.
+  wrong correction. Each direction holds up to 32 frames in 2 KB, a 1024 x 16
+  SRAM macro, with each frame's metadata stored beside it in the buffer.
 - Time of day with 48-bit seconds, 30-bit nanoseconds and a 16-bit fraction,
   rate trim, whole-cycle steps and sets, PPS output and external event
   capture.
