@@ -9,6 +9,10 @@ module sq_tc_path_props #(
     parameter integer MIN_WORDS    = 7,
     parameter integer MAX_WORDS    = 32,
     parameter integer EVENTS       = 1,
+    parameter integer EVENT_MIN    = 15,
+    parameter integer EVENT_MAX    = 16,
+    // the reader model writes the arrival words, which the age check needs
+    parameter integer ARRIVAL      = 1,
     // a step in the cycle of an age drop makes it a timestamp drop
     parameter integer STRICT_ORDER = 1,
     // reader properties: 1 frames and stream, 2 checks of the head frame
@@ -33,6 +37,7 @@ module sq_tc_path_props #(
     input logic                          rx_ts_valid,
     input logic [          `SQ_TS_W-1:0] fwd_egress_ts,
     input logic                          select_pick,
+    input logic                          tx_early,
     input logic                          watch_pick,
     input logic                          watch_word_pick,
     input logic [                   6:0] watch_index,
@@ -255,9 +260,14 @@ module sq_tc_path_props #(
 
   if (SIDE == 0) begin : g_writer
     // Writer proof. The reader is cut out, and its pointer only moves forward
-    // and never past the committed words. It takes frames freely.
+    // and never past the committed words. After a reset it may lag behind
+    // commit_ptr by up to the whole buffer, as if older frames were still
+    // held, so that the first frame can already find the buffer full. The
+    // reader takes frames freely and holds one only after taking it.
     logic [PTR_W-1:0] commit_last;
     logic [PTR_W-1:0] release_last;
+    logic             held_last;
+    logic             pop_last;
 
     assign fwd_select  = 1'b0;
     assign m_fwd_ready = 1'b0;
@@ -265,14 +275,18 @@ module sq_tc_path_props #(
     always @(posedge clk) begin
       commit_last  <= commit_ptr;
       release_last <= release_ptr;
+      held_last    <= reader_held;
+      pop_last     <= dut.pop;
     end
 
     always @(*) begin
       if (started && !rst) begin
         if (rst_last) begin
-          assume (release_ptr == '0);
+          assume (commit_ptr - release_ptr <= PTR_W'(DEPTH));
+          assume (!reader_held);
         end else begin
           assume (release_ptr - release_last <= commit_last - release_last);
+          assume (!reader_held || held_last || pop_last);
         end
       end
     end
@@ -484,7 +498,8 @@ module sq_tc_path_props #(
     end
 
     // One frame, chosen by the solver as it arrives, is followed into the
-    // buffer with one of its words.
+    // buffer with one of its words. A frame that may be turned away for the
+    // header writes is not followed.
     logic               w_rx;
     logic               w_pending;
     logic               w_have_word;
@@ -492,7 +507,8 @@ module sq_tc_path_props #(
     logic [       15:0] w_data;
     logic [  PTR_W-1:0] w_addr;
     logic               w_written;
-    logic               w_due;
+    logic               w_write_due;
+    logic               w_write_now;
     logic [       15:0] word_expected;
 
     // what the writer stores in place of the fixed words
@@ -506,17 +522,20 @@ module sq_tc_path_props #(
       endcase
     end
 
-    assign w_due = (w_rx || w_pending) && w_have_word;
+    // a write of the followed word in the cycle after it arrived
+    assign w_write_now = w_write_due && dut.wr_en;
 
     always @(posedge clk) begin
+      w_write_due <= 1'b0;
       if (rst) begin
         w_rx      <= 1'b0;
         w_pending <= 1'b0;
-      end else if (!w_rx && !w_pending && rx_first && watch_pick) begin
+      end else if (!w_rx && !w_pending && rx_first && watch_pick && !blocked_now && !maybe_blocked_now) begin
         w_rx        <= 1'b1;
         w_have_word <= watch_word_pick;
         w_index     <= '0;
         w_data      <= word_expected;
+        w_write_due <= watch_word_pick;
         w_addr      <= base_now + HEADER_WORDS;
         w_written   <= 1'b0;
       end else begin
@@ -524,9 +543,10 @@ module sq_tc_path_props #(
           w_have_word <= 1'b1;
           w_index     <= rx_index;
           w_data      <= word_expected;
+          w_write_due <= 1'b1;
           w_addr      <= base_now + HEADER_WORDS + PTR_W'(rx_index);
         end
-        if (w_due && dut.wr_en && dut.wr_addr == w_addr[ADDR_W-1:0]) w_written <= 1'b1;
+        if (w_write_now) w_written <= 1'b1;
         if (w_rx && decide) begin
           w_rx      <= 1'b0;
           w_pending <= d_commit;
@@ -564,16 +584,16 @@ module sq_tc_path_props #(
         // commit_ptr moves only past a pushed frame, by its header and words
         assert (rst_last || commit_ptr == commit_expected);
 
-        // The followed word lands at its place with the stored value, a
-        // committed frame has had it written, a blocked frame writes nothing
-        // but the header, the committed words and the slots never overflow,
-        // and no write lands on a word in use.
-        assert (!(w_due && dut.wr_en && dut.wr_addr == w_addr[ADDR_W-1:0]) ||
-            dut.wr_data == w_data);
-        assert (!(w_pending && dut.push_valid && w_have_word) || w_written ||
-            (dut.wr_en && dut.wr_addr == w_addr[ADDR_W-1:0]));
-        assert (!(f_blocked && rx_in_frame && dut.wr_en) || (p_active &&
-            (dut.wr_addr == p_base[ADDR_W-1:0] || dut.wr_addr == ADDR_W'(p_base + 1'b1))));
+        // The followed word lands at its place with the stored value, and a
+        // committed frame has had it written. While a frame waits for its
+        // push only its header is written, and a blocked frame writes
+        // nothing. The committed words and the slots never overflow, and no
+        // write lands on a word in use.
+        assert (!w_write_now || (dut.wr_addr == w_addr[ADDR_W-1:0] && dut.wr_data == w_data));
+        assert (!(w_pending && dut.push_valid && w_have_word) || w_written);
+        assert (!(p_active && dut.wr_en) ||
+            dut.wr_addr == p_base[ADDR_W-1:0] || dut.wr_addr == ADDR_W'(p_base + 1'b1));
+        assert (!(f_blocked && rx_in_frame && !p_active && dut.wr_en));
         assert (in_use <= PTR_W'(DEPTH));
         assert (frame_count <= (SLOTS_LOG2 + 1)'(SLOTS));
         assert (!dut.wr_en || {1'b0, dut.wr_addr - release_ptr[ADDR_W-1:0]} >= in_use);
@@ -603,18 +623,21 @@ module sq_tc_path_props #(
     end
   end else begin : g_reader
     // Reader proof. The writer is cut out. In its place we store frames of
-    // MIN_WORDS to MAX_WORDS words, event frames of 15 or 16, with the room
-    // checked at the start. The model writes the header, the arrival word
-    // and the followed word in any order, leaves the other words as the
-    // buffer holds them, and pushes the frame at a cycle the solver picks
-    // unless a flush met it or the solver drops it.
+    // MIN_WORDS to MAX_WORDS words, event frames of EVENT_MIN to EVENT_MAX,
+    // with the room checked at the start. The model writes the header, the
+    // arrival words and the followed word in any order, leaves the other
+    // words as the buffer holds them, and pushes the frame at a cycle the
+    // solver picks unless a flush met it or the solver drops it. Without
+    // ARRIVAL it writes only the first header word and the followed word,
+    // so the arrival that the reader reads is whatever the buffer holds,
+    // and frames may be shorter than the arrival word.
     localparam [1:0] TX_IDLE = 2'd0;
     localparam [1:0] TX_PREAMBLE = 2'd1;
     localparam [1:0] TX_DATA = 2'd2;
     localparam [1:0] TX_DISCARD = 2'd3;
     localparam [1:0] PREAMBLE_LAST_STEP = 2'd3;
-    localparam [WORDS_W-1:0] EVENT_MIN_WORDS = 7'd15;
-    localparam [WORDS_W-1:0] EVENT_MAX_WORDS = 7'd16;
+    localparam [WORDS_W-1:0] EVENT_MIN_WORDS = WORDS_W'(EVENT_MIN);
+    localparam [WORDS_W-1:0] EVENT_MAX_WORDS = WORDS_W'(EVENT_MAX);
 
     logic                      wm_active;
     logic [       WORDS_W-1:0] wm_words;
@@ -655,7 +678,8 @@ module sq_tc_path_props #(
     logic [              15:0] s_data;
     logic [     ARRIVAL_W-1:0] s_arrival;
 
-    assign wm_room = in_use + HEADER_WORDS + PTR_W'(write_words) <= PTR_W'(DEPTH);
+    assign wm_room = (PTR_W + 2)'(in_use) + (PTR_W + 2)'(HEADER_WORDS) + (PTR_W + 2)'(write_words)
+        <= (PTR_W + 2)'(DEPTH);
     assign wm_start = !rst && !wm_active && write_start && wm_room;
 
     always @(*) begin
@@ -679,12 +703,21 @@ module sq_tc_path_props #(
     assign s_data      = wm_start ? watch_data : wm_data;
     assign s_arrival   = wm_start ? cycle : wm_arrival;
 
-    // one write per cycle at an offset the solver picks within the frame
-    assign wm_write  = (wm_active || wm_start) && rx_valid;
-    assign wm_offset = write_offset;
+    // One write per cycle, of a header word, the arrival word or the
+    // followed word, in an order the solver picks. The other frame words
+    // keep what the buffer holds there.
+    assign wm_write = (wm_active || wm_start) && rx_valid;
 
     always @(*) begin
-      if (wm_active || wm_start) assume (write_offset < s_words + 7'd2);
+      case (write_offset[1:0])
+        2'd0: wm_offset = 7'd0;
+        2'd1: wm_offset = 7'd1;
+        2'd2: wm_offset = (s_words > WORD_ARRIVAL) ? 7'd2 + WORD_ARRIVAL : 7'd0;
+        default: wm_offset = s_have_word ? s_index + 7'd2 : 7'd0;
+      endcase
+    end
+
+    always @(*) begin
       case (wm_offset)
         7'd0: wm_word = {1'b0, s_ts_valid, s_event, s_transport,
                          LENGTH_W'({s_words, 1'b0} - (WORDS_W + 1)'(s_half))};
@@ -697,8 +730,8 @@ module sq_tc_path_props #(
     // The push may come with the last header write, and the frame must have
     // its header, its arrival word and the followed word by then.
     assign wm_ready = (wm_h0 || (wm_write && wm_offset == 7'd0))
-        && (wm_h1 || (wm_write && wm_offset == 7'd1))
-        && (wm_h6 || (wm_write && wm_offset == 7'd8))
+        && (ARRIVAL == 0 || wm_h1 || (wm_write && wm_offset == 7'd1))
+        && (ARRIVAL == 0 || wm_h6 || (wm_write && wm_offset == 7'd8))
         && (wm_hw || !s_have_word || (wm_write && wm_offset == s_index + 7'd2));
     assign wm_decide = !rst && wm_active && write_end && wm_ready;
     assign wm_push = wm_decide && !wm_dropped && !wm_flushed && !flush
@@ -756,9 +789,11 @@ module sq_tc_path_props #(
       assume (dut.ingress_drop_flush == wm_drop_flush);
     end
 
-    // MAC TX: chooses the forwarded source at a frame boundary, sends three
-    // preamble words and the SFD, then takes a word in every cycle. A link
-    // drop turns the rest of the frame into a drain.
+    // MAC TX: chooses the forwarded source at a frame boundary and takes a
+    // word in every cycle from one to four cycles later. The real MAC TX
+    // takes the first word four cycles after selection, after three preamble
+    // words and the SFD, and the shorter waits let two frames leave in fewer
+    // steps. A link drop turns the rest of the frame into a drain.
     logic [1:0] tx_state;
     logic [1:0] tx_step;
     logic       take;
@@ -775,13 +810,13 @@ module sq_tc_path_props #(
         case (tx_state)
           TX_IDLE: begin
             if (fwd_select) begin
-              tx_state <= egress_link_up ? TX_PREAMBLE : TX_DISCARD;
+              tx_state <= !egress_link_up ? TX_DISCARD : tx_early ? TX_DATA : TX_PREAMBLE;
               tx_step  <= 2'd1;
             end
           end
           TX_PREAMBLE: begin
             if (!egress_link_up) tx_state <= TX_DISCARD;
-            else if (tx_step == PREAMBLE_LAST_STEP) tx_state <= TX_DATA;
+            else if (tx_step == PREAMBLE_LAST_STEP || tx_early) tx_state <= TX_DATA;
             tx_step <= tx_step + 1'b1;
           end
           TX_DATA: begin
@@ -1017,7 +1052,7 @@ module sq_tc_path_props #(
 
     always @(posedge clk) begin
       if (checking) begin
-        cover (w_check && m_fwd_last && w_have_word && w_index > 7'd6);
+        cover (w_check && m_fwd_last && w_have_word && w_index > 7'd3);
         cover (w_check && m_fwd_last && w_have_word && w_behind);
         cover (w_check && m_fwd_last && w_transport == SQ_TRANSPORT_IPV6);
         cover (sent_two);
@@ -1025,7 +1060,8 @@ module sq_tc_path_props #(
         cover (inc_drop_ts);
         cover (inc_drop_age);
         cover (inc_drop_flush > FLUSH_W'(1));
-        cover (held == HELD_W'(SLOTS) && sending);
+        cover (held == HELD_W'(SLOTS));
+        cover (sending && release_ptr[ADDR_W]);
       end
     end
   end
