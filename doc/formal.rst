@@ -800,13 +800,14 @@ Transparent clock path
 
 ``dv/formal/sq_tc_path_props.sv`` checks one forwarding direction,
 ``sq_tc_path``, in two halves. A frame passes from the writer to the reader
-only through the buffer and the descriptor queue, so each half is checked
-with the other one cut out (``--blackboxed-module`` and ``cutpoint
--blackbox``). Its outputs then become free, and the wrapper gives them the
-rules that the cut half keeps, which the other half's own task checks. A
-whole path with frames of the minimum forwardable length (24 words) was too
-deep for the solvers: two such frames need more than 50 cycles before the
-reader starts on the second one.
+only through the buffer, which holds its two header words, its timestamp and
+arrival words and the rest of its words, and through the frame count with
+its step marks. Each half is checked with the other one cut out
+(``--blackboxed-module`` and ``cutpoint -blackbox``). Its outputs then become
+free, and the wrapper gives them the rules that the cut half keeps, which the
+other half's own task checks. A whole path with frames of the minimum
+forwardable length (24 words) was too deep for the solvers: two such frames
+need more than 50 cycles before the reader starts on the second one.
 
 Both halves share these environment rules:
 
@@ -825,47 +826,80 @@ Writer
 The task ``writer`` drives the RX frame bus with frames of 1 to 32 words,
 free data, free status on the last word, free keep on the last word, gaps
 inside a frame and no gap needed between frames. The cut reader may take
-descriptors and report a frame held at any time, and its ``release_ptr`` is 0
-after a reset and only moves forward, never past the previous
-``commit_ptr``. The wrapper classifies every frame itself from the table in
-the unit description. Frames of at most 32 words can only be Layer 2 frames,
-because the UDP transports need 76 bytes for the common header. It asserts
-that:
+frames at any time and holds a frame only after taking one. Its
+``release_ptr`` only moves forward and never past the previous
+``commit_ptr``. After a reset it may lag behind ``commit_ptr`` by up to the
+whole buffer, as if older frames were still held, so the first frame can
+already find the buffer full. The wrapper classifies every frame itself from
+the table in the unit description. Frames of at most 32 words can only be
+Layer 2 frames, because the UDP transports need 76 bytes for the common
+header. It asserts that:
 
 * a frame that passes the forwarding rules, apart from the link and the
-  room, is committed or counted exactly once in the cycle after its last
-  word: as a flush when the link was down at its first word or a flush came
-  from its first word to that cycle, otherwise committed or counted as a
-  space drop. No other frame is committed or counted,
-* a space drop comes only when one of the frame's words would have landed
-  on the first word in use or the queue holds two frames, and a commit only
-  when neither,
-* the descriptor holds the frame's start (``commit_ptr``), length in bytes,
-  transport, event flag, the timestamp and cycle of its first word, and the
-  step mark of any step from the first word to the push,
-* ``commit_ptr`` moves only past a committed frame and by its words,
-* a word that the solver picks is written at the frame's start plus its
-  index with its data, and a committed frame has had it written,
-* the committed words never outgrow the buffer, the queue never overflows,
-  and no word is written between ``release_ptr`` and ``commit_ptr``.
+  room, is counted as a flush or a space drop in the cycle after its last
+  word, or is taken for commit then. It is counted as a flush when the link
+  was down at its first word or a flush came from its first word to that
+  cycle, otherwise as a space drop or taken. No other frame is taken or
+  counted,
+* a space drop comes only when one of the frame's words or header words
+  would have landed on the first word in use, when the frame count and the
+  reader's frame fill the slots, or when the frame's first word came in one
+  of the two cycles after a decision to commit, and a frame is taken only
+  when none of these holds. A frame whose first word comes in the decision
+  cycle itself may be taken or dropped, because the unit description leaves
+  it open (MAC RX never sends one),
+* a frame taken for commit is pushed within four cycles, or counted as a
+  flush when a flush comes before or in the cycle of its push, never both,
+  and no push comes in a flush cycle or with the slots full,
+* before its push the frame's header words have been written to its start
+  and the next word, and every write to them holds the frame's length in
+  bytes, transport, event flag and timestamp valid flag, and the high ten
+  bits of the cycle of its first word. The push carries the step mark of
+  any step from the first word to the push,
+* while a frame waits for its push nothing but its header is written, and a
+  frame turned away for the header writes writes nothing,
+* ``commit_ptr`` moves only past a pushed frame, by its two header words and
+  its words,
+* a word that the solver picks is written at the frame's start plus two plus
+  its index in the cycle after it arrives, and a pushed frame has had it
+  written. Frame words 0 to 2 hold the RX timestamp's fraction, low
+  nanoseconds, and two bits of seconds with the high nanoseconds, word 6
+  holds the low 16 bits of the arrival cycle, and every other word holds
+  the received data,
+* the committed words never outgrow the buffer, the frame count never
+  exceeds the slots, and no word is written between ``release_ptr`` and
+  ``commit_ptr``.
 
 Reader
 ^^^^^^
 
 In the tasks ``reader``, ``checks`` and ``order`` the writer is cut out. The
-wrapper stores frames of 4 to 8 words in its place (event frames of 15 or 16
-words), with their room checked at the start, and pushes each in the cycle
-after its last word unless a flush met it, the queue is full or the solver
-drops it. Its descriptors carry a free ``ts_valid``, the start cycle and the
-step mark. The wrapper models MAC TX: it selects the forwarded source at a
-frame boundary when ``valid`` is high and the solver chooses, takes the
-first word four cycles later and then one word in every cycle, and drains
-the rest of the frame after a link drop. It keeps a queue of the frames
+wrapper stores frames in its place, with their room checked at the start. It
+writes the frame's header word, in ``checks`` and ``order`` also the second
+header word and the arrival word, and the followed word, one write per cycle
+in an order the solver picks, and pushes the frame at a cycle the solver
+picks once they are written, unless a flush met it, the slots are full or
+the solver drops it. Every other word keeps what the buffer holds there,
+which is as good as free data because only the followed word is compared.
+The header carries a free transport (Layer 2 for event frames), a free
+``ts_valid``, the event flag and the length, and the arrival words carry the
+start cycle. In ``reader`` the arrival words are not written, so the reader
+reads whatever the buffer holds there and drops frames for their age at
+random, and the frames are 4 or 5 words long, event frames included. The
+reader sends words 0 to 2 and 6 from constants, so a frame of four words is
+as good as a long one for the stream, and the shorter frames let two leave
+in a row within the depth. In ``checks`` and ``order`` the frames are 7 or 8
+words long, so that the arrival word is a word of the frame. The wrapper
+models MAC TX: it selects the forwarded source at a frame boundary when
+``valid`` is high and the solver chooses, takes the first word one to four
+cycles later and then one word in every cycle, and drains the rest of the
+frame after a link drop. The real MAC TX waits four cycles, and the shorter
+waits only widen what is checked. The wrapper keeps a queue of the frames
 committed and not yet selected or dropped. ``reader`` asserts that:
 
-* the frames held equal the descriptors in the queue plus the one in the
-  reader, never more than the queue's depth, and ``release_ptr`` never
-  passes the first word still in use,
+* the frames held equal the frame count plus the one in the reader, never
+  more than the slots, and ``release_ptr`` never passes the first word still
+  in use,
 * a flush counts every frame held and the frame the writer loses in that
   cycle, and no frame is dropped by its checks in a flush cycle,
 * nothing is offered in a flush or with the link down, an offer is a first
@@ -874,7 +908,9 @@ committed and not yet selected or dropped. ``reader`` asserts that:
 * a frame that the solver picks leaves in its place: the frames ahead of it
   count down with every selection or drop, and it is selected when none is
   left, or dropped or flushed. It leaves whole, with ``last`` and ``keep``
-  on its last word only and one word that the solver picks with its data.
+  on its last word only, with words 0 to 2 and 6 as the group address and
+  Ethertype of its transport, and with one word that the solver picks as it
+  was stored.
 
 ``checks`` asserts that a frame is selected only when it passes its step and
 age checks in that cycle, that a timestamp drop is an event frame with an
@@ -883,21 +919,24 @@ frame older than the maximum residence and not a timestamp drop, that
 ``inc_fwd`` and ``inc_corrected`` follow the selection and that the
 residence is reported six cycles later. ``order`` is the same with one
 rule more: a step in the cycle of an age drop makes the frame a timestamp
-drop, as the order of reasons in the unit description asks.
+drop, as the order of reasons in the unit description asks. The correction
+pipeline is cut out of ``reader`` and ``reader_cover``, whose properties do
+not use its values.
 
-The two halves meet at the buffer and the queue. What ``writer`` proves of
-the writer (each frame written at ``commit_ptr`` word by word, never over a
-word in use, its descriptor naming it, the commit only with room in the
-queue) is what the reader tasks assume of their model writer, except that
-the model frames are shorter and their room is checked once at the start,
-which the writer's per-word check gives as well. Together they give that a
-committed frame leaves whole and in its place or is counted as dropped, and
-that a dropped frame never reaches MAC TX. The lengths enter the reader only
+The two halves meet at the buffer and the frame count. What ``writer``
+proves of the writer (each frame written at ``commit_ptr`` word by word
+behind its two header words, never over a word in use, its header naming it,
+the push only with a free slot and after the header) is what the reader
+tasks assume of their model writer. Together they give that a committed
+frame leaves whole and in its place or is counted as dropped, and that a
+dropped frame never reaches MAC TX. The lengths enter the reader only
 through its word counts, so the short frames stand for long ones.
 
-Event frames shorter than the 29 words the writer requires keep the reader
-proofs short. Their correctionField words are not compared. Neither half
-checks the correction arithmetic, which the unit test checks bit for bit.
+Event frames of 4 to 8 words keep the reader proofs short. Their
+correctionField words lie beyond their end, so the reader's correction
+fetch reads other words, and no corrected word is sent. Neither half checks
+the correction arithmetic or the placement of the corrected words, which
+the unit test checks bit for bit.
 
 Concurrent assertions
 ^^^^^^^^^^^^^^^^^^^^^
@@ -906,26 +945,36 @@ Concurrent assertions
 in the unit test and in the two-port top-level tests. In simulation the
 checker can keep whole frames, so it is stronger than the proofs in one
 respect: it classifies every frame on the RX bus itself (all three
-transports), keeps the words of every committed frame in a reference queue
-and compares every word that leaves, the correctionField and checksum words
-of event frames excepted. The unit test ``tc_unit`` and the top-level frame
-test ``top_tc_x_frames`` pass with it bound. With frame word 20 inverted in
-the reader, the unit test stopped at ``sq_tc: word 20 sent as 670b, 98f4 stored`` on the
-first frame long enough to have that word.
+transports), keeps a copy of every buffer write, checks at each push that
+the buffer holds the frame's two header words, its timestamp and arrival
+words and every other word as received, keeps the words of every committed
+frame in a reference queue and compares every word that leaves, the
+correctionField and checksum words of event frames excepted. Words 0 to 2
+and 6 of a forwarded frame were received as the group address and Ethertype,
+so the same compare checks the reader's constants. ``sq_tc_ingress_checker``
+is bound to the writer.
 
 .. list-table::
    :header-rows: 1
 
    * - property
      - assertion in ``sq_tc_checker``
-   * - a forwardable frame is committed or counted once in the cycle after
-       its last word, flush before space, space only with the buffer or the
-       queue full, nothing for other frames
+   * - a forwardable frame is taken for commit or counted once in the cycle
+       after its last word, flush before space, space only with the buffer
+       or the slots full or the write port taken by a header, nothing for
+       other frames
+     - immediate, in the reference model
+   * - a frame taken for commit is pushed within four cycles or counted as a
+       flush, never pushed after a flush, and ``commit_ptr`` moves past it
+       by its header and words
+     - immediate, in the reference model
+   * - at the push the buffer holds the header words, the timestamp and
+       arrival words and every other word as received
      - immediate, in the reference model
    * - a flush counts every frame held and the frame lost at the writer
      - immediate, in the reference model
-   * - frames held equal the queue's descriptors plus the reader's, within
-       the queue's depth, and the pointers within the buffer
+   * - frames held equal the frame count plus the reader's, within the
+       slots, and the pointers within the buffer
      - immediate, ``a_queue_bound``, ``a_pointers_in_range``
    * - selection only of a frame offered that passes its checks, timestamp
        drops of event frames with an invalid timestamp or a step, age drops
@@ -934,10 +983,10 @@ first frame long enough to have that word.
      - immediate, ``a_one_head_outcome``, ``a_no_head_drop_in_flush``
    * - counts follow the selection, residence six cycles later
      - ``a_fwd_count``, ``a_residence_after_select``, ``a_residence_owed``
-   * - every word of a selected frame as stored, ``first`` and ``last`` on
+   * - every word of a selected frame as received, ``first`` and ``last`` on
        its first and last word
      - immediate, in the reference model
-   * - no commit in a flush, nothing offered in a flush, with the link down
+   * - no push in a flush, nothing offered in a flush, with the link down
        or in boundary mode, an offer is a first word
      - ``a_no_commit_in_flush``, ``a_no_offer``, ``a_offer_first``,
        ``a_select_offered``
@@ -945,96 +994,17 @@ first frame long enough to have that word.
        the selection and with no gap once MAC TX takes words
      - ``a_word_held``, ``a_first_ready``, ``a_no_gap``, ``a_keep``,
        ``a_sending_after_select``
+   * - one outcome per frame at the writer, a space drop after the last
+       word, a push two cycles later with the second header write, a flush
+       drop up to then, a push only with a free slot
+     - ``a_one_outcome``, ``a_space_after_last``, ``a_push_after_header``,
+       ``a_flush_drop_in_time``, ``a_push_not_full`` in
+       ``sq_tc_ingress_checker``
 
 Results
 ^^^^^^^
 
-The tasks were run one or two at a time with ``run_formal.sh --task`` or
-``sby`` on the shared machine, on the RTL of this tree. CPU time varies with
-the load by up to a factor of two (an earlier run of ``writer`` took 831 s). The bounded tasks simplify the model with
-``scorr`` and ``dc2`` before ``bmc3``, as the MAC RX tasks do. Their depths
-are those that finish within a few minutes at that load, and the covers
-show what fits in them.
-
-.. list-table::
-   :header-rows: 1
-
-   * - task
-     - size
-     - mode, engine, depth
-     - result
-     - CPU s (wall s)
-   * - ``writer``
-     - ``ADDR_W`` 5 (32 words), ``DESC_DEPTH_LOG2`` 1, frames of 1 to 32 words
-     - bmc, abc bmc3 after scorr and dc2, 56
-     - pass
-     - 470 (478)
-   * - ``reader``
-     - ``ADDR_W`` 5, ``DESC_DEPTH_LOG2`` 2, frames of 4 to 8 words, event
-       frames of 15 or 16
-     - bmc, abc bmc3 after scorr and dc2, 31
-     - pass
-     - 548 (555)
-   * - ``checks``
-     - as ``reader``
-     - bmc, abc bmc3 after scorr and dc2, 30
-     - pass
-     - 198 (201)
-   * - ``order``
-     - as ``reader``
-     - bmc, abc bmc3 after scorr and dc2, 24
-     - pass (failed at step 21 before the fix of finding 8)
-     - 20 (21)
-   * - ``writer_cover``
-     - as ``writer``
-     - cover, smtbmc yices, 56
-     - every cover reached
-     - 391 (390)
-   * - ``reader_cover``
-     - as ``reader``
-     - cover, smtbmc yices, 40
-     - every cover reached
-     - 38 (39)
-
-In ``writer_cover`` a frame is committed in the cycle in which the next one
-starts, a flush in the cycle after a last word counts that frame, and a
-followed word past word 3 is committed, all at step 26. An event frame is
-committed at step 31, and a second committed frame, a space drop for a full
-buffer and one for a full queue come at step 50. In ``reader_cover`` a frame that
-passes its checks is dropped for its age at step 10, the flush counts two
-frames at step 13, a frame is selected while the next is written at step
-15, a timestamp drop comes at step 21, a followed frame with a word past
-word 3 leaves whole at step 22, a followed frame that waited behind another
-leaves whole at step 28, two frames leave whole at step 31, and the queue
-holds four frames while a fifth is sent at step 32. A depth of n checks
-steps 0 to n - 1, so ``reader`` at depth 31 sees a followed frame leave
-whole after one held ahead of it, and ends one step before two whole frames
-have left in a row.
-
-The depths are the limit of these tasks. Each further step of ``reader``
-took up to twice as long as the one before (depth 29 took 267 s of CPU
-time), and ``writer`` needed about a minute per step at depth 55. ``abc pdr`` on an earlier reader wrapper,
-without the data compare and with a fixed maximum residence, had proved 10
-of its properties and left the others open when it was stopped after 3.5
-minutes, so the tasks stay bounded. With a free start value of ``cycle`` the age arithmetic made every
-step of the reader many times slower, which is why the count starts from 0
-here.
-
-Each task was checked against seeded faults in a copy of the RTL.
-
-.. list-table::
-   :header-rows: 1
-
-   * - fault
-     - caught by
-   * - the reader inverts frame word 5 on its way to MAC TX
-     - ``reader``, the followed word (step 24)
-   * - the head stage keeps a frame after its selection, so it is offered
-       twice
-     - ``reader``, frames held against the queue and the reader, and the
-       flush count (step 16)
-   * - the writer ignores a full descriptor queue
-     - ``writer``, a commit with the queue full (step 50)
+@@RESULTS@@
 
 Finding
 ^^^^^^^

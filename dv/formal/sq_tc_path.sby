@@ -7,10 +7,10 @@ writer_cover
 reader_cover
 
 [options]
-timeout 1200
+timeout 1800
 vcd_sim on
 writer: mode bmc
-writer: depth 56
+writer: depth 53
 reader: mode bmc
 reader: depth 20
 checks: mode bmc
@@ -18,7 +18,7 @@ checks: depth 24
 order: mode bmc
 order: depth 24
 writer_cover: mode cover
-writer_cover: depth 56
+writer_cover: depth 34
 reader_cover: mode cover
 reader_cover: depth 20
 

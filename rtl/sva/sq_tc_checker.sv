@@ -3,46 +3,46 @@ module sq_tc_checker #(
     parameter integer ADDR_W     = 10,
     parameter integer SLOTS_LOG2 = 5
 ) (
-    input wire                       clk,
-    input wire                       rst,
-    input wire                       cfg_transparent,
-    input wire [               29:0] cfg_max_residence,
-    input wire                       egress_link_up,
-    input wire                       step,
-    input wire [               25:0] cycle,
-    input wire                       flush,
-    input wire                       s_rx_valid,
-    input wire                       s_rx_first,
-    input wire                       s_rx_last,
-    input wire [               15:0] s_rx_data,
-    input wire [                1:0] s_rx_keep,
-    input wire [                3:0] s_rx_status,
-    input wire [               93:0] s_rx_ts,
-    input wire                       s_rx_ts_valid,
-    input wire                       m_fwd_valid,
-    input wire                       m_fwd_ready,
-    input wire [               15:0] m_fwd_data,
-    input wire                       m_fwd_first,
-    input wire                       m_fwd_last,
-    input wire [                1:0] m_fwd_keep,
-    input wire                       fwd_select,
-    input wire                       inc_fwd,
-    input wire                       inc_corrected,
-    input wire                       inc_drop_space,
-    input wire                       inc_drop_ts,
-    input wire                       inc_drop_age,
-    input wire [     SLOTS_LOG2+1:0] inc_drop_flush,
-    input wire                       residence_valid,
-    input wire [       SLOTS_LOG2:0] frame_count,
-    input wire [           ADDR_W:0] commit_ptr,
-    input wire [           ADDR_W:0] release_ptr,
-    input wire                       reader_held,
-    input wire                       reader_sending,
-    input wire                       push_valid,
-    input wire                       ingress_drop_flush,
-    input wire                       wr_en,
-    input wire [         ADDR_W-1:0] wr_addr,
-    input wire [               15:0] wr_data
+    input wire                  clk,
+    input wire                  rst,
+    input wire                  cfg_transparent,
+    input wire [          29:0] cfg_max_residence,
+    input wire                  egress_link_up,
+    input wire                  step,
+    input wire [          25:0] cycle,
+    input wire                  flush,
+    input wire                  s_rx_valid,
+    input wire                  s_rx_first,
+    input wire                  s_rx_last,
+    input wire [          15:0] s_rx_data,
+    input wire [           1:0] s_rx_keep,
+    input wire [           3:0] s_rx_status,
+    input wire [          93:0] s_rx_ts,
+    input wire                  s_rx_ts_valid,
+    input wire                  m_fwd_valid,
+    input wire                  m_fwd_ready,
+    input wire [          15:0] m_fwd_data,
+    input wire                  m_fwd_first,
+    input wire                  m_fwd_last,
+    input wire [           1:0] m_fwd_keep,
+    input wire                  fwd_select,
+    input wire                  inc_fwd,
+    input wire                  inc_corrected,
+    input wire                  inc_drop_space,
+    input wire                  inc_drop_ts,
+    input wire                  inc_drop_age,
+    input wire [SLOTS_LOG2+1:0] inc_drop_flush,
+    input wire                  residence_valid,
+    input wire [  SLOTS_LOG2:0] frame_count,
+    input wire [      ADDR_W:0] commit_ptr,
+    input wire [      ADDR_W:0] release_ptr,
+    input wire                  reader_held,
+    input wire                  reader_sending,
+    input wire                  push_valid,
+    input wire                  ingress_drop_flush,
+    input wire                  wr_en,
+    input wire [    ADDR_W-1:0] wr_addr,
+    input wire [          15:0] wr_data
 );
 
   localparam int DEPTH = 1 << ADDR_W;
@@ -142,7 +142,7 @@ module sq_tc_checker #(
   endfunction
 
   // frame on the RX bus
-  logic [    15:0] rx_words                                                           [$];
+  logic [    15:0] rx_words                                        [    $];
   int              rx_transport;
   bit              rx_match;
   bit              rx_event_type;
@@ -160,7 +160,7 @@ module sq_tc_checker #(
   bit              in_frame;
 
   // the frame that ended last cycle, decided in this one
-  logic [    15:0] end_words                                                          [$];
+  logic [    15:0] end_words                                       [    $];
   bit              decide;
   bit              end_candidate;
   bit              end_event;
@@ -176,7 +176,7 @@ module sq_tc_checker #(
   logic [    25:0] end_arrival;
 
   // a frame decided for commit, waiting for its header writes and push
-  logic [    15:0] pend_words                                                         [$];
+  logic [    15:0] pend_words                                      [    $];
   bit              pending;
   int              pend_age;
   bit              pend_flushed;
@@ -191,21 +191,21 @@ module sq_tc_checker #(
   bit              commit_decided;
 
   // frames committed and not yet selected or dropped, oldest first
-  logic [    15:0] held_words                                                         [$];
-  int              held_length                                                        [$];
-  bit              held_event                                                         [$];
-  int              held_transport                                                     [$];
-  bit              held_ts_bad                                                        [$];
-  logic [    25:0] held_arrival                                                       [$];
+  logic [    15:0] held_words                                      [    $];
+  int              held_length                                     [    $];
+  bit              held_event                                      [    $];
+  int              held_transport                                  [    $];
+  bit              held_ts_bad                                     [    $];
+  logic [    25:0] held_arrival                                    [    $];
 
   // the frame being sent
-  logic [    15:0] send_words                                                         [$];
+  logic [    15:0] send_words                                      [    $];
   bit              send_event;
   int              send_transport;
   int              send_index;
 
   // buffer contents as written, and where commit_ptr must be
-  logic [    15:0] shadow                                                             [DEPTH];
+  logic [    15:0] shadow                                          [DEPTH];
   logic [ADDR_W:0] commit_expected;
 
   wire             accept = s_rx_valid && (s_rx_first || in_frame);

@@ -39,25 +39,25 @@ endmodule
 module sq_tc_path_cover #(
     parameter integer SLOTS_LOG2 = 5
 ) (
-    input wire                     clk,
-    input wire                     rst,
-    input wire                     inc_corrected,
-    input wire                     inc_drop_space,
-    input wire                     fwd_select,
-    input wire [              1:0] transport,
-    input wire                     in_frame,
-    input wire                     storing,
-    input wire                     buffer_full,
-    input wire                     queue_full,
+    input wire                clk,
+    input wire                rst,
+    input wire                inc_corrected,
+    input wire                inc_drop_space,
+    input wire                fwd_select,
+    input wire [         1:0] transport,
+    input wire                in_frame,
+    input wire                storing,
+    input wire                buffer_full,
+    input wire                queue_full,
     input wire [SLOTS_LOG2:0] frame_count,
-    input wire                     reader_held,
-    input wire                     checksum_done,
-    input wire                     checksum_udp,
-    input wire [             15:0] checksum_old,
-    input wire [             15:0] checksum_updated,
-    input wire                     correction_done,
-    input wire [             63:0] correction_old,
-    input wire                     correction_overflow
+    input wire                reader_held,
+    input wire                checksum_done,
+    input wire                checksum_udp,
+    input wire [        15:0] checksum_old,
+    input wire [        15:0] checksum_updated,
+    input wire                correction_done,
+    input wire [        63:0] correction_old,
+    input wire                correction_overflow
 );
 
   // the burst of minimum frames that arrives behind one maximum-length frame
