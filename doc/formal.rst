@@ -846,8 +846,9 @@ header. It asserts that:
   reader's frame fill the slots, or when the frame's first word came in one
   of the two cycles after a decision to commit, and a frame is taken only
   when none of these holds. A frame whose first word comes in the decision
-  cycle itself may be taken or dropped, because the unit description leaves
-  it open (MAC RX never sends one),
+  cycle itself, or after a flush that ended the header writes, may be taken
+  or dropped, because the unit description leaves these cases open (MAC RX
+  never sends such a frame),
 * a frame taken for commit is pushed within four cycles, or counted as a
   flush when a flush comes before or in the cycle of its push, never both,
   and no push comes in a flush cycle or with the slots full,
@@ -952,7 +953,10 @@ frame in a reference queue and compares every word that leaves, the
 correctionField and checksum words of event frames excepted. Words 0 to 2
 and 6 of a forwarded frame were received as the group address and Ethertype,
 so the same compare checks the reader's constants. ``sq_tc_ingress_checker``
-is bound to the writer.
+is bound to the writer. No assertion of either checker fails in the unit test
+``tc_unit``. With the low bit of the second header word inverted in the
+writer, the unit test stopped at ``sq_tc: header word 1 holds 0001`` on the
+first frame committed.
 
 .. list-table::
    :header-rows: 1
@@ -1004,7 +1008,104 @@ is bound to the writer.
 Results
 ^^^^^^^
 
-@@RESULTS@@
+The tasks were run one or two at a time with ``run_formal.sh --task`` on the
+shared machine at a load of about 10, on the RTL of this tree, and timed with
+``/usr/bin/time``. CPU time varies with the load by up to a third (two runs
+of ``writer`` at depth 55 took 492 s and 630 s). The bounded tasks simplify
+the model with ``scorr`` and ``dc2`` before ``bmc3``, as the MAC RX tasks
+do, and the covers run on Boolector, which was about twice as fast as Yices
+on the reader covers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - task
+     - size
+     - mode, engine, depth
+     - result
+     - CPU s (wall s)
+   * - ``writer``
+     - ``ADDR_W`` 5 (32 words), ``SLOTS_LOG2`` 1, frames of 1 to 32 words
+     - bmc, abc bmc3 after scorr and dc2, 53
+     - pass
+     - 426 (433)
+   * - ``reader``
+     - ``ADDR_W`` 4 (16 words), ``SLOTS_LOG2`` 1, frames of 4 or 5 words,
+       no arrival words, correction cut out
+     - bmc, abc bmc3 after scorr and dc2, 20
+     - pass
+     - 39 (39)
+   * - ``checks``
+     - ``ADDR_W`` 4, ``SLOTS_LOG2`` 1, frames of 7 or 8 words
+     - bmc, abc bmc3 after scorr and dc2, 24
+     - pass
+     - 56 (57)
+   * - ``order``
+     - as ``checks``
+     - bmc, abc bmc3 after scorr and dc2, 24
+     - pass
+     - 52 (53)
+   * - ``writer_cover``
+     - as ``writer``
+     - cover, smtbmc boolector, 34
+     - every cover reached
+     - 86 (103)
+   * - ``reader_cover``
+     - as ``reader``
+     - cover, smtbmc boolector, 20
+     - every cover reached
+     - 27 (32)
+
+The six tasks took 686 s of CPU time together. In ``writer_cover`` the
+first frame finds the buffer full and is counted as a space drop, a flush
+in the cycle after a last word counts that frame, both at step 26, a flush
+in a header cycle counts the frame waiting for its push at step 27, a
+frame is pushed in the cycle in which the next one starts and a followed
+word past word 3 is pushed at step 28, and an event frame is pushed at step
+33. In ``reader_cover`` a flush counts two frames at step 5, both slots are
+held at step 6, a timestamp drop, an age drop and a selection while the next
+frame is written come at step 8, a UDP/IPv6 frame leaves whole at step 12, a
+followed word past word 3 at step 13, a followed frame that waited behind
+another and a frame sent with ``release_ptr`` wrapped at step 17, and two
+frames have left whole in a row at step 19. A depth of n checks steps 0 to
+n - 1. In the trace the first frame is selected at step 7 and the second at
+step 13, the cycle after the first one's last word, and the second one's
+last word leaves at step 17, so ``reader`` at depth 20 sees two whole frames
+of four words leave in a row. With the real MAC TX, which waits four cycles
+after each selection, the second frame's last word would leave five steps
+later, at step 22.
+
+``writer`` at depth 53 follows a first forwardable frame to its push at
+step 27 and a second one that starts after the header writes to its
+decision at step 52, so it checks a frame turned away in the header cycles
+and a full buffer. It reaches neither a second push nor full slots, which
+need two frames pushed before a third one ends. The first frame always
+starts at word 0, because ``commit_ptr`` resets to 0. The covers stop at one
+forwardable frame, so a space drop for the header writes lies within the
+depth of ``writer`` but is not shown by a cover. Each further step of
+``writer`` near its depth took about a minute, and each step of the reader
+tasks about doubled their time. The reader tasks reach their depth because
+their frames are short and the model writer stores a frame in one or a few
+cycles. With 7-word frames, the arrival words and a 32-word buffer,
+``reader`` needed 69 s to reach depth 21, and each further step doubled
+that.
+
+Each task was checked against seeded faults in a copy of the RTL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - fault
+     - caught by
+   * - the reader inverts frame word 3 on its way to MAC TX
+     - ``reader``, the followed word (step 12)
+   * - the writer stores frame word 6 as received instead of the arrival
+       cycle
+     - ``writer``, the followed word (step 9)
+   * - the reader's timestamp drop ignores the step mark of the slot
+     - ``checks``, an age drop of a frame that had to be a timestamp drop
+       (step 9)
+
 
 Finding
 ^^^^^^^

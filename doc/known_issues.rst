@@ -19,13 +19,18 @@ Failing or incomplete checks
        64 half cycles for the task with both sampling edges), and they take
        MAC RX and the CDC FIFO as free inputs under the timing assumptions
        listed in the formal proofs (MAC timestamp paths, Limits). The four
-       transparent-clock tasks are bounded too (writer 56 cycles, reader 31,
-       checks 30, order 24), each checks one half of a direction with the
+       transparent-clock tasks are bounded too (writer 53 cycles, reader 20,
+       checks 24, order 24), each checks one half of a direction with the
        other cut out and with short frames, and none checks the correction
-       arithmetic, which the unit test checks bit for bit. At depth 31 the
-       reader sees a frame leave after one held ahead of it, but not two
-       whole frames in a row. The other proof tasks are unbounded, and the
-       rest are covers (``make formal``)
+       arithmetic, which the unit test checks bit for bit. At depth 20 the
+       reader sees two whole frames of four words leave in a row, with a
+       MAC TX model that may take the first word earlier than the real one.
+       The writer sees a second forwardable frame decided but not pushed
+       and never full slots, and its covers stop at the first frame, so a
+       space drop for the header writes is asserted but not shown
+       reachable.
+       The other proof tasks are unbounded, and the rest are covers
+       (``make formal``)
    * - ``top_tc_udp``
      - fails its per-message residence check once: a Delay_Req forwarded
        over UDP/IPv4 carries a residence 100.8 ps short of the true one,
