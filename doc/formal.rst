@@ -1034,17 +1034,17 @@ on the reader covers.
        no arrival words, correction cut out
      - bmc, abc bmc3 after scorr and dc2, 20
      - pass
-     - 39 (39)
+     - 33 (33)
    * - ``checks``
      - ``ADDR_W`` 4, ``SLOTS_LOG2`` 1, frames of 7 or 8 words
      - bmc, abc bmc3 after scorr and dc2, 24
      - pass
-     - 56 (57)
+     - 48 (50)
    * - ``order``
      - as ``checks``
      - bmc, abc bmc3 after scorr and dc2, 24
      - pass
-     - 52 (53)
+     - 52 (54)
    * - ``writer_cover``
      - as ``writer``
      - cover, smtbmc boolector, 34
@@ -1054,9 +1054,9 @@ on the reader covers.
      - as ``reader``
      - cover, smtbmc boolector, 20
      - every cover reached
-     - 27 (32)
+     - 21 (21)
 
-The six tasks took 686 s of CPU time together. In ``writer_cover`` the
+The six tasks took 667 s of CPU time together. In ``writer_cover`` the
 first frame finds the buffer full and is counted as a space drop, a flush
 in the cycle after a last word counts that frame, both at step 26, a flush
 in a header cycle counts the frame waiting for its push at step 27, a
