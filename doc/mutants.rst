@@ -17,14 +17,21 @@ control logic. The ESMC added M36 to M41 (``draw.py --units esmc mac ctrl regs
 --count 6``), three of them in control logic, over the new unit and the units
 it changed. The transparent clock added M42 to M49 (``draw.py --units tc mac
 ctrl regs common --count 8 --changed-since 0bdb4db``), drawn only from the
-lines that it added or changed, four of them in control logic, and the table
-now holds 48 rows. Where a file holds
-several identical copies of a row's line, the first one is mutated. A row
-leaves the table only if its copy does not build or its line is gone, and a
-new draw only adds rows, numbered after the highest row ever drawn. M14 (the
-preamble check of lane 1 in ``sq_mac_rx.v``) is missing for that reason,
-because the two per-lane frame steps of the MAC receiver are one function
-today, and M31 (``draw.py --count 1 --control 1``) takes its place.
+lines that it added or changed, four of them in control logic. Where a file
+holds several identical copies of a row's line, the first one is mutated.
+
+A row leaves the table only if its copy does not build or its line is gone,
+and a new draw only adds rows, numbered after the highest row ever drawn.
+M14 (the preamble check of lane 1 in ``sq_mac_rx.v``) is missing for that
+reason, because the two per-lane frame steps of the MAC receiver are one
+function today, and M31 (``draw.py --count 1 --control 1``) takes its place.
+M44, M45, M46, M47 and M49 left the table when the transparent clock moved
+the frame metadata into the buffer. Their lines in ``sq_tc_egress.v`` (the
+descriptor count test, the fetch steps of the correction fields and the
+preload address of the reader) no longer exist, because the reader now reads
+the header and timestamps of each frame from the buffer instead of a
+descriptor queue. M47 was a proved survivor, and its eqy configuration went
+with it. The table now holds 43 rows.
 
 ``make mutants`` runs every row and is the CI target. A row fails the run
 when it is not killed, which includes a row whose copy did not build and a
@@ -57,13 +64,13 @@ Results
    * - rows
      - result
      - measured by
-   * - 44
+   * - 40
      - killed by their unit tests
      - ``make mutants``
-   * - M11, M27, M34, M47
+   * - M11, M27, M34
      - survive, proved equivalent with eqy
      - ``dv/mutants/equivalence/run_eqy.sh M11``, ``run_eqy.sh M27``,
-       ``run_eqy.sh M34``, ``run_eqy.sh M47``
+       ``run_eqy.sh M34``
 
 M27 widens a sign replication that is then cut back to the same 32 bits.
 M34 adds the port block offset where the original subtracts it, which gives
