@@ -5,6 +5,8 @@ import argparse
 import csv
 import json
 import os
+import re
+import resource
 import shutil
 import subprocess
 import sys
@@ -20,6 +22,8 @@ TIMEOUT = 900
 KNOWN = ROOT / "dv" / "mutants" / "known_survivors.txt"
 # seconds of each row in the last run, so that the longest rows start first
 DURATIONS = WORK / "durations.json"
+# verdict, killing test and times of each row in the last run
+RESULTS = WORK / "results.json"
 
 
 def known_survivors():
@@ -70,15 +74,16 @@ def selected(copy, row):
 
 
 def outcome(copy, names):
-    """'killed', 'survived' or 'no-build' from the results files of the named tests.
+    """Verdict and killing test from the results files of the named tests.
 
-    The row is killed when a test ran and failed. The run stops starting tests
-    after that first failure, so the others may have no results. A row with no
-    failing test survives only if every test ran; a test with no results file
-    could not run, and then the row is 'no-build'.
+    The verdict is 'killed', 'survived' or 'no-build'. The row is killed when
+    a test ran and failed, and that test is returned with it. The run stops
+    starting tests after that first failure, so the others may have no
+    results. A row with no failing test survives only if every test ran; a
+    test with no results file could not run, and then the row is 'no-build'.
     """
     if not names:
-        return "no-build"
+        return "no-build", ""
     missing = False
     for name in names:
         results = list((copy / "build" / name).glob("results_*.xml"))
@@ -91,15 +96,21 @@ def outcome(copy, names):
                 missing = True
             if any(case.find("failure") is not None or case.find("error") is not None
                    for case in cases):
-                return "killed"
-    return "no-build" if missing else "survived"
+                return "killed", name
+    return ("no-build" if missing else "survived"), ""
+
+
+def tests_cpu(log):
+    """CPU minutes of the builds and runs, from the summary line of run_tests.py."""
+    found = re.findall(r"([0-9.]+) min cpu$", log, re.MULTILINE)
+    return float(found[-1]) if found else 0.0
 
 
 def run(row):
     start = time.time()
     copy = prepare(row)
     if copy is None:
-        return row["id"], "line-gone", time.time() - start
+        return row["id"], "line-gone", "", time.time() - start, 0.0
     # Coverage is not needed here and only slows the builds. The rows share one
     # compiler cache, so the run-time library and every unchanged model compile once.
     env = dict(os.environ, SQ_COVERAGE="0")
@@ -107,15 +118,20 @@ def run(row):
     # All tests of a row go to one run_tests.py, so that tests of one build
     # share it. Each test keeps its own time allowance.
     names = selected(copy, row)
+    log = copy / "run_tests.log"
     try:
-        subprocess.run([sys.executable, str(copy / "dv" / "run_tests.py"), "-j", "1",
-                        "--stop-at-failure"] + filters(row),
-                       cwd=copy, capture_output=True, text=True,
-                       timeout=TIMEOUT * max(1, len(names)), env=env)
-    except subprocess.TimeoutExpired:
+        tests = subprocess.run([sys.executable, str(copy / "dv" / "run_tests.py"), "-j", "1",
+                                "--stop-at-failure"] + filters(row),
+                               cwd=copy, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                               text=True, timeout=TIMEOUT * max(1, len(names)), env=env)
+    except subprocess.TimeoutExpired as expired:
         # a time-out is never a kill
-        return row["id"], "timeout", time.time() - start
-    return row["id"], outcome(copy, names), time.time() - start
+        output = expired.stdout or ""
+        log.write_text(output if isinstance(output, str) else output.decode(errors="replace"))
+        return row["id"], "timeout", "", time.time() - start, 0.0
+    log.write_text(tests.stdout)
+    verdict, killer = outcome(copy, names)
+    return row["id"], verdict, killer, time.time() - start, tests_cpu(tests.stdout)
 
 
 def read_durations():
@@ -138,21 +154,31 @@ def main():
         print("no mutant rows selected")
         return 1
     durations = read_durations()
+    start = time.time()
     # a row not timed yet counts a minute for each unit it tests
     order = sorted(rows, key=lambda r: durations.get(r["id"], 60.0 * len(r["test"].split())),
                    reverse=True)
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         finished = list(pool.map(run, order))
-    results = {row_id: verdict for row_id, verdict, _ in finished}
-    durations.update({row_id: secs for row_id, _, secs in finished})
+    wall = time.time() - start
+    results = {row_id: verdict for row_id, verdict, _, _, _ in finished}
+    killers = {row_id: killer for row_id, _, killer, _, _ in finished}
+    cpu = {row_id: minutes for row_id, _, _, _, minutes in finished}
+    durations.update({row_id: secs for row_id, _, _, secs, _ in finished})
     WORK.mkdir(parents=True, exist_ok=True)
     DURATIONS.write_text(json.dumps(durations, indent=1, sort_keys=True))
+    RESULTS.write_text(json.dumps({
+        row_id: {"verdict": verdict, "killed_by": killer, "secs": round(secs, 1),
+                 "cpu_min": minutes}
+        for row_id, verdict, killer, secs, minutes in finished}, indent=1, sort_keys=True))
     known = known_survivors()
     bad = 0
     for row in rows:
         verdict = results[row["id"]]
         note = f"  known: {known[row['id']]}" if row["id"] in known else ""
-        print(f"{row['id']} {verdict:10s} {row['file']}  ({row['test']}){note}")
+        by = f" by {killers[row['id']]}" if killers[row["id"]] else ""
+        print(f"{row['id']} {verdict:10s} {row['file']}  ({row['test']}){by}"
+              f"  {cpu[row['id']]:.1f} min cpu{note}")
         # a known survivor is excused only when it ran and survived
         if verdict != "killed" and not (verdict == "survived" and row["id"] in known):
             bad += 1
@@ -161,6 +187,12 @@ def main():
     killed = sum(v == "killed" for v in results.values())
     excused = sum(results[r["id"]] == "survived" and r["id"] in known for r in rows)
     print(f"{killed} of {len(rows)} killed, {excused} known survivors, {bad} failed")
+    # every tool the rows ran has been waited for, so it is counted here
+    own = resource.getrusage(resource.RUSAGE_SELF)
+    tools = resource.getrusage(resource.RUSAGE_CHILDREN)
+    total = own.ru_utime + own.ru_stime + tools.ru_utime + tools.ru_stime
+    print(f"{total / 60:.1f} min cpu, {int(wall // 60)} min {wall % 60:.0f} s wall, "
+          f"{args.jobs} jobs")
     return 1 if bad else 0
 
 
