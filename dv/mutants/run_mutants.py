@@ -62,15 +62,36 @@ def prepare(row):
     return copy
 
 
-def filters(row):
-    return [arg for test in row["test"].split() for arg in ("-k", test)]
+# run_tests.py in the copy, given only the named tests
+DRIVER = """
+import sys
+sys.path.insert(0, "dv")
+import run_tests
+wanted = set(sys.argv[1:])
+everything = run_tests.discover
+run_tests.discover = lambda: [t for t in everything() if t["name"] in wanted]
+sys.argv = ["run_tests.py", "-j", "1", "--stop-at-failure"]
+sys.exit(run_tests.main())
+"""
 
 
 def selected(copy, row):
-    """Names of the tests that run_tests.py runs in the copy for the row."""
-    listing = subprocess.run([sys.executable, str(copy / "dv" / "run_tests.py"), "--list"]
-                             + filters(row), cwd=copy, capture_output=True, text=True)
-    return listing.stdout.split() if listing.returncode == 0 else []
+    """Names of the tests that the row runs in the copy.
+
+    An entry of the test column that is the name of a test selects that test
+    alone, because the -k filter of run_tests.py would also take every longer
+    name that contains it (mac takes mac_product and common_ram_macros). Any
+    other entry selects every test whose name contains it.
+    """
+    listing = subprocess.run([sys.executable, str(copy / "dv" / "run_tests.py"), "--list"],
+                             cwd=copy, capture_output=True, text=True)
+    if listing.returncode != 0:
+        return []
+    every = listing.stdout.split()
+    names = set()
+    for entry in row["test"].split():
+        names.update([entry] if entry in every else [n for n in every if entry in n])
+    return [n for n in every if n in names]
 
 
 def outcome(copy, names):
@@ -120,8 +141,7 @@ def run(row):
     names = selected(copy, row)
     log = copy / "run_tests.log"
     try:
-        tests = subprocess.run([sys.executable, str(copy / "dv" / "run_tests.py"), "-j", "1",
-                                "--stop-at-failure"] + filters(row),
+        tests = subprocess.run([sys.executable, "-c", DRIVER] + names,
                                cwd=copy, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
                                text=True, timeout=TIMEOUT * max(1, len(names)), env=env)
     except subprocess.TimeoutExpired as expired:
