@@ -46,14 +46,49 @@ no test can kill them, and the run reports them as known survivors. The
 marked.
 
 The mutant builds turn coverage off (``SQ_COVERAGE=0``), because it only
-slows them. A row's tests run one after the other and stop at the first one
-that fails, which kills the row (``run_tests.py --stop-at-failure``). A row
-survives only when every one of its tests ran and passed. The rows of
-``rtl/ctrl`` name their tests as ``portsel fault_``, so that the filter
-takes the port selection and fault manager unit tests and not the
-top-level ``top_tc_f_faults``, which the plain ``fault`` also matched. With
-both changes the 48 rows took 39 CPU minutes (``make mutants`` on six
-cores, 7 min 21 s), against about 88 in the CI run before them.
+slows them. The ``test`` column names the unit test that catches each row, so
+a row builds one testbench and runs one test. An entry that is the exact name
+of a test, as ``run_tests.py --list`` prints it, selects that test alone. Any
+other entry selects every test whose name contains it, as the ``-k`` filter
+of ``run_tests.py`` does. We need the exact match because ``mac`` would also
+take ``mac_product`` and the RAM macro tests, and ``ptp_rx`` would take
+``ptp_rx_ipv6``. A row with several tests runs them one after the other and
+stops at the first one that fails, which kills the row. A row survives only
+when every one of its tests ran and passed.
+
+The runner prints the test that killed each row. It keeps the verdict,
+killing test and CPU minutes of every row in ``build/mutants/results.json``
+and the test log of a row in ``build/mutants/<row>/run_tests.log``. Each
+killed row's test is the one that killed it in a run over the unit lists
+that the rows named before (``pcs``, ``servo``, ``portsel fault_``,
+``tc_unit tc_ingress`` and so on). The known survivors M11, M27 and M34 keep
+their lists, because they must pass every test that could catch them. M11
+names ``portsel fault_`` and not ``fault``, which would also take the
+top-level ``top_tc_f_faults``. If a
+row's test stops killing it, for example after a change to its RTL, the row
+goes back to the list of its unit, and the test that kills it there becomes
+its new test.
+
+Narrowing the rows nearly halved the cost of the run. Both runs below were made
+with ``make mutants JOBS=2`` over the 43 rows, each starting from an empty
+compiler cache, on a machine that other jobs kept loaded to about 12 on
+eight cores.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``test`` column
+     - CPU time
+     - wall time
+   * - unit lists
+     - 17.6 min
+     - 9 min 34 s
+   * - killing test
+     - 9.7 min
+     - 4 min 26 s
+
+The survivors take 3.1 of the 9.7 minutes, most of it M11 with the 15 port
+selection and fault manager tests.
 
 Results
 -------
