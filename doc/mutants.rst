@@ -48,7 +48,8 @@ marked.
 The mutant builds turn coverage off (``SQ_COVERAGE=0``), because it only
 slows them. The ``test`` column names the unit test that catches each row, so
 a row builds one testbench and runs one test. An entry that is the exact name
-of a test, as ``run_tests.py --list`` prints it, selects that test alone. Any
+of a test, as ``run_tests.py --list`` prints it, selects that test alone
+(``run_tests.py --name``). Any
 other entry selects every test whose name contains it, as the ``-k`` filter
 of ``run_tests.py`` does. We need the exact match because ``mac`` would also
 take ``mac_product`` and the RAM macro tests, and ``ptp_rx`` would take

@@ -395,24 +395,25 @@ timing step.
      - ``cfg_announce_interval[0]`` to
        ``g_table[1].u_table.age_cycles_reg[2][29]`` (32)
    * - ``tc``
-     - 80,062
+     - 22,184
      - 2
      - ``clk_ref``
-     - 1.46
-     - 5.56
-     - ``link_up[1]`` to ``count_reg[1][58]`` (57), the flush count of a
-       link loss into a drop counter
+     - 3.43
+     - 3.45
+     - ``tod_epoch[2]`` to ``count_reg[2][44]`` (38), a step into the
+       drop counter of a timestamp drop
 
 The ``tc`` row is the transparent-clock unit with both directions, on the
-RTL that lands (revision 82d7ecd, ``syn/synth.sh tc``). Of its 80,062 cells
-about 40,000 are the buffers of Yosys's fanout repair and 10,300 are flops,
-6,300 of them the two descriptor queues of 32 records of 98 bits behind the
-RAM wrapper (each under the 4,096 bits that go to a macro). The two buffers
-are one 1024 x 16 macro each. The worst path between registers runs from
-the cycle counter through the age check into a drop counter. An earlier
-version took the clamp of the maximum residence and the drop pulse from
-ports to ports in one cycle (0.224 ns of slack with the port delays of the
-SDC), and both are registered now.
+RTL that lands (``syn/synth.sh tc``). The two buffers are one 1024 x 16
+macro each, and every frame's metadata is stored in its buffer with the
+frame. The unit has 3,597 flops. The first version kept the metadata of 32
+frames per direction in descriptor queues of 98-bit records in flops (each
+under the 4,096 bits that go to a macro): 80,062 cells, about 40,000 of
+them buffers of Yosys's fanout repair, and 10,300 flops, 6,300 of them in
+the two queues (revision 82d7ecd, same script). Storing the metadata in the
+buffer removed 6,703 flops and 57,878 cells. The worst path between
+registers now runs from the buffer's read data into the reader's next-frame
+pointer (3.45 ns of slack).
 
 Port selection runs every dataset comparison of a decision on one
 time-shared comparator instead of a tree of comparators. A decision then

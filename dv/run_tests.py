@@ -123,13 +123,16 @@ def main():
     parser.add_argument("-k", "--filter", action="append", default=[],
                         help="run tests whose name contains this, may be given more than once")
     parser.add_argument("-x", "--exclude", default=None, help="skip tests whose name contains this")
+    parser.add_argument("--name", action="append", default=[],
+                        help="run the test of exactly this name, may be given more than once")
     parser.add_argument("--list", action="store_true")
     parser.add_argument("--stop-at-failure", action="store_true",
                         help="start no further build or test once a test has failed")
     args = parser.parse_args()
 
-    filters = args.filter or [""]
-    tests = [t for t in discover() if any(f in t["name"] for f in filters)
+    filters = args.filter or ([] if args.name else [""])
+    tests = [t for t in discover()
+             if (any(f in t["name"] for f in filters) or t["name"] in args.name)
              and not (args.exclude and args.exclude in t["name"])]
     if args.list:
         for t in tests:

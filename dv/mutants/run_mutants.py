@@ -62,19 +62,6 @@ def prepare(row):
     return copy
 
 
-# run_tests.py in the copy, given only the named tests
-DRIVER = """
-import sys
-sys.path.insert(0, "dv")
-import run_tests
-wanted = set(sys.argv[1:])
-everything = run_tests.discover
-run_tests.discover = lambda: [t for t in everything() if t["name"] in wanted]
-sys.argv = ["run_tests.py", "-j", "1", "--stop-at-failure"]
-sys.exit(run_tests.main())
-"""
-
-
 def selected(copy, row):
     """Names of the tests that the row runs in the copy.
 
@@ -141,7 +128,8 @@ def run(row):
     names = selected(copy, row)
     log = copy / "run_tests.log"
     try:
-        tests = subprocess.run([sys.executable, "-c", DRIVER] + names,
+        tests = subprocess.run([sys.executable, "dv/run_tests.py", "-j", "1", "--stop-at-failure"]
+                               + [arg for name in names for arg in ("--name", name)],
                                cwd=copy, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
                                text=True, timeout=TIMEOUT * max(1, len(names)), env=env)
     except subprocess.TimeoutExpired as expired:
