@@ -17,11 +17,17 @@ control logic. The ESMC added M36 to M41 (``draw.py --units esmc mac ctrl regs
 --count 6``), three of them in control logic, over the new unit and the units
 it changed. The transparent clock added M42 to M49 (``draw.py --units tc mac
 ctrl regs common --count 8 --changed-since 0bdb4db``), drawn only from the
-lines that it added or changed, four of them in control logic. Where a file
+lines that it added or changed, four of them in control logic. Moving the
+transparent clock's frame metadata into the buffer added M50 to M55
+(``draw.py --units tc mac --count 6 --changed-since 1d3c1df``), three of
+them in control logic, all six on lines of the new writer, path and reader,
+and each is killed by ``tc_unit``. Where a file
 holds several identical copies of a row's line, the first one is mutated.
 
 A row leaves the table only if its copy does not build or its line is gone,
 and a new draw only adds rows, numbered after the highest row ever drawn.
+``dv/mutants/retired.txt`` lists the rows that left, with the reason, and
+``draw.py`` numbers after them too.
 M14 (the preamble check of lane 1 in ``sq_mac_rx.v``) is missing for that
 reason, because the two per-lane frame steps of the MAC receiver are one
 function today, and M31 (``draw.py --count 1 --control 1``) takes its place.
@@ -31,7 +37,7 @@ descriptor count test, the fetch steps of the correction fields and the
 preload address of the reader) no longer exist, because the reader now reads
 the header and timestamps of each frame from the buffer instead of a
 descriptor queue. M47 was a proved survivor, and its eqy configuration went
-with it. The table now holds 43 rows.
+with it. With the rows drawn after that the table holds 49 rows.
 
 ``make mutants`` runs every row and is the CI target. A row fails the run
 when it is not killed, which includes a row whose copy did not build and a
@@ -100,7 +106,7 @@ Results
    * - rows
      - result
      - measured by
-   * - 40
+   * - 46
      - killed by their unit tests
      - ``make mutants``
    * - M11, M27, M34

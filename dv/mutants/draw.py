@@ -10,6 +10,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.csv"
+RETIRED = TABLE.parent / "retired.txt"
 
 # unit folder -> test run by `make mutants` for its rows
 UNIT_TESTS = {
@@ -132,7 +133,10 @@ def main():
     picks = [("control", p) for p in shuf(control, control_count)] + \
             [("data", p) for p in shuf(data, args.count - control_count)]
     # rows that left the table keep their numbers retired
-    next_id = max((int(r["id"][1:]) for r in rows), default=0) + 1
+    retired = [line.split(":")[0].strip() for line in RETIRED.read_text().splitlines()
+               if line.strip() and not line.startswith("#")] if RETIRED.exists() else []
+    next_id = max([int(r["id"][1:]) for r in rows] + [int(i[1:]) for i in retired],
+                  default=0) + 1
     for kind, place in picks:
         rel, number = place.rsplit(":", 1)
         text = (ROOT / rel).read_text().splitlines()[int(number) - 1]
