@@ -141,8 +141,12 @@ counted in ``clk_ref`` cycles from the cycle of its first word on the RX frame
 bus, and a frame is too old in a cycle when 16 ns times that count exceeds
 ``TC_MAX_RESIDENCE.NS`` (reset 1,000,000, values above 999,999,999 act as
 999,999,999). The check is made in every cycle in which the frame is the next
-to leave, selection cycle included, and a frame that fails it is dropped at
-once, without waiting for the egress port.
+to leave, from the cycle after the reader has read its header (see Writer and
+reader) up to and including the selection cycle, and a frame that fails it
+is dropped at once, without waiting for the egress port. Behind a frame
+being sent the header reads can wait for free cycles of the read port, so a
+flush in those cycles counts a frame that is already too old as a flush
+drop.
 
 Buffer
 ------
