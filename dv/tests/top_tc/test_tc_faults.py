@@ -57,6 +57,8 @@ class FaultRun:
         self.landing = 47
         self.pcaps = 0
         self.timed = Timed(env)
+        # frames that made a quiet point start again, (arrival cycle, frame)
+        self.late_frames = []
 
     # traffic
 
@@ -115,6 +117,32 @@ class FaultRun:
         start = self.quiet(span)
         await reach_cycle(self.env, start)
         return start
+
+    def reaching(self, since_fs):
+        """Frames of either far end that reach the block from since_fs on, or are on the way."""
+        return [sent for tap in self.taps for sent in tap.sent if sent.arrival_fs >= since_fs]
+
+    async def settle(self, span, attempts=8):
+        """Wait for a quiet point and SETTLE_CYCLES more, until no frame has reached the block
+        since that point. Returns the quiet point, in fs.
+
+        The master's zones do not hold every frame of its own (the Delay_Resp to the block
+        can come after them), and a frame that arrives after the quiet point would count at
+        a register read that follows. We start again from a later quiet point instead.
+        """
+        late = []
+        for _ in range(attempts):
+            await self.wait_quiet(span)
+            point = now_fs()
+            await self.env.wait_cycles(SETTLE_CYCLES)
+            arrived = self.reaching(point)
+            if not arrived:
+                self.late_frames.extend(late)
+                return point
+            late += [(first_edge_at(self.env.clock, sent.arrival_fs), describe(sent.frame))
+                     for sent in arrived]
+        raise AssertionError(f"no quiet point in {attempts} tries, frames reached the block "
+                             f"after each: {late[:6]}")
 
     # host traffic without stalls, to keep an egress port busy
 
@@ -790,8 +818,8 @@ async def change_round(run, offset, gap=600):
     env = run.env
     regs = env.regs
     marks = dict(offset=offset)
-    await run.wait_quiet(1600)
-    await env.wait_cycles(SETTLE_CYCLES)
+    late = len(run.late_frames)
+    await run.settle(1600)
     marks["since"] = since = now_fs()
     before = await read_counters(env)
     host = await run.host_frame(1)
@@ -855,10 +883,9 @@ async def change_round(run, offset, gap=600):
     run.line_cuts[1].append((drop_fs - 1600 * CYCLE_FS, reconnect_fs))
     while env.far[0].pending or env.far[0].tx.busy():
         await env.wait_cycles(32)
-    await run.wait_quiet(QUIET_CYCLES)
-    marks["until"] = now_fs()
-    await env.wait_cycles(SETTLE_CYCLES)
+    marks["until"] = await run.settle(QUIET_CYCLES)
     marks["counters"] = deltas(before, await read_counters(env))
+    marks["late_frames"] = run.late_frames[late:]
     marks["state"] = await env.port_state(1)
     return marks
 
@@ -929,7 +956,8 @@ async def link_change(run):
             first = next(((a, h) for a, h in arrivals if h.forwarded), None)
             figures = dict(offset=marks["offset"], up=up, down=marks["down"],
                            reconnect=marks["reconnect"], link_changes=marks["link_changes"],
-                           counters=marks["counters"], last_flushed_arrival=last_flushed)
+                           counters=marks["counters"], last_flushed_arrival=last_flushed,
+                           late_frames=marks["late_frames"])
             if first is None:
                 env.fail(f"link change: round {marks['offset']}: no frame of the stream "
                          f"forwarded after link-up")
