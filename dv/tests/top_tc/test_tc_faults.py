@@ -30,7 +30,8 @@ LONG_EXTRA = 960
 HOST_FRAME = 1514
 # A window starts and ends at a point the master leaves quiet for QUIET_CYCLES. The
 # counters are read SETTLE_CYCLES after it, when every frame that arrived before it has
-# been selected, and the lines are matched LINE_CYCLES after the read, when every frame
+# been selected, and the point stands only if no frame reached the block from it to the
+# end of the read. The lines are matched LINE_CYCLES after the read, when every frame
 # selected before the read has left whole. A frame on the line at the read would
 # otherwise count in CNT_TC_FWD and not yet be seen at the far end.
 QUIET_CYCLES = 500
@@ -122,23 +123,26 @@ class FaultRun:
         """Frames of either far end that reach the block from since_fs on, or are on the way."""
         return [sent for tap in self.taps for sent in tap.sent if sent.arrival_fs >= since_fs]
 
-    async def settle(self, span, attempts=8):
-        """Wait for a quiet point and SETTLE_CYCLES more, until no frame has reached the block
-        since that point. Returns the quiet point, in fs.
+    async def settle(self, span, read, attempts=8):
+        """Wait for a quiet point and SETTLE_CYCLES more, then run `read()`, until no frame
+        has reached the block from that point to the end of the read. Returns the quiet
+        point, in fs, and what the last `read()` returned.
 
         The master's zones do not hold every frame of its own (the Delay_Resp to the block
-        can come after them), and a frame that arrives after the quiet point would count at
-        a register read that follows. We start again from a later quiet point instead.
+        can come after them), nor the model slave's answers to the block's own Syncs, and a
+        frame that arrives after the quiet point could count in the read. We start again
+        from a later quiet point instead, and read again.
         """
         late = []
         for _ in range(attempts):
             await self.wait_quiet(span)
             point = now_fs()
             await self.env.wait_cycles(SETTLE_CYCLES)
+            values = await read()
             arrived = self.reaching(point)
             if not arrived:
                 self.late_frames.extend(late)
-                return point
+                return point, values
             late += [(first_edge_at(self.env.clock, sent.arrival_fs), describe(sent.frame))
                      for sent in arrived]
         raise AssertionError(f"no quiet point in {attempts} tries, frames reached the block "
@@ -255,19 +259,25 @@ class FaultRun:
         the flows through the 'check' entry, a function of the two flows.
         """
         env = self.env
-        await self.wait_quiet(QUIET_CYCLES)
-        await env.wait_cycles(SETTLE_CYCLES)
-        await drop_flag(env, clear=True)
-        if await drop_flag(env) or int(env.dut.irq.value):
+        late = len(self.late_frames)
+
+        async def opening():
+            await drop_flag(env, clear=True)
+            still_set = await drop_flag(env) or int(env.dut.irq.value)
+            return still_set, await read_counters(env)
+
+        async def closing():
+            return await read_counters(env), await drop_flag(env)
+
+        _, (still_set, before) = await self.settle(QUIET_CYCLES, opening)
+        if still_set:
             env.fail(f"{what}: IRQ_STATUS.TC_DROP or irq still set after the W1C clear")
-        before = await read_counters(env)
+        late_at_edges = self.late_frames[late:]
         since = now_fs()
         found = await body() or {}
-        await self.wait_quiet(QUIET_CYCLES)
-        until = now_fs()
-        await env.wait_cycles(SETTLE_CYCLES)
-        after = await read_counters(env)
-        flag = await drop_flag(env)
+        late = len(self.late_frames)
+        until, (after, flag) = await self.settle(QUIET_CYCLES, closing)
+        late_at_edges += self.late_frames[late:]
         await env.wait_cycles(LINE_CYCLES)
         flows = self.flows(since, until, tolerance_ps)
         figures = await self.account(what, flows, before, after, flag, listening, extra_forwarded)
@@ -282,6 +292,7 @@ class FaultRun:
                 env, BUILD / f"tc_faults_{self.pcaps}_{what}_port{port}.pcap", frames,
                 f"{what} port {port}")
         found["flows"] = figures
+        found["late_frames"] = late_at_edges
         self.results[what] = found
         return flows
 
@@ -408,9 +419,11 @@ async def step_sweep(run):
         env.fail(f"TC_RESIDENCE_0 reads {residence}, the last corrected frame got {last[-1].amount}")
 
     # CTRL.CNT_CLEAR clears the counters of both directions
-    await run.wait_quiet(100)
-    await env.regs.update("CTRL", CNT_CLEAR=1)
-    cleared = await read_counters(env)
+    async def clear():
+        await env.regs.update("CTRL", CNT_CLEAR=1)
+        return await read_counters(env)
+
+    _, cleared = await run.settle(100, clear)
     if any(value for direction in cleared for value in direction.values()):
         env.fail(f"CTRL.CNT_CLEAR left the counters at {cleared}")
 
@@ -685,9 +698,8 @@ async def link_round(run, gap, stream):
     env = run.env
     regs = env.regs
     marks = dict(gap=gap)
-    await run.wait_quiet(1400)
+    _, before = await run.settle(1400 + SETTLE_CYCLES, lambda: read_counters(env))
     since = now_fs()
-    before = await read_counters(env)
     host = await run.host_frame(1)
     taken = env.cycles()
     marks["waiting"] = [run.inject(0, run.frame(t, m), taken + 120 + 50 * n) for n, (t, m) in
@@ -819,9 +831,8 @@ async def change_round(run, offset, gap=600):
     regs = env.regs
     marks = dict(offset=offset)
     late = len(run.late_frames)
-    await run.settle(1600)
+    _, before = await run.settle(1600, lambda: read_counters(env))
     marks["since"] = since = now_fs()
-    before = await read_counters(env)
     host = await run.host_frame(1)
     taken = env.cycles()
     marks["long"] = run.inject(0, run.frame("l2", ptp.ANNOUNCE, extra=LONG_EXTRA), taken + 100)
@@ -883,8 +894,8 @@ async def change_round(run, offset, gap=600):
     run.line_cuts[1].append((drop_fs - 1600 * CYCLE_FS, reconnect_fs))
     while env.far[0].pending or env.far[0].tx.busy():
         await env.wait_cycles(32)
-    marks["until"] = await run.settle(QUIET_CYCLES)
-    marks["counters"] = deltas(before, await read_counters(env))
+    marks["until"], after = await run.settle(QUIET_CYCLES, lambda: read_counters(env))
+    marks["counters"] = deltas(before, after)
     marks["late_frames"] = run.late_frames[late:]
     marks["state"] = await env.port_state(1)
     return marks
