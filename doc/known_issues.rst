@@ -248,18 +248,26 @@ Limitations of the units
        EEC count and flags, and an originated TLV has flags 0. The mixed and
        partial-chain flags are not set when the block is locked to a port
        that receives no extended TLV
-   * - RAM wrapper
-     - the mapping onto SG13G2 macros (define ``SQ_SRAM_MACROS``) has been
-       through place and route in the host units only, with the 1024 x 32
-       macro. The 1024 x 16 macro of the transparent clock has been
-       synthesized and timed (``make synth``) and simulated at the macro
-       model (``common_ram_macros_1024x16``), but not laid out
    * - transparent clock
-     - the unit is 80,062 cells in synthesis (``syn/synth.sh tc``), the
-       largest of the block, and about 6,300 of its flops hold the two
-       descriptor queues of 32 records of 98 bits. A header stored with
-       each frame in the buffer would remove most of them. The unit has no
-       layout yet
+     - the reader makes the age check of a frame only once it has read the
+       frame's header words, which behind a frame being sent wait for free
+       cycles of the read port. A flush in those cycles counts a frame that
+       is already too old as a flush drop instead of an age drop. No frame
+       leaves with a wrong correction, and the count is specified so
+   * - transparent clock
+     - a frame that starts fewer than three cycles after the last word of a
+       committed frame is refused and counted as a space drop, because the
+       writer writes the two header words in those cycles. MAC RX delivers
+       at least four idle cycles between frames (``tc_unit``,
+       ``shortest_rx_gap``, and ``top_tc_x_frames`` at the shortest spacing
+       the PCS accepts), so this is never reached from the ports
+   * - ``top_tc_f_faults``
+     - each counter window starts and ends at a quiet point after which no
+       frame reached the block, and assumes that every frame that arrived
+       before it has been selected 200 cycles later. That holds while the
+       scenario's own traffic is over and the egress is idle, and it is not
+       checked. A frame behind a maximum-length host frame would take about
+       760 cycles
    * - transparent clock
      - ``fwd_egress_ts`` is the time of day of the selection cycle plus four
        cycles of 16 ns, so with a rate trim of t per cycle it differs from
