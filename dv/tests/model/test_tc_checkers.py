@@ -187,9 +187,18 @@ def test_tc_bench_residence_error():
     def setup(block):
         block.tx[1].error_subns = 200 * FRAC // 1000
     bench, block, figures, failures = bench_of(setup=setup)
-    assert any("residence of message type 0" in f for f in failures), failures[:3]
+    # 200 ps on every message is inside the per-message bound but not the mean
+    assert any("from port 0 has mean 200.0 ps" in f for f in failures), failures[:3]
+    assert not any("residence of message type" in f for f in failures), failures[:3]
     # a Sync 200 ps long puts the slave 100 ps behind
     assert abs(figures["slave_mean_ps"] + 100) < 1, figures
+
+
+def test_tc_bench_residence_outlier():
+    def setup(block):
+        block.tx[1].error_subns = 300 * FRAC // 1000
+    _, _, _, failures = bench_of(setup=setup)
+    assert any("residence of message type 0" in f for f in failures), failures[:3]
 
 
 def test_tc_bench_slave_bound():
