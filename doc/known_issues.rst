@@ -43,7 +43,7 @@ Failing or incomplete checks
      - not part of the test command, because together they take several
        hours
    * - mutants
-     - 44 of the 48 rows are killed by their tests. M11, M27, M34 and M47
+     - 46 of the 49 rows are killed by their tests. M11, M27 and M34
        survive and are proved equivalent with eqy
        (``dv/mutants/known_survivors.txt``).
        ``make mutants`` fails on any other row that is not killed or could
@@ -78,44 +78,23 @@ Targets not yet met or not yet measured
 
    * - target
      - status
-   * - layout of every unit (``make pnr``)
-     - not met, so the release does not pass layout. ``ptp``, ``delay``,
-       ``tod``, ``esmc``, ``host_tx``, ``dmtd``, ``pcs``, ``servo`` and
-       ``host_rx`` pass every check of ``pnr.sh`` at both corners on RTL that
-       the transparent clock left unchanged, with every net routed, no
-       router or antenna violation and no untimed port or endpoint (layout
-       results per unit, in the synthesis description). The new ``tc`` unit
-       and ``mac``, ``port_sel``, ``regs`` and ``fault_mgr``, which the
-       transparent clock changed, have no passing layout on the RTL that
-       lands. Their last layouts, on the RTL before it, passed every check.
-       ``mac`` was laid out on the RTL with the transparent clock (revision
-       15e61e8) and fails setup at the slow corner by 0.127 ns: the new
-       ``fwd_egress_ts`` output is combinational from the ``tod`` input
-       (an add of the SFD distance and a carry into the seconds), so the
-       unit's input and output delays of 4.8 ns each and the output hold
-       buffers leave too little of the cycle. Every other check passed
-       (every net routed, no router or antenna violation, hold 0.188 ns at
-       the fast corner). In the tops the path starts at the time-of-day
-       register and ends at the reader's first pipeline register, and both
-       tops meet timing. The fix is to register ``fwd_egress_ts`` in MAC TX
-       at the selection and start the correction pipeline one cycle later,
-       which the correction words still meet by nine cycles. No whole top is
-       laid out
    * - hold after layout
      - the flow still does not repair hold after detailed routing. With the
-       wire RC fitted to OpenRCX in ``syn/layer_rc.tcl``, every unit laid out
-       on the RTL that lands keeps at least 0.155 ns of hold at both corners,
-       but the fitted capacitance comes from ``dmtd``, and ``host_rx`` lost
-       50 ps of hold at its SRAM inputs between estimate and extraction
-       (0.189 ns against 0.139 ns)
+       wire RC fitted to OpenRCX in ``syn/layer_rc.tcl``, every unit keeps
+       at least 0.132 ns of hold at both corners in its layout (``regs`` at
+       the fast corner), but the fitted capacitance comes from ``dmtd``, and
+       ``host_rx`` lost 50 ps of hold at its SRAM inputs between estimate and
+       extraction (0.189 ns against 0.139 ns)
    * - layout run time
-     - with ``NUM_CORES=2`` and four runs on six cores, 15 to 26 minutes for
-       the units of 3,500 to 5,100 cells, 43 to 85 for 6,800 to 13,000 cells,
-       and 110 to 170 for the large units of 21,000 to 39,000 cells, most of
-       it in detailed routing (layout results per unit)
+     - with ``NUM_CORES=2`` and up to four runs at once on eight cores beside
+       other work, 15 to 32 minutes for the units of 3,500 to 8,600 cells, 35
+       to 92 minutes for ``mac``, ``tc``, ``fault_mgr``, ``port_sel`` and
+       ``regs`` (13,600 to 34,800 cells) and 68 to 170 minutes in the older
+       runs of the other units, most of it in detailed routing (layout
+       results per unit)
    * - 62.5 MHz on the whole tops
      - both tops meet 16 ns on a pre-placement netlist estimate at the slow
-       corner (worst setup slack 1.258 ns OC and 1.285 ns BC, ``make synth``
+       corner (worst setup slack 1.313 ns OC and 1.482 ns BC, ``make synth``
        on the RTL that lands). The tops are laid out only unit by unit, so no
        figure includes the wires between units
    * - gate-level test

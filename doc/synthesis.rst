@@ -593,6 +593,19 @@ transparent clock adds 80,545 cells and its two 1024 x 16 macros to the BC
 top. The OC top holds no forwarding logic, and its MAC, port selection,
 registers and fault manager moved by a few hundred cells.
 
+``make synth`` on the RTL that lands, with the transparent clock's frame
+metadata in its buffers and the forwarded egress time registered in MAC TX,
+gave 175,692 cells and 2 macros for the OC top and 290,952 cells and 6
+macros for the BC top, with a worst setup slack of 1.313 ns and 1.482 ns,
+still on the half-cycle path of the reset to the falling-edge sampler. The
+transparent clock is now 21,942 cells of the BC top. Between registers of
+``clk_ref`` the worst OC path runs from the host TX SRAM read data into the
+MAC FCS register (3.826 ns, 21 levels) and the worst BC path from the read
+data of a transparent clock buffer into the reader's next-frame pointer
+(2.943 ns, 31 levels). The ``clk_rx`` and ``clk_dmtd`` domains keep more
+than 7.4 ns, and the worst crossing is the DDMTD reset synchronizer
+(2.403 ns OC, 2.364 ns BC).
+
 Each ESMC unit is about 3,600 cells, most of them the snapshot and word table
 of the builder and the captured extended TLV of the parser. The fault
 manager of the BC top grew by 7,763 cells with the ESMC, far more than in the
@@ -837,19 +850,30 @@ the flow use for this PDK.
 Results per unit
 ~~~~~~~~~~~~~~~~
 
-Every row comes from ``NUM_CORES=2 syn/pnr.sh <unit>``, which is what
-``make pnr PNR_UNITS=<unit>`` runs, on the RTL that lands (revision
-bf6aad8) and with the settings above. The runs went four at a time on six
-of the eight cores, beside the gate-level runs and a CI run on the other
-two, so the minutes vary with the load. ``delay`` needed five rounds of
-antenna repair before its last antenna violation was gone. ``ptp``, ``fault_mgr``,
-``port_sel`` and ``regs`` were started before the sign-off gained its
-antenna, port and endpoint checks. Their RTL is that of bf6aad8 apart from
-one width define that they do not use, and their flow ran with the SDC from
-before the single-clock port rule, which changes none of their constraints
-(their flow logs report no missing port clock). Their checks were run again
-on the finished layout with ``syn/pnr.sh <unit> --check`` and the final
-scripts, and their minutes are those of the flow run.
+Every unit of the release has a layout that passes every check of
+``syn/pnr.sh``: every net routed, no router or antenna violation, no untimed
+port or endpoint, and positive setup and hold slack at the slow and fast
+corners. Each row comes from ``NUM_CORES=2 syn/pnr.sh <unit>``, which is what
+``make pnr PNR_UNITS=<unit>`` runs, on the revision in the second column and
+with the settings above. The runs went up to four at a time beside other
+work, so the minutes vary with the load.
+
+``tc``, ``mac``, ``port_sel``, ``regs``, ``fault_mgr``, ``host_tx`` and
+``host_rx`` were laid out on revisions at which the RTL of the unit is that
+of the release, apart from definitions of the transparent clock in the
+shared include files that these units do not use. For ``ptp``, ``delay``,
+``tod``, ``esmc``, ``dmtd``, ``pcs`` and ``servo`` the RTL of the release
+differs from their revision only in shared files: the include files gained
+the transparent clock's definitions, which they do not use, and the RAM
+wrapper gained a branch for the 1024 x 16 macro, which they do not take
+(their arrays are under 4,096 bits and stay in flops). ``host_tx`` came out
+of its layout on the release RTL with the same cells, nets, router passes
+and slack as on bf6aad8. ``delay`` needed five rounds of antenna repair
+before its last antenna violation was gone. ``ptp`` was started before the
+sign-off gained its antenna, port and endpoint checks, its flow ran with the
+SDC from before the single-clock port rule, which changes none of its
+constraints, and its checks were run again on the finished layout with
+``syn/pnr.sh ptp --check`` and the final scripts.
 
 Cells are the instances of the netlist that the run synthesized, and slack
 is in ns. The router column gives the violations after the first pass of
@@ -861,6 +885,7 @@ the nets with an antenna violation and the untimed ports or endpoints.
    :header-rows: 1
 
    * - unit
+     - revision
      - cells
      - die, um
      - routed nets
@@ -870,6 +895,7 @@ the nets with an antenna violation and the untimed ports or endpoints.
      - hold slow / fast
      - minutes
    * - ``ptp``
+     - bf6aad8
      - 29,764
      - 1,315 x 1,315
      - 33,932
@@ -878,34 +904,8 @@ the nets with an antenna violation and the untimed ports or endpoints.
      - 4.620 / 8.611
      - 0.155 / 0.170
      - 115
-   * - ``regs``
-     - 21,089
-     - 1,344 x 1,344
-     - 39,485
-     - 11,320 / 0 (13)
-     - 0 / 0
-     - 0.612 / 4.802
-     - 0.227 / 0.177
-     - 131
-   * - ``fault_mgr``
-     - 28,178
-     - 1,383 x 1,383
-     - 33,292
-     - 5,520 / 0 (9)
-     - 0 / 0
-     - 1.763 / 4.700
-     - 0.229 / 0.193
-     - 110
-   * - ``port_sel``
-     - 31,857
-     - 1,379 x 1,379
-     - 34,268
-     - 9,175 / 0 (14)
-     - 0 / 0
-     - 3.740 / 8.261
-     - 0.170 / 0.192
-     - 157
    * - ``delay``
+     - bf6aad8
      - 38,805
      - 1,461 x 1,461
      - 39,857
@@ -914,16 +914,8 @@ the nets with an antenna violation and the untimed ports or endpoints.
      - 3.181 / 5.399
      - 0.218 / 0.183
      - 170
-   * - ``mac``
-     - 12,964
-     - 874 x 874
-     - 18,380
-     - 4,742 / 0 (6)
-     - 0 / 0
-     - 3.008 / 3.054
-     - 0.211 / 0.187
-     - 85
    * - ``tod``
+     - bf6aad8
      - 9,863
      - 676 x 676
      - 11,704
@@ -932,16 +924,8 @@ the nets with an antenna violation and the untimed ports or endpoints.
      - 1.537 / 5.375
      - 0.240 / 0.202
      - 68
-   * - ``host_tx``
-     - 6,801
-     - 1,100 x 1,000
-     - 10,352
-     - 2,990 / 0 (9)
-     - 0 / 0
-     - 1.198 / 5.581
-     - 0.211 / 0.157
-     - 43
    * - ``esmc``
+     - bf6aad8
      - 3,516
      - 462 x 462
      - 5,780
@@ -951,6 +935,7 @@ the nets with an antenna violation and the untimed ports or endpoints.
      - 0.230 / 0.169
      - 15
    * - ``dmtd``
+     - bf6aad8
      - 4,362
      - 468 x 468
      - 5,206
@@ -960,6 +945,7 @@ the nets with an antenna violation and the untimed ports or endpoints.
      - 0.277 / 0.192
      - 26
    * - ``pcs``
+     - bf6aad8
      - 5,102
      - 499 x 499
      - 6,377
@@ -968,27 +954,8 @@ the nets with an antenna violation and the untimed ports or endpoints.
      - 2.741 / 3.024
      - 0.299 / 0.191
      - 25
-
-``servo`` and ``host_rx`` were laid out later, two at a time on two cores
-beside the other work, on revision 0bdb4db with the same scripts and checks.
-Their RTL is that of bf6aad8. Since then the RAM wrapper has gained the
-1024 x 16 macro, which ``host_rx`` does not use (its arrays still map to the
-1024 x 32 macro), and ``syn/config.mk`` lists that macro's files beside the
-other's. Both pass every check.
-
-.. list-table::
-   :header-rows: 1
-
-   * - unit
-     - cells
-     - die, um
-     - routed nets
-     - router violations
-     - checks
-     - setup slow / fast
-     - hold slow / fast
-     - minutes
    * - ``servo``
+     - 0bdb4db
      - 18,008
      - 865 x 865
      - 20,652
@@ -997,25 +964,86 @@ other's. Both pass every check.
      - 4.588 / 8.530
      - 0.241 / 0.190
      - 149
+   * - ``regs``
+     - 1d3c1df
+     - 23,652
+     - 1,388 x 1,388
+     - 41,194
+     - 12,289 / 0 (16)
+     - 0 / 0
+     - 0.496 / 4.776
+     - 0.273 / 0.132
+     - 92
+   * - ``fault_mgr``
+     - 1d3c1df
+     - 28,481
+     - 1,386 x 1,386
+     - 33,406
+     - 5,626 / 0 (7)
+     - 0 / 0
+     - 1.818 / 4.668
+     - 0.223 / 0.192
+     - 50
+   * - ``port_sel``
+     - 1d3c1df
+     - 34,810
+     - 1,389 x 1,389
+     - 37,184
+     - 10,349 / 0 (7)
+     - 0 / 0
+     - 1.753 / 7.404
+     - 0.146 / 0.194
+     - 72
+   * - ``mac``
+     - 79855c2
+     - 13,609
+     - 890 x 890
+     - 19,224
+     - 4,933 / 0 (7)
+     - 0 / 0
+     - 2.420 / 3.047
+     - 0.202 / 0.176
+     - 46
+   * - ``tc``
+     - a6cb989
+     - 22,184
+     - 1,300 x 1,300
+     - 27,306
+     - 5,194 / 0 (7)
+     - 0 / 0
+     - 0.705 / 4.015
+     - 0.196 / 0.168
+     - 35
+   * - ``host_tx``
+     - 0d98e0e
+     - 6,801
+     - 1,100 x 1,000
+     - 10,352
+     - 2,990 / 0 (7)
+     - 0 / 0
+     - 1.198 / 5.581
+     - 0.211 / 0.157
+     - 20
    * - ``host_rx``
+     - 0d98e0e
      - 8,562
      - 1,100 x 1,000
      - 12,303
-     - 5,724 / 0 (11)
+     - 5,724 / 0 (7)
      - 0 / 0
      - 1.521 / 5.592
      - 0.139 / 0.170
-     - 144
+     - 32
 
-The units of the transparent clock (the new ``tc`` and the changed
-``mac``, ``port_sel``, ``regs`` and ``fault_mgr``) have no passing layout on
-the RTL that lands. Their rows above are from the RTL before the transparent
-clock. ``mac`` was laid out once on that RTL (revision 15e61e8, 18,956 routed
-nets, no router or antenna violation, 67 minutes) and fails setup at the slow
-corner by 0.127 ns (2.911 ns at the fast corner, hold 0.240 and 0.188 ns).
-The failing paths run from the ``tod`` input through the add of the SFD
-distance to the ``fwd_egress_ts`` output, with 4.8 ns of input and of output
-delay and two hold buffers at the output (known issues, layout).
+The transparent clock unit passed on its first layout, with its two
+1024 x 16 macros placed by the flow in a die of 1,300 x 1,300 um. Its worst
+setup path at the slow corner (0.705 ns) runs from the ``tod_epoch`` input
+through the step check of the selection cycle to the ``m_fwd_valid`` output,
+a path from port to port with the SDC's input and output delays at its
+ends. ``mac`` passes on the RTL that registers the forwarded
+frame's egress time at selection. Its layout on revision 15e61e8, where that
+time was combinational from the ``tod`` input to the ``fwd_egress_ts``
+output, missed setup at the slow corner by 0.127 ns.
 
 Congestion
 ~~~~~~~~~~
