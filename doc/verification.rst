@@ -623,7 +623,8 @@ waits the longest allowed 62,499,999 cycles leaves 1.5 s after its RX
 timestamp, with seconds 2 apart, and must carry the exact residence, while
 a Sync in the other direction that would wait one cycle longer is dropped
 for age. This test simulates a second of ``clk_ref`` and takes about five
-minutes.
+minutes, so it runs as an entry of its own, ``tc_seconds``, and the mutant
+rows of the unit use the quick ``tc_unit``.
 
 ESMC tests
 ----------
@@ -1286,7 +1287,7 @@ Builds and run order
 needs it on that build. Two entries of the runners share a build when their
 toplevel, sources, file lists, parameters, build arguments and time scale are
 the same, so the 21 top-level entries need two builds (one port and
-two ports) and the 76 entries of the suite 42. A build goes to
+two ports) and the 77 entries of the suite 42. A build goes to
 ``build/sim/<toplevel>_<hash>`` and is made, with its own ``build.log``,
 before the first test that uses it starts. Each test keeps its results,
 ``coverage.dat``, ``results.json`` and ``run.log`` in ``build/<test>``, and
