@@ -98,13 +98,12 @@ Targets not yet met or not yet measured
        on the RTL that lands). The tops are laid out only unit by unit, so no
        figure includes the wires between units
    * - gate-level test
-     - ``make gate-sim`` was not run on the RTL with the transparent clock.
-       On the RTL before it, it ran ``test_oc_slave_lock`` and
-       ``test_oc_master_l2`` on the netlist of the OC test build, and both
-       passed with the figures of the RTL run. The BC top, and with it the
-       transparent clock, the other top-level tests and timing are not covered
-       at gate level. Reset from X is ``make gate-reset``, which passes on the
-       OC netlist of the RTL with the transparent clock (revision 82d7ecd)
+     - ``make gate-sim`` runs ``test_oc_slave_lock`` and ``test_oc_master_l2``
+       on the netlist of the OC test build of the RTL that lands, and both
+       pass with the figures of the RTL run. The BC top, and with it the
+       transparent clock, the other top-level tests and timing are not
+       covered at gate level. Reset from X is ``make gate-reset``, which
+       passes on the OC netlist of the RTL that lands
    * - sequenceId wrap of the block's own messages
      - the block's own Sync and Delay_Req sequenceId counters never wrap in a
        top-level run, because 65,536 Syncs take 268 million cycles. The wrap
