@@ -239,6 +239,13 @@ Limitations of the units
        at least four idle cycles between frames (``tc_unit``,
        ``shortest_rx_gap``, and ``top_tc_x_frames`` at the shortest spacing
        the PCS accepts), so this is never reached from the ports
+   * - cover point ``cg_tc_path.drop_queue_full``
+     - not hit, and unreachable at the block's sizes: a forwarded frame takes
+       at least 32 buffer words (30 frame words and 2 header words), so 32
+       frames held fill the 1,024-word buffer, and a frame that finds the 32
+       slots full always finds the buffer full and is counted as a
+       buffer-full drop. The slot limit stays as a guard of the 32 step
+       marks, and the point is listed in ``dv/coverage_known_misses.txt``
    * - ``top_tc_f_faults``
      - each counter window starts and ends at a quiet point after which no
        frame reached the block, and assumes that every frame that arrived
