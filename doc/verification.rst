@@ -1658,10 +1658,9 @@ Results
 ~~~~~~~
 
 The line and branch figures come from the ``make test`` and ``make coverage``
-of the final ``.ci/run`` on a clean clone of revision b58ca28, over all 76
-tests of the suite on their 42 builds. Every test passed except
-``top_tc_udp``, which is a listed known failure and still counts its
-coverage. No line or branch is excluded.
+of the final ``.ci/run`` on a clean clone of revision 62d3b2a, over all 77
+tests of the suite on their 42 builds, every one of which passed. No line
+or branch is excluded.
 
 Coverage costs build time rather than simulation time. Built from scratch
 side by side under the same load, ``top_oc_master`` took 286 s with coverage
@@ -1708,9 +1707,9 @@ noise of the shared machine.
      - 71 of 72
      - 98.6 %
    * - ``rtl/mac``
-     - 614 of 630
+     - 616 of 632
      - 97.5 %
-     - 177 of 186
+     - 179 of 188
      - 95.2 %
    * - ``rtl/pcs``
      - 701 of 720
@@ -1733,9 +1732,9 @@ noise of the shared machine.
      - 169 of 184
      - 91.8 %
    * - ``rtl/tc``
-     - 439 of 441
-     - 99.5 %
-     - 135 of 136
+     - 524 of 527
+     - 99.4 %
+     - 151 of 152
      - 99.3 %
    * - ``rtl/tod``
      - 156 of 162
@@ -1748,13 +1747,15 @@ noise of the shared machine.
      - 8 of 8
      - 100.0 %
    * - **total**
-     - 5,468 of 5,533
+     - 5,555 of 5,621
      - 98.8 %
-     - 1,633 of 1,678
+     - 1,651 of 1,696
      - 97.3 %
 
-All 225 cover point bins are hit in that run, so
-``dv/coverage_known_misses.txt`` is empty.
+224 of the 225 cover point bins are hit in that run. The one that is not,
+``cg_tc_path.drop_queue_full``, cannot be reached at the block's sizes and
+is listed in ``dv/coverage_known_misses.txt`` with the reason (known
+issues).
 
 Diagnostic switch
 -----------------
