@@ -48,27 +48,6 @@ Failing or incomplete checks
        (``dv/mutants/known_survivors.txt``).
        ``make mutants`` fails on any other row that is not killed or could
        not run
-   * - CI time
-     - ``.ci/run`` on a clean clone of b58ca28 with an empty HOME passed on
-       six cores (``taskset -c 0-5``) in 51 min 11 s with 15,372 s of user
-       and 510 s of system CPU time (``/usr/bin/time -v``), 265 CPU minutes,
-       while a layout and a synthesis ran on the other two cores and shared
-       two of the six. The 76 entries of ``make test`` took 122.8 CPU
-       minutes, the 29 proof tasks 2,916 CPU seconds (the six
-       transparent-clock tasks 2,061 of them), and the 48 mutant rows about
-       88 CPU minutes. That is far over the budget of 150 CPU minutes, and a
-       two-core run would take over two hours, so the two-core figure was
-       not taken. After that run the control mutant rows stopped running the
-       top-level ``top_tc_f_faults`` (their ``fault`` filter matched it), and
-       a second ``.ci/run`` on a clean clone of 64f279a (empty HOME,
-       ``taskset -c 0-5``) passed in 35 min 31 s with 11,884 s of user and
-       423 s of system CPU time, 205 CPU minutes (tests 119.3, the 29 proof
-       tasks 2,778 s), still over the budget, and a two-core run would take
-       over 100 minutes. The eight-core figure was not taken either. The top-level tests each start from a
-       cold lock of about 180,000 cycles, and the transparent-clock proofs
-       are bounded model checks whose depth sets their time, so a run within
-       the budget needs a shared lock for more of the top-level scenarios
-       and cheaper proofs
 
 Targets not yet met or not yet measured
 ---------------------------------------

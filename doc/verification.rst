@@ -1416,6 +1416,52 @@ The first build of a run also compiles the run-time library for the cache,
 which is why ``common_wrappers`` took 75 s. In M08, the build that lacks the
 mutated decoder (``pcs_tx``) took 1.9 s, all of it Verilator and the link.
 
+CI run time
+~~~~~~~~~~~
+
+``.ci/run`` must finish in 90 minutes on two cores and take less than 150
+CPU minutes. It passed on clean clones with an empty HOME in the runs
+below, timed with ``/usr/bin/time -v``. The CPU figures of the tests, proofs
+and mutants are those that ``run_tests.py``, ``run_formal.sh`` and
+``run_mutants.py`` print. The proofs run beside the other targets, so on two
+cores they share the cores with the tests.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cores, revision, load
+     - wall time
+     - user and system CPU, total
+     - ``make test`` CPU
+     - proof CPU
+     - mutant CPU
+   * - six (``taskset -c 2-7``), 62d3b2a, beside the two-core run
+     - 21 min 47 s
+     - 6,155 s and 252 s, 106.8 min
+     - 73.0 min
+     - 1,417 s
+     - 9.8 min
+   * - two (``taskset -c 0,1``), 62d3b2a, beside the six-core run
+     - 49 min 23 s
+     - 5,455 s and 215 s, 94.5 min
+     - 64.6 min
+     - 1,238 s
+     - 8.9 min
+   * - eight, 788c156 (documents after 62d3b2a), machine otherwise idle
+     - 16 min 16 s
+     - 5,596 s and 243 s, 97.3 min
+     - 67.0 min
+     - 1,138 s
+     - 10.9 min
+
+An earlier run of the transparent clock's first version (revision 64f279a,
+six cores, two of them shared with a layout and a synthesis) took 205 CPU
+minutes, of which the tests took 119.3 and the proofs 2,778 s. Since then
+the mutant rows run only the test that kills them, the transparent clock
+proofs went from 2,061 to about 670 CPU seconds, and the unit lost its
+descriptor queues. The test figures of the two runs are not comparable
+piece by piece, because the earlier run shared its cores.
+
 Coverage
 --------
 

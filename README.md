@@ -231,6 +231,7 @@ top-level tests of `make test`, from one run of each test on fixed seeds.
 | coverage | 90 % of lines and branches, and the test plan's cover points | 98.8 % of lines, 97.3 % of branches, 224 of 225 cover point bins; the one not hit (a slot-full drop of the transparent clock) cannot be reached at the block's sizes and is listed, in the final CI run (revision 62d3b2a) | `make coverage` |
 | mutants | 30 mutants killed or proved equivalent, at most two waived | 49 rows (30 of the first draw, 4 of the UDP/IPv6 draw, 6 of the ESMC draw, 8 of the transparent clock draw of which 5 left with their lines, 6 of the draw over the transparent clock's metadata in the buffer): 46 killed, M11, M27 and M34 proved equivalent with eqy, none waived | `make mutants` |
 | proofs | ordering, nothing lost or duplicated, progress, each bounded proof with its depth | 29 tasks pass: 11 unbounded proofs, 3 bounded checks of the MAC RX timestamp binding (40 cycles, 64 half cycles, and 40 cycles for a late frame), 4 bounded checks of one transparent-clock direction (writer 53 cycles, reader 20 with two whole frames leaving in a row, its checks 24 and their order 24) and 11 covers | `make formal` |
+| CI run (`.ci/run` on a clean clone, empty HOME) | at most 90 minutes on two cores, under 150 CPU minutes | two cores (`taskset -c 0,1`): 49 min 23 s and 94.5 CPU minutes; eight cores on an otherwise idle machine: 16 min 16 s and 97.3 CPU minutes; every target passed | `.ci/run`, timed with `/usr/bin/time -v` |
 | simulation speed | several thousand cycles per second | 2,200 to 11,800 cycles/s with one port, 5,000 to 5,400 with two | `make test` (top-level tests) |
 
 The clock row is a synthesis estimate with wire-load models and ideal clocks,
