@@ -582,14 +582,14 @@ the RMS, that only a wrong timestamp or a wrong correction exceeds.
        250 ps plus 3.05 ppm of the residence, and over the run the errors of
        each ingress port must meet the mean and RMS bounds above
      - passes. Five of the six bursts reached 19 frames held at once and all
-       were forwarded in order with no drop. In the overload 11 of 2,181
+       were forwarded in order with no drop. In the overload 14 of 2,181
        frames toward port 0 were dropped whole, and ``CNT_TC_DROP_SPACE_1``
-       read 11. Syncs across the rollover left with residences of 10.3 and
+       read 14. Syncs across the rollover left with residences of 10.3 and
        9.5 us, correct. The 48 frames at the shortest spacing were all
        forwarded whole and in order, up to 9 held at once, with no drop.
-       Residence error over the run of the 1,211 corrected frames from port 0
-       mean -11.1 ps, RMS 32.5 ps, largest 100.2 ps, and of the 823 from
-       port 1 mean -8.3 ps, RMS 34.8 ps, largest 100.3 ps
+       Residence error over the run of the 1,205 corrected frames from port 0
+       mean -9.6 ps, RMS 31.5 ps, largest 103.6 ps, and of the 815 from
+       port 1 mean -6.8 ps, RMS 31.8 ps, largest 97.4 ps (final CI run)
 
 The bench checks themselves run in ``model_tc`` against an ideal forwarder
 built from the model, with no RTL. There they must be quiet on good
