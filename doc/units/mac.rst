@@ -221,10 +221,12 @@ in 2^-16 ns, with the borrow or carry across a second. ``slide_delay[k]`` is a
 constant table of round(k x 0.8 ns x 2^16) for k = 0 to 19 (for example 52,429
 for k = 1 and 996,147 for k = 19). The result is the time of the ``clk_rx`` edge
 that sampled the SFD word at the SerDes port, plus the lane offset, minus the
-bit-slide delay. Its error is at most half a DDMTD step while the two clocks
-run at the same frequency. With a frequency offset, each of the four recovered
-cycles taken as 16 ns adds the per-cycle drift, and so does each cycle of age
-of the phase in use. ``m_rx_ts_epoch`` is the epoch of the same ``tod`` value.
+bit-slide delay. Its error is less than one DDMTD step while the two clocks
+run at the same frequency, because the phase is the difference of two tags
+that are each quantized to a helper cycle. With a frequency offset, each of
+the four recovered cycles taken as 16 ns adds the per-cycle drift, and so does
+each cycle of age of the phase in use. ``m_rx_ts_epoch`` is the epoch of the
+same ``tod`` value.
 
 The capture is in the queue no later than five cycles after the toggle flips,
 while even an empty frame's word reaches the lookup at least three cycles
