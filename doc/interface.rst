@@ -613,7 +613,11 @@ count in the cycle of their access phase.
    * - ``CTRL.EXT_OVF_CLEAR`` in the cycle an external event is lost
      - ``EXT_STATUS.OVERFLOW`` stays set
    * - ``CTRL.TIME_INVALIDATE`` in the cycle a set of the time of day lands
-     - ``STATUS.TIME_VALID`` is cleared, the invalidate wins
+     - the invalidate wins, so the set never raises ``STATUS.TIME_VALID``.
+       An invalidate in the next cycle clears it after one cycle. A jump
+       lands in the cycle before its new time appears, which is 2 + R cycles
+       after a set request and 32 + R after a step (R as in the time of day
+       description, Steps and sets)
    * - ``CTRL.EVT_POP`` in the cycle an event is written to a full log
      - the pop frees a slot and the new record is kept, nothing is dropped
    * - ``CTRL.EXT_POP`` in the cycle an external event is written to a
@@ -633,9 +637,10 @@ count in the cycle of their access phase.
        ``CTRL.TIME_INVALIDATE`` first
    * - host set with ``TOD_SET_NS`` at 10^9 or above
      - refused, and ``IRQ_STATUS.TIME_REFUSED`` is set
-   * - host set or step while an earlier set or step has not yet landed
-       (at most 33 + R cycles, see the time of day description)
-     - refused, and ``IRQ_STATUS.TIME_REFUSED`` is set
+   * - host set or step while an earlier set or step has not yet landed,
+       or in its landing cycle
+     - refused, and ``IRQ_STATUS.TIME_REFUSED`` is set. One in the next
+       cycle is accepted
    * - commit, or a change of the datasets sent in Announce (for example a
        new master with another UTC offset), while a PTP frame is built
      - every frame is built wholly from the values in force in one cycle, the

@@ -89,9 +89,14 @@ in the cycle after the request and run normally since. A set whose
 difference is negative while time is valid is refused, with the pulse two
 cycles after the request. A refused step pulses one cycle after the request.
 
-In the cycle a jump lands, ``tod_epoch`` advances by one and a set raises
-``time_valid``. ``host_invalidate`` clears ``time_valid`` in the next cycle
-and wins over a set landing in the same cycle.
+A jump lands in the cycle before its new time appears (2 + R cycles after a
+set request, 32 + R after a step). It is applied at the edge that ends that
+cycle, which also advances ``tod_epoch`` by one and, for a set, raises
+``time_valid``. ``sts_busy`` is still high in the landing cycle, so a host
+request there is refused and one in the next cycle is accepted.
+``host_invalidate`` clears ``time_valid`` from the next cycle on. In the
+landing cycle of a set it wins, so the set never raises ``time_valid``. One
+cycle later it lets ``time_valid`` read 1 for exactly one cycle.
 
 PPS
 ---
