@@ -527,6 +527,10 @@ the word holding the SFD, plus 8 ns when the SFD is in lane 1, minus 800 ps for
 each bit of slide. The programmed fixed delays cover everything beyond these
 ports (serializer, deserializer, board and optics).
 
+While a rate trim of t per cycle is in force, the cycles between the time of
+day and the SerDes port count as 16 ns each, so a TX timestamp is up to 4t
+and an RX timestamp up to 5t off the time of its edge.
+
 Oscillator plant
 ----------------
 
