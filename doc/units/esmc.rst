@@ -395,7 +395,7 @@ word, which gives the QL and the eligibility before the change and after it.
 Every other change of a port's received QL, of its validity or of its eligibility
 sets ``IRQ_STATUS.QL_CHANGE``, and so do the three faults. The first PDU after
 link up, a change between acceptable codes and any change on a port without
-qualification therefore never write the log.
+qualification other than a receive timeout therefore never write the log.
 
 A port raises ESMC_INELIGIBLE only when it is the recovery port
 (``is_recovery`` high) in the cycle before its eligibility falls. That is the
