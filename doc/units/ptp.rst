@@ -389,7 +389,9 @@ still in flight waits, and a second due Sync in that time is merged with it.
 A Delay_Req received in MASTER with a bound RX timestamp is answered. Its
 sourcePortIdentity, sequenceId, t4 and corrected correctionField are written
 into a four-entry queue (``sq_sync_fifo``), and the Delay_Resp is built from
-the head entry. A Delay_Req that finds the queue full is dropped, counted in
+the head entry. The head entry leaves the queue when the builder takes it,
+so up to five Delay_Reqs can wait for an answer, four in the queue and one
+being built. A Delay_Req that finds the queue full is dropped, counted in
 ``cnt_dresp_drop`` and pulses ``evt_dresp_queue_full``. A Delay_Req without a
 bound timestamp is consumed without an answer, so the slave sees it as lost.
 
