@@ -633,6 +633,11 @@ count in the cycle of their access phase.
      - ``EVT_STATUS.OVERFLOW`` stays set and ``CNT_EVT_DROP`` reads 1
    * - host set or step in the cycle of a servo step or set
      - the host request is applied, the servo request is dropped and logged
+   * - servo step requested after a host set or step has landed, with its
+       offset from before that jump
+     - applied to the time that the host jump left, under the usual rules
+       for a servo step. After a host step the result is as if the servo
+       step had come first
    * - host set and host step written in the same ``TOD_CMD`` write
      - the set is applied and the step is refused
    * - host set that would move valid time backwards, or a backward host
