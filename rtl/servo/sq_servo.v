@@ -13,6 +13,7 @@ module sq_servo #(
 ) (
     input wire clk,
     input wire rst,
+    input wire por,
 
     // DDMTD
     input wire [                 NUM_PORTS:0] tag_valid,
@@ -416,6 +417,7 @@ module sq_servo #(
   ) codes (
       .clk                (clk),
       .rst                (rst),
+      .por                (por),
       .helper_rsp         (helper_rsp),
       .main_rsp           (main_rsp),
       .rsp_code           (pi_rsp_value[15:0]),

@@ -8,6 +8,7 @@ module sq_servo_codes #(
 ) (
     input wire clk,
     input wire rst,
+    input wire por,
 
     input wire        helper_rsp,
     input wire        main_rsp,
@@ -172,6 +173,7 @@ module sq_servo_codes #(
   sq_spi_dac helper_dac (
       .clk       (clk),
       .rst       (rst),
+      .por       (por),
       .code_valid(helper_send_reg),
       .code      (helper_code_reg),
       .sclk      (helper_dac_sclk),
@@ -182,6 +184,7 @@ module sq_servo_codes #(
   sq_spi_dac main_dac (
       .clk       (clk),
       .rst       (rst),
+      .por       (por),
       .code_valid(main_send_reg),
       .code      (main_code_reg),
       .sclk      (main_dac_sclk),

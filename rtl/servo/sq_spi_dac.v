@@ -1,10 +1,13 @@
 // SPI master for one 16-bit oscillator DAC. Each code goes out as a 24-bit
-// frame, eight zero bits and then the code, MSB first, with sclk at a quarter
-// of clk and mosi changing one cycle after the falling edge of sclk. A code
-// that arrives during a frame is sent right after it.
+// frame (eight zero bits, then the code MSB first) with sclk at a quarter of
+// clk and mosi changing one cycle after its falling edge, and a code that
+// arrives during a frame is sent right after it. A domain reset drops the
+// queued code but lets a frame in progress run to its end, because the DAC
+// would take a cut frame as a code. Only por stops a frame at once.
 module sq_spi_dac (
     input wire clk,
     input wire rst,
+    input wire por,
 
     input wire        code_valid,
     input wire [15:0] code,
@@ -63,7 +66,7 @@ module sq_spi_dac (
 
     case (state_reg)
       STATE_IDLE: begin
-        if (queued_reg) begin
+        if (queued_reg && !rst) begin
           state_next  = STATE_FRAME;
           step_next   = {STEP_W{1'b0}};
           shift_next  = {8'h00, queued_code_reg};
@@ -106,10 +109,14 @@ module sq_spi_dac (
         sclk_next  = 1'b0;
       end
     endcase
+
+    if (rst) begin
+      queued_next = 1'b0;
+    end
   end
 
   always @(posedge clk) begin
-    if (rst) begin
+    if (por) begin
       state_reg       <= STATE_IDLE;
       step_reg        <= {STEP_W{1'b0}};
       shift_reg       <= {FRAME_BITS{1'b0}};

@@ -977,6 +977,7 @@ module sq_ptp_top #(
   ) u_servo (
       .clk                (clk_ref),
       .rst                (rst_ref),
+      .por                (por_ref),
       .tag_valid          (dmtd_tag_valid),
       .tag                (dmtd_tag),
       .phase_valid        (dmtd_phase_valid),

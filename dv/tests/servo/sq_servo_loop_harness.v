@@ -5,6 +5,7 @@ module sq_servo_loop_harness #(
 ) (
     input wire clk,
     input wire rst,
+    input wire por,
 
     // DDMTD, channel 0 is clk_ref
     input wire [             1:0] tag_valid,
@@ -89,6 +90,7 @@ module sq_servo_loop_harness #(
   ) u_servo (
       .clk                (clk),
       .rst                (rst),
+      .por                (por),
       .tag_valid          (tag_valid),
       .tag                (tag),
       .phase_valid        (phase_valid),

@@ -7,7 +7,7 @@ from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 
@@ -134,6 +134,7 @@ class Bench:
         dut = self.dut
         cocotb.start_soon(Clock(dut.clk, 16, unit="ns").start())
         dut.rst.value = 1
+        dut.por.value = 1
         for name in ["tag_valid", "tag", "phase_valid", "phase", "stage", "helper_ref_rx",
                      "ref_port", "helper_run", "main_run", "time_run", "main_engage",
                      "time_engage", "holdover", "step_allow", "off_valid", "off_port",
@@ -142,6 +143,7 @@ class Bench:
             getattr(dut, name).value = 0
         self.apply_cfg()
         await ClockCycles(dut.clk, 3)
+        dut.por.value = 0
         dut.rst.value = 0
         cocotb.start_soon(self.count())
         cocotb.start_soon(self.monitor())
@@ -699,6 +701,101 @@ async def reset_mid_traffic(dut):
     assert bench.dac_codes() == (code, DAC_CENTRE)
     assert int(dut.main_engaged.value) == 0 and int(dut.freq_mem_valid.value) == 0
     await bench.helper_step(0, 46)
+    bench.check_frames(aborted=1)
+
+
+@cocotb.test()
+async def reset_mid_frame(dut):
+    """A domain reset of one or two cycles at every cycle of a frame: a frame
+    already started goes out whole on both DACs, with cs_n rising a cycle after
+    the last sclk fall, and the code set by the reset follows it. A code still
+    waiting when a reset comes is dropped. A power-on reset ends the frame at
+    once."""
+    bench = Bench(dut)
+    await bench.start()
+    await bench.idle(150)
+    codes = iter(range(40000, 65000, 7))
+
+    # inputs change at the falling edge, half a cycle before the DUT samples them
+    def set_min(code):
+        # with the minimum above the centre, the reset code is the minimum
+        for loop in ("helper", "main"):
+            bench.cfg[f"{loop}_dac_min"] = code
+        bench.apply_cfg()
+
+    def in_frame():
+        return int(dut.helper_dac_cs_n.value) == 0 or int(dut.main_dac_cs_n.value) == 0
+
+    async def falling_edges(cycles):
+        seen = False
+        for _ in range(cycles):
+            await FallingEdge(dut.clk)
+            seen = seen or in_frame()
+        return seen
+
+    async def domain_reset(cycles, code):
+        await FallingEdge(dut.clk)
+        busy = in_frame()
+        set_min(code)
+        dut.rst.value = 1
+        await falling_edges(cycles)
+        dut.rst.value = 0
+        return busy
+
+    def frames_since(mark):
+        return {mon.prefix: [c for start, _, c in mon.frames if start > mark]
+                for mon in (bench.main_dac, bench.helper_dac)}
+
+    cut = 0
+    for delay in range(110):
+        for length in (1, 2):
+            first = next(codes)
+            await domain_reset(1, first)
+            mark = bench.cycle
+            started = await falling_edges(delay)
+            last = next(codes)
+            busy = await domain_reset(length, last)
+            started = started or busy
+            if busy and delay < 60:
+                # a second reset while the code of the first still waits
+                await falling_edges(4)
+                last = next(codes)
+                await domain_reset(length, last)
+            await bench.idle(260)
+
+            case = f"reset {delay} cycles after the last one, {length} long"
+            for mon in (bench.main_dac, bench.helper_dac):
+                assert not mon.aborted, \
+                    f"{case}: {mon.prefix} frames cut short (start, end, bits) {mon.aborted}"
+                assert not mon.errors, f"{case}: {mon.errors[:5]}"
+            expected = ([first] if started else []) + [last]
+            got = frames_since(mark)
+            for prefix in ("main", "helper"):
+                assert got[prefix] == expected, \
+                    f"{case}: {prefix} frames {got[prefix]}, expected {expected}"
+            cut += busy
+    # the first delays meet the DACs idle and the last ones after the frame
+    assert cut >= 2 * 90, f"only {cut} resets met a frame"
+
+    # power-on reset in the middle of a frame
+    await domain_reset(1, next(codes))
+    await falling_edges(30)
+    assert int(dut.helper_dac_cs_n.value) == 0 and int(dut.main_dac_cs_n.value) == 0
+    dut.por.value = 1
+    dut.rst.value = 1
+    await FallingEdge(dut.clk)
+    assert int(dut.helper_dac_cs_n.value) == 1 and int(dut.main_dac_cs_n.value) == 1
+    assert int(dut.helper_dac_sclk.value) == 0 and int(dut.main_dac_sclk.value) == 0
+    await falling_edges(8)
+    dut.por.value = 0
+    await falling_edges(4)
+    mark = bench.cycle
+    last = next(codes)
+    set_min(last)
+    dut.rst.value = 0
+    await bench.idle(150)
+    got = frames_since(mark)
+    assert got == {"main": [last], "helper": [last]}, f"frames after power-on reset {got}"
     bench.check_frames(aborted=1)
 
 

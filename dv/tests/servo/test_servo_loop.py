@@ -102,7 +102,10 @@ class Loop:
         dut.on_grid.value = 1
         dut.time_valid.value = int(time_valid)
         dut.rst.value = 1
-        for _ in range(4):
+        for _ in range(2):
+            await RisingEdge(dut.clk)
+        dut.por.value = 0
+        for _ in range(2):
             await RisingEdge(dut.clk)
         dut.rst.value = 0
         await RisingEdge(dut.clk)
@@ -258,6 +261,7 @@ class Loop:
 
 async def start_clock(dut):
     dut.rst.value = 1
+    dut.por.value = 1
     cocotb.start_soon(Clock(dut.clk, int(CYCLE_NS), unit="ns").start())
     await Timer(1, unit="ns")
 
