@@ -56,7 +56,11 @@ module sq_pcs_an #(
   wire timer_done = (timer_reg == TIMER_END);
   wire rx_zero = (rx_config_word == 16'd0);
   wire consistent = ((rx_config_word ^ matched_reg) & MASK_NO_ACK) == 16'd0;
-  wire restart = cfg_an_restart || !sync_ok || rx_invalid || (cfg_an_enable != enable_reg);
+  // RUDI(INVALID) reaches us late, so with negotiation off a sticky one from the
+  // loss of sync would land in AN_DISABLE_LINK_OK. It only restarts negotiation
+  // that is enabled.
+  wire restart = cfg_an_restart || !sync_ok || (rx_invalid && cfg_an_enable) ||
+                 (cfg_an_enable != enable_reg);
   wire               timer_start = (state_next != state_reg) &&
                                    ((state_next == AN_RESTART) ||
                                     (state_next == COMPLETE_ACKNOWLEDGE) ||

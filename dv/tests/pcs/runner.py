@@ -34,6 +34,7 @@ TESTS = [
     dict(name="pcs_top", toplevel="sq_pcs", sources=COMMON_RTL + PCS_RTL + CHECKERS,
          test_module="test_pcs_top", parameters={"LINK_TIMER_CYCLES": 1024},
          testcase=["top_autoneg_with_partner", "top_restart_and_remote_fault", "top_an_disabled",
+                   "top_an_disabled_relink",
                    "top_counters", "top_error_delta_saturates", "top_loopback", "top_resets",
                    "top_ref_reset_idle", "top_relink_slide_change",
                    "top_an_partner_first", "top_an_partner_first_phase", "top_an_partner_last",

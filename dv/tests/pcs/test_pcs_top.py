@@ -508,6 +508,32 @@ async def top_an_disabled(dut):
 
 
 @cocotb.test()
+async def top_an_disabled_relink(dut):
+    """With negotiation off, every link-up at a new word phase is one clean
+    link up: no link down and no second link up once sync is back."""
+    partner = Partner(0x01A0, negotiate=False)
+    bench = Bench(dut, 0x7008, 7, partner)
+    await bench.start(an_enable=False)
+    rng = random.Random(0x7008)
+    for link in range(24):
+        ups, downs = bench.events["evt_link_up"], bench.events["evt_link_down"]
+        if link:
+            bench.link_down_words = rng.randrange(40, 300)
+            bench.serdes.restart(rng.randrange(20))
+            assert await bench.ref_cycles_wait(400, lambda: not bench.link_up()), \
+                f"link-up {link}: link kept"
+            downs += 1
+        assert await bench.ref_cycles_wait(3000, bench.link_up), f"link-up {link}: link not up"
+        await bench.ref_cycles_wait(200)
+        assert bench.link_up(), f"link-up {link}: link not held"
+        assert bench.events["evt_link_up"] == ups + 1 and bench.events["evt_link_down"] == downs, \
+            f"link-up {link}: {bench.events['evt_link_up'] - ups} link up and " \
+            f"{bench.events['evt_link_down'] - downs} extra link down events"
+    assert int(dut.sts_an_complete.value) == 0
+    assert not bench.serdes.violations
+
+
+@cocotb.test()
 async def top_counters(dut):
     """Exact code and disparity error counts, and a clear that meets an increment."""
     partner = Partner(0x01A0, negotiate=False)
