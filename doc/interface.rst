@@ -273,6 +273,14 @@ edge, and the DAC output takes the new code when ``cs_n`` rises. A frame
 takes at most 104 ``clk_ref`` cycles from ``cs_n`` falling to ``cs_n`` rising.
 A higher code gives a higher oscillator frequency.
 
+A reset of the ``clk_ref`` domain never shortens a frame. A frame in progress
+when ``rst_ref`` is asserted runs to its end with the timing above, and a code
+waiting behind it is dropped. The reset code (32768 clamped to the DAC range)
+then follows in a frame of its own. For example, a reset of two cycles after
+three bits of a frame still lets all 24 bits out, with the code from before
+the reset, and the reset code comes next. Only ``rst_por`` ends a frame at
+once, as part of a new power-up.
+
 Host streams
 ------------
 

@@ -181,11 +181,11 @@ in the test build). We advertise ``cfg_an_ability`` with bit 15 (next page)
 and bit 14 (acknowledge) cleared, and the state machine sets bit 14 itself.
 
 Negotiation restarts (AN_ENABLE) on a ``cfg_an_restart`` pulse, on a change of
-``cfg_an_enable``, on loss of sync and on RUDI(INVALID). It also restarts when
-the partner sends a zero word (its own restart), and from LINK_OK when the
-partner's ``/C/`` words match again. With ``cfg_an_enable`` low the state
-machine sits in AN_DISABLE_LINK_OK and ``xmit`` is DATA whenever sync is
-acquired. The partner's page, acknowledge bit included, is kept in
+``cfg_an_enable``, on loss of sync and, while ``cfg_an_enable`` is high, on
+RUDI(INVALID). It also restarts when the partner sends a zero word (its own
+restart), and from LINK_OK when the partner's ``/C/`` words match again. With
+``cfg_an_enable`` low the state machine sits in AN_DISABLE_LINK_OK and
+``xmit`` is DATA whenever sync is acquired. The partner's page, acknowledge bit included, is kept in
 ``sts_an_partner`` from COMPLETE_ACKNOWLEDGE on and cleared at each restart.
 When its remote fault bits (13:12) are not zero, ``evt_remote_fault`` pulses
 with the page in ``evt_remote_fault_data[15:0]``.
@@ -202,6 +202,12 @@ looks like ``/K28.5/D21.5/`` followed by ``/K28.5/D16.2/``, where the second
 ``/K28.5/`` should have been a data group. A partner that follows the Clause 36
 transmit ordered-set state diagram always finishes a ``/C/`` before it acts on a
 change of ``xmit``, so only a broken partner or a bit error does this.
+
+With ``cfg_an_enable`` low we ignore RUDI(INVALID) altogether. While sync is
+lost our ``xmit`` is not DATA, so the receive side flags RUDI(INVALID) in
+its summary word, and that word can reach ``clk_ref`` a few cycles after sync
+is back and the state machine has entered AN_DISABLE_LINK_OK. Taken as a
+restart, it would drop the link for one cycle just after the link-up.
 
 Note that the state machine sees the receive side late. A received word takes
 about 10 to 15 ``clk_ref`` cycles through the pipeline and the summary
@@ -475,6 +481,11 @@ It can also cut its last ``/C/`` short. Assertions in
      - partner cutting its last ``/C/`` while we still send ``/C/`` (we must
        restart within 60 cycles and count no error) and after we send idles
        (ignored, one clean pass)
+     - pass
+   * - ``pcs_top``
+     - negotiation off, 24 link-ups at random word phases after a loss of
+       signal, each giving exactly one link-up event and no link-down event
+       beyond the real one (``top_an_disabled_relink``)
      - pass
    * - ``pcs_top``
      - reference reset while a frame goes to the partner: no code or

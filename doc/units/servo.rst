@@ -271,6 +271,16 @@ update of its loop, after reset (``32768`` clamped to the DAC range) and at
 holdover entry. A code that arrives during a frame is sent right after it,
 the latest one winning.
 
+A DAC takes whatever it has clocked in when ``cs_n`` rises, so we never cut a
+frame on a domain reset. ``rst`` drops the waiting code and keeps a new frame
+from starting, but a frame already under way runs on to ``cs_n`` rising at
+cycle 98. The reset code goes out once ``rst`` has ended and the DAC is free.
+For example, a reset two cycles long that comes after bit 3 leaves the frame
+whole, and the centre code follows it, starting about 101 cycles after the
+first frame began. Only ``por`` (the power-on reset, synchronized to
+``clk_ref`` at the top level) returns the shifter to idle at once, with
+``cs_n`` high and ``sclk`` low from the next cycle.
+
 .. list-table::
    :header-rows: 1
 
@@ -445,9 +455,10 @@ Ports
 -----
 
 Parameters are ``NUM_PORTS`` (1 or 2), ``DMTD_LOG2N``, ``FREQ_MEM_LOG2``
-(default 6) and ``SAT_COUNT`` (default 16). Everything runs on ``clk`` (``clk_ref``) with the synchronous
-reset ``rst``. ``ref_port`` and ``off_port`` are one bit and are ignored when
-``NUM_PORTS`` is 1.
+(default 6) and ``SAT_COUNT`` (default 16). Everything runs on ``clk``
+(``clk_ref``) with the synchronous reset ``rst``, and ``por``, the power-on
+reset synchronized to ``clk``, goes to the SPI masters alone. ``ref_port`` and
+``off_port`` are one bit and are ignored when ``NUM_PORTS`` is 1.
 
 .. list-table::
    :header-rows: 1
@@ -589,7 +600,8 @@ reset ``rst``. ``ref_port`` and ``off_port`` are one bit and are ignored when
 
 After reset the integrators, the clamp counts, the correction and the
 frequency memory are zero, no loop is engaged, the helper reloads its setpoint on its first tag,
-and both DACs are sent the centre code clamped to their ranges.
+and both DACs are sent the centre code clamped to their ranges, each after
+the frame it may still be sending.
 
 Verification
 ------------
@@ -602,7 +614,10 @@ Every model-checked update also compares ``helper_sat``, ``main_sat`` and
 the saturation events with the model. ``sq_servo_checker``,
 ``sq_servo_codes_checker``, ``sq_servo_pi_checker``,
 ``sq_servo_ramp_checker`` and ``sq_servo_spi_checker`` are bound in every
-run, and ``sq_servo_codes_checker`` keeps its own count of clamped responses
+run. ``sq_servo_spi_checker`` is switched off only by ``por``, so its frame
+rules (24 rising ``sclk`` edges, the setup and hold around ``cs_n``, at most
+104 cycles) also hold through any ``rst``, and ``sq_servo_codes_checker``
+keeps its own count of clamped responses
 to check both levels and events.
 Every model-checked offset also compares ``slew_progress``, and
 ``sq_servo_time_checker`` asserts that each pulse follows a clamped update
@@ -674,6 +689,13 @@ longer than that relies on the progress restart. Run all three with
    * - ``reset_mid_traffic``
      - reset during updates and a tag in the first cycle after it
      - pass
+   * - ``reset_mid_frame``
+     - resets of one and two cycles at every cycle from one reset to past the
+       end of the frame it starts, and a second reset while the first reset
+       code waits. Every frame stays whole on both DACs, a frame already
+       started keeps its code, a waiting code is dropped and the last reset
+       code follows. A power-on reset ends the frame at once
+     - pass
    * - ``setpoint_ramp``
      - a 0.3 ns output spread over 16 beats, an output in mid-ramp, two
        outputs with no beat between, engagement in mid-ramp
@@ -724,6 +746,9 @@ Both ``servo_loop`` tests fail when the sequencer ignores
 ``slew_progress``. The cold start 4 ns behind then times out once in
 TIME_ACQUIRE and locks in its second pass, and the holdover 20 ns ahead
 times out again and again.
+
+``reset_mid_frame`` fails when ``rst`` also resets the shifter, because the
+first frame it meets is cut after 0 bits.
 
 ``setpoint_ramp`` fails on the servo without the ramp (the first main error
 after the output is the whole 19,661 units), and ``locked_on_plant`` fails

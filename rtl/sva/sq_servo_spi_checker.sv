@@ -14,9 +14,8 @@ module sq_servo_spi_checker (
   reg        cs_n_last_reg;
   reg        powered_reg = 1'b0;
 
-  // A domain reset must not cut or shorten a frame, so the rules hold through
-  // rst and only por switches them off. Before the first por the state is
-  // still unknown.
+  // Only por turns the rules off, because rst must never cut a frame. Before
+  // the first por the flops still hold their power-up values.
   wire       off = por || !powered_reg;
 
   // history kept here rather than with $past, whose sampling point differs
