@@ -1,9 +1,10 @@
-// Slave side of one port. We pair the last Sync of any source with the
-// Follow_Up of the same source and sequenceId, and every pair feeds port
-// selection. While the port is UNCALIBRATED or SLAVE, a pair from the parent
-// also goes to the delay engine and arms the Delay_Req timer, and the
-// Delay_Resp that names our port and sequenceId closes the exchange. Lost
-// Follow_Ups and Sync sequence gaps of the parent are reported as events.
+// Slave side of one port. The parent's Sync is kept in a record of its own
+// and paired with its Follow_Up whatever other masters send in between, while
+// a second record pairs the last Sync of any other source for port selection.
+// While the port is UNCALIBRATED or SLAVE, a parent pair goes to the delay
+// engine and arms the Delay_Req timer, and the Delay_Resp that names our port
+// and sequenceId closes the exchange. Lost Follow_Ups and Sync sequence gaps
+// of the parent are reported as events.
 
 `include "sq_widths.vh"
 
@@ -89,17 +90,22 @@ module sq_ptp_slave #(
   wire [SQ_PORT_ID_W-1:0] own_port_id = {cfg_clock_identity, PORT_NUMBER};
   wire ts_ok = msg_ts_ns < NS_LIMIT;
 
-  // last Sync
-  reg sync_active_reg;
-  reg sync_stored_reg;
-  reg sync_watch_reg;
-  reg [SQ_PORT_ID_W-1:0] sync_source_reg;
-  reg [15:0] sync_seq_reg;
-  reg [SQ_TS_W-1:0] sync_t2_reg;
-  reg [SQ_EPOCH_W-1:0] sync_epoch_reg;
-  reg sync_t2_valid_reg;
-  reg [SQ_TI_W-1:0] sync_correction_reg;
-  reg [31:0] sync_timer_reg;
+  // parent Sync record
+  reg parent_active_reg;
+  reg parent_stored_reg;
+  reg [SQ_PORT_ID_W-1:0] parent_source_reg;
+  reg [15:0] parent_seq_reg;
+  reg [SQ_TS_W-1:0] parent_t2_reg;
+  reg [SQ_EPOCH_W-1:0] parent_epoch_reg;
+  reg parent_t2_valid_reg;
+  reg [SQ_TI_W-1:0] parent_correction_reg;
+  reg [31:0] parent_timer_reg;
+
+  // last Sync of any other source
+  reg other_active_reg;
+  reg [SQ_PORT_ID_W-1:0] other_source_reg;
+  reg [15:0] other_seq_reg;
+  reg [31:0] other_timer_reg;
 
   // Delay_Req in flight and its answer
   reg dreq_armed_reg;
@@ -118,16 +124,21 @@ module sq_ptp_slave #(
   wire is_delay_resp = msg_valid && msg_type == SQ_MSG_DELAY_RESP;
 
   wire sync_from_parent = slave_mode && msg_source == parent_port_id;
-  wire watched =
-      sync_active_reg && sync_watch_reg && slave_mode && sync_source_reg == parent_port_id;
-  wire sync_timeout = sync_active_reg && sync_timer_reg == 32'd0;
-  wire [15:0] seq_expected = sync_seq_reg + 16'd1;
-  wire gap = sync_from_parent && sync_stored_reg && sync_watch_reg &&
-      msg_source == sync_source_reg && msg_seq != seq_expected;
+  wire parent_sync = is_sync && sync_from_parent;
+  wire other_sync = is_sync && !sync_from_parent;
+  wire watched = parent_active_reg && slave_mode && parent_source_reg == parent_port_id;
+  wire parent_timeout = parent_active_reg && parent_timer_reg == 32'd0;
+  wire other_timeout = other_active_reg && other_timer_reg == 32'd0;
+  wire [15:0] seq_expected = parent_seq_reg + 16'd1;
+  wire gap = parent_sync && parent_stored_reg && msg_source == parent_source_reg &&
+      msg_seq != seq_expected;
 
-  wire pair = is_follow_up && sync_active_reg && msg_source == sync_source_reg &&
-      msg_seq == sync_seq_reg && ts_ok;
-  wire pair_parent = pair && watched;
+  wire parent_pair = is_follow_up && parent_active_reg && msg_source == parent_source_reg &&
+      msg_seq == parent_seq_reg && ts_ok;
+  wire other_pair = is_follow_up && other_active_reg && msg_source == other_source_reg &&
+      msg_seq == other_seq_reg && ts_ok;
+  wire pair = parent_pair || other_pair;
+  wire pair_parent = parent_pair && watched;
 
   wire resp_match = is_delay_resp && slave_mode && resp_wait_reg && msg_source == parent_port_id &&
       msg_requesting == own_port_id && msg_seq == dreq_sent_seq_reg && ts_ok;
@@ -139,41 +150,57 @@ module sq_ptp_slave #(
   assign dreq_seq   = dreq_next_seq_reg;
   assign dreq_tag   = {DREQ_TAG_MSB, dreq_tag_reg};
 
-  // Sync record
+  // Sync records
   always @(posedge clk) begin
-    if (is_sync) begin
-      sync_source_reg     <= msg_source;
-      sync_seq_reg        <= msg_seq;
-      sync_t2_reg         <= msg_rx_ts;
-      sync_epoch_reg      <= msg_rx_epoch;
-      sync_correction_reg <= msg_correction;
+    if (parent_sync) begin
+      parent_source_reg     <= msg_source;
+      parent_seq_reg        <= msg_seq;
+      parent_t2_reg         <= msg_rx_ts;
+      parent_epoch_reg      <= msg_rx_epoch;
+      parent_correction_reg <= msg_correction;
+    end
+    if (other_sync) begin
+      other_source_reg <= msg_source;
+      other_seq_reg    <= msg_seq;
     end
   end
 
   always @(posedge clk) begin
     if (rst) begin
-      sync_active_reg   <= 1'b0;
-      sync_stored_reg   <= 1'b0;
-      sync_watch_reg    <= 1'b0;
-      sync_t2_valid_reg <= 1'b0;
-      sync_timer_reg    <= 32'd0;
+      parent_active_reg   <= 1'b0;
+      parent_stored_reg   <= 1'b0;
+      parent_t2_valid_reg <= 1'b0;
+      parent_timer_reg    <= 32'd0;
     end else begin
-      if (is_sync) begin
-        sync_active_reg   <= 1'b1;
-        sync_stored_reg   <= 1'b1;
-        sync_watch_reg    <= sync_from_parent;
-        sync_t2_valid_reg <= msg_rx_ts_valid;
-        sync_timer_reg    <= cfg_sync_interval;
-      end else if (pair || sync_timeout) begin
-        sync_active_reg <= 1'b0;
-      end else if (sync_active_reg) begin
-        sync_timer_reg <= sync_timer_reg - 32'd1;
+      if (parent_sync) begin
+        parent_active_reg   <= 1'b1;
+        parent_stored_reg   <= 1'b1;
+        parent_t2_valid_reg <= msg_rx_ts_valid;
+        parent_timer_reg    <= cfg_sync_interval;
+      end else if (parent_pair || parent_timeout) begin
+        parent_active_reg <= 1'b0;
+      end else if (parent_active_reg) begin
+        parent_timer_reg <= parent_timer_reg - 32'd1;
       end
 
       // a gap is only judged between Syncs received as slave
       if (!slave_mode) begin
-        sync_watch_reg <= 1'b0;
+        parent_stored_reg <= 1'b0;
       end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      other_active_reg <= 1'b0;
+      other_timer_reg  <= 32'd0;
+    end else if (other_sync) begin
+      other_active_reg <= 1'b1;
+      other_timer_reg  <= cfg_sync_interval;
+    end else if (other_pair || other_timeout) begin
+      other_active_reg <= 1'b0;
+    end else if (other_active_reg) begin
+      other_timer_reg <= other_timer_reg - 32'd1;
     end
   end
 
@@ -238,16 +265,16 @@ module sq_ptp_slave #(
     if (rst) begin
       xr_valid_reg <= 1'b0;
     end else begin
-      xr_valid_reg <= (pair_parent && sync_t2_valid_reg) || resp_match;
+      xr_valid_reg <= (pair_parent && parent_t2_valid_reg) || resp_match;
     end
   end
 
   always @(posedge clk) begin
     if (is_follow_up) begin
       xr_kind_reg        <= 1'b0;
-      xr_slave_ts_reg    <= sync_t2_reg;
-      xr_slave_epoch_reg <= sync_epoch_reg;
-      xr_correction_reg  <= sync_correction_reg + msg_correction;
+      xr_slave_ts_reg    <= parent_t2_reg;
+      xr_slave_epoch_reg <= parent_epoch_reg;
+      xr_correction_reg  <= parent_correction_reg + msg_correction;
     end else if (is_delay_resp) begin
       xr_kind_reg        <= 1'b1;
       xr_slave_ts_reg    <= t3_reg;
@@ -288,13 +315,13 @@ module sq_ptp_slave #(
       evt_seq_gap_data_reg       <= 32'd0;
       evt_delay_resp_lost_reg    <= 1'b0;
     end else begin
-      evt_followup_lost_reg   <= watched && (is_sync || (sync_timeout && !pair));
-      evt_seq_gap_reg         <= is_sync && gap;
+      evt_followup_lost_reg   <= watched && (parent_sync || (parent_timeout && !parent_pair));
+      evt_seq_gap_reg         <= gap;
       evt_delay_resp_lost_reg <= dreq_accept && resp_wait_reg && slave_mode;
-      if (watched && (is_sync || sync_timeout)) begin
-        evt_followup_lost_data_reg <= {16'd0, sync_seq_reg};
+      if (watched && (parent_sync || parent_timeout)) begin
+        evt_followup_lost_data_reg <= {16'd0, parent_seq_reg};
       end
-      if (is_sync && gap) begin
+      if (gap) begin
         evt_seq_gap_data_reg <= {seq_expected, msg_seq};
       end
     end

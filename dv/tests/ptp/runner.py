@@ -38,4 +38,11 @@ TESTS = [
         "filelists": FILELISTS,
         "test_module": "test_ptp_snapshot",
     },
+    {
+        "name": "ptp_engine_masters",
+        "toplevel": "sq_ptp_engine",
+        "sources": [],
+        "filelists": FILELISTS,
+        "test_module": "test_ptp_masters",
+    },
 ]
