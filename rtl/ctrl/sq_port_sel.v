@@ -84,9 +84,9 @@ module sq_port_sel #(
     cfg_priority2,
     cfg_clock_identity
   };
-  wire [111:0] d0_priority;
+  wire [7:0] d0_clock_class;
   wire transparent_run;
-  wire d0_class_low = !transparent_run && (d0_priority[103:96] <= CLASS_MASTER_ONLY_MAX);
+  wire d0_class_low = !transparent_run && (d0_clock_class <= CLASS_MASTER_ONLY_MAX);
 
   wire [NUM_PORTS-1:0] table_changed;
   wire [NUM_PORTS-1:0] state_changed;
@@ -160,7 +160,7 @@ module sq_port_sel #(
       .entry_record         (entry_record),
       .busy                 (busy),
       .apply                (apply),
-      .d0_priority          (d0_priority),
+      .d0_clock_class       (d0_clock_class),
       .transparent_run      (transparent_run),
       .erbest_index         (erbest_index),
       .d0_wins_erbest       (d0_wins_erbest),
@@ -488,7 +488,7 @@ module sq_port_sel #(
     end
   endgenerate
 
-  // clock datasets, updated by each run
+  // clock datasets
   reg [7:0] ds_priority1_reg;
   reg [7:0] ds_clock_class_reg;
   reg [7:0] ds_clock_accuracy_reg;
@@ -498,11 +498,19 @@ module sq_port_sel #(
   reg [15:0] ds_utc_offset_reg;
   reg [7:0] ds_time_source_reg;
   reg [15:0] ds_flags_reg;
+  reg ds_default_reg;
   reg ds_set_reg;
+  reg utc_tracked_reg;
+  reg [15:0] utc_last_reg;
   reg utc_change_reg;
   reg [31:0] utc_change_data_reg;
 
-  wire [15:0] next_utc_offset = slave_decided ? ebest_record[UTC_LSB+:16] : cfg_utc_offset;
+  // While our own dataset is in force the outputs are taken straight from
+  // the configuration, so a frame engine that snapshots the header and the
+  // dataset in one cycle never gets a mix of an old and a new commit. The
+  // registers hold only what a run took from Ebest.
+  wire [15:0] ds_utc_offset_out = ds_default_reg ? cfg_utc_offset : ds_utc_offset_reg;
+  wire utc_changed = utc_tracked_reg && (ds_utc_offset_out != utc_last_reg);
 
   always @(posedge clk) begin
     if (rst) begin
@@ -516,31 +524,37 @@ module sq_port_sel #(
       ds_utc_offset_reg     <= 16'd0;
       ds_time_source_reg    <= 8'd0;
       ds_flags_reg          <= 16'd0;
+      ds_default_reg        <= 1'b0;
       ds_set_reg            <= 1'b0;
-      utc_change_reg        <= 1'b0;
-      utc_change_data_reg   <= 32'd0;
+    end else if (apply) begin
+      ds_set_reg     <= 1'b1;
+      ds_default_reg <= !slave_decided;
+      if (slave_decided) begin
+        {ds_priority1_reg, ds_clock_class_reg, ds_clock_accuracy_reg, ds_variance_reg,
+         ds_priority2_reg, ds_gm_identity_reg} <= ebest_record[PRIORITY_LSB+:112];
+        steps_removed_reg <= ebest_steps + 16'd1;
+        ds_utc_offset_reg <= ebest_record[UTC_LSB+:16];
+        ds_time_source_reg <= ebest_record[SOURCE_LSB+:8];
+        ds_flags_reg <= ebest_record[15:0];
+      end else begin
+        steps_removed_reg <= 16'd0;
+      end
+    end
+  end
+
+  // UTC offset change, the first value after reset not reported
+  always @(posedge clk) begin
+    if (rst) begin
+      utc_tracked_reg     <= 1'b0;
+      utc_last_reg        <= 16'd0;
+      utc_change_reg      <= 1'b0;
+      utc_change_data_reg <= 32'd0;
     end else begin
-      utc_change_reg <= 1'b0;
-      if (apply) begin
-        if (slave_decided) begin
-          {ds_priority1_reg, ds_clock_class_reg, ds_clock_accuracy_reg, ds_variance_reg,
-           ds_priority2_reg, ds_gm_identity_reg} <= ebest_record[PRIORITY_LSB+:112];
-          steps_removed_reg <= ebest_steps + 16'd1;
-          ds_time_source_reg <= ebest_record[SOURCE_LSB+:8];
-          ds_flags_reg <= ebest_record[15:0];
-        end else begin
-          {ds_priority1_reg, ds_clock_class_reg, ds_clock_accuracy_reg, ds_variance_reg,
-           ds_priority2_reg, ds_gm_identity_reg} <= d0_priority;
-          steps_removed_reg <= 16'd0;
-          ds_time_source_reg <= cfg_time_source;
-          ds_flags_reg <= GM_FLAGS;
-        end
-        ds_set_reg        <= 1'b1;
-        ds_utc_offset_reg <= next_utc_offset;
-        if (ds_set_reg && (next_utc_offset != ds_utc_offset_reg)) begin
-          utc_change_reg      <= 1'b1;
-          utc_change_data_reg <= {ds_utc_offset_reg, next_utc_offset};
-        end
+      utc_tracked_reg <= ds_set_reg;
+      utc_last_reg    <= ds_utc_offset_out;
+      utc_change_reg  <= utc_changed;
+      if (utc_changed) begin
+        utc_change_data_reg <= {utc_last_reg, ds_utc_offset_out};
       end
     end
   end
@@ -578,16 +592,16 @@ module sq_port_sel #(
 
   assign port_state                 = state_flat;
   assign parent_port_id             = parent_flat;
-  assign ds_priority1               = ds_priority1_reg;
-  assign ds_clock_class             = ds_clock_class_reg;
-  assign ds_clock_accuracy          = ds_clock_accuracy_reg;
-  assign ds_variance                = ds_variance_reg;
-  assign ds_priority2               = ds_priority2_reg;
-  assign ds_gm_identity             = ds_gm_identity_reg;
+  assign ds_priority1               = ds_default_reg ? cfg_priority1 : ds_priority1_reg;
+  assign ds_clock_class             = ds_default_reg ? cfg_clock_class : ds_clock_class_reg;
+  assign ds_clock_accuracy          = ds_default_reg ? cfg_clock_accuracy : ds_clock_accuracy_reg;
+  assign ds_variance                = ds_default_reg ? cfg_variance : ds_variance_reg;
+  assign ds_priority2               = ds_default_reg ? cfg_priority2 : ds_priority2_reg;
+  assign ds_gm_identity             = ds_default_reg ? cfg_clock_identity : ds_gm_identity_reg;
   assign ds_steps_removed           = steps_removed_reg;
-  assign ds_utc_offset              = ds_utc_offset_reg;
-  assign ds_time_source             = ds_time_source_reg;
-  assign ds_flags                   = ds_flags_reg;
+  assign ds_utc_offset              = ds_utc_offset_out;
+  assign ds_time_source             = ds_default_reg ? cfg_time_source : ds_time_source_reg;
+  assign ds_flags                   = ds_default_reg ? GM_FLAGS : ds_flags_reg;
   assign clear_port                 = clear_reg;
   assign evt_master_change          = change_reg;
   assign evt_master_change_data     = change_data_reg;

@@ -24,7 +24,7 @@ module sq_port_sel_run #(
     /* verilator lint_on UNUSEDSIGNAL */
     output wire                         busy,
     output wire                         apply,
-    output wire [                111:0] d0_priority,
+    output wire [                  7:0] d0_clock_class,
     output wire                         transparent_run,
     output wire [      NUM_PORTS*2-1:0] erbest_index,
     output wire [        NUM_PORTS-1:0] d0_wins_erbest,
@@ -243,7 +243,7 @@ module sq_port_sel_run #(
     end
   end
 
-  assign d0_priority = d0_priority_reg;
+  assign d0_clock_class  = d0_priority_reg[103:96];
   assign transparent_run = transparent_reg;
 
   generate

@@ -37,3 +37,9 @@ TESTS += [
     dict(name="portsel_transparent_bc", toplevel="sq_port_sel", sources=PORT_SEL, test_module="test_transparent",
          parameters={"NUM_PORTS": 2}),
 ]
+# the datasets against the configuration of the same cycle, across commits, failover and master change
+TESTS += [
+    dict(name=f"portsel_dataset_{kind}", toplevel="sq_port_sel", sources=PORT_SEL,
+         test_module="test_dataset", parameters={"NUM_PORTS": ports})
+    for kind, ports in (("bc", 2), ("oc", 1))
+]

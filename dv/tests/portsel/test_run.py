@@ -54,6 +54,18 @@ def expected(own, masters):
     return decisions, states, parents, datasets
 
 
+def in_force(want, own):
+    """The outcome `want` with our own dataset as it is now, wherever that dataset is in force.
+
+    A run decides on the default dataset it copied at its start, but the
+    datasets sent in Announce follow the configuration of the cycle.
+    """
+    decisions, states, parents, datasets = want
+    if "S1" not in decisions:
+        datasets = (own.gm_identity, own.priority1, 0)
+    return decisions, states, parents, datasets
+
+
 def observed(bench):
     dut = bench.dut
     return (bench.states(), [bench.parent(p) for p in range(bench.ports)],
@@ -223,7 +235,9 @@ async def changes_during_run(dut):
         assert int(dut.u_run.apply.value), "the run did not reach its apply cycle"
         await FallingEdge(dut.clk)
         seen = observed(bench)
-        assert matches(seen, before), f"case {cases}: the run in progress gave {describe(seen)}, want {before}"
+        decided = in_force(before, after_own)
+        assert matches(seen, decided), \
+            f"case {cases}: the run in progress gave {describe(seen)}, want {decided}"
         assert watch.waiting > waiting, f"case {cases}: nothing waited on the run"
 
         # the next run sees the change
