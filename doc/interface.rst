@@ -643,7 +643,14 @@ count in the cycle of their access phase.
        covers every field of every transport: transport, MAC and IP
        addresses, scope, domain, clock identity, log intervals and the
        Announce dataset, and the IPv4 header checksum and the UDP/IPv6
-       checksum over them. A frame is never a mix of old and new values
+       checksum over them. A frame is never a mix of old and new values.
+       While the block is grandmaster, the Announce dataset in force is the
+       active default dataset of the same cycle (``CLOCK_ID_LO``,
+       ``CLOCK_ID_HI``, ``DS_PRIORITY``, ``DS_VARIANCE`` and
+       ``TIME_PROPS``), so the first Announce built after the commit copy
+       carries the new values in header and body alike. A new master, a
+       failover or a return to the block's own dataset changes the whole
+       Announce dataset in one cycle
    * - reading ``TOD_NS``
      - latches the time of day of the setup cycle of the read (the cycle
        with ``s_apb_psel`` high and ``s_apb_penable`` low) into the snapshot

@@ -130,8 +130,7 @@ Limitations of the units
    * - PTP frame engine
      - one-step masters are not supported (their Sync reports a lost
        Follow_Up), 802.1Q tags and IPv4 options send the frame to the host,
-       only the last Sync of the parent is kept, and a Delay_Req without a
-       bound RX timestamp is not answered
+       and a Delay_Req without a bound RX timestamp is not answered
    * - PTP frame engine
      - over UDP/IPv6 the parser checks the UDP checksum and the length rules
        but not the destination address, as over UDP/IPv4, and an IPv6 frame

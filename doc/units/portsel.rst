@@ -322,14 +322,30 @@ that is now MASTER can never be readmitted.
 Datasets and events
 -------------------
 
-At the end of every run the clock datasets (``ds_*``) are loaded from
-Ebest when some port decided S1, with ``ds_steps_removed`` the parent's
-stepsRemoved plus one. Otherwise they are loaded from our default dataset,
-with stepsRemoved 0, ``cfg_utc_offset``, ``cfg_time_source`` and the flags
-parameter ``GM_FLAGS`` (ptpTimescale and currentUtcOffsetValid). A change of
-``ds_utc_offset`` pulses ``evt_utc_offset_change`` with the old offset in
-bits 31:16 and the new one in bits 15:0. The first load after reset is not
-reported. The time of day is never stepped for it.
+The last cycle of every run sets which dataset the clock datasets
+(``ds_*``) show. When some port decided S1, they are loaded from Ebest in
+that cycle, with ``ds_steps_removed`` the parent's stepsRemoved plus one.
+Otherwise our own dataset is in force, and until the next run says
+otherwise the outputs are taken from the inputs of the same cycle: the
+default dataset with ``cfg_clock_identity`` as grandmasterIdentity,
+stepsRemoved 0, ``cfg_utc_offset``, ``cfg_time_source`` and the flags
+parameter ``GM_FLAGS`` (ptpTimescale and currentUtcOffsetValid).
+
+We do this because the frame engine snapshots its header fields and
+``ds_*`` in one cycle, and every frame must be built from the values in
+force in that cycle. Registered copies loaded at the end of a run would
+reach the frame engine about 15 cycles after the commit that changed the
+header, and from a run that was already in progress they would mix the
+default dataset copied at its start with a newer UTC offset and time
+source. The decision itself still waits for a run. For example, a commit
+that makes our own dataset worse than a master on the wire changes the
+next Announce at once, and the run started by the commit then moves the
+port to UNCALIBRATED and loads the master's dataset.
+
+A change of ``ds_utc_offset`` pulses ``evt_utc_offset_change`` one cycle
+later, with the old offset in bits 31:16 and the new one in bits 15:0. The
+first value after reset is not reported. The time of day is never stepped
+for it.
 
 .. list-table::
    :header-rows: 1
@@ -436,7 +452,8 @@ bits.
    * - ``ds_priority1`` to ``ds_flags``
      - out
      -
-     - clock datasets for our Announce messages
+     - clock datasets for our Announce messages, from the ``cfg_*`` inputs
+       of the same cycle while our own dataset is in force
    * - ``clear_port``, ``evt_*``
      - out
      -
@@ -568,7 +585,9 @@ written from 9.3.3 and 9.3.4 of the standard. Intervals are shortened
        lands at a random cycle inside a run, on one port or on both. The run
        in progress must decide on the old tables and the next run on the new
        ones, within 2 runs and 8 cycles of the landing, against the model.
-       At least a third of the cases must change the outcome
+       Where our own dataset is in force, the datasets after the run in
+       progress must already be the new default dataset. At least a third of
+       the cases must change the outcome
    * - ``recovery_link_drop``
      - BC and OC
      - the SLAVE port's link drops between runs, with its eligibility
@@ -623,12 +642,22 @@ written from 9.3.3 and 9.3.4 of the standard. Intervals are shortened
        on port 1, port 1 tracks B and port 0 is FAULTY after that run with
        one master loss. With no master on port 1, port 0 stays SLAVE with no
        loss
+   * - ``dataset_follows_commit``
+     - BC and OC
+     - in every cycle the datasets must be our own dataset built from the
+       ``cfg_*`` inputs of that cycle or the whole dataset of one foreign
+       master. New identity, priority2, clockAccuracy, variance, UTC offset
+       and time source are committed in pairs a few cycles apart, so that one
+       lands inside the run the other starts, as grandmaster, as a slave,
+       around a failover to our own dataset and across a change to a worse
+       master
 
 ``portsel_compare`` runs on its own. The rows from ``state_decisions`` to
 ``decision_after_periodic_run`` run as ``portsel_bc`` and ``portsel_oc``, the
 next two as ``portsel_run_bc`` and ``portsel_run_oc``, the two after them as
-``portsel_run_eligible_bc`` and ``portsel_run_eligible_oc``, and the last
-five as ``portsel_transparent_bc``, and all pass. The expected states of the
+``portsel_run_eligible_bc`` and ``portsel_run_eligible_oc``, the five after
+them as ``portsel_transparent_bc``, and the last as ``portsel_dataset_bc`` and
+``portsel_dataset_oc``, and all pass. The expected states of the
 transparent rows come from ``transparent_state_decision`` of the model,
 written from the rules of Transparent mode above.
 Three bound checkers are compiled into every run. ``sq_port_sel_checker``

@@ -20,7 +20,7 @@ The engine is made of five modules.
    * - ``sq_ptp_rx``
      - parser, host decision, message record
    * - ``sq_ptp_slave``
-     - last Sync, Sync and Follow_Up pairing, Delay_Req timing, Delay_Resp
+     - Sync records, Sync and Follow_Up pairing, Delay_Req timing, Delay_Resp
        matching, exchange records, lost Follow_Up and sequence gap events
    * - ``sq_ptp_master``
      - Sync and Announce timers, Follow_Up after the Sync completion,
@@ -176,6 +176,15 @@ register commit or a dataset change that lands while a frame leaves reaches
 the next frame and never part of this one. For example, a commit of a new
 IPv6 source address in the cycle after a Sync is accepted leaves the whole
 Sync, its address words and its UDP checksum, on the old address.
+
+The snapshot alone cannot keep the header and the Announce body together,
+because the two come from different units. Port selection therefore drives
+``ds_*`` from the active configuration in the same cycle while our own
+dataset is in force (see the port selection description, Datasets and
+events). An Announce is then built wholly from the configuration before a
+commit or wholly from the one after it, and after a commit of a new
+clockIdentity it carries that identity in both sourcePortIdentity and
+grandmasterIdentity.
 
 Fields that a message type does not carry are cleared in the snapshot
 (originTimestamp of Sync, Delay_Req and Announce, requestingPortIdentity of
@@ -401,13 +410,24 @@ cancelled and the queue is drained without sending.
 Slave side
 ----------
 
-The slave side keeps one Sync record, the last Sync received from any source:
-its source, sequenceId, t2 with its step epoch and ``ts_valid``, and its
-correctionField. A Follow_Up with the same source and sequenceId and a
-nanoseconds field below 10^9 completes the pair. Every good Sync pulses
-``sync_seen_valid`` and every pair pulses ``sync_pair_valid``, in any port
-state, for port selection. Every good Announce pulses ``ann_valid`` with its
-record.
+The slave side keeps two Sync records. A Sync from ``parent_port_id`` that
+arrives while the port is UNCALIBRATED or SLAVE goes to the parent record,
+which holds its source, sequenceId, t2 with its step epoch and ``ts_valid``,
+and its correctionField. Every other Sync goes to the second record, which
+holds only the source and sequenceId of the last such Sync. A Follow_Up
+with the source and sequenceId of either record and a nanoseconds field
+below 10^9 completes the pair, unless the record has timed out as given in
+Events. Every good Sync pulses ``sync_seen_valid`` and every pair pulses
+``sync_pair_valid``, in any port state, for port selection. Every good
+Announce pulses ``ann_valid`` with its record.
+
+Because the parent has a record of its own, other masters on the port never
+break the parent's pairs. For example, with the parent A and another master
+B on one port behind a switch, the line can carry A's Sync, B's Sync, A's
+Follow_Up and B's Follow_Up. A's Sync waits in the parent record and B's in
+the second record, so both pairs complete and both are reported. Two
+masters that are not the parent still share the second record, so only the
+last one's Sync can pair when their frames interleave.
 
 While ``port_state`` is UNCALIBRATED or SLAVE and the Sync came from
 ``parent_port_id``, the pair also does the following:
@@ -432,14 +452,15 @@ engine to delay engine". ``xr_valid`` comes one cycle after the message's
 Events
 ------
 
-A Sync from the parent, received while the port is UNCALIBRATED or SLAVE,
-is watched for its Follow_Up. ``evt_followup_lost`` pulses, with the lost
-Sync's sequenceId in ``evt_followup_lost_data[15:0]``, when the next Sync
-arrives first or when ``cfg_sync_interval`` + 1 cycles pass without the
-Follow_Up.
+A Sync in the parent record is watched for its Follow_Up.
+``evt_followup_lost`` pulses, with the lost Sync's sequenceId in
+``evt_followup_lost_data[15:0]``, when the parent's next Sync arrives first
+or when ``cfg_sync_interval`` + 1 cycles pass without the Follow_Up. Syncs
+and Follow_Ups of other masters never make a lost Follow_Up.
 
 ``evt_seq_gap`` pulses when a Sync from the parent does not carry the previous
-parent Sync's sequenceId plus one modulo 2^16. Its data is
+parent Sync's sequenceId plus one modulo 2^16, whatever other masters sent
+in between. Its data is
 ``{expected[15:0], received[15:0]}``. A wrap from 65535 to 0 is not a gap. The
 first Sync after the port enters UNCALIBRATED or SLAVE, and the first Sync
 after the parent changes, are never judged.
@@ -622,7 +643,7 @@ Reset
 -----
 
 ``rst`` clears every control register: the parser's position, the Sync
-record, the Delay_Req state, both timers, all sequenceId counters, the
+records, the Delay_Req state, both timers, all sequenceId counters, the
 Delay_Resp queue and the counters. A frame on the RX bus during reset is
 dropped without a decision, which is harmless because MAC RX and the host RX
 FIFO are reset in the same domain. A frame starting in the first cycle after
@@ -637,8 +658,6 @@ Known limitations
 * One-step masters are not supported. A Sync without its Follow_Up is
   reported as a lost Follow_Up.
 * 802.1Q tagged frames and IPv4 headers with options go to the host.
-* Only one Sync record is kept, which is enough on a point-to-point link. Two
-  masters sending Sync on one port would break each other's pairs.
 
 Verification
 ------------
@@ -679,6 +698,14 @@ every test.
        events, a gap (``{2, 3}``), a lost Follow_Up by the next Sync and by
        timeout, Sync without bound timestamp, a Delay_Resp for another port,
        exact records and counters, Delay_Req decoded by tshark
+   * - ``ptp_engine_masters::interleaved_masters``
+     - SLAVE with a second master on the port, its Sync or its whole pair
+       between the parent's Sync and Follow_Up in three orders over 12
+       rounds. Every parent pair gives its exact record and a Delay_Req, and
+       both masters' Syncs and pairs are reported. A parent Sync without a
+       Follow_Up is lost at the parent's next Sync and at the timeout, never
+       at the other master's Sync, and a gap in the parent's sequence is
+       found across the other master's Syncs
    * - ``ptp_engine::foreign_sync_and_states``
      - Sync from the parent in LISTENING, from another master in SLAVE, from
        the parent in UNCALIBRATED, and an Announce record

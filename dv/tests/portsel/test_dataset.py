@@ -95,13 +95,10 @@ class DatasetMonitor:
                 continue
             if any(got == master_dataset(m) for m in self.masters):
                 continue
-            if len(self.errors) < 8:
-                own = self.config.dataset()
-                diff = {k: (hex(got[k]), hex(own[k])) for k in FIELDS if got[k] != own[k]}
-                self.errors.append(f"cycle {self.cycles}: dataset is neither our own nor a "
-                                   f"master's, (got, own) {diff}")
-            else:
-                self.errors.append("")
+            own = self.config.dataset()
+            diff = {k: (hex(got[k]), hex(own[k])) for k in FIELDS if got[k] != own[k]}
+            self.errors.append(f"cycle {self.cycles}: dataset is neither our own nor a "
+                               f"master's, (got, own) {diff}")
 
 
 async def commit_burst(bench, config, rng):
@@ -112,7 +109,8 @@ async def commit_burst(bench, config, rng):
 
 
 def check(monitor):
-    assert not monitor.errors, "\n".join(e for e in monitor.errors if e)
+    errors = monitor.errors
+    assert not errors, f"{len(errors)} cycles wrong, the first:\n" + "\n".join(errors[:8])
 
 
 @cocotb.test()

@@ -4,7 +4,7 @@ import cocotb
 
 from ptp_tb import NS_PER_SEC, random_ts
 from sqmodel import ptp
-from test_ptp_engine import (DELAY_REQ_DELAY, MASK64, PS_SLAVE, SYNC_INTERVAL, Env)
+from test_ptp_engine import DELAY_REQ_DELAY, MASK64, PS_SLAVE, SYNC_INTERVAL, Env
 
 
 class Source:
@@ -19,11 +19,9 @@ class Source:
         return self.env.message(ptp.SYNC, sequence_id=self.seq, source=self.identity,
                                 flags=0x0200, correction=correction)
 
-    def follow_up(self, t1, correction=0, seq=None):
-        return self.env.message(ptp.FOLLOW_UP,
-                                sequence_id=self.seq if seq is None else seq,
-                                source=self.identity, correction=correction,
-                                timestamp=t1)
+    def follow_up(self, t1, correction=0):
+        return self.env.message(ptp.FOLLOW_UP, sequence_id=self.seq, source=self.identity,
+                                correction=correction, timestamp=t1)
 
 
 def random_t1(rng):
