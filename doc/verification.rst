@@ -223,6 +223,15 @@ of white phase noise.
    * - ``test_oc_domain_resets`` (build ``top_oc_master``)
      - as master with the word divider 17 bits late and exchanges running, a reset of the rx domain alone for 16 cycles while a Delay_Req is on the line, then of the dmtd domain alone, then of the ref domain alone with a host frame in flight. After each one the exchanges must resume with exact t1 and bound t4, and the message counts must reach those of the window since the restart. The SerDes model must have seen the rx reset, and ``BITSLIDE`` must read 17 before it and again after the block has aligned from no slip. During ``rst_ref`` the signals ``s_axis_tready``, ``m_axis_tvalid`` and ``s_apb_pready`` must stay low, and a read of ``ID`` in the first cycle after it must return the reset value
      - DR-3
+   * - ``test_oc_phase_jump_reset_threshold`` (build ``top_oc_recovery``)
+     - after a cold lock with ``PHASE_JUMP_THR`` at its reset value, the fiber is lengthened half a Sync interval after a Sync so that the master-to-slave path grows by exactly 10 ns. Then ``clk_rx`` moves 10 ns later and the main loop sees -6 ns. The stage must leave LOCKED within 8 beats, and the first lock-lost record (0x79) after the jump must carry cause bit 3, name LOCKED as the stage left and be stamped within 8 beats of the jump. The block must then be LOCKED and SLAVE again within 48 Sync intervals
+     - none
+   * - ``test_oc_holdover_trim_engage_on_grid`` (build ``top_oc_recovery``)
+     - three holdovers from LOCKED after one cold lock. Each time the link drops, ``TRIM`` is committed in HOLDOVER (100, 2,721 and 4,999) and the link returns with the trim still set. The trim leaves the block microseconds ahead, which could only be slewed out, so the master's time is moved forward by 1 us plus the trim times 80,000 cycles and the block re-acquires with a forward step. At every poll with ``MAIN_ENGAGED`` set (every 256 cycles up to the engagement, then every 1,024) ``STATUS.ON_GRID`` must read 1 and a ``TOD_NS`` snapshot must be a multiple of 16 ns with a zero fraction. The block must be LOCKED again within the slew of 9 ns at ``SLEW_LIMIT`` plus ``TIME_LOCK_COUNT`` plus 32 Sync intervals, and over the next 8 intervals every PPS edge must be within ``TIME_LOCK_THR`` of a multiple of the PPS period of the master's time
+     - none
+   * - ``test_oc_two_masters_one_port`` (build ``top_oc_recovery``)
+     - two model masters on one time scale behind a switch on the port, A with priority1 64 and B with priority1 128. Each sends its Follow_Up 60 words after its own Sync, B's Sync is queued 20 words after A's and its Announce half an announce interval after A's, and both answer every Delay_Req, A first. Every Sync interval therefore carries A.Sync, B.Sync, A.Follow_Up and B.Follow_Up, each frame whole, which the model checks. The block must lock on A (``PARENT_ID``) under the checks of the cold lock in ``test_oc_slave_lock``, and over the next 16 Sync intervals stay LOCKED with the PPS error within +/-150 ps mean and 100 ps RMS, ``DELAY`` within 200 ps of the link, ``CNT_FOLLOWUP_LOST`` and ``CNT_SEQ_GAP`` at 0 and no fault record
+     - none
 
 Boundary clock tests
 --------------------
@@ -1286,8 +1295,8 @@ Builds and run order
 ``dv/run_tests.py`` builds each Verilator model once and runs every test that
 needs it on that build. Two entries of the runners share a build when their
 toplevel, sources, file lists, parameters, build arguments and time scale are
-the same, so the 21 top-level entries need two builds (one port and
-two ports) and the 77 entries of the suite 42. A build goes to
+the same, so the 22 top-level entries need two builds (one port and
+two ports) and the 78 entries of the suite 42. A build goes to
 ``build/sim/<toplevel>_<hash>`` and is made, with its own ``build.log``,
 before the first test that uses it starts. Each test keeps its results,
 ``coverage.dat``, ``results.json`` and ``run.log`` in ``build/<test>``, and
