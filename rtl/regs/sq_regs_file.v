@@ -124,7 +124,7 @@ module sq_regs_file #(
           SLOT_MAIN_LOCK_COUNT: slot_reset = 32'd16;
           SLOT_TIME_LOCK_THR: slot_reset = 32'h0001_0000;
           SLOT_TIME_LOCK_COUNT: slot_reset = 32'd4;
-          SLOT_PHASE_JUMP_THR: slot_reset = 32'h0008_0000;
+          SLOT_PHASE_JUMP_THR: slot_reset = 32'h0004_0000;
           SLOT_DEGLITCH_THR: slot_reset = DEGLITCH_THR_RESET;
           SLOT_RT_LIMIT: slot_reset = 32'd1000000;
           SLOT_RT_OUTLIER_THR: slot_reset = 32'h0064_0000;

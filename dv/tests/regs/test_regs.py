@@ -1385,3 +1385,24 @@ async def irq_tc_drop_bit(dut):
     await apb.write(register_address("IRQ_MASK"), 0xFF)
     rdata, _ = await apb.read(register_address("IRQ_MASK"))
     assert rdata == 0xFF and int(dut.cfg_irq_mask.value) == 0xFF, hex(rdata)
+
+
+@cocotb.test()
+async def phase_jump_thr_reset_detects(dut):
+    """The reset PHASE_JUMP_THR lies inside the range of the main loop error
+    (signed 20 bits, so at most 2^19 in magnitude, compared strictly above the
+    threshold) and above the main lock threshold, on the bus and on
+    cfg_phase_jump_thr."""
+    setup_params(dut)
+    await start(dut)
+    apb = Apb(dut)
+    jump_thr, err = await apb.read(0x1A4)
+    assert err == 0
+    lock_thr, _ = await apb.read(0x194)
+    await ReadOnly()
+    assert int(dut.cfg_phase_jump_thr.value) == jump_thr
+    largest_error = 1 << 19
+    assert jump_thr < largest_error, \
+        f"PHASE_JUMP_THR resets to 0x{jump_thr:X}, no main error can exceed it"
+    assert jump_thr > lock_thr, \
+        f"PHASE_JUMP_THR 0x{jump_thr:X} at or below MAIN_LOCK_THR 0x{lock_thr:X}"
