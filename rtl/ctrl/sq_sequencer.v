@@ -303,7 +303,10 @@ module sq_sequencer #(
   assign time_engage = time_engage_reg;
   assign holdover = holdover_reg;
   assign step_allow = step_allow_reg;
-  assign align_req = (stage_reg == SQ_STAGE_MAIN_ACQUIRE) && !main_engaged_reg;
+  // The servo raises main_engaged one cycle after the main_engage pulse, so
+  // align_req stays up through the pulse. Otherwise the time of day would add
+  // the rate trim in that cycle and engage off the grid.
+  assign align_req = (stage_reg == SQ_STAGE_MAIN_ACQUIRE) && (!main_engaged_reg || main_engage_reg);
   assign locked = stage_reg == SQ_STAGE_LOCKED;
   assign helper_restart = start_acquire;
   assign main_restart = engage_main;

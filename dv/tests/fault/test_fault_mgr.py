@@ -1,6 +1,8 @@
 """Fault manager: sequencer stages, timeouts and loss causes, lock detectors, event codes, interrupts."""
 
+import csv
 import random
+from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
@@ -48,6 +50,7 @@ class Bench:
         self.stages = []
         self.helper_good = True
         self.main_good = True
+        self.main_bad_err = 0x100000
         self.time_good = True
         self.grid_delay = 6
         self.auto_pop = True
@@ -120,7 +123,7 @@ class Bench:
                 dut.helper_err_valid.value = int(update)
                 dut.helper_err.value = (0x100 if self.helper_good else 0x7000_0000) & 0xFFFF_FFFF
             dut.main_err_valid.value = int(update)
-            dut.main_err.value = (-0x100 if self.main_good else 0x100000) & 0xFFFF_FFFF
+            dut.main_err.value = (-0x100 if self.main_good else self.main_bad_err) & 0xFFFF_FFFF
             dut.off_valid.value = int(update and int(dut.time_run.value))
             dut.off_port.value = int(dut.ref_port.value)
             dut.off_value.value = (0x200 if self.time_good else -0x1000000) & ((1 << 64) - 1)
@@ -318,6 +321,62 @@ async def loss_causes(dut):
             assert (lost[0]["data"] >> 8) & 7 == LOCKED
             entries = bench.events("holdover_entry", since)
             assert bool(entries) == bool(freq_mem), f"{name}: holdover entries {entries}"
+    assert not bench.bound_errors, bench.bound_errors
+
+
+def register_reset(name):
+    root = Path(__file__).resolve().parents[3]
+    with open(root / "doc" / "registers.csv", newline="") as handle:
+        row = next(r for r in csv.DictReader(handle) if r["register"] == name)
+    return int(row["reset"], 0)
+
+
+def wrap_cycle(units):
+    """An error in 2^-16 ns as the main loop sees it, signed 20 bits."""
+    return ((units + (1 << 19)) % (1 << 20)) - (1 << 19)
+
+
+@cocotb.test()
+async def phase_jump_reset_threshold(dut):
+    """With PHASE_JUMP_THR at its reset value, a jump of the recovered clock in
+    LOCKED, which the main loop sees modulo 16 ns, leaves LOCKED with cause bit
+    3 exactly when the error it sees is above the threshold. Jumps of a whole
+    number of cycles and jumps near one go unseen."""
+    threshold = register_reset("PHASE_JUMP_THR")
+    bench = Bench(dut)
+    await bench.start()
+    dut.cfg_phase_jump_thr.value = threshold
+    dut.freq_mem_valid.value = 1
+    await lock_up(bench)
+    caught = []
+    for jump_ns in (1, 3, 4, 4 + 1 / 65536, 5, 6, 8, 10, 12 - 1 / 65536, 12, 13, 16, 21, -5, -10, -12):
+        seen = wrap_cycle(round(jump_ns * 65536))
+        expected = abs(seen) > threshold
+        await bench.wait(16)
+        assert bench.stage() == LOCKED
+        since = bench.cycle
+        bench.main_bad_err = seen
+        bench.main_good = False
+        for _ in range(4 * UPDATE_PERIOD):
+            await bench.wait(1)
+            if bench.stage() != LOCKED:
+                break
+        left = bench.stage() != LOCKED
+        bench.main_good = True
+        assert left == expected, \
+            f"jump {jump_ns} ns seen as {seen / 65536:.3f} ns, threshold {threshold / 65536:.3f} ns: " \
+            f"{'left' if left else 'stayed in'} LOCKED"
+        if left:
+            caught.append(jump_ns)
+            await bench.wait_stage(LOCKED, BOUND + 64)
+            await bench.wait(6)
+            lost = bench.events("lock_lost", since)
+            assert lost and lost[0]["data"] & CAUSE_JUMP, f"jump {jump_ns} ns: lock lost events {lost}"
+        else:
+            await bench.wait(6)
+            assert not bench.events("lock_lost", since)
+    dut._log.info(f"jumps caught at threshold 0x{threshold:X}: {caught}")
+    assert caught, f"no jump can be caught at PHASE_JUMP_THR 0x{threshold:X}"
     assert not bench.bound_errors, bench.bound_errors
 
 

@@ -33,4 +33,15 @@ TESTS = [
         parameters={"DMTD_LOG2N": 8, "FREQ_MEM_LOG2": 6},
         seed=3303,
     ),
+    # engagement on the grid after a holdover trim, phase jump at the reset threshold
+    dict(
+        name="servo_loop_faults",
+        toplevel="sq_servo_loop_harness",
+        sources=["dv/tests/servo/sq_servo_loop_harness.v"],
+        filelists=["rtl/common/files.f", "rtl/common/sva.f", "rtl/servo/files.f",
+                   "rtl/servo/sva.f", "rtl/ctrl/files.f", "rtl/ctrl/sva.f"],
+        test_module="test_servo_loop_faults",
+        parameters={"DMTD_LOG2N": 8, "FREQ_MEM_LOG2": 6},
+        seed=3304,
+    ),
 ]

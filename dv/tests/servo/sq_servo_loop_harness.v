@@ -53,6 +53,7 @@ module sq_servo_loop_harness #(
     // observation
     output wire [  2:0] stage,
     output wire         align_req,
+    output wire         main_engaged,
     output wire         holdover,
     output wire         slew_progress,
     output wire [ 15:0] sts_helper_dac,
@@ -133,7 +134,7 @@ module sq_servo_loop_harness #(
       .helper_sat         (helper_sat),
       .main_sat           (main_sat),
       .freq_mem_valid     (freq_mem_valid),
-      .main_engaged       (),
+      .main_engaged       (main_engaged),
       .sts_helper_dac     (sts_helper_dac),
       .sts_main_dac       (sts_main_dac),
       .sts_freq_mem       (),

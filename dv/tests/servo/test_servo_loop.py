@@ -1,5 +1,6 @@
 """Closed-loop runs of the servo and the fault manager on a beat-level plant."""
 
+import csv
 import math
 import random
 from pathlib import Path
@@ -31,6 +32,13 @@ HELPER_TIMEOUT = 64 * BEAT
 MAIN_TIMEOUT = 128 * BEAT
 TIME_TIMEOUT = 16 * 4096
 TIME_LOCK_THR = 0x10000
+
+
+def register_reset(name):
+    root = Path(__file__).resolve().parents[3]
+    with open(root / "doc" / "registers.csv", newline="") as handle:
+        row = next(r for r in csv.DictReader(handle) if r["register"] == name)
+    return int(row["reset"], 0)
 
 
 def shipped_parameters():
@@ -84,7 +92,7 @@ class Loop:
             cfg_dac_min=DAC_RANGE[0], cfg_dac_max=DAC_RANGE[1],
             cfg_slew_limit=shipped["SLEW_LIMIT_RESET"], cfg_step_threshold=64,
             cfg_helper_timeout=HELPER_TIMEOUT, cfg_main_timeout=MAIN_TIMEOUT,
-            cfg_time_timeout=TIME_TIMEOUT, cfg_phase_jump_thr=0x80000,
+            cfg_time_timeout=TIME_TIMEOUT, cfg_phase_jump_thr=register_reset("PHASE_JUMP_THR"),
             cfg_helper_lock_thr=0x40000, cfg_helper_lock_count=16,
             cfg_main_lock_thr=0x4000, cfg_main_lock_count=16,
             cfg_time_lock_thr=TIME_LOCK_THR, cfg_time_lock_count=4)
@@ -343,3 +351,4 @@ async def holdover_ahead_one_pass(dut):
     assert result["time_syncs"] >= (20.0 - 1.0) / slew_ns - 2
     assert result["pulses"] >= 50
     assert abs(mean) < 0.15
+

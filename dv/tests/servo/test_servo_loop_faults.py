@@ -1,0 +1,107 @@
+"""Closed-loop runs of the grid alignment at engagement and of the phase-jump detector."""
+
+import cocotb
+from cocotb.triggers import FallingEdge
+
+from test_servo_loop import (BEATS_PER_SYNC, EVT_LOCK_LOST, HOLDOVER, LOCKED, UNITS_PER_NS, Loop,
+                             start_clock)
+
+CAUSE_PHASE_JUMP = 1 << 3
+CYCLE_UNITS = 1 << 20
+ALIGN_STEP = 4096
+
+
+class Grid:
+    """Fraction of the time of day below one cycle, with the increments of the
+    time-of-day description, driving on_grid."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.trim = 0
+        self.fraction = 0
+        self.cycle = 0
+        self.aligned = 0
+        self.engaged = 0
+        self.engaged_off_grid = []
+
+    async def run(self):
+        dut = self.dut
+        increment = 0
+        while True:
+            await FallingEdge(dut.clk)
+            self.cycle += 1
+            self.fraction = (self.fraction + increment) % CYCLE_UNITS
+            dut.on_grid.value = int(self.fraction == 0)
+            if int(dut.main_engaged.value):
+                increment = 0
+                self.engaged += 1
+                if self.fraction:
+                    self.engaged_off_grid.append((self.cycle, self.fraction))
+            elif int(dut.align_req.value):
+                increment = min(ALIGN_STEP, (CYCLE_UNITS - self.fraction) % CYCLE_UNITS)
+                self.aligned += int(increment != 0)
+            else:
+                increment = self.trim
+
+
+@cocotb.test()
+async def holdover_trim_engages_on_grid(dut):
+    """A rate trim set in holdover takes the time of day off the 16 ns grid.
+    On the re-link the main loop must engage with the time on the grid and keep
+    it there, for trims of 100, 2721 and 5000 per cycle."""
+    await start_clock(dut)
+    loop = Loop(dut, seed=11)
+    await loop.reset(True)
+    grid = Grid(dut)
+    cocotb.start_soon(grid.run())
+    loop.error_ns = -3.0
+    for _ in range(4):
+        await loop.beat()
+    loop.link(True)
+    assert await loop.run_until(LOCKED, 60), f"first lock: {loop.history()}"
+    await loop.settle(8)
+    for trim in (100, 2721, 5000):
+        loop.link(False)
+        assert await loop.run_until(HOLDOVER, 1), f"no HOLDOVER: {loop.history()[-4:]}"
+        grid.trim = trim
+        for _ in range(BEATS_PER_SYNC):
+            await loop.beat()
+        assert grid.fraction != 0, f"trim {trim} left the time on the grid"
+        aligned, engaged = grid.aligned, grid.engaged
+        loop.link(True)
+        slew_ns = loop.slew_limit / UNITS_PER_NS
+        assert await loop.run_until(LOCKED, int(9.0 / slew_ns) + 40), \
+            f"trim {trim}: no LOCKED after the re-link, {loop.history()[-6:]}"
+        await loop.settle(8)
+        assert grid.aligned > aligned and grid.engaged > engaged, "no walk to the grid or no engagement"
+        assert not grid.engaged_off_grid, \
+            f"trim {trim}: engaged off the grid, first (cycle, fraction) {grid.engaged_off_grid[:3]}, " \
+            f"{len(grid.engaged_off_grid)} cycles"
+        dut._log.info(f"trim {trim}: engaged on the grid after {grid.aligned - aligned} alignment cycles")
+
+
+@cocotb.test()
+async def phase_jump_leaves_locked(dut):
+    """At the reset PHASE_JUMP_THR a 10 ns growth of the link path, which the
+    main loop sees as -6 ns, leaves LOCKED within 8 beats with cause bit 3 in
+    the lock-lost record."""
+    await start_clock(dut)
+    loop = Loop(dut, seed=12)
+    await loop.reset(True)
+    loop.error_ns = -3.0
+    for _ in range(4):
+        await loop.beat()
+    loop.link(True)
+    assert await loop.run_until(LOCKED, 60), f"first lock: {loop.history()}"
+    await loop.settle(4)
+    jump_cycle = loop.cycle
+    loop.link_ns += 10.0
+    for _ in range(8):
+        await loop.beat()
+        if loop.stage() != LOCKED:
+            break
+    assert loop.stage() != LOCKED, f"10 ns jump: still LOCKED, {loop.history()[-4:]}"
+    for _ in range(4):
+        await loop.beat()
+    lost = [data for cycle, code, data in loop.events if code == EVT_LOCK_LOST and cycle >= jump_cycle]
+    assert lost and lost[0] & CAUSE_PHASE_JUMP, f"lock-lost records {[hex(d) for d in lost]}"
