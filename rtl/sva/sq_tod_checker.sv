@@ -69,8 +69,21 @@ module sq_tod_checker #(
   assert property (@(posedge clk) disable iff (rst) started && $past(jump_apply) |-> !jump_apply)
   else $error("sq_tod: jump applied in two consecutive cycles");
 
-  assert property (@(posedge clk) disable iff (rst) pps_tick |=> !pps_tick)
-  else $error("sq_tod: pps_tick longer than one cycle");
+  // A jump that lands next to a regular tick gives a second tick in the
+  // cycle before or after it, never more than two in a row.
+  assert property (@(posedge clk) disable iff (rst) started && pps_tick && $past(
+      pps_tick
+  ) |-> $past(
+      jump_apply
+  ) || $past(
+      jump_apply, 2
+  ))
+  else $error("sq_tod: pps_tick in consecutive cycles without a jump landing between them");
+
+  assert property (@(posedge clk) disable iff (rst) started && pps_tick && $past(
+      pps_tick
+  ) |=> !pps_tick)
+  else $error("sq_tod: pps_tick in three consecutive cycles");
 
   assert property (@(posedge clk) rst |-> !ext_valid)
   else $error("sq_tod: external event visible in reset");

@@ -34,6 +34,7 @@ class Bench:
         self.pps_rises = []
         self.last_pps = 0
         self.tods = {}
+        self.pps_levels = {}
         self.host_refusals = []
 
     async def start(self):
@@ -96,6 +97,7 @@ class Bench:
             self.pps_rises.append(self.cycle)
         self.last_pps = got["pps_out"]
         self.tods[self.cycle] = got["tod"]
+        self.pps_levels[self.cycle] = got["pps_out"]
 
     async def run(self, cycles, base=None):
         if base:
@@ -281,6 +283,34 @@ async def test_short_backward_step_pps(dut):
     await bench.run(apply + 5)
     assert bench.model.applied and bench.model.applied[0][0] == apply + 1, bench.model.applied
     assert any(c == apply + 1 for c, _ in bench.ticks), (apply, bench.ticks[-3:])
+
+
+@cocotb.test()
+async def test_jump_next_to_tick(dut):
+    """Forward steps of one PPS period, from the host and from the servo, that
+    land in the cycle after a regular tick or in the cycle before one. Each
+    gives ticks in two consecutive cycles, and pps_out restarts its count at
+    the second, so that pulse lasts one cycle longer."""
+    bench = await setup(dut)
+    period = bench.period_ns
+    per_tick = period // 16
+    # the jumped time shows 33 + R cycles after the request
+    latency = 33 + bench.model.reduce
+    width = 5
+    bench.base.update(cfg_pps_width=width)
+    cases = [(2, 1, "host_step"), (3, -1, "host_step"), (4, 1, "servo_step"), (5, -1, "servo_step")]
+    for k, side, source in cases:
+        bench.at(k * per_tick + side - latency, **{source: period})
+    await bench.run(6 * per_tick)
+    landings = [c for c, _, _ in bench.model.applied]
+    assert landings == [k * per_tick + side for k, side, _ in cases], landings
+    ticks = {c for c, _ in bench.ticks}
+    for k, side, source in cases:
+        first = min(k * per_tick, k * per_tick + side)
+        assert {first, first + 1} <= ticks and first - 1 not in ticks and first + 2 not in ticks, \
+            f"{source} landing at {side:+d}: ticks {sorted(t for t in ticks if abs(t - first) < 4)}"
+        high = [c for c in range(first - 2, first + width + 4) if bench.pps_levels[c]]
+        assert high == list(range(first, first + width + 1)), f"{source} landing at {side:+d}: pps_out {high}"
 
 
 @cocotb.test()
