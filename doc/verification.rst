@@ -230,7 +230,7 @@ of white phase noise.
      - three holdovers from LOCKED after one cold lock. Each time the link drops, ``TRIM`` is committed in HOLDOVER (100, 2,721 and 4,999) and the link returns with the trim still set. The trim leaves the block microseconds ahead, which could only be slewed out, so the master's time is moved forward by 1 us plus the trim times 80,000 cycles and the block re-acquires with a forward step. At every poll with ``MAIN_ENGAGED`` set (every 256 cycles up to the engagement, then every 1,024) ``STATUS.ON_GRID`` must read 1 and a ``TOD_NS`` snapshot must be a multiple of 16 ns with a zero fraction. The block must be LOCKED again within the slew of 9 ns at ``SLEW_LIMIT`` plus ``TIME_LOCK_COUNT`` plus 32 Sync intervals, and over the next 8 intervals every PPS edge must be within ``TIME_LOCK_THR`` of a multiple of the PPS period of the master's time
      - none
    * - ``test_oc_two_masters_one_port`` (build ``top_oc_recovery``)
-     - two model masters on one time scale behind a switch on the port, A with priority1 64 and B with priority1 128. Each sends its Follow_Up 60 words after its own Sync, B's Sync is queued 20 words after A's and its Announce half an announce interval after A's, and both answer every Delay_Req, A first. Every Sync interval therefore carries A.Sync, B.Sync, A.Follow_Up and B.Follow_Up, each frame whole, which the model checks. The block must lock on A (``PARENT_ID``) under the checks of the cold lock in ``test_oc_slave_lock``, and over the next 16 Sync intervals stay LOCKED with the PPS error within +/-150 ps mean and 100 ps RMS, ``DELAY`` within 200 ps of the link, ``CNT_FOLLOWUP_LOST`` and ``CNT_SEQ_GAP`` at 0 and no fault record
+     - two model masters on one time scale behind a switch on the port, A with priority1 64 and B with priority1 128. Each sends its Follow_Up 60 words after its own Sync, B's Sync is queued 20 words after A's and its Announce half an announce interval after A's, and both answer every Delay_Req, A first. Every Sync interval therefore carries A.Sync, B.Sync, A.Follow_Up and B.Follow_Up, each frame whole, which the model checks. A's first Announce reaches the port before it listens, so B is qualified first and the block moves to A once A is qualified. The block must lock on A (``PARENT_ID``) under the checks of the cold lock in ``test_oc_slave_lock``, and over the next 16 Sync intervals stay LOCKED with the PPS error within +/-150 ps mean and 100 ps RMS, ``DELAY`` within 200 ps of the link, ``CNT_FOLLOWUP_LOST`` and ``CNT_SEQ_GAP`` at 0 and no fault record
      - none
 
 Boundary clock tests
@@ -1038,6 +1038,22 @@ broken.
        new link reaches the master, no step or set of the time of day, every
        PPS edge within ``TIME_LOCK_THR`` of the master, ``DELAY`` within 200 ps
        of the new link after the re-lock
+   * - corner case: a phase jump of the recovery port at the reset
+       configuration
+     - ``test_oc_phase_jump_reset_threshold`` (``top_oc_recovery``)
+     - a 10 ns jump, seen as -6 ns, takes the stage out of LOCKED within 8
+       beats with a lock-lost record that carries cause bit 3
+   * - corner case: a rate trim from holdover still set when the main loop
+       engages
+     - ``test_oc_holdover_trim_engage_on_grid`` (``top_oc_recovery``)
+     - ``STATUS.ON_GRID`` reads 1 and every ``TOD_NS`` snapshot has a zero
+       fraction while ``MAIN_ENGAGED`` is set, for trims of 100, 2,721 and
+       4,999
+   * - corner case: a second master whose Sync falls between the parent's
+       Sync and Follow_Up
+     - ``test_oc_two_masters_one_port`` (``top_oc_recovery``)
+     - lock on the better master with the usual accuracy, ``CNT_FOLLOWUP_LOST``
+       at 0 and no fault record
    * - invariant: the nanosecond field stays below 10^9
      - every top-level test
      - the monitor on every timestamp of every PTP message the block sends,
@@ -1288,6 +1304,13 @@ case. A run of a build writes its figures to ``build/<build>/results.json``.
        one-pass acquisition test (239 s) were measured as builds of their own
        and now run inside ``top_oc_events`` and ``top_oc_cold_start``
      - ``python3 dv/run_tests.py -k top_oc_events`` and the others by name
+   * - wall-clock and CPU time of ``top_oc_recovery``, build already made
+     - under 6 minutes
+     - 150 s, of which 149 s CPU time, for 730,000 simulated cycles (phase
+       jump 135,000, holdover trims 411,000, two masters 184,000, each with
+       its own cold lock). The build after the RTL changes took 77 s and
+       184 s of CPU time
+     - ``python3 dv/run_tests.py --name top_oc_recovery``
 
 Builds and run order
 --------------------

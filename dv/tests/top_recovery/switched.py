@@ -12,8 +12,7 @@ class SwitchedMasters(MasterEnd):
     Both take their time from the same epoch and sit at the same end of the fiber, so
     they agree on every t1 and t4. Each sends its Follow_Up `follow_up_words` after
     its own Sync. B's Sync is queued `other_lag_words` after A's and B's Announce half
-    an announce interval after A's, so A is qualified first. Both answer every
-    Delay_Req, A first.
+    an announce interval after A's. Both answer every Delay_Req, A first.
     """
 
     def __init__(self, *args, other_identity, other_priority1=128, other_lag_words=20,

@@ -6,14 +6,13 @@ import sys
 from pathlib import Path
 
 import cocotb
-from cocotb.triggers import RisingEdge
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "top"))
 
 from env import PS_SLAVE, STAGES, STAGE_HOLDOVER, STAGE_LOCKED, now_fs  # noqa: E402
-from sqmodel.link import BIT_FS, CYCLE_FS, FS_PER_NS  # noqa: E402
-from sqmodel.timefmt import FRAC, NS_PER_SEC  # noqa: E402
+from sqmodel.link import BIT_FS, FS_PER_NS  # noqa: E402
+from sqmodel.timefmt import FRAC  # noqa: E402
 from switched import SwitchedMasters  # noqa: E402
 from test_top import (SYNC_CYCLES, cold_lock, drain_events, fault_records,  # noqa: E402
                       master_time_ns, near_second, slave_setup, write_results)
@@ -320,7 +319,8 @@ async def test_oc_two_masters_one_port(dut):
                                                       interleaved=master.interleaved()))
         raise AssertionError(f"{error}; CNT_FOLLOWUP_LOST {lost}, log {codes}") from None
     await env.wait_cycles(4 * SYNC_CYCLES)
-    results["acquisition_events"] = [hex(r["code"]) for r in await drain_events(env)]
+    results["acquisition_events"] = [(hex(r["code"]), hex(r["data"]), r["time_ns"])
+                                     for r in await drain_events(env)]
     parent = await regs.read("PARENT_ID_LO", 0) | (await regs.read("PARENT_ID_HI", 0) << 32)
     results["parent"] = hex(parent)
     if parent != MASTER_A:
