@@ -30,14 +30,6 @@ module sq_event_log_checker #(
   empty_matches_level :
   assert property (@(posedge clk) disable iff (rst) evt_empty == (level_reg == 6'd0));
 
-  level_follows_push_pop :
-  assert property (@(posedge clk) disable iff (rst) level_reg == $past(
-      level_reg
-  ) + {5'd0, $past(
-      push
-  )} - {5'd0, $past(
-      pop
-  )});
 
   no_push_into_full :
   assert property (@(posedge clk) disable iff (rst) push |-> !full || pop);
@@ -116,6 +108,17 @@ module sq_event_log_checker #(
     clear_last          <= cnt_clear;
     rst_last            <= rst;
   end
+
+  // $past reaches the cycle before a reset, so the first cycle after one is
+  // skipped
+  level_follows_push_pop :
+  assert property (@(posedge clk) disable iff (rst) !rst_last |-> level_reg == $past(
+      level_reg
+  ) + {5'd0, $past(
+      push
+  )} - {5'd0, $past(
+      pop
+  )});
 
   // (a counter showing all ones may have been cut short by saturation)
   coalesced_counted :

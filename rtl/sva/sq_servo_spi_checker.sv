@@ -11,6 +11,9 @@ module sq_servo_spi_checker (
   reg       mosi_last_reg;
   reg       sclk_last_reg;
   reg       cs_n_last_reg;
+  reg       rst_last_reg;
+
+  initial rst_last_reg = 1'b1;
 
   // history kept here rather than with $past, whose sampling point differs
   // between simulators
@@ -18,6 +21,7 @@ module sq_servo_spi_checker (
     mosi_last_reg <= mosi;
     sclk_last_reg <= sclk;
     cs_n_last_reg <= cs_n;
+    rst_last_reg  <= rst;
   end
 
   always @(posedge clk) begin
@@ -32,13 +36,17 @@ module sq_servo_spi_checker (
   assert property (@(posedge clk) disable iff (rst) cs_n |-> !sclk);
   frame_length :
   assert property (@(posedge clk) disable iff (rst) low_cycles_reg <= 8'd104);
+  // The history registers hold the cycle before a reset, which a reset in
+  // the middle of a frame cuts short, so the first cycle after one is skipped.
   setup_before_first_rise :
-  assert property (@(posedge clk) disable iff (rst) !cs_n && cs_n_last_reg |-> !sclk ##1 !sclk);
+  assert property (@(posedge clk) disable iff (rst)
+      !rst_last_reg && !cs_n && cs_n_last_reg |-> !sclk ##1 !sclk);
   hold_after_last_fall :
-  assert property (@(posedge clk) disable iff (rst) cs_n && !cs_n_last_reg |-> !sclk_last_reg);
+  assert property (@(posedge clk) disable iff (rst)
+      !rst_last_reg && cs_n && !cs_n_last_reg |-> !sclk_last_reg);
   mosi_moves_while_low :
   assert property (@(posedge clk) disable iff (rst)
-      !cs_n && mosi != mosi_last_reg |-> !sclk && !sclk_last_reg);
+      !rst_last_reg && !cs_n && mosi != mosi_last_reg |-> !sclk && !sclk_last_reg);
 
 endmodule
 

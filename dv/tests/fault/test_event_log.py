@@ -98,3 +98,29 @@ async def full_log(dut):
     assert stats["full_pop_push"] > 100 and stats["drops"] == 0
     # a counter clear in the cycle of a drop leaves the count at one
     await run(dut, model, n, 100, rng, fire_rate=0.5, pop_rate=0.0, clear_rate=0.3, name="clear")
+
+
+@cocotb.test()
+async def one_cycle_reset_while_writing(dut):
+    """A one-cycle reset 0 to 5 cycles after every source fired, while records
+    are being written. The log and its counters are empty in the cycle after
+    it, and the log then runs against a fresh model."""
+    n, model = await setup(dut)
+    rng = random.Random(13)
+    for delay in range(6):
+        await run(dut, model, n, 40, rng, fire_rate=0.3, pop_rate=0.2, name=f"before reset {delay}")
+        await run(dut, model, n, 1, rng, fire_rate=1.0, pop_rate=0.0, name=f"burst {delay}")
+        await run(dut, model, n, delay, rng, fire_rate=0.0, pop_rate=0.0, name=f"writing {delay}")
+        assert any(model.pending), "no record left to write at the reset"
+        dut.src_valid.value = 0
+        dut.evt_pop.value = 0
+        dut.cnt_clear.value = 0
+        dut.rst.value = 1
+        await FallingEdge(dut.clk)
+        dut.rst.value = 0
+        await FallingEdge(dut.clk)
+        assert int(dut.evt_level.value) == 0 and int(dut.evt_empty.value) == 1, f"delay {delay}: log not empty"
+        assert int(dut.cnt_evt_coalesced.value) == 0 and int(dut.cnt_evt_drop.value) == 0
+        assert int(dut.sts_overflow.value) == 0
+        model = LogModel(model.codes, model.ports)
+        await run(dut, model, n, 60, rng, fire_rate=0.3, pop_rate=0.3, name=f"after reset {delay}")

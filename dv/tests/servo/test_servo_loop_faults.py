@@ -1,7 +1,7 @@
 """Closed-loop runs of the grid alignment at engagement and of the phase-jump detector."""
 
 import cocotb
-from cocotb.triggers import FallingEdge
+from cocotb.triggers import FallingEdge, ReadOnly
 
 from test_servo_loop import (BEATS_PER_SYNC, EVT_LOCK_LOST, HOLDOVER, LOCKED, UNITS_PER_NS, Loop,
                              start_clock)
@@ -105,3 +105,25 @@ async def phase_jump_leaves_locked(dut):
         await loop.beat()
     lost = [data for cycle, code, data in loop.events if code == EVT_LOCK_LOST and cycle >= jump_cycle]
     assert lost and lost[0] & CAUSE_PHASE_JUMP, f"lock-lost records {[hex(d) for d in lost]}"
+
+
+@cocotb.test()
+async def reset_in_dac_frame(dut):
+    """One-cycle resets swept across the main DAC frames that follow a reset.
+    At least one must meet sclk high inside a frame, and the bound checkers
+    must stay silent."""
+    await start_clock(dut)
+    loop = Loop(dut, seed=13)
+    await loop.reset(False)
+    hits = 0
+    for offset in range(160):
+        for _ in range(offset):
+            await FallingEdge(dut.clk)
+        dut.rst.value = 1
+        await ReadOnly()
+        hits += int(dut.main_dac_cs_n.value) == 0 and int(dut.main_dac_sclk.value) == 1
+        await FallingEdge(dut.clk)
+        dut.rst.value = 0
+    await FallingEdge(dut.clk)
+    assert hits, "no reset landed with sclk high in a frame"
+    dut._log.info(f"{hits} of 160 one-cycle resets landed with sclk high in a frame")
