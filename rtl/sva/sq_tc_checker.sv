@@ -87,6 +87,7 @@ module sq_tc_checker #(
         2: return word == 16'h8101;
         6: return word == 16'h0008;
         7: return word[7:0] == 8'h45;
+        10: return (word & 16'hFF3F) == 16'h0000;
         11: return word[15:8] == 8'h11;
         15: return word == 16'h00E0;
         16: return word == 16'h8101;

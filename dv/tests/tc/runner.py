@@ -6,7 +6,8 @@ FILELISTS = ["rtl/common/files.f", "rtl/common/sva.f", "rtl/tc/files.f", "rtl/tc
 # it runs as an entry of its own beside the quick cases.
 QUICK = ["forwarding_both_directions", "burst_behind_host_frame", "age_limit",
          "timestamps_and_steps", "flushes", "buffer_limits", "mirrored_directions",
-         "reset_clears", "shortest_rx_gap", "held_event_frames_back_to_back"]
+         "reset_clears", "shortest_rx_gap", "held_event_frames_back_to_back",
+         "ipv4_fragments_keep_host_decision"]
 
 
 def entry(name, testcase):

@@ -129,19 +129,23 @@ def ptp_message(rng, msg_type, correction, sequence, version=2):
 
 
 def build(rng, port, ident, transport, msg_type, correction=0, zero_checksum=False, length=None,
-          version=2, dst=None, extra=0, **kwargs):
-    """A PTP frame; `extra` bytes of payload follow the message inside the UDP datagram."""
+          version=2, dst=None, extra=0, fragment=0x4000, **kwargs):
+    """A PTP frame; `extra` bytes of payload follow the message inside the UDP datagram.
+    `fragment` is the IPv4 flags and fragment offset word."""
     src_mac = bytes([0x02, 0x00, 0x00, port, ident >> 8, ident & 0xFF])
     message = ptp_message(rng, msg_type, correction, ident, version) + bytes(
         rng.randrange(256) for _ in range(extra))
     forwardable = version == 2 and dst is None
+    # only a whole datagram is forwarded, more-fragments clear and offset 0
+    if transport == "ipv4" and fragment & 0x3FFF:
+        forwardable = False
     if transport == "l2":
         frame = (dst or L2_DST) + src_mac + struct.pack(">H", 0x88F7) + message
     elif transport == "ipv4":
         port_number = 319 if msg_type < 8 else 320
         udp = bytearray(struct.pack(">HHHH", port_number, port_number, 8 + len(message), 0)
                         + message)
-        ip = bytearray(struct.pack(">BBHHHBBH4s4s", 0x45, 0, 20 + len(udp), ident, 0x4000, 1, 17, 0,
+        ip = bytearray(struct.pack(">BBHHHBBH4s4s", 0x45, 0, 20 + len(udp), ident, fragment, 1, 17, 0,
                                    IPV4_SRC, dst or IPV4_DST))
         frame = bytearray(IPV4_DST_MAC + src_mac + struct.pack(">H", 0x0800) + ip + udp)
         if not zero_checksum:
@@ -327,7 +331,8 @@ class Bench:
     def frame(self, port, transport, msg_type, **kwargs):
         ident = self.next_ident
         build_args = {k: kwargs.pop(k) for k in list(kwargs)
-                      if k in ("correction", "zero_checksum", "length", "version", "dst", "extra")}
+                      if k in ("correction", "zero_checksum", "length", "version", "dst", "extra",
+                               "fragment")}
         frame = build(self.rng, port, ident, transport, msg_type, **build_args, **kwargs)
         self.add(port, frame)
         self.frames[(port, ident)] = frame
@@ -640,6 +645,30 @@ async def forwarding_both_directions(dut):
                       sum(f.event and f.transport != "l2" for f in sent),
                       sum(f.event and f.saturated for f in sent),
                       sum(f.outcome == "dropped" for f in bench.pending[direction]))
+    bench.finish()
+
+
+@cocotb.test()
+async def ipv4_fragments_keep_host_decision(dut):
+    """Syncs over UDP/IPv4 to the PTP group with the more-fragments flag set or
+    a nonzero fragment offset, on both ports, between whole datagrams with DF
+    set and clear. The fragments are not forwarded and move no counter, and
+    every whole datagram is forwarded and corrected."""
+    bench = Bench(dut, 1589, second_wrap_cycles=2500)
+    await bench.start()
+    fragments = []
+    for port in range(2):
+        for fragment in (0x2000, 0x6000, 0x0001, 0x1FFF, 0x2123, 0x00FF):
+            fragments.append(bench.frame(port, "ipv4", SYNC, fragment=fragment))
+            bench.frame(port, "ipv4", SYNC, fragment=0x4000 if fragment & 1 else 0x0000)
+    await bench.drain()
+    for direction, forwarded, dropped in event_checks(bench):
+        bench.expect(not dropped, f"direction {direction}: dropped {[f.ident for f in dropped]}")
+        bench.expect_counters(direction, space=0, ts=0, age=0, flush=0)
+        bench.expect(len(forwarded) == 6 and all(f.event for f in forwarded),
+                     f"direction {direction}: forwarded {[f.ident for f in forwarded]}")
+    bench.expect(all(f.outcome is None for f in fragments),
+                 f"fragments with an outcome {[(f.ident, f.outcome) for f in fragments if f.outcome]}")
     bench.finish()
 
 
