@@ -1052,8 +1052,8 @@ broken.
    * - corner case: a second master whose Sync falls between the parent's
        Sync and Follow_Up
      - ``test_oc_two_masters_one_port`` (``top_oc_recovery``)
-     - lock on the better master with the usual accuracy, ``CNT_FOLLOWUP_LOST``
-       at 0 and no fault record
+     - lock on the better master with the PPS mean error within +/-150 ps,
+       ``CNT_FOLLOWUP_LOST`` at 0 and no fault record
    * - invariant: the nanosecond field stays below 10^9
      - every top-level test
      - the monitor on every timestamp of every PTP message the block sends,
@@ -1306,7 +1306,7 @@ case. A run of a build writes its figures to ``build/<build>/results.json``.
      - ``python3 dv/run_tests.py -k top_oc_events`` and the others by name
    * - wall-clock and CPU time of ``top_oc_recovery``, build already made
      - under 6 minutes
-     - 150 s, of which 149 s CPU time, for 730,000 simulated cycles (phase
+     - 150 s wall-clock and 149 s of CPU time for 730,000 simulated cycles (phase
        jump 135,000, holdover trims 411,000, two masters 184,000, each with
        its own cold lock). The build after the RTL changes took 77 s and
        184 s of CPU time
