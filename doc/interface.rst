@@ -511,7 +511,11 @@ The time of day counts 48-bit seconds, 30-bit nanoseconds and a 16-bit fraction
 of a nanosecond. It advances by 16 ns on every ``clk_ref`` edge, plus the rate
 trim while the main loop is not engaged. ``pps_out`` rises at the ``clk_ref``
 edge that starts the first cycle whose time of day is at or after a multiple of
-``PPS_PERIOD_NS``, and stays high for ``PPS_WIDTH`` cycles.
+``PPS_PERIOD_NS``, and stays high for ``PPS_WIDTH`` cycles. A forward jump
+of the time of day by a period or more makes a tick of its own. When it
+lands in the cycle before or after a regular tick, the two ticks come in
+consecutive cycles, ``pps_out`` rises once and stays high for
+``PPS_WIDTH`` + 1 cycles, and a pending commit lands at the first of them.
 ``PPS_CTRL.ENABLE`` and ``PPS_WIDTH`` are taken at the edge where a pulse
 would rise, so a pulse is never started late or cut short by a change. A
 commit lands just after the pulse of its own tick has started, so that pulse
@@ -584,9 +588,11 @@ Shadowed configuration is double-buffered. Writing ``CTRL.COMMIT`` sets
 ``STATUS.COMMIT_PENDING``. At the first internal PPS tick after that, the whole
 shadow set is copied into the active set in one cycle and the pending bit
 clears. The internal tick fires once per ``PPS_PERIOD_NS`` whether or not
-``pps_out`` is enabled. The reset value of each shadow and active field is
-the one given in the tables, and where that names a parameter the field
-resets to the build's value, so the test build runs from reset.
+``pps_out`` is enabled, and a forward jump of the time of day by a period or
+more fires it at once as well (see Timestamps and PPS). The reset value of
+each shadow and active field is the one given in the tables, and where that
+names a parameter the field resets to the build's value, so the test build
+runs from reset.
 
 Requests that can meet on one register or resource resolve as follows. A
 W1C clear, a shadow write and every command, ``CTRL.COMMIT`` among them,

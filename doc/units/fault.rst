@@ -23,7 +23,8 @@ MAIN_ACQUIRE, TIME_ACQUIRE, LOCKED and HOLDOVER, with the codes of
 3. MAIN_ACQUIRE raises ``align_req`` and waits for ``on_grid`` from the time
    of day, so that rate trim left over from holdover cannot leave the PPS
    off the 16 ns grid. It then pulses ``main_engage``, closes the main loop
-   and waits for the main lock detector.
+   and waits for the main lock detector. ``align_req`` stays high in the
+   cycle of the ``main_engage`` pulse and drops in the next one.
 4. TIME_ACQUIRE pulses ``time_engage``, closes the time loop and waits for
    the time offset lock detector.
 5. LOCKED holds all three loops closed and raises ``locked`` for port
@@ -69,6 +70,14 @@ its stage begins (helper at the start of acquisition, main at
 ``main_engage``, time at ``time_engage``), so a lock from an earlier stage
 never carries the next one.
 
+The time of day takes ``main_engaged`` from the servo, whose register rises
+one cycle after the ``main_engage`` pulse. Holding ``align_req`` through the
+pulse covers that cycle. If it dropped with the pulse, the time of day would
+add 16 ns plus the trim in that one cycle and the loop would engage one trim
+step off the grid, where it stays while engaged (for example 2721/65536 ns
+for a trim of 2721). Leaving the loop needs no such care, because the grid
+only matters while the loop is engaged.
+
 Loss and timeouts
 -----------------
 
@@ -99,6 +108,24 @@ and the stage timeouts cover a loop that never settles.
      - DDMTD ``clk_ref`` channel lost
    * - 7
      - stage timeout
+
+The phase-jump check compares the main loop error with ``cfg_phase_jump_thr``
+and fires when ``|main_err|`` is strictly above it. The main error is a DDMTD
+phase wrapped to signed 20 bits, so it lies between -8 ns and just under
++8 ns and its magnitude never exceeds 2^19 (0x80000). A threshold of 0x80000
+or more therefore switches the check off. The reset value is 0x40000
+(4 ns), 16 times the main lock threshold and far above the error of a
+locked loop.
+
+Because the detector sees the phase modulo 16 ns, a jump ``J`` shows up as
+``J`` wrapped into -8 ns to +8 ns. At the reset threshold, jumps whose
+wrapped value lies more than 4 ns from zero are caught. Jumps that are
+within 4 ns of a whole number of cycles are not: a jump of 16 ns is not
+seen at all, and jumps of 3 ns, 12 ns or 19 ns look like small errors of
+3 ns, -4 ns and 3 ns that the main loop pulls in. For example, a link path
+that grows by 10 ns gives -6 ns and leaves LOCKED at once with cause bit
+3. At a threshold of 0x80000 the same jump would leave the stage LOCKED
+while the main loop pulls ``clk_ref`` by 6 ns.
 
 A port that becomes a recovery port also reports a master change for its
 new parent, one cycle later than ``recovery_valid`` rises. That is the first
@@ -640,7 +667,10 @@ The tests are in ``dv/tests/fault`` and run with
      - every cycle against a cycle model of the pending flags, arbiter and
        FIFO: head, level, empty, both counters and the overflow flag, under
        light and heavy random traffic with random pops and clears. The heavy
-       run has about 900 pushes into a full log with a pop and 2,000 drops
+       run has about 900 pushes into a full log with a pop and 2,000 drops.
+       A one-cycle reset 0 to 5 cycles after every source fired empties the
+       log and its counters, with the bound checker silent, and the log then
+       runs against a fresh model
    * - ``fault_lock_detect_32``, ``fault_lock_detect_64``
      - ``sq_lock_detect``, 32 and 64 bits
      - 2,400 updates against a model of ``|err| < thr`` and the count, with
@@ -658,6 +688,14 @@ The tests are in ``dv/tests/fault`` and run with
      - BC and OC
      - all nine ways to lose the reference, with and without frequency
        memory, each logged with its cause bit and followed by a re-lock
+   * - ``phase_jump_reset_threshold``
+     - BC and OC
+     - with ``cfg_phase_jump_thr`` at the reset value of the register table,
+       16 jumps in LOCKED, seen modulo 16 ns as a signed 20-bit error (1 ns
+       to 21 ns, -5 ns, -10 ns and -12 ns, and one unit either side of the
+       4 ns and 12 ns bounds). Each leaves LOCKED with cause bit 3 exactly
+       when the error seen is above the threshold, and at least one must
+       be caught
    * - ``recovery_port_change``
      - BC
      - ``step_allow`` stays low from the port change to LOCKED
@@ -769,6 +807,29 @@ The tests are in ``dv/tests/fault`` and run with
        The block QL must follow the sequence given under Block QL, with
        one ESMC_INELIGIBLE record, the lock-lost record with cause bit 1 and
        QL_CHANGE
+
+Three closed-loop tests run as ``servo_loop_faults`` on the harness of
+``servo_loop`` (the servo and the fault manager, see the servo
+description), with a model of the time-of-day fraction that drives
+``on_grid``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - checks
+   * - ``holdover_trim_engages_on_grid``
+     - after a lock, the link drops and a trim of 100, 2721 and 5000 per
+       cycle takes the time off the grid in holdover. On the re-link the
+       main loop must engage with the fraction at zero and keep it there in
+       every engaged cycle up to 8 Sync intervals into LOCKED
+   * - ``phase_jump_leaves_locked``
+     - with the reset ``PHASE_JUMP_THR``, a 10 ns growth of the link path
+       leaves LOCKED within 8 beats and logs lock lost with cause bit 3
+   * - ``reset_in_dac_frame``
+     - 160 one-cycle resets swept across the DAC frames after a reset, at
+       least one of them with ``sclk`` high inside a frame, and every bound
+       checker silent
 
 The re-lock bound is checked by the testbench on every acquisition and by
 the bound assertion. ``sq_lock_detect_checker`` is bound to every lock

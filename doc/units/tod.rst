@@ -109,9 +109,19 @@ always fires it. A backward jump fires it only in the rare case that the
 jump is shorter than the increment of its cycle and the net movement still
 crosses a boundary.
 
+A jump that lands in the cycle before or after a regular tick therefore
+gives ticks in two consecutive cycles. For example, a host step of +64 us
+in the test build whose new time first shows in the cycle after a tick
+fires again in that cycle. Two ticks in a row happen only next to a
+landing jump, and never three. The users of ``pps_tick`` all take the pair:
+a commit pending at the first tick is copied there and one written in that
+cycle is copied at the second, ``sq_esmc`` counts at most one of them, and
+the PPS pulse restarts its count at the second.
+
 ``pps_out`` rises together with ``pps_tick`` and stays high for
 ``cfg_pps_width`` cycles (a width of zero gives no pulse). A tick during a
-pulse restarts the count. ``cfg_pps_enable`` gates the output only, and
+pulse restarts the count, so two ticks in a row give one pulse of
+``cfg_pps_width`` + 1 cycles. ``cfg_pps_enable`` gates the output only, and
 ``pps_tick`` keeps running for the register commit. The enable and the width
 are sampled at the edge that starts the ``pps_tick`` cycle and held for the
 whole pulse, so a change acts from the next pulse (interface specification,
@@ -211,7 +221,9 @@ on the true time in 2^-16 ns and finds PPS ticks by integer division, so it
 shares nothing with the residue logic. Every output is compared in every
 cycle. The bound checker asserts that the nanoseconds stay below 10^9, that
 time never decreases while valid, that the grid holds while engaged, that the
-epoch moves exactly when a jump lands, and a bound on ``sts_busy``.
+epoch moves exactly when a jump lands, that ticks come in two consecutive
+cycles only around a landing jump and never three in a row, and a bound on
+``sts_busy``.
 
 .. list-table::
    :header-rows: 1
@@ -228,6 +240,10 @@ epoch moves exactly when a jump lands, and a bound on ``sts_busy``.
        before it. Every pulse is whole, from a tick and as wide as the width
        taken at that tick, none comes from a tick that saw the enable low,
        and the ticks are exactly one period apart
+   * - ``test_jump_next_to_tick``
+     - host and servo steps of one period that land one cycle after and one
+       cycle before a tick. Each gives exactly two ticks in a row and one
+       pulse of width + 1 cycles
    * - ``test_short_backward_step_pps``
      - a -16 ns step at +8 ns trim that still crosses a boundary
    * - ``test_trim_and_engaged``
