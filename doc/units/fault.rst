@@ -808,7 +808,19 @@ The tests are in ``dv/tests/fault`` and run with
        one ESMC_INELIGIBLE record, the lock-lost record with cause bit 1 and
        QL_CHANGE
 
-Three closed-loop tests run as ``servo_loop_faults`` on the harness of
+The re-lock bound is checked by the testbench on every acquisition and by
+the bound assertion. ``sq_lock_detect_checker`` is bound to every lock
+detector and asserts that lock is gained only on an in-window sample and lost
+only on an out-of-window sample, a restart or a reset.
+``sq_sequencer_checker`` asserts that ``align_req`` is high in every
+``main_engage`` cycle. The last row runs as ``fault_mgr_rx_enable_bc`` and
+``fault_mgr_rx_enable_oc``. All the tests
+pass. The servo, time of day, port selection and DDMTD inputs are driven by
+the testbench, so these runs say nothing about the loop dynamics. Re-lock time with the real loops is measured by the
+top-level tests.
+
+With the real servo, three closed-loop tests run as ``servo_loop_faults`` on
+the harness of
 ``servo_loop`` (the servo and the fault manager, see the servo
 description), with a model of the time-of-day fraction that drives
 ``on_grid``.
@@ -830,12 +842,3 @@ description), with a model of the time-of-day fraction that drives
      - 160 one-cycle resets swept across the DAC frames after a reset, at
        least one of them with ``sclk`` high inside a frame, and every bound
        checker silent
-
-The re-lock bound is checked by the testbench on every acquisition and by
-the bound assertion. ``sq_lock_detect_checker`` is bound to every lock
-detector and asserts that lock is gained only on an in-window sample and lost
-only on an out-of-window sample, a restart or a reset. The last row runs as
-``fault_mgr_rx_enable_bc`` and ``fault_mgr_rx_enable_oc``. All the tests
-pass. The servo, time of day, port selection and DDMTD inputs are driven by
-the testbench, so these runs say nothing about the loop dynamics. Re-lock time with the real loops is measured by the
-top-level tests.

@@ -9,6 +9,7 @@ module sq_sequencer_checker (
     input wire        slew_progress,
     input wire        on_grid,
     input wire        main_engage,
+    input wire        align_req,
     input wire        main_run,
     input wire        time_run,
     input wire        holdover,
@@ -64,6 +65,10 @@ module sq_sequencer_checker (
   engage_on_grid :
   assert property (@(posedge clk) disable iff (rst) main_engage |-> $past(on_grid));
 
+  // the servo's main_engaged rises one cycle after the pulse
+  align_through_engage :
+  assert property (@(posedge clk) disable iff (rst) main_engage |-> align_req);
+
   time_needs_main :
   assert property (@(posedge clk) disable iff (rst) time_run |-> main_run);
 
@@ -85,6 +90,7 @@ bind sq_sequencer sq_sequencer_checker checker_inst (
     .slew_progress     (slew_progress),
     .on_grid           (on_grid),
     .main_engage       (main_engage),
+    .align_req         (align_req),
     .main_run          (main_run),
     .time_run          (time_run),
     .holdover          (holdover),
