@@ -820,9 +820,8 @@ the testbench, so these runs say nothing about the loop dynamics. Re-lock time w
 top-level tests.
 
 With the real servo, three closed-loop tests run as ``servo_loop_faults`` on
-the harness of
-``servo_loop`` (the servo and the fault manager, see the servo
-description), with a model of the time-of-day fraction that drives
+the harness of ``servo_loop`` (the servo and the fault manager, see the
+servo description), with a model of the time-of-day fraction that drives
 ``on_grid``.
 
 .. list-table::
