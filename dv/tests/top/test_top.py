@@ -971,8 +971,6 @@ async def test_oc_domain_resets(dut):
         held.append((int(dut.s_axis_tready.value), int(dut.m_axis_tvalid.value),
                      int(dut.s_apb_pready.value)))
     sender.cancel()
-    # the reset may cut a DAC frame short, which the DAC receiver counts
-    env.spi_base = int(dut.u_loop.u_plant.spi_violations.value)
     await FallingEdge(dut.clk_ref)
     dut.rst_ref.value = 0
     dut.s_axis_tvalid.value = 0
