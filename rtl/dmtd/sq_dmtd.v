@@ -47,6 +47,13 @@ module sq_dmtd #(
   localparam integer GUARD_W = 4;
   localparam [GUARD_W-1:0] GUARD_CYCLES = 4'd8;
 
+  // A dmtd reset of one cycle is sampled by a single clk_ref edge, and the
+  // first synchronizer flop can resolve to 0 there. We therefore also send
+  // a copy that stays high this many helper cycles after the reset ends, so
+  // that several clk_ref edges see it.
+  localparam integer HOLD_W = 3;
+  localparam [HOLD_W-1:0] RESET_HOLD_CYCLES = 3'd4;
+
   genvar ch;
 
   // dmtd domain
@@ -65,6 +72,9 @@ module sq_dmtd #(
   reg  [NUM_CH*WORD_W-1:0] word_reg;
   wire [       NUM_CH-1:0] word_ready;
 
+  reg  [       HOLD_W-1:0] reset_hold_count_reg;
+  reg                      reset_hold_reg;
+
   assign sampled_clk = {rx_clk, ref_clk};
 
   always @(posedge dmtd_clk) begin
@@ -78,6 +88,19 @@ module sq_dmtd #(
         thr_reg        <= thr_word;
         thr_loaded_reg <= 1'b1;
       end
+    end
+  end
+
+  // held reset indication
+  always @(posedge dmtd_clk) begin
+    if (dmtd_rst) begin
+      reset_hold_count_reg <= RESET_HOLD_CYCLES;
+      reset_hold_reg       <= 1'b1;
+    end else begin
+      if (reset_hold_count_reg != {HOLD_W{1'b0}}) begin
+        reset_hold_count_reg <= reset_hold_count_reg - 1'b1;
+      end
+      reset_hold_reg <= (reset_hold_count_reg != {HOLD_W{1'b0}});
     end
   end
 
@@ -156,21 +179,26 @@ module sq_dmtd #(
   endgenerate
 
   // ref domain
+  wire [              1:0] dmtd_rst_sync_q;
   wire                     dmtd_rst_seen;
   reg  [      GUARD_W-1:0] guard_reg;
   wire [       NUM_CH-1:0] arrive;
   wire [NUM_CH*WORD_W-1:0] arrive_word;
   wire                     accept_open = !dmtd_rst_seen && (guard_reg == {GUARD_W{1'b0}});
 
+  // The raw reset keeps the loss within four cycles of it, and the held copy
+  // makes sure that a reset of one cycle is seen at all.
   sq_sync_level #(
-      .WIDTH      (1),
-      .RESET_VALUE(1'b1)
+      .WIDTH      (2),
+      .RESET_VALUE(2'b11)
   ) dmtd_rst_sync (
       .clk(ref_clk),
       .rst(ref_rst),
-      .d  (dmtd_rst),
-      .q  (dmtd_rst_seen)
+      .d  ({reset_hold_reg, dmtd_rst}),
+      .q  (dmtd_rst_sync_q)
   );
+
+  assign dmtd_rst_seen = |dmtd_rst_sync_q;
 
   always @(posedge ref_clk) begin
     if (ref_rst) begin

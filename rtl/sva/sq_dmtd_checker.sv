@@ -16,8 +16,13 @@ module sq_dmtd_checker #(
     input wire [NUM_CH-1:0] edge_valid,
     input wire [NUM_CH-1:0] pending,
     input wire [NUM_CH-1:0] word_ready,
-    input wire              thr_loaded
+    input wire              thr_loaded,
+    input wire              reset_hold
 );
+
+  // held reset indication outlasts every dmtd reset by four cycles
+  reset_held :
+  assert property (@(posedge dmtd_clk) $fell(dmtd_rst) |-> reset_hold [* 4]);
 
   genvar ch;
 
@@ -76,5 +81,6 @@ bind sq_dmtd sq_dmtd_checker #(
     .edge_valid      (edge_valid),
     .pending         (pending_reg),
     .word_ready      (word_ready),
-    .thr_loaded      (thr_loaded_reg)
+    .thr_loaded      (thr_loaded_reg),
+    .reset_hold      (reset_hold_reg)
 );

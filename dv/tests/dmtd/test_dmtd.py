@@ -606,3 +606,69 @@ async def ref_reset_alone(dut):
     assert not any(bench.lost_events)
     bench.check_segment(t_rel, now_fs(), 60, skip_fs=BEAT_FS)
     assert bench.check_phases(t_rel + BEAT_FS, now_fs(), delays) >= 4
+
+
+async def first_capture_low(dut, flop, cycles, forced):
+    """Metastability model of a synchronizer's first flop.
+
+    Simulation has none, so at the first clk_ref edge that samples a bit high
+    we put that bit back to 0, as a flop resolving to its old value would.
+    Later edges capture the level normally. Each forced bit is recorded with
+    the time of its edge."""
+    width = len(flop)
+    caught = 0
+    for _ in range(cycles):
+        old = int(flop.value)
+        await RisingEdge(dut.clk_ref)
+        t_edge = now_fs()
+        await Timer(1, "ns")
+        new = int(flop.value)
+        rose = new & ~old & ~caught & ((1 << width) - 1)
+        if rose:
+            flop.value = new & ~rose
+            caught |= rose
+            forced.append((t_edge, rose))
+
+
+@cocotb.test()
+async def dmtd_reset_one_cycle(dut):
+    """A dmtd reset of one helper cycle is seen by the ref side even when the
+    first synchronizer flop resolves to 0 at the one clk_ref edge inside it."""
+    bench = Bench(dut)
+    delays = [4_444_000, 13_000_000]
+    await bench.start(delays)
+    await bench.beats(3)
+    before = [bench.phases[p][-1][1] for p in range(2)]
+    assert not any(bench.lost_events)
+
+    # a helper edge with the next clk_ref edge well inside the pulse
+    while True:
+        await RisingEdge(dut.clk_dmtd)
+        to_ref_edge = (bench.ref_start - now_fs()) % REF_PERIOD_FS
+        if 2_000_000 < to_ref_edge < REF_PERIOD_FS - 2_000_000:
+            break
+
+    forced = []
+    cocotb.start_soon(first_capture_low(dut, dut.dut.dmtd_rst_sync.meta_reg, 40, forced))
+    dut.rst_dmtd.value = 1
+    t_rst = now_fs()
+    await RisingEdge(dut.clk_dmtd)
+    dut.rst_dmtd.value = 0
+    t_rel = now_fs()
+    edges_in_pulse = [t for t in range(t_rst + to_ref_edge, t_rel, REF_PERIOD_FS)]
+    assert len(edges_in_pulse) == 1, edges_in_pulse
+
+    await bench.beats(3)
+
+    # the raw reset bit must have been forced at the edge inside the pulse
+    assert any(t == edges_in_pulse[0] and rose & 1 for t, rose in forced), forced
+    for ch in range(3):
+        assert len(bench.lost_events[ch]) == 1, f"ch {ch}: lost events {bench.lost_events[ch]}"
+        latency = (bench.lost_events[ch][0] - t_rst) // REF_PERIOD_FS
+        dut._log.info("ch %d lost %d cycles after the reset", ch, latency)
+        assert latency <= 7, f"ch {ch}: lost {latency} cycles after the reset"
+    assert int(dut.lost.value) == 0 and int(dut.phase_ok.value) == 3
+    for p in range(2):
+        after = [ph for t, ph in bench.phases[p] if t > t_rst]
+        assert after and all(ph == before[p] for ph in after), (p, before[p], after)
+    bench.check_segment(t_rel, now_fs(), THR_DEFAULT, skip_fs=0)
