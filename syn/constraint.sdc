@@ -43,6 +43,55 @@ foreach launch [all_clocks] {
   }
 }
 
+# RX timestamp and DDMTD samplers
+# These paths carry time, not only data, so they get tighter bounds of their
+# own, which win over the crossing bound because they name pins. Clock
+# latency is counted on purpose here. The SFD toggle must reach the
+# dual-edge sampler well inside the 4 ns between the recovered edge and the
+# first sampling edge, and each DDMTD leg (clk_ref or clk_rx<p> from its port
+# to a sampler flop, less the clk_dmtd latency there) enters the measured
+# phase. Sign-off checks the match of the legs and the clk_dmtd skew.
+set toggle_max 2.5
+set dmtd_leg_max 1.5
+set design [current_design]
+
+# Pins are found by the full instance name, which holds the same in a flat
+# unit netlist and in the hierarchical netlist of the block.
+proc sq_timing_pins {cell_pattern pin_name} {
+  set pins {}
+  foreach cell [get_cells -quiet -hierarchical *] {
+    if {![regexp $cell_pattern [get_full_name $cell]]} {
+      continue
+    }
+    foreach pin [get_pins -quiet -of_objects $cell] {
+      if {[get_property $pin lib_pin_name] eq $pin_name} {
+        lappend pins $pin
+      }
+    }
+  }
+  return $pins
+}
+
+# Yosys names the toggle flop after the output it drives (rx.sfd_toggle).
+set toggle_launch [sq_timing_pins {(^|[./])rx\.(toggle_reg|sfd_toggle)(\$|$)} CLK]
+set toggle_capture [sq_timing_pins {\.toggle_sampler\.(rise|fall)_meta_reg(\$|$)} D]
+if {[llength $toggle_launch] > 0 || [llength $toggle_capture] > 0
+    || $design in {sq_mac sq_ptp_top}} {
+  if {[llength $toggle_launch] == 0 || [llength $toggle_capture] == 0} {
+    error "no SFD toggle or toggle sampler found in $design"
+  }
+  set_max_delay $toggle_max -from $toggle_launch -to $toggle_capture
+}
+
+set dmtd_samplers [sq_timing_pins {(^|[./])g_dmtd_channel\[[0-9]+\]\.sampler\.meta_reg(\$|$)} D]
+set dmtd_leg_sources [concat $ref_ports $rx_ports]
+if {[llength $dmtd_samplers] > 0 || $design in {sq_dmtd sq_ptp_top}} {
+  if {[llength $dmtd_samplers] < 2} {
+    error "no DDMTD sampler flops found in $design"
+  }
+  set_max_delay $dmtd_leg_max -from $dmtd_leg_sources -to $dmtd_samplers
+}
+
 set_clock_uncertainty -setup 0.2 [all_clocks]
 set_clock_transition 0.2 [all_clocks]
 

@@ -85,6 +85,23 @@ for check in setup hold; do
 done
 grep -q '^clock ' "$SQ_SIGNOFF" || fail "no clock in $SQ_SIGNOFF"
 
+# Designs with the RX timestamp sampler or the DDMTD samplers must report
+# their figures, so a check whose paths went missing fails here.
+case $design in
+  mac) measured=(toggle) ;;
+  dmtd) measured=(dmtd_leg dmtd_skew) ;;
+  oc | bc | oc_test) measured=(toggle dmtd_leg dmtd_skew) ;;
+  *) measured=() ;;
+esac
+# The toggle gets 2.5 of its 4 ns, which leaves room for the setup time,
+# the DDMTD leg mismatch and clk_dmtd skew, and the jitter of both clocks.
+declare -A limit=([toggle]=2.5 [dmtd_leg]=0.4 [dmtd_skew]=0.1)
+for check in "${measured[@]}"; do
+  for corner in slow fast; do
+    read_figure $check $corner
+  done
+done
+
 # Every domain runs at 62.5 MHz, the DDMTD helper 1 ps per cycle slower.
 clock_errors=$(awk '$1 == "clock" {
     period = ($2 == "clk_dmtd") ? "16.001" : "16.000"
@@ -95,7 +112,7 @@ clock_errors=$(awk '$1 == "clock" {
   echo "design $design nets ${figure[nets]} unrouted ${figure[unrouted]} drc $drc" \
     "antenna ${figure[antenna]} unchecked ${figure[unchecked]} minutes $minutes"
   grep '^clock ' "$SQ_SIGNOFF"
-  for check in setup hold; do
+  for check in setup hold "${measured[@]}"; do
     for corner in slow fast; do
       echo "$check $corner ${figure[$check $corner]}"
     done
@@ -114,6 +131,15 @@ for check in setup hold; do
     slack=${figure[$check $corner]}
     if awk -v slack="$slack" 'BEGIN {exit !(slack < 0)}'; then
       echo "pnr.sh: $design: negative $check slack $slack ns at the $corner corner" >&2
+      status=2
+    fi
+  done
+done
+for check in "${measured[@]}"; do
+  for corner in slow fast; do
+    value=${figure[$check $corner]}
+    if awk -v value="$value" -v limit="${limit[$check]}" 'BEGIN {exit !(value > limit)}'; then
+      echo "pnr.sh: $design: $check $value ns at the $corner corner, above ${limit[$check]} ns" >&2
       status=2
     fi
   done

@@ -65,6 +65,69 @@ foreach corner {slow fast} {
   }
 }
 
+# RX timestamp and DDMTD figures, from the pins the SDC found. A figure is
+# left out when any of its paths is missing, and syn/pnr.sh fails a design
+# that should have it.
+proc path_ends {corner from to} {
+  return [find_timing_paths -from $from -to $to -scenes $corner -path_delay max \
+    -group_path_count [expr {4 * [llength $to]}] -endpoint_path_count 1]
+}
+
+proc end_pins {ends} {
+  set pins {}
+  foreach path_end $ends {
+    lappend pins [get_full_name [$path_end pin]]
+  }
+  return [lsort -unique $pins]
+}
+
+# The toggle figure is the launch latency and path less the capture latency,
+# worked out here so that it does not rest on the options of the SDC bound.
+if {[llength $toggle_capture] > 0} {
+  foreach corner {slow fast} {
+    set ends [path_ends $corner $toggle_launch $toggle_capture]
+    if {[llength [end_pins $ends]] != [llength $toggle_capture]} {
+      continue
+    }
+    set worst ""
+    foreach path_end $ends {
+      set delay [expr {[$path_end data_arrival_time] - [$path_end target_clk_delay]}]
+      if {$worst eq "" || $delay > $worst} {
+        set worst $delay
+      }
+    }
+    puts $out [format "toggle %s %.3f" $corner [expr {$worst * 1e9}]]
+  }
+}
+
+# Each DDMTD leg is the arrival of its clock at the sampler flop. Channel 0
+# samples clk_ref, and every other channel is compared with it.
+if {[llength $dmtd_samplers] > 0} {
+  foreach corner {slow fast} {
+    set ends [path_ends $corner $dmtd_leg_sources $dmtd_samplers]
+    if {[llength [end_pins $ends]] != [llength $dmtd_samplers]} {
+      continue
+    }
+    set legs [dict create]
+    set latencies {}
+    foreach path_end $ends {
+      regexp {g_dmtd_channel\[([0-9]+)\]} [get_full_name [$path_end pin]] -> channel
+      dict set legs $channel [$path_end data_arrival_time]
+      lappend latencies [$path_end target_clk_delay]
+    }
+    if {![dict exists $legs 0] || [dict size $legs] < 2} {
+      continue
+    }
+    set mismatch 0.0
+    dict for {channel leg} $legs {
+      set mismatch [expr {max($mismatch, abs($leg - [dict get $legs 0]))}]
+    }
+    set skew [expr {[tcl::mathfunc::max {*}$latencies] - [tcl::mathfunc::min {*}$latencies]}]
+    puts $out [format "dmtd_leg %s %.3f" $corner [expr {$mismatch * 1e9}]]
+    puts $out [format "dmtd_skew %s %.3f" $corner [expr {$skew * 1e9}]]
+  }
+}
+
 # Every data port needs a clocked minimum and maximum delay. A port whose
 # clock the SDC did not find keeps its delay without a clock, and paths from
 # it are then never timed, so we read the delays back as the timer holds them.
