@@ -184,8 +184,19 @@ must have settled before the request toggle is seen. So instead of cutting
 the domains apart, the SDC bounds every path from one clock to another with
 ``set_max_delay -ignore_clock_latency`` of 8 ns, half a destination cycle.
 OpenSTA has no ``-datapath_only``, and ignoring the clock latency on both
-ends gives the same check. The DDMTD samplers, which take ``clk_ref`` and
-``clk_rx[p]`` as data in the helper domain, fall under the same bound.
+ends gives the same check.
+
+Two kinds of crossing carry a time measurement rather than a value, and get
+bounds of their own that count the clock latencies. The MAC RX timestamp
+samples the SFD toggle on both edges of ``clk_ref``, and the first sampling
+edge it uses lies at least 4 ns after the recovered edge, so the toggle must
+arrive well within those 4 ns. The DDMTD samplers take ``clk_ref`` and
+``clk_rx[p]`` as data in the helper domain, and every leg, less the
+``clk_dmtd`` latency at its flop, enters the measured phase. The SDC finds
+these flops by name and stops with an error when a unit that holds them
+(``sq_mac``, ``sq_dmtd`` or the top) does not show them. Because these two
+bounds count latency, OpenSTA puts their paths in the group of the capture
+clock, not in ``path delay``.
 
 Note that a clock group or a false path between two clocks overrides a max
 delay, so the SDC has neither for setup. Only hold is cut between domains,
@@ -223,13 +234,24 @@ Every timing exception is listed here with its reason:
      - paths
      - reason
    * - ``set_max_delay -ignore_clock_latency 8.0``
-     - from each clock to each other clock
+     - from each clock to each other clock, apart from the two bounds below
      - asynchronous domains, bounded so that multi-bit crossings stay
        within one destination cycle
    * - ``set_false_path -hold``
      - from each clock to each other clock
      - hold between unrelated edges has no meaning, and the synchronizer
        takes care of the sampling
+   * - ``set_max_delay 2.5``
+     - from the SFD toggle flop of each MAC (``rx.sfd_toggle``) to the two
+       flops of its toggle sampler
+     - clock latencies counted. The toggle, the setup time and the DDMTD
+       phase error must stay below the 4 ns between the recovered edge and
+       the first sampling edge, or every RX timestamp at that port phase is
+       16 ns late
+   * - ``set_max_delay 1.5``
+     - from the ``clk_ref`` and ``clk_rx`` ports to the DDMTD sampler flops
+     - clock latencies counted. Each leg less the ``clk_dmtd`` latency enters
+       the phase, and sign-off also checks that the legs match
    * - ``set_false_path -from ext_event_in``
      - the external event input
      - asynchronous, only read through a two-flop synchronizer
@@ -778,7 +800,18 @@ is missing or does not parse. It then fails on any of the following:
 * negative setup or hold slack at the slow or the fast corner,
 * a data port without a clocked minimum and maximum delay, an unclocked
   register, an unconstrained endpoint or a combinational loop,
-* a clock period other than 16 ns (16.001 ns for ``clk_dmtd``).
+* a clock period other than 16 ns (16.001 ns for ``clk_dmtd``),
+* in ``mac`` and the tops, an SFD toggle path above 2.5 ns at either corner,
+  counted as the launch clock latency plus the path less the capture clock
+  latency,
+* in ``dmtd`` and the tops, a DDMTD leg that differs from the ``clk_ref``
+  leg by more than 0.4 ns, or a spread of more than 0.1 ns in the
+  ``clk_dmtd`` latency of the sampler flops, at either corner.
+
+The last two are worked out by ``signoff.tcl`` from the routed paths, not
+taken from the slack of the SDC bounds, and a design that should have them
+fails when any of their paths is missing. ``summary.txt`` lists them as
+``toggle``, ``dmtd_leg`` and ``dmtd_skew`` in ns.
 
 An endpoint that only ``ext_event_in`` or ``rst_por`` reach is expected to be
 unconstrained, because the SDC cuts these inputs. ``unchecked.txt`` in the

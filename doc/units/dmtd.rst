@@ -77,20 +77,48 @@ Latency and rates
    * - no tag to ``lost``
      - 2(N + 1) ``clk_ref`` cycles after the last tag
    * - dmtd reset to ``lost``
-     - at most four ``clk_ref`` cycles
+     - at most four ``clk_ref`` cycles, five when the synchronizer misses
+       the raw reset
 
 Values of ``cfg_deglitch_thr`` below 2 act as 2. The section on glitch
 flags below explains how to choose the threshold.
+
+Sampler timing
+--------------
+
+Each sampler flop takes its clock as data. The path of that clock from its
+port to the flop (its leg) and the ``clk_dmtd`` latency at the flop enter
+the tag one for one, so a phase carries the difference of the port leg and
+the ``clk_ref`` leg, less the ``clk_dmtd`` skew between the two flops. The
+constraints bound every leg to 1.5 ns against the ``clk_dmtd`` latency at
+its flop, and sign-off fails a layout in which, at either corner, a port
+leg differs from the ``clk_ref`` leg by more than 0.4 ns or the ``clk_dmtd``
+latency of the sampler flops spreads by more than 0.1 ns. The static error
+of a phase is therefore at most 0.5 ns at each corner, and it can move by up
+to 1 ns between the corners. Nothing calibrates it out. For example, in a
+unit layout the ``clk_ref`` leg runs through two buffers of the clock tree
+while the recovered clocks go straight to their flops, and the legs differ
+by about 0.2 ns at the slow corner.
 
 Loss and reset
 --------------
 
 ``lost`` of a channel rises when no tag has arrived for two beat periods,
-and at once while the dmtd domain is in reset (``rst_dmtd`` passes to the
-ref side through ``sq_sync_level``). It falls only with the next tag of that
-channel. It is also high from a ref reset until the first tag, so no event
-is raised at start-up. ``evt_channel_lost`` pulses on each rising edge of
-``lost``.
+and at once while the dmtd domain is seen in reset. It falls only with the
+next tag of that channel. It is also high from a ref reset until the first
+tag, so no event is raised at start-up. ``evt_channel_lost`` pulses on each
+rising edge of ``lost``.
+
+A dmtd reset of one cycle is legal, and it is sampled by a single
+``clk_ref`` edge. If that edge falls in the setup and hold window of the
+first synchronizer flop, the flop can resolve to 0 and the raw reset is
+never seen. The dmtd side therefore also drives a held copy of the reset,
+which stays high for four helper cycles after the reset ends. Both bits
+pass through one ``sq_sync_level`` and the ref side takes their OR. The raw
+bit gives the short latency, and the held bit is sampled by at least four
+``clk_ref`` edges, so at most its first and last sample can be lost. For
+example, a one-cycle reset that the raw bit misses still marks every
+channel lost five cycles after it, one cycle later than a clean sample.
 
 A reset of the dmtd domain alone restarts the counter, so tags after it have
 a different origin. All channels see the same new origin, so phases do not
@@ -305,6 +333,12 @@ bound in every run. Run both with ``python3 dv/run_tests.py -k dmtd_``.
      - pass
    * - ``dmtd_reset_alone``
      - every channel lost within five cycles, phases unchanged afterwards
+     - pass
+   * - ``dmtd_reset_one_cycle``
+     - a dmtd reset of one helper cycle, with the testbench putting the
+       first synchronizer flop back to 0 at the first ``clk_ref`` edge that
+       samples each bit high. Every channel lost once within six cycles,
+       phases unchanged afterwards, tags after it model exact
      - pass
    * - ``ref_reset_alone``
      - a new threshold written in the first cycle after the reset is used

@@ -219,12 +219,24 @@ are dropped with it. The timestamp is then
 
 in 2^-16 ns, with the borrow or carry across a second. ``slide_delay[k]`` is a
 constant table of round(k x 0.8 ns x 2^16) for k = 0 to 19 (for example 52,429
-for k = 1 and 996,147 for k = 19). The result is the time of the ``clk_rx`` edge
-that sampled the SFD word at the SerDes port, plus the lane offset, minus the
-bit-slide delay. Its error is at most half a DDMTD step while the two clocks
-run at the same frequency. With a frequency offset, each of the four recovered
-cycles taken as 16 ns adds the per-cycle drift, and so does each cycle of age
-of the phase in use. ``m_rx_ts_epoch`` is the epoch of the same ``tod`` value.
+for k = 1 and 996,147 for k = 19). The result is the time of the ``clk_rx``
+edge that sampled the SFD word at the SerDes port, plus the lane offset, minus
+the bit-slide delay. Its error is at most half a DDMTD step plus the static
+error of the DDMTD phase (up to 0.5 ns, see Sampler timing in the DDMTD
+description) while the two clocks run at the same frequency. With a frequency
+offset, each of the four recovered cycles taken as 16 ns adds the per-cycle
+drift, and so does each cycle of age of the phase in use. ``m_rx_ts_epoch`` is
+the epoch of the same ``tod`` value.
+
+The rule above holds only if the toggle reaches both sampler flops within 4 ns
+of the recovered edge, as seen by the ``clk_ref`` tree at the samplers. A
+toggle that arrives later is first caught one edge late, and every RX
+timestamp at that port phase is then 16 ns late. The constraints bound the
+path from the toggle flop to the sampler flops to 2.5 ns with both clock
+latencies counted, and sign-off checks the same figure on the routed design.
+That leaves 1.5 ns for the setup time, the DDMTD phase error of up to 0.5 ns
+and clock jitter. The word-divider phase changes at every link-up, so a
+violation would come and go with re-links rather than show as a fixed offset.
 
 The capture is in the queue no later than five cycles after the toggle flips,
 while even an empty frame's word reaches the lookup at least three cycles

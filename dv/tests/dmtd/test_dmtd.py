@@ -666,7 +666,7 @@ async def dmtd_reset_one_cycle(dut):
         assert len(bench.lost_events[ch]) == 1, f"ch {ch}: lost events {bench.lost_events[ch]}"
         latency = (bench.lost_events[ch][0] - t_rst) // REF_PERIOD_FS
         dut._log.info("ch %d lost %d cycles after the reset", ch, latency)
-        assert latency <= 7, f"ch {ch}: lost {latency} cycles after the reset"
+        assert latency <= 6, f"ch {ch}: lost {latency} cycles after the reset"
     assert int(dut.lost.value) == 0 and int(dut.phase_ok.value) == 3
     for p in range(2):
         after = [ph for t, ph in bench.phases[p] if t > t_rst]
