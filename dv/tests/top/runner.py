@@ -39,6 +39,7 @@ def entry(name, testcase, num_ports=1, module="test_top"):
 
 TESTS = [
     entry("top_oc_slave", ["test_oc_slave_lock", "test_oc_relock_faults"]),
+    entry("top_oc_slave_negative", ["test_oc_slave_lock_negative"]),
     entry("top_oc_master", ["test_oc_master_l2", "test_oc_master_udp", "test_oc_master_l2_an_off",
                             "test_oc_host_streams", "test_oc_domain_resets",
                             "test_oc_host_time_refused"]),

@@ -198,14 +198,14 @@ def near_second(ms_before):
 
 
 async def slave_setup(dut, seed, epoch_fs=EPOCH_FS, transport="l2", prepare=None,
-                      program=program_port):
+                      program=program_port, vcxo_ppm=2.0, helper_ppm=-1.5):
     """Port 0 as slave with narrowed DAC ranges, its link up.
 
     `prepare(env)` runs before the start and `program(env)` programs the port.
     """
     link = lock_link()
-    env = Env(dut, role="slave", seed=seed, link=link, transport=transport, vcxo_ppm=2.0,
-              helper_ppm=-1.5, epoch_fs=epoch_fs)
+    env = Env(dut, role="slave", seed=seed, link=link, transport=transport, vcxo_ppm=vcxo_ppm,
+              helper_ppm=helper_ppm, epoch_fs=epoch_fs)
     if prepare:
         prepare(env)
     await env.start()
@@ -252,6 +252,53 @@ async def test_oc_slave_lock(dut):
         env.fail(f"CNT_SEQ_GAP reads {gaps} after a clean sequenceId wrap")
     check_slave_traffic(env, master)
     write_results("oc_slave_lock", results)
+    assert not env.failures, "; ".join(env.failures[:8])
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def test_oc_slave_lock_negative(dut):
+    """Lock accuracy and re-lock at the other end of the VCXO offset range."""
+    env, link, bound, divider = await slave_setup(dut, 13, near_second(4), vcxo_ppm=-2.0,
+                                                  helper_ppm=1.5)
+    master = env.far[0]
+    master.sync_seq = 0xFFC0
+    results = await cold_lock(env, bound, divider, name="oc_slave_lock_negative")
+    results.update(divider=divider, vcxo_ppm=env.vcxo_ppm, helper_ppm=env.helper_ppm)
+
+    # accuracy over 64 Sync intervals
+    start_fs, end_fs = await accuracy_run(env, link, results, "Layer 2, VCXO -2 ppm",
+                                          offset=True)
+    await check_run_faults(env, results)
+    results.update(check_sync_wrap(env, master, start_fs, end_fs))
+    results.update(check_second_crossed(env, master, start_fs, end_fs))
+    check_slave_traffic(env, master)
+
+    # master loss, link drop, re-link with another bit-slide
+    master.running = False
+    await env.wait_cycles(6 * SYNC_CYCLES)
+    env.disconnect(0)
+    await env.wait_cycles(2000)
+    master.running = True
+    master.next_announce = None
+    new_divider = (divider + 7) % 20
+    env.connect(0, new_divider)
+    relink = env.cycles()
+    relock = await cold_lock(env, bound, new_divider, limit=32 * SYNC_CYCLES,
+                             name="oc_slave_lock_negative")
+    relock_cycles = env.cycles() - relink
+    results.update(relock_cycles=relock_cycles, relock_intervals=relock_cycles / SYNC_CYCLES,
+                   new_divider=new_divider, relock_bitslide=relock["bitslide"])
+    start_fs = now_fs()
+    await env.wait_cycles(16 * SYNC_CYCLES)
+    errors = env.pps_errors_ps(since_fs=start_fs)
+    mean = sum(errors) / len(errors)
+    results["relock_pps_mean_ps"] = mean
+    if abs(mean) > 150:
+        env.fail(f"PPS mean error {mean:.1f} ps after re-lock with a new bit-slide")
+
+    results.update(cycles_per_second=env.cycles_per_second(),
+                   simulated_cycles=env.cycles() - env.sim_start)
+    write_results("oc_slave_lock_negative", results)
     assert not env.failures, "; ".join(env.failures[:8])
 
 
