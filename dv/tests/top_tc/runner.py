@@ -25,4 +25,5 @@ TESTS = [
     entry("top_tc_udp", ["test_tc_udp_group"]),
     dict(entry("top_tc_f_faults", ["test_tc_faults_group"]), test_module="test_tc_faults"),
     dict(entry("top_tc_x_frames", ["test_tc_frames_group"]), test_module="test_tc_frames"),
+    dict(entry("top_tc_fragment", ["test_tc_ip_fragment"]), test_module="test_tc_frames"),
 ]

@@ -33,11 +33,12 @@ def l2(payload, dst=eth.PTP_L2_DST, ethertype=eth.ETH_PTP, src=SOURCE_MAC):
 
 
 def udp4(payload, port=eth.UDP_EVENT, dst_ip=eth.PTP_IPV4_DST, dst_mac=eth.PTP_IPV4_DST_MAC,
-         checksum=True, src=SOURCE_MAC, src_ip=SOURCE_IP):
-    """UDP/IPv4 with the UDP checksum computed in full, or left 0."""
+         checksum=True, src=SOURCE_MAC, src_ip=SOURCE_IP, fragment=0x4000):
+    """UDP/IPv4 with the UDP checksum computed in full, or left 0. `fragment` is the
+    flags and fragment offset word."""
     udp = struct.pack(">HHHH", port, port, 8 + len(payload), 0) + payload
-    header = bytearray(struct.pack(">BBHHHBBH4s4s", 0x45, 0, 20 + len(udp), 0, 0x4000, 1, 17, 0,
-                                   src_ip, dst_ip))
+    header = bytearray(struct.pack(">BBHHHBBH4s4s", 0x45, 0, 20 + len(udp), 0, fragment, 1, 17,
+                                   0, src_ip, dst_ip))
     struct.pack_into(">H", header, 10, eth.ipv4_checksum(header))
     frame = dst_mac + src + struct.pack(">H", eth.ETH_IPV4) + bytes(header) + udp
     return tc.with_udp_checksum(frame, tc.UDP4) if checksum else frame

@@ -895,3 +895,80 @@ async def test_tc_frames_group(dut):
         results["cycles"] = env.cycles()
         results["cycles_per_second"] = env.cycles_per_second()
         write_results("tc_frames", results)
+
+
+# IPv4 fragments without a lock
+
+def fragment_cases(cases, port):
+    """UDP/IPv4 Syncs and a Follow_Up that are fragments, and a whole Follow_Up as reference."""
+    seq = cases.next_seq
+    fragments = []
+
+    def fragment(name, word, kind=ptp.SYNC, udp_port=eth.UDP_EVENT):
+        frame = udp4(message(kind, seq(), 0), port=udp_port, fragment=word)
+        cases.send(port, name, frame)
+        fragments.append(f"p{port}:{name}")
+
+    fragment("sync_more_fragments", 0x2000)
+    fragment("sync_offset", 0x0005)
+    fragment("sync_more_fragments_offset", 0x2005)
+    fragment("sync_dont_fragment_offset", 0x5FFF)
+    fragment("follow_up_more_fragments", 0x2000, ptp.FOLLOW_UP, eth.UDP_GENERAL)
+    cases.send(port, "follow_up_whole", udp4(message(ptp.FOLLOW_UP, seq(), 0),
+                                             port=eth.UDP_GENERAL))
+    return fragments, [f"p{port}:follow_up_whole"]
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def test_tc_ip_fragment(dut):
+    """IPv4 fragments to the PTP group in transparent mode, with both links up and the
+    model master silent, so that the fragments and one whole Follow_Up per port are the
+    only frames on the links."""
+    bench = tcenv.TcBench(dut, seed=20263, transport="udp", master_port=0)
+    env = bench.env
+    bench.master.running = False
+    watch = Watch(env)
+    await bench.start()
+    await watch.read_setup()
+    host = ([ptp.transport_name(await env.regs.field("PORT_CTRL", "TRANSPORT", port))
+             for port in range(2)], await env.regs.field("DS_VARIANCE", "DOMAIN"),
+            bench.host_frames)
+
+    # both links up
+    for port in range(2):
+        env.connect(port)
+    start = env.cycles()
+    while not all([await env.regs.field("PORT_STATUS", "LINK_UP", port) for port in range(2)]):
+        if env.cycles() - start > 200_000:
+            raise AssertionError("the links did not come up within 200,000 cycles")
+        await env.wait_cycles(1024)
+    results = dict(link_up_cycles=env.cycles() - start)
+
+    # fragments from both partners
+    cases = Cases(watch)
+    names = dict(fragments=[], whole=[])
+
+    async def inject():
+        for port in range(2):
+            fragments, whole = fragment_cases(cases, port)
+            names["fragments"] += fragments
+            names["whole"] += whole
+
+    figures = await window(env, watch, "fragments", inject, results, host=host)
+    expect(env, watch, "fragments", names["fragments"], False)
+    expect(env, watch, "fragments", names["whole"], True)
+    left = {frame for far in env.far for _, frame in far.frames_in}
+    for name in names["fragments"]:
+        record = watch.by_name(name)
+        if record is not None and record.frame in left:
+            env.fail(f"fragments: {name} left the block")
+    for direction in range(2):
+        moved = {name: value for name, value in figures[f"direction_{direction}"]["counters"].items()
+                 if value != (1 if name == tc.FWD else 0)}
+        if moved:
+            env.fail(f"fragments: direction {direction} counters moved by {moved}, only "
+                     f"{tc.FWD} by 1 for the whole Follow_Up expected")
+    results["cycles"] = env.cycles()
+    results["cycles_per_second"] = env.cycles_per_second()
+    write_results("tc_fragment", results)
+    assert not env.failures, "; ".join(env.failures[:10])
