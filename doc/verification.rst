@@ -69,9 +69,9 @@ the run lengths we need. The model self-tests run ``sq_tb_loop`` on its own.
    * - clock
      - source
    * - ``clk_ref``
-     - main VCXO at 62.5 MHz plus a programmed offset (2 ppm in the lock test), moved by 20 ppm / 65,536 per DAC code away from 32,768
+     - main VCXO at 62.5 MHz plus a programmed offset (+2 ppm in the lock tests, -2 ppm in ``test_oc_slave_lock_negative``), moved by 20 ppm / 65,536 per DAC code away from 32,768
    * - ``clk_dmtd``
-     - helper oscillator at 62.5 MHz x 256/257 plus its own offset (-1.5 ppm), with the same DAC slope
+     - helper oscillator at 62.5 MHz x 256/257 plus its own offset (-1.5 ppm, or +1.5 ppm with the VCXO at -2 ppm), with the same DAC slope
    * - ``clk_rx[p]``
      - the far end's ideal 16 ns grid, shifted by the master-to-slave delay and the word-divider phase, plus white Gaussian phase noise from a seeded generator. While the link is down it free-runs 50 ppm fast
 
@@ -208,6 +208,9 @@ of white phase noise.
    * - ``test_oc_slave_lock`` (build ``top_oc_slave``)
      - cold start against a master near 1.8 x 10^9 s. The port must pass through UNCALIBRATED to SLAVE and the sequencer reach LOCKED with time valid within 400,000 cycles and within the sum of the stage timeouts from the start of acquisition. The first valid time must be on the 16 ns grid and within 2 us of the master. Then over 64 Sync intervals the PPS error must be within +/-150 ps mean and 100 ps RMS, the PPS period constant to 10^-4, ``DELAY`` within 200 ps of the modelled master-to-slave delay, and no fault event logged while locked, LOCKED at each of 64 polls, and no sequence gap counted. The master's Syncs 65535 and 0 must both leave inside the accuracy run, and so must Syncs on both sides of a second of the master. Mean, RMS, lock time, the time of the wrap and of the rollover, and cycles per second go to ``build/top_oc_slave/results.json``
      - DR-4, DR-5, DR-6, DR-7, DR-8, DR-13
+   * - ``test_oc_slave_lock_negative`` (build ``top_oc_slave_negative``)
+     - the other end of the VCXO offset range, with the VCXO at -2 ppm and the helper at +1.5 ppm and everything else as in ``test_oc_slave_lock``. The cold lock and the 64 Sync intervals after it must meet the same checks. Then the master stops for six intervals, the link drops for 2,000 cycles and comes back with the word divider moved by 7 bits, and the block must be LOCKED and SLAVE again within 32 Sync intervals with ``BITSLIDE`` at the new divider phase, time never decreasing and the PPS mean error over the next 16 intervals within +/-150 ps
+     - none
    * - ``test_oc_master_l2``, ``test_oc_master_udp``, ``test_oc_master_l2_an_off`` (build ``top_oc_master``)
      - the block becomes MASTER with no announcing master (the last one with auto-negotiation off on both ends). Every t1 equals the SFD edge time exactly, Syncs are exactly 4,096 cycles apart with consecutive sequenceIds, every t4 is within 1 ns of its Delay_Req's arrival and names the requesting port, Announce carries the default dataset. Follow_Up, Delay_Resp and Announce must reach the counts of the run length above. Every frame goes to a pcap file. A frame sent as PTP (EtherType 0x88F7, or UDP port 319 or 320) must be decoded by tshark as PTP with the same message type, sequenceId, domain, version and correctionField as the model, on the right Ethertype or UDP port, the number decoded must equal the number sent, and any other frame fails. Every ``TOD_NS`` snapshot equals the time of day of its setup cycle, and every PPS edge sits on a multiple of the period
      - none
@@ -223,6 +226,9 @@ of white phase noise.
    * - ``test_oc_domain_resets`` (build ``top_oc_master``)
      - as master with the word divider 17 bits late and exchanges running, a reset of the rx domain alone for 16 cycles while a Delay_Req is on the line, then of the dmtd domain alone, then of the ref domain alone with a host frame in flight. After each one the exchanges must resume with exact t1 and bound t4, and the message counts must reach those of the window since the restart. The SerDes model must have seen the rx reset, and ``BITSLIDE`` must read 17 before it and again after the block has aligned from no slip. During ``rst_ref`` the signals ``s_axis_tready``, ``m_axis_tvalid`` and ``s_apb_pready`` must stay low, and a read of ``ID`` in the first cycle after it must return the reset value
      - DR-3
+   * - ``test_announce_commit_snapshot`` (build ``top_snapshot``)
+     - port 0 becomes MASTER over UDP/IPv4 with an announce interval of 55 to 75 cycles, so that an Announce is being built most of the time. Then 40 commits follow, each once the one before has landed and each with a new clock identity, MAC and IP address, domain, Announce log interval, ``DS_PRIORITY``, ``DS_VARIANCE``, ``TIME_PROPS`` and announce interval. Every Announce is decoded by tshark, and its source MAC and IP address, domain, sourcePortIdentity, logMessageInterval and whole body must equal one committed value set, never one older than that of the Announce before it. Every value set must be sent at least once, and the port must stay MASTER
+     - none
 
 Boundary clock tests
 --------------------
@@ -590,6 +596,17 @@ the RMS, that only a wrong timestamp or a wrong correction exceeds.
        Residence error over the run of the 1,205 corrected frames from port 0
        mean -9.6 ps, RMS 31.5 ps, largest 103.6 ps, and of the 815 from
        port 1 mean -6.8 ps, RMS 31.8 ps, largest 97.4 ps (final CI run)
+   * - ``test_tc_ip_fragment`` (``top_tc_fragment``)
+     - transparent mode with both links up, no lock and the model master
+       silent. The partner of each port sends UDP/IPv4 Syncs to 224.0.1.129
+       with the more-fragments flag set, with fragment offset 5, with both,
+       and with the don't-fragment flag and offset 0x1FFF, a Follow_Up with
+       the more-fragments flag, and one whole Follow_Up. No fragment may
+       leave the block, only ``CNT_TC_FWD`` of each direction may move and
+       only by 1 for the whole Follow_Up, every fragment must reach the host
+       RX stream with its port as ``tdest``, and no bound checker may stop
+       the simulation
+     - RESULT_FRAGMENT
 
 The bench checks themselves run in ``model_tc`` against an ideal forwarder
 built from the model, with no RTL. There they must be quiet on good
@@ -1129,10 +1146,17 @@ case. A run of a build writes its figures to ``build/<build>/results.json``.
      - target
      - result
      - test (build)
-   * - PPS time error over 64 Sync intervals after lock
+   * - PPS time error over 64 Sync intervals after lock, VCXO at +2 ppm
      - mean within +/-150 ps, RMS at most 100 ps
      - 12.2 ps mean, 31.3 ps RMS (65 edges), across a second of the master
      - ``test_oc_slave_lock`` (``top_oc_slave``)
+   * - PPS time error over 64 Sync intervals after lock, VCXO at -2 ppm
+     - mean within +/-150 ps, RMS at most 100 ps
+     - 21.3 ps mean, 36.8 ps RMS (65 edges), across a second of the master
+       and the master's sequenceId wrap, LOCKED at 64 of 64 polls with no
+       fault event, ``DELAY`` 5 ps from the link, LOCKED 122,333 cycles
+       after reset
+     - ``test_oc_slave_lock_negative`` (``top_oc_slave_negative``)
    * - PPS time error over 64 Sync intervals after lock, over UDP/IPv6
      - mean within +/-150 ps, RMS at most 100 ps
      - 17.3 ps mean, 27.7 ps RMS (65 edges), with the master's sequenceId
@@ -1159,6 +1183,10 @@ case. A run of a build writes its figures to ``build/<build>/results.json``.
      - 32 Sync intervals, time never decreasing
      - 13.9 intervals, ``BITSLIDE`` 16, PPS mean -2.5 ps over the next 16 intervals
      - ``test_oc_relock_faults`` (``top_oc_slave``)
+   * - re-lock after a link drop with the VCXO at -2 ppm, bit-slide 2 to 9
+     - 32 Sync intervals, time never decreasing
+     - 10.1 intervals, ``BITSLIDE`` 9, PPS mean -4.4 ps over the next 16 intervals
+     - ``test_oc_slave_lock_negative`` (``top_oc_slave_negative``)
    * - re-lock after holdover that ended 20 ns ahead
      - slew time plus 36 intervals (132 intervals)
      - 104.3 intervals, PPS mean -65.2 ps over the next 8 intervals
@@ -1286,8 +1314,8 @@ Builds and run order
 ``dv/run_tests.py`` builds each Verilator model once and runs every test that
 needs it on that build. Two entries of the runners share a build when their
 toplevel, sources, file lists, parameters, build arguments and time scale are
-the same, so the 21 top-level entries need two builds (one port and
-two ports) and the 77 entries of the suite 42. A build goes to
+the same, so the 24 top-level entries need two builds (one port and
+two ports) and the 80 entries of the suite 42. A build goes to
 ``build/sim/<toplevel>_<hash>`` and is made, with its own ``build.log``,
 before the first test that uses it starts. Each test keeps its results,
 ``coverage.dat``, ``results.json`` and ``run.log`` in ``build/<test>``, and

@@ -9,7 +9,7 @@ import cocotb
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "top"))
 
 from env import Env, PS_MASTER  # noqa: E402
-from sqmodel import eth, ptp  # noqa: E402
+from sqmodel import eth  # noqa: E402
 from sqmodel.tshark import expert_warnings, flatten, tshark_decode  # noqa: E402
 from test_top import BUILD, lock_link, program_port, write_results  # noqa: E402
 
@@ -126,6 +126,7 @@ async def test_announce_commit_snapshot(dut):
     counts = [0] * len(sets)
     last_set = 0
     announces = 0
+    mixed_count = 0
     for n, packet in enumerate(packets):
         fields = flatten(packet)
         if fields.get("ptp.v2.messagetype", [None])[0] != "0x0b":
@@ -137,7 +138,8 @@ async def test_announce_commit_snapshot(dut):
         got = decoded_fields(fields)
         index = next((i for i in range(last_set, len(sets)) if wanted[i] == got), None)
         if index is None:
-            if len(env.failures) < 8:
+            mixed_count += 1
+            if mixed_count <= 6:
                 old, new = wanted[max(0, last_set)], wanted[min(last_set + 1, len(sets) - 1)]
                 mixed = {name: (value, old[i], new[i]) for i, (name, value) in
                          enumerate(zip(FIELDS, got)) if value != old[i]}
@@ -147,6 +149,8 @@ async def test_announce_commit_snapshot(dut):
             continue
         counts[index] += 1
         last_set = index
+    if mixed_count:
+        env.fail(f"{mixed_count} of {announces} Announces from no single value set")
     missing = [i for i, count in enumerate(counts) if not count]
     if missing:
         env.fail(f"no Announce from value sets {missing}")
@@ -155,6 +159,7 @@ async def test_announce_commit_snapshot(dut):
     for error in peer.errors[:5]:
         env.fail(f"link from the block: {error}")
     write_results("snapshot_announce", dict(
-        commits=COMMITS, announces=announces, packets=len(packets), per_set=counts,
-        simulated_cycles=env.cycles() - env.sim_start, cycles_per_second=env.cycles_per_second()))
+        commits=COMMITS, announces=announces, mixed=mixed_count, packets=len(packets),
+        per_set=counts, simulated_cycles=env.cycles() - env.sim_start,
+        cycles_per_second=env.cycles_per_second()))
     assert not env.failures, "; ".join(env.failures[:8])

@@ -208,9 +208,9 @@ top-level tests of `make test`, from one run of each test on fixed seeds.
 
 | requirement | target | measured | make target |
 | --- | --- | --- | --- |
-| lock accuracy, PPS time error against the model master | within +/-150 ps mean and 100 ps RMS over 64 Sync intervals after lock | 12.2 ps mean, 31.3 ps RMS over 65 PPS edges, with a seconds rollover and a sequenceId wrap inside the run | `make test` (`top_oc_slave`, `test_oc_slave_lock`) |
+| lock accuracy, PPS time error against the model master | within +/-150 ps mean and 100 ps RMS over 64 Sync intervals after lock, from a +/-2 ppm initial VCXO offset | 12.2 ps mean and 31.3 ps RMS over 65 PPS edges with the VCXO at +2 ppm and the helper at -1.5 ppm, and 21.3 ps mean and 36.8 ps RMS over 65 edges with the VCXO at -2 ppm and the helper at +1.5 ppm. Each run holds a seconds rollover and a sequenceId wrap | `make test` (`top_oc_slave`, `test_oc_slave_lock`; `top_oc_slave_negative`, `test_oc_slave_lock_negative`) |
 | lock accuracy over UDP/IPv6 | as above | 17.3 ps mean, 27.7 ps RMS over 65 PPS edges, with a seconds rollover and a sequenceId wrap inside the run | `make test` (`top_ipv6_slave`, `test_ipv6_slave_lock`) |
-| re-lock after a link drop and re-link with a changed bit-slide | back inside the lock bound within 32 Sync intervals, time never backwards | OC 13.9 Sync intervals (bit-slide 9 to 16), PPS mean -2.5 ps afterwards; BC 10.1 intervals (bit-slide 12), 4.7 ps; time never decreased | `make test` (`top_oc_slave`, `test_oc_relock_faults`; `top_bc_service`, `test_bc_relink`) |
+| re-lock after a link drop and re-link with a changed bit-slide | back inside the lock bound within 32 Sync intervals, time never backwards | with the VCXO at +2 ppm, OC 13.9 Sync intervals (bit-slide 9 to 16) with a PPS mean of -2.5 ps afterwards, and BC 10.1 intervals (bit-slide 12) with 4.7 ps. With the VCXO at -2 ppm, OC 10.1 intervals (bit-slide 2 to 9) with -4.4 ps. Time never decreased | `make test` (`top_oc_slave`, `test_oc_relock_faults`; `top_bc_service`, `test_bc_relink`; `top_oc_slave_negative`, `test_oc_slave_lock_negative`) |
 | fault detection: corrupt CRC, lost Follow_Up, sequence gap, timestamp outlier, DDMTD glitch, master loss | each detected and logged within two Sync intervals (131 us), zero events in the clean run | 1.3 us, 66.9 us, 1.4 us, 2.8 us, 2.8 us and 99.7 us; no event in the clean run | `make test` (`top_oc_slave`, `test_oc_relock_faults`) |
 | boundary-clock failover step | no time step larger than one detector LSB (62.5 ps) | mean `clk_ref` phase step -15.3 ps, PPS step -14.4 ps; largest change of time error 0.027 ps between two `clk_ref` edges and 27.8 ps between two PPS edges, against a bound of one LSB plus the link noise (147.4 ps); no step of the time of day | `make test` (`top_bc_failover`, `test_bc_failover`) |
 | ESMC: holdover when the master's QL falls to QL-DNU or its PDUs stop (OC, qualification on) | within two Sync intervals, the receive timeout between 4 and 5 PPS periods | For QL-DNU PDUs 43, 3,992, 7,992 and 15,992 cycles after the decision that an Announce starts, both fault records came 0.005 and HOLDOVER 0.031 to 0.058 Sync intervals after the PDU. With the PDUs stopped, the timeout came 4.31 PPS periods after the last PDU and HOLDOVER 0.059 intervals later. Re-lock took 5.0 to 6.0 intervals after a usable QL returned | `make test` (`top_esmc_slave`, `test_esmc_oc_slave`) |
