@@ -606,7 +606,9 @@ the RMS, that only a wrong timestamp or a wrong correction exceeds.
        only by 1 for the whole Follow_Up, every fragment must reach the host
        RX stream with its port as ``tdest``, and no bound checker may stop
        the simulation
-     - RESULT_FRAGMENT
+     - passes. Each direction forwarded the whole Follow_Up alone, with
+       ``CNT_TC_FWD`` up by 1 and every other counter unchanged, and the five
+       fragments of each port reached the host
 
 The bench checks themselves run in ``model_tc`` against an ideal forwarder
 built from the model, with no RTL. There they must be quiet on good
@@ -1203,6 +1205,13 @@ case. A run of a build writes its figures to ``build/<build>/results.json``.
      - t1 exact, t4 within 1 ns, message counts of the run length
      - t1 exact, worst t4 28.8 ps (L2), 64.7 ps (UDP), 44.9 ps (L2, auto-negotiation off), 20 frames each decoded by tshark, all of them PTP. 6 Follow_Up, 6 Delay_Resp and 2 Announce messages within 90,731 cycles of link-up (88,669 with auto-negotiation off), where at least 4, 2 (1) and 1 are required
      - ``test_oc_master_l2``, ``test_oc_master_udp``, ``test_oc_master_l2_an_off`` (``top_oc_master``)
+   * - Announces across 40 commits of the clock identity, addresses,
+       domain, log interval and datasets, at announce intervals of 55 to 75
+       cycles
+     - every Announce wholly from one committed value set
+     - 2,326 Announces decoded by tshark, each from a single value set and
+       never an older one than the Announce before it, every set sent
+     - ``test_announce_commit_snapshot`` (``top_snapshot``)
    * - ``TOD_NS`` snapshot against the next PPS edge
      - no residual
      - 0 ns
@@ -1298,6 +1307,13 @@ case. A run of a build writes its figures to ``build/<build>/results.json``.
      - less CPU time per scenario than with a cold lock in each
      - ``top_bc_failover`` 1,546 s and 743 s of CPU time, ``top_bc_service`` 943 s and 456 s, ``top_bc_behind`` 617 s and 299 s, 1,498 s of CPU time in all, two at a time on the shared 8-core machine at a load of 20 to 34. With a cold lock in each, the same run at a load of about 20 took 1,474 s of CPU time for the six scenarios without ``test_bc_failover_window`` (``top_bc_failover`` 240 s, ``top_bc_utc`` 156 s, ``top_bc_relink`` 160 s, ``top_bc_resets`` 253 s, ``top_bc_ahead`` 350 s, ``top_bc_behind`` 315 s). Sharing saves three locks of 188,000 cycles, and the new scenario and the silence before ``test_bc_failover_ahead`` add 365,000 cycles
      - ``python3 dv/run_tests.py -j 2 -k top_bc``
+   * - simulated cycles and CPU time of ``top_oc_slave_negative``,
+       ``top_snapshot`` and ``top_tc_fragment``, build already made
+     - no build of their own
+     - 517,945 cycles in 120.6 s, 169,909 cycles in 37.6 s and 10,017 cycles
+       in 7.9 s. They run on the one-port and two-port builds of the other
+       top-level entries
+     - ``python3 dv/run_tests.py --name <entry>``
    * - wall-clock time of the ``dv/tests/top_oc_extra`` groups
      - under 6 minutes each
      - with their builds, two at a time at a load of about 33:
