@@ -963,7 +963,8 @@ async def test_tc_ip_fragment(dut):
         if record is not None and record.frame in left:
             env.fail(f"fragments: {name} left the block")
     for direction in range(2):
-        moved = {name: value for name, value in figures[f"direction_{direction}"]["counters"].items()
+        counters = figures[f"direction_{direction}"]["counters"]
+        moved = {name: value for name, value in counters.items()
                  if value != (1 if name == tc.FWD else 0)}
         if moved:
             env.fail(f"fragments: direction {direction} counters moved by {moved}, only "
