@@ -1310,7 +1310,7 @@ case. A run of a build writes its figures to ``build/<build>/results.json``.
    * - simulated cycles and CPU time of ``top_oc_slave_negative``,
        ``top_snapshot`` and ``top_tc_fragment``, build already made
      - no build of their own
-     - 517,945 cycles in 120.6 s, 169,909 cycles in 37.6 s and 10,017 cycles
+     - 517,948 cycles in 112.0 s, 169,909 cycles in 37.6 s and 10,017 cycles
        in 7.9 s. They run on the one-port and two-port builds of the other
        top-level entries
      - ``python3 dv/run_tests.py --name <entry>``

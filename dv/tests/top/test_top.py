@@ -264,11 +264,22 @@ async def test_oc_slave_lock_negative(dut):
     master.sync_seq = 0xFFC0
     results = await cold_lock(env, bound, divider, name="oc_slave_lock_negative")
     results.update(divider=divider, vcxo_ppm=env.vcxo_ppm, helper_ppm=env.helper_ppm)
+    if PS_UNCALIBRATED not in results["states"]:
+        env.fail(f"port never reported UNCALIBRATED on the way to SLAVE: {results['states']}")
 
     # accuracy over 64 Sync intervals
     start_fs, end_fs = await accuracy_run(env, link, results, "Layer 2, VCXO -2 ppm",
                                           offset=True)
+    period_fs = env.parameters["PPS_PERIOD_NS"] * FS_PER_NS
+    edges = [t for t in env.pps_times if start_fs <= t <= end_fs]
+    for a, b in zip(edges, edges[1:]):
+        if abs((b - a) - period_fs) > period_fs // 10000:
+            env.fail(f"PPS edges {(b - a) / FS_PER_NS:.3f} ns apart while locked")
+            break
     await check_run_faults(env, results)
+    results["seq_gaps"] = await env.regs.read("CNT_SEQ_GAP", 0)
+    if results["seq_gaps"]:
+        env.fail(f"CNT_SEQ_GAP reads {results['seq_gaps']} after a clean sequenceId wrap")
     results.update(check_sync_wrap(env, master, start_fs, end_fs))
     results.update(check_second_crossed(env, master, start_fs, end_fs))
     check_slave_traffic(env, master)
