@@ -216,13 +216,13 @@ belongs to ``clk_ref`` unless its name says otherwise:
 
    * - ports
      - clock
-   * - ``rst_rx``, ``serdes_rx_data``, ``serdes_rx_bitslip``, ``rx_dv``,
-       ``rx_er``, ``rxd``, ``rx_bitslide``, ``rx_sync``
+   * - ``rst_rx``, ``por_rx``, ``serdes_rx_data``, ``serdes_rx_bitslip``,
+       ``rx_dv``, ``rx_er``, ``rxd``, ``rx_bitslide``, ``rx_sync``
      - ``clk_rx<p>``, with ``p`` from the bit index (20 bits per port for
        the SerDes words)
-   * - ``rst_dmtd``, ``dmtd_rst``
+   * - ``rst_dmtd``, ``dmtd_rst``, ``dmtd_por``
      - ``clk_dmtd``
-   * - ``ext_event_in``
+   * - ``ext_event_in``, ``rst_por``
      - none, false path
 
 Every timing exception is listed here with its reason:
@@ -255,6 +255,12 @@ Every timing exception is listed here with its reason:
    * - ``set_false_path -from ext_event_in``
      - the external event input
      - asynchronous, only read through a two-flop synchronizer
+   * - ``set_false_path -from rst_por``
+     - the power-on reset input of the top
+     - asynchronous, only read through the two-flop synchronizer of each
+       domain. The synchronized copies (``por_ref``, ``por_rx`` and
+       ``por_dmtd`` in the top) reach the units in their own clocks, which
+       is why a unit's ``por_rx`` and ``dmtd_por`` ports are timed
 
 A port put in the wrong domain would have its paths timed against the
 crossing bound rather than a full cycle, which could hide it. The timing
