@@ -60,16 +60,18 @@ async def commit_now(env):
     """
     regs = env.regs
     period = env.parameters["PPS_PERIOD_NS"]
+    limit = 8_000
     await regs.update("CTRL", COMMIT=1)
     if period > 1_000_000:
-        ns = period - 16_000 if period < NS_PER_SEC else NS_PER_SEC - 16_000
-        await regs.write("TOD_SET_NS", ns)
+        await regs.write("TOD_SET_NS", period - 16_000)
         await regs.write("TOD_SET_SEC_LO", 1)
         await regs.write("TOD_SET_SEC_HI", 0)
         await regs.write("TOD_CMD", regs.map.compose("TOD_CMD", SET=1))
+    else:
+        limit += period // 16
     start = env.cycles()
     while (await env.status())["COMMIT_PENDING"]:
-        if env.cycles() - start > 8_000 + period // 16 * (period <= 1_000_000):
+        if env.cycles() - start > limit:
             raise AssertionError("configuration commit never applied")
         await env.wait_cycles(200)
 
