@@ -936,6 +936,86 @@ out of a broken power-up in a bad state has nothing to deliver there, and
 only the release-order test, with the peer on the line, sees the phantom
 frames.
 
+Reset, link-up and step corner tests
+------------------------------------
+
+The tests in ``dv/tests/top_repairs`` put a domain reset, a link-up or a time
+step on the cycles where the specification is easiest to miss. They run on the
+OC and BC test builds as ``top_repairs_oc`` and ``top_repairs_bc``. The first
+three tests also run with the product parameters as ``top_repairs_product_oc`` and
+``top_repairs_product_bc``. The product file lists set only ``NUM_PORTS`` and
+the testbench would hand the block its own defaults, so these entries give the
+testbench the product column of the interface specification, with the gains
+left at the testbench defaults, which none of these tests depends on. With a
+PPS period of 1 s a commit would wait 62.5 million cycles, so there the
+link-up test sets the time 16 us short of a period boundary before it waits.
+Each test is a simulation of its own on the entry's build, so a bound checker
+that stops one test leaves the others to run
+(``python3 dv/run_tests.py -k top_repairs``). The pins are sampled after every
+``clk_ref`` edge, and every expected level comes from the interface
+specification and the unit descriptions.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it checks
+     - measured
+   * - ``test_dac_frames_across_ref_reset``
+     - every ``rst_ref`` sends code 32,768 to both DACs, and the next reset,
+       two cycles long, cuts into that frame. The reset starts 1 to 18, 30,
+       50 and 95 to 99 cycles after ``cs_n`` fell, timed first on the helper
+       DAC and then on the main DAC, which covers every phase of the first
+       four bits and the end of the frame. For example, offset 13 is the
+       edge at which ``sclk`` falls after three bits and 14 the edge after
+       it. Both DACs are decoded from their pins. Every frame must have
+       exactly 24 ``sclk`` cycles and carry 32,768 behind eight zero bits,
+       ``sclk`` must be low on both sides of the ``cs_n`` rise, so that
+       ``cs_n`` rises at least one cycle after the last falling edge, and
+       ``cs_n`` must never stay low for more than 104 cycles. Both DACs must
+       finish a whole frame after the last reset
+     - in all four entries 51 or 52 frames on each DAC over the 50 resets,
+       every one whole and carrying 32,768, and no ``cs_n`` rise within a
+       cycle of a falling edge of ``sclk``
+   * - ``test_link_up_an_off_relinks``
+     - ``PORT_CTRL.AN_ENABLE`` is committed to 0 and the link partner runs
+       without auto-negotiation. Twenty clean link-ups follow, each with the
+       word divider 7 bits further on, so every phase is used once, and in the
+       BC with port 1 9 bits away from port 0. From the connection to 1,000
+       cycles after ``LINK_UP`` reads 1, each port must log exactly one
+       link-up record (0x80) and no link-down record (0x01). The line then
+       goes dead until ``LINK_UP`` reads 0, and the records of the drop are
+       discarded
+     - one 0x80 and no 0x01 in each of the 20 link-ups of each OC entry and
+       the 40 port link-ups of each BC entry, with ``LINK_UP`` read 1 at most
+       489 cycles after the connection
+   * - ``test_event_log_ref_reset_pulse``
+     - ``rst_dmtd`` for 16 cycles of its clock makes every DDMTD channel
+       lost, which logs 0x51 for each channel a few cycles later. ``rst_ref``
+       is raised for one cycle 2 to 8 ``clk_ref`` cycles after ``rst_dmtd``
+       rose, while those records are written. No bound checker may fire, and
+       three beat periods later the log must be empty, because the reset
+       clears it and the lost level stays high from the reset until the next
+       tag. A ``rst_dmtd`` alone before and after the trials must log 0x51
+       for every channel, which shows that the channels were live
+     - no checker fired and the log read ``LEVEL`` 0 after each of the seven
+       resets in all four entries. In the product entries a beat period is
+       16,385 cycles, so the test runs 492,000 cycles there
+   * - ``test_step_lands_beside_pps_tick``
+     - two host steps of +64,000 ns (one PPS period). The first lands, at
+       the ``TOD_CMD`` access plus 47 cycles (33 + R with R = 14), in the
+       cycle after a free-running tick, and the second in the cycle before
+       one. By the PPS rule of the time-of-day description both give ticks
+       in two cycles in a row. ``pps_out`` must be high from the first tick
+       until ``PPS_WIDTH`` cycles after the second, because the second tick
+       restarts the pulse, and the next pulse must rise one period after the
+       free-running tick. A ``TOD_NS`` snapshot of the landing cycle in the
+       first case, and of the cycle before the landing in the second, must
+       show the step taken and not yet taken
+     - ``pps_out`` high for 2,001 cycles from the first tick in both cases,
+       snapshots of 128,016 ns at the first landing and 255,968 ns before the
+       second, and the next pulse one period after the free-running tick
+
 Monitors
 --------
 
@@ -1279,6 +1359,16 @@ case. A run of a build writes its figures to ``build/<build>/results.json``.
        one-pass acquisition test (239 s) were measured as builds of their own
        and now run inside ``top_oc_events`` and ``top_oc_cold_start``
      - ``python3 dv/run_tests.py -k top_oc_events`` and the others by name
+   * - simulated cycles and CPU time of the ``dv/tests/top_repairs`` entries
+     - a few CPU minutes each
+     - simulations only, two at a time at a load of about 15:
+       ``top_repairs_oc`` 74,100 cycles and 21 s, ``top_repairs_bc``
+       76,600 cycles and 33 s, ``top_repairs_product_oc`` 538,000 cycles and
+       93 s and ``top_repairs_product_bc`` 540,400 cycles and 170 s. The
+       channel-lost test takes 492,000 of the product cycles. The two
+       product builds took 210 s and 316 s of CPU time, and the test builds
+       are shared with the other top-level entries
+     - ``python3 dv/run_tests.py -j 2 -k top_repairs``
 
 Builds and run order
 --------------------
@@ -1286,8 +1376,9 @@ Builds and run order
 ``dv/run_tests.py`` builds each Verilator model once and runs every test that
 needs it on that build. Two entries of the runners share a build when their
 toplevel, sources, file lists, parameters, build arguments and time scale are
-the same, so the 21 top-level entries need two builds (one port and
-two ports) and the 77 entries of the suite 42. A build goes to
+the same, so the 25 top-level entries need four builds (one port and
+two ports, with the test parameters and with the product parameters) and
+the 81 entries of the suite 44. A build goes to
 ``build/sim/<toplevel>_<hash>`` and is made, with its own ``build.log``,
 before the first test that uses it starts. Each test keeps its results,
 ``coverage.dat``, ``results.json`` and ``run.log`` in ``build/<test>``, and
