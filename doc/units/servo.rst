@@ -742,6 +742,35 @@ longer than that relies on the progress restart. Run all three with
      - pass, LOCKED 101.9 Sync intervals after the re-link with 94 progress
        pulses
 
+.. list-table::
+   :header-rows: 1
+
+   * - ``servo_loop_faults`` test
+     - what it checks
+     - result
+   * - ``holdover_trim_engages_on_grid``
+     - after a first lock, three holdovers with a rate trim of 100, 2,721
+       and 5,000 per cycle set while the link is down. A model of the time
+       of day's fraction, driven by ``align_req`` and ``main_engaged``, must
+       be on the 16 ns grid in every cycle in which the main loop is engaged
+     - pass
+   * - ``phase_jump_leaves_locked``
+     - at the reset ``PHASE_JUMP_THR``, a 10 ns growth of the link path
+       (-6 ns at the main loop) leaves LOCKED within 8 beats, and the first
+       lock-lost record after it carries cause bit 3
+     - pass
+   * - ``reset_in_dac_frame``
+     - one-cycle resets swept over 160 cycles of main DAC traffic, at least
+       one of them with ``sclk`` high inside a frame, and the bound checkers
+       silent
+     - pass
+
+``servo_loop_faults`` runs on the ``servo_loop`` build with its own seed.
+``holdover_trim_engages_on_grid`` fails when ``align_req`` drops in the cycle
+of the ``main_engage`` pulse, ``phase_jump_leaves_locked`` fails at a reset
+threshold of 0x80000, and ``reset_in_dac_frame`` fails when a reset ends a
+frame early.
+
 Both ``servo_loop`` tests fail when the sequencer ignores
 ``slew_progress``. The cold start 4 ns behind then times out once in
 TIME_ACQUIRE and locks in its second pass, and the holdover 20 ns ahead
