@@ -83,6 +83,12 @@ Targets not yet met or not yet measured
        transparent clock, the other top-level tests and timing are not
        covered at gate level. Reset from X is ``make gate-reset``, which
        passes on the OC netlist of the RTL that lands
+   * - re-lock from a -2 ppm VCXO offset on the boundary clock
+     - the lock accuracy and the re-lock are measured at both ends of the
+       +/-2 ppm range on the ordinary clock (``top_oc_slave`` and
+       ``top_oc_slave_negative``). The boundary clock re-link
+       (``top_bc_service``, ``test_bc_relink``) runs with the VCXO at +2 ppm
+       only
    * - sequenceId wrap of the block's own messages
      - the block's own Sync and Delay_Req sequenceId counters never wrap in a
        top-level run, because 65,536 Syncs take 268 million cycles. The wrap
@@ -122,11 +128,21 @@ Limitations of the units
        MAC RX takes, makes no frame late (``mac::rx_runt_burst``), so no
        simulation makes a frame late and the case rests on the proof
    * - crossings
+     - the source-reset synchronizer inside ``sq_sync_handshake`` can miss a
+       source reset of one cycle. This matters only while the destination
+       is in reset too, and a missed reset then delivers the waiting word,
+       which the interface specification allows (Resets)
+   * - crossings
      - the toggles of ``sq_sync_handshake`` and ``sq_sync_pulse`` and the
        flush channels of ``sq_async_fifo`` are cleared only by the power-on
        reset ``rst_por``, because a domain reset that moved them would make a
        phantom transfer. A block whose ``rst_por`` is not applied by the
        power-up rule of the interface specification has undefined crossings
+   * - PTP frame engine
+     - the parent's Sync has a record of its own, but every other source
+       shares one second record. Two masters that are not the parent and
+       interleave their Syncs and Follow_Ups break each other's pairs, which
+       port selection counts only to readmit an excluded master
    * - PTP frame engine
      - one-step masters are not supported (their Sync reports a lost
        Follow_Up), 802.1Q tags and IPv4 options send the frame to the host,
@@ -140,6 +156,16 @@ Limitations of the units
      - rate trim saturates at 2^19 units (8 ns) per cycle in either direction
    * - delay engine
      - the asymmetry factor is 0 for a coefficient at or below -1
+   * - DDMTD
+     - the sampler legs are bounded, not calibrated. Sign-off allows up to
+       0.4 ns between a port leg and the ``clk_ref`` leg and 0.1 ns of
+       ``clk_dmtd`` skew at the sampler flops, so a measured phase can carry
+       a static error of up to 0.5 ns at each corner (DDMTD description,
+       Sampler timing). The ``dmtd`` layout has 0.206 ns and 0.099 ns of leg
+       difference at the slow and fast corners. The whole tops are not laid
+       out, and their larger ``clk_ref`` tree may not meet the 0.4 ns limit.
+       The skew check was not seen failing, because no layout could be given
+       a skewed sampler flop
    * - DDMTD
      - the deglitch threshold must be at least 8 times the RMS jitter in
        detector LSBs, or clean beats can be flagged. Lowering the threshold
@@ -176,6 +202,11 @@ Limitations of the units
    * - fault manager
      - phase jump and servo saturation count as loss of reference only in
        LOCKED. During acquisition the stage timeouts cover them
+   * - fault manager
+     - the phase-jump check sees a jump modulo 16 ns, so a jump within
+       ``PHASE_JUMP_THR`` (4 ns at reset) of a whole number of cycles is not
+       detected, and a jump of exactly 16 ns is invisible to it (fault
+       manager description, Loss and timeouts)
    * - ESMC
      - when the recovery port's link drops, ESMC_INELIGIBLE is logged only
        if the port is still the recovery port in the cycle after the drop,
