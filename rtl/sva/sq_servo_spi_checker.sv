@@ -12,10 +12,13 @@ module sq_servo_spi_checker (
   reg        mosi_last_reg;
   reg        sclk_last_reg;
   reg        cs_n_last_reg;
+  reg  [2:0] por_cycles_reg = 3'd0;
   reg        powered_reg = 1'b0;
 
   // Only por turns the rules off, because rst must never cut a frame. Before
-  // the first por the flops still hold their power-up values.
+  // the first por the flops still hold their power-up values. The por
+  // synchronizer itself starts from random contents and can give a short
+  // pulse first, so we wait for a por of two cycles or more.
   wire       off = por || !powered_reg;
 
   // history kept here rather than with $past, whose sampling point differs
@@ -24,7 +27,12 @@ module sq_servo_spi_checker (
     mosi_last_reg <= mosi;
     sclk_last_reg <= sclk;
     cs_n_last_reg <= cs_n;
-    if (por) begin
+    if (!por) begin
+      por_cycles_reg <= 3'd0;
+    end else if (por_cycles_reg != 3'd7) begin
+      por_cycles_reg <= por_cycles_reg + 1'b1;
+    end
+    if (por && por_cycles_reg != 3'd0) begin
       powered_reg <= 1'b1;
     end
   end
