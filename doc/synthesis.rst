@@ -974,15 +974,15 @@ the nets with an antenna violation and the untimed ports or endpoints.
      - 0.230 / 0.169
      - 15
    * - ``dmtd``
-     - bf6aad8
-     - 4,362
-     - 468 x 468
-     - 5,206
-     - 1,515 / 0 (5)
+     - 0cd3369
+     - 4,688
+     - 481 x 481
+     - 5,488
+     - 1,305 / 0 (5)
      - 0 / 0
-     - 2.413 / 2.905
-     - 0.277 / 0.192
-     - 26
+     - 1.216 / 1.272
+     - 0.277 / 0.189
+     - 24
    * - ``pcs``
      - bf6aad8
      - 5,102
@@ -994,15 +994,15 @@ the nets with an antenna violation and the untimed ports or endpoints.
      - 0.299 / 0.191
      - 25
    * - ``servo``
-     - 0bdb4db
-     - 18,008
-     - 865 x 865
-     - 20,652
-     - 6,719 / 0 (6)
+     - 03b2cff
+     - 17,601
+     - 858 x 858
+     - 20,224
+     - 4,528 / 0 (14)
      - 0 / 0
-     - 4.588 / 8.530
-     - 0.241 / 0.190
-     - 149
+     - 4.684 / 8.547
+     - 0.195 / 0.190
+     - 96
    * - ``regs``
      - 1d3c1df
      - 23,652
