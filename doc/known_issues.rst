@@ -73,7 +73,7 @@ Targets not yet met or not yet measured
        results per unit)
    * - 62.5 MHz on the whole tops
      - both tops meet 16 ns on a pre-placement netlist estimate at the slow
-       corner (worst setup slack 1.313 ns OC and 1.482 ns BC, ``make synth``
+       corner (worst setup slack 0.950 ns in both, ``make synth``
        on the RTL that lands). The tops are laid out only unit by unit, so no
        figure includes the wires between units
    * - gate-level test

@@ -621,18 +621,25 @@ transparent clock adds 80,545 cells and its two 1024 x 16 macros to the BC
 top. The OC top holds no forwarding logic, and its MAC, port selection,
 registers and fault manager moved by a few hundred cells.
 
-``make synth`` on the RTL that lands, with the transparent clock's frame
-metadata in its buffers and the forwarded egress time registered in MAC TX,
-gave 175,692 cells and 2 macros for the OC top and 290,952 cells and 6
-macros for the BC top, with a worst setup slack of 1.313 ns and 1.482 ns,
-still on the half-cycle path of the reset to the falling-edge sampler. The
-transparent clock is now 21,942 cells of the BC top. Between registers of
-``clk_ref`` the worst OC path runs from the host TX SRAM read data into the
-MAC FCS register (3.826 ns, 21 levels) and the worst BC path from the read
-data of a transparent clock buffer into the reader's next-frame pointer
-(2.943 ns, 31 levels). The ``clk_rx`` and ``clk_dmtd`` domains keep more
-than 7.4 ns, and the worst crossing is the DDMTD reset synchronizer
-(2.403 ns OC, 2.364 ns BC).
+``make synth`` with the transparent clock's frame metadata in its buffers
+and the forwarded egress time registered in MAC TX (revision 6fc1ecb) gave
+175,692 cells and 2 macros for the OC top and 290,952 cells and 6 macros for
+the BC top, with a worst setup slack of 1.313 ns and 1.482 ns on the
+half-cycle path of the reset to the falling-edge sampler.
+
+``make synth`` on the RTL that lands (revision 47ba21d, whose RTL is that of
+the release) gave 182,853 cells and 2 macros for the OC top and 302,331
+cells and 6 macros for the BC top. The worst setup slack is 0.950 ns in both,
+on the new 1.5 ns bound from the ``clk_ref`` port to a DDMTD sampler flop,
+which is timed here with ideal clocks. The half-cycle path of the reset to
+the falling-edge sampler keeps 1.209 ns (OC) and 1.453 ns (BC). Between
+registers of ``clk_ref`` the worst OC path runs from the host TX SRAM read
+data into the MAC FCS register (3.723 ns, 19 levels) and the worst BC path
+from the read data of a transparent clock buffer into the reader's
+next-frame pointer (2.943 ns, 31 levels). The transparent clock is 21,942
+cells of the BC top. The ``clk_rx`` domains keep more than 7.2 ns, and the
+worst crossing is the DDMTD reset synchronizer (2.375 ns OC, 2.241 ns BC).
+Both tops took 80 minutes together on two cores beside four layout runs.
 
 Each ESMC unit is about 3,600 cells, most of them the snapshot and word table
 of the builder and the captured extended TLV of the parser. The fault
