@@ -941,15 +941,15 @@ the nets with an antenna violation and the untimed ports or endpoints.
      - hold slow / fast
      - minutes
    * - ``ptp``
-     - bf6aad8
-     - 29,764
-     - 1,315 x 1,315
-     - 33,932
-     - 6,682 / 0 (9)
+     - 8400d63
+     - 30,854
+     - 1,340 x 1,340
+     - 35,130
+     - 3,593 / 0 (12)
      - 0 / 0
-     - 4.620 / 8.611
-     - 0.155 / 0.170
-     - 115
+     - 3.770 / 8.289
+     - 0.185 / 0.168
+     - 123
    * - ``delay``
      - bf6aad8
      - 38,805
