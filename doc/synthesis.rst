@@ -1011,15 +1011,15 @@ the nets with an antenna violation and the untimed ports or endpoints.
      - 0.195 / 0.190
      - 96
    * - ``regs``
-     - 1d3c1df
-     - 23,652
+     - 7232542
+     - 23,651
      - 1,388 x 1,388
-     - 41,194
-     - 12,289 / 0 (16)
+     - 41,446
+     - 6,921 / 0 (15)
      - 0 / 0
-     - 0.496 / 4.776
-     - 0.273 / 0.132
-     - 92
+     - 0.784 / 4.705
+     - 0.227 / 0.185
+     - 150
    * - ``fault_mgr``
      - 1d3c1df
      - 28,481
