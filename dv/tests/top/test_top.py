@@ -192,6 +192,27 @@ async def cold_lock(env, bound, divider, limit=400_000, name="oc_slave_lock"):
 
 
 
+async def relink_new_slide(env, master, bound, divider, name, results):
+    """Master back and the link up again with the word divider 7 bits on: re-lock
+    within 32 Sync intervals, then the PPS mean over the next 16."""
+    master.running = True
+    master.next_announce = None
+    new_divider = (divider + 7) % 20
+    env.connect(0, new_divider)
+    relink = env.cycles()
+    relock = await cold_lock(env, bound, new_divider, limit=32 * SYNC_CYCLES, name=name)
+    relock_cycles = env.cycles() - relink
+    results.update(relock_cycles=relock_cycles, relock_intervals=relock_cycles / SYNC_CYCLES,
+                   new_divider=new_divider, relock_bitslide=relock["bitslide"])
+    start_fs = now_fs()
+    await env.wait_cycles(16 * SYNC_CYCLES)
+    errors = env.pps_errors_ps(since_fs=start_fs)
+    mean = sum(errors) / len(errors)
+    results["relock_pps_mean_ps"] = mean
+    if abs(mean) > 150:
+        env.fail(f"PPS mean error {mean:.1f} ps after re-lock with a new bit-slide")
+
+
 def near_second(ms_before):
     """A master epoch whose seconds roll over ms_before milliseconds into the run."""
     return ((1_800_000_000 + 1) * NS_PER_SEC - ms_before * 1_000_000 + 123) * FS_PER_NS + 317_000
@@ -289,23 +310,7 @@ async def test_oc_slave_lock_negative(dut):
     await env.wait_cycles(6 * SYNC_CYCLES)
     env.disconnect(0)
     await env.wait_cycles(2000)
-    master.running = True
-    master.next_announce = None
-    new_divider = (divider + 7) % 20
-    env.connect(0, new_divider)
-    relink = env.cycles()
-    relock = await cold_lock(env, bound, new_divider, limit=32 * SYNC_CYCLES,
-                             name="oc_slave_lock_negative")
-    relock_cycles = env.cycles() - relink
-    results.update(relock_cycles=relock_cycles, relock_intervals=relock_cycles / SYNC_CYCLES,
-                   new_divider=new_divider, relock_bitslide=relock["bitslide"])
-    start_fs = now_fs()
-    await env.wait_cycles(16 * SYNC_CYCLES)
-    errors = env.pps_errors_ps(since_fs=start_fs)
-    mean = sum(errors) / len(errors)
-    results["relock_pps_mean_ps"] = mean
-    if abs(mean) > 150:
-        env.fail(f"PPS mean error {mean:.1f} ps after re-lock with a new bit-slide")
+    await relink_new_slide(env, master, bound, divider, "oc_slave_lock_negative", results)
 
     results.update(cycles_per_second=env.cycles_per_second(),
                    simulated_cycles=env.cycles() - env.sim_start)
@@ -837,23 +842,7 @@ async def test_oc_relock_faults(dut):
     # re-link with another bit-slide and the master back
     env.disconnect(0)
     await env.wait_cycles(2000)
-    master.running = True
-    master.next_announce = None
-    new_divider = (divider + 7) % 20
-    env.connect(0, new_divider)
-    relink = env.cycles()
-    relock = await cold_lock(env, bound, new_divider, limit=32 * SYNC_CYCLES,
-                             name="oc_relock_faults")
-    relock_cycles = env.cycles() - relink
-    results.update(relock_cycles=relock_cycles, relock_intervals=relock_cycles / SYNC_CYCLES,
-                   new_divider=new_divider, relock_bitslide=relock["bitslide"])
-    start_fs = now_fs()
-    await env.wait_cycles(16 * SYNC_CYCLES)
-    errors = env.pps_errors_ps(since_fs=start_fs)
-    mean = sum(errors) / len(errors)
-    results["relock_pps_mean_ps"] = mean
-    if abs(mean) > 150:
-        env.fail(f"PPS mean error {mean:.1f} ps after re-lock with a new bit-slide")
+    await relink_new_slide(env, master, bound, divider, "oc_relock_faults", results)
 
     # holdover that ends with the block 20 ns ahead of the master
     master.running = False
