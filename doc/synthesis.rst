@@ -904,22 +904,24 @@ corners. Each row comes from ``NUM_CORES=2 syn/pnr.sh <unit>``, which is what
 with the settings above. The runs went up to four at a time beside other
 work, so the minutes vary with the load.
 
-``tc``, ``mac``, ``port_sel``, ``regs``, ``fault_mgr``, ``host_tx`` and
-``host_rx`` were laid out on revisions at which the RTL of the unit is that
-of the release, apart from definitions of the transparent clock in the
-shared include files that these units do not use. For ``ptp``, ``delay``,
-``tod``, ``esmc``, ``dmtd``, ``pcs`` and ``servo`` the RTL of the release
-differs from their revision only in shared files: the include files gained
-the transparent clock's definitions, which they do not use, and the RAM
-wrapper gained a branch for the 1024 x 16 macro, which they do not take
-(their arrays are under 4,096 bits and stay in flops). ``host_tx`` came out
-of its layout on the release RTL with the same cells, nets, router passes
-and slack as on bf6aad8. ``delay`` needed five rounds of antenna repair
-before its last antenna violation was gone. ``ptp`` was started before the
-sign-off gained its antenna, port and endpoint checks, its flow ran with the
-SDC from before the single-clock port rule, which changes none of its
-constraints, and its checks were run again on the finished layout with
-``syn/pnr.sh ptp --check`` and the final scripts.
+``servo``, ``regs``, ``ptp``, ``port_sel``, ``dmtd``, ``mac``, ``fault_mgr``
+and ``pcs`` were laid out again on the repaired RTL. At each of their
+revisions the RTL of the unit is that of the release. ``servo``, ``regs``,
+``ptp`` and ``port_sel`` ran with the constraints and sign-off scripts from
+before the bounds of the RX timestamp and DDMTD sampler paths, which find no
+such paths in these units and so change none of their constraints. Their
+checks were run again on the finished layouts with ``syn/pnr.sh <unit>
+--check`` and the final scripts. The ``dmtd`` row comes from a copy of the
+tree whose RTL, constraints and scripts are those of its revision. The
+other units keep their earlier layouts. ``tc``, ``host_tx`` and ``host_rx``
+were laid out on revisions at which their RTL and the shared files are those
+of the release. For
+``delay``, ``tod`` and ``esmc`` the RTL of the release differs from their
+revision only in shared files: the include files gained the transparent
+clock's definitions, which they do not use, and the RAM wrapper gained a
+branch for the 1024 x 16 macro, which they do not take (their arrays are
+under 4,096 bits and stay in flops). ``delay`` needed five rounds of
+antenna repair before its last antenna violation was gone.
 
 Cells are the instances of the netlist that the run synthesized, and slack
 is in ns. The router column gives the violations after the first pass of
@@ -1354,9 +1356,9 @@ word count only while ``s_apb_pready`` or ``m_axis_tvalid`` is high.
      - passes, 56 s on the netlist of ``make synth``
    * - ``make gate-sim``
      - OC, test parameters
-     - both tests pass, 48 minutes with synthesis and two build jobs
+     - both tests pass, 57 minutes with synthesis and two build jobs
 
-Both rows come from the RTL that lands (revision bf6aad8, whose RTL later
+Both rows come from the RTL that lands (revision 47ba21d, whose RTL later
 commits do not change), run on two cores beside the unit layouts. The first
 ``make gate-reset`` on that netlist failed, because its testbench read
 ``s_apb_pslverr`` at the falling edge after the access phase had completed.
@@ -1407,9 +1409,9 @@ longer than an hour (``SQ_GATE_TIME_LIMIT``, in seconds). It writes its
 times to ``build/gate_oc_test/gate_figures.json``.
 
 One run of ``make gate-sim`` on the OC test build, from the RTL that lands
-(revision bf6aad8), with two build jobs (``SQ_GATE_JOBS=2``) on two cores
-while six layout runs held the other six. Its slave test holds the seconds
-rollover (at 4.0 ms) and the master's sequenceId wrap (at 4.3 ms):
+(revision 47ba21d), with two build jobs (``SQ_GATE_JOBS=2``) on two cores
+while four layout runs and a CI run held the other six. Its slave test holds
+the seconds rollover (at 4.0 ms) and the master's sequenceId wrap (at 4.3 ms):
 
 .. list-table::
    :header-rows: 1
@@ -1417,20 +1419,19 @@ rollover (at 4.0 ms) and the master's sequenceId wrap (at 4.3 ms):
    * - step
      - result
    * - synthesis of ``oc_test``
-     - 11.9 minutes
+     - 15.3 minutes
    * - Verilator, netlist to C++
-     - 12.0 minutes, 110 files
+     - 18.6 minutes, 110 files
    * - C++ compile, two jobs
-     - 17.9 minutes
+     - 12.1 minutes
    * - ``test_oc_master_l2``
-     - passes, 98,925 cycles in 94 s (1,049 cycles/s), 20 packets, worst
-       t4 error 28.82 ps
+     - passes, 98,925 cycles in 134 s (740 cycles/s), 20 packets, worst
+       t4 error 29 ps
    * - ``test_oc_slave_lock``
-     - passes, LOCKED at cycle 86,483, PPS error 12.214 ps mean and
-       31.263 ps RMS over 65 edges, delay 533.238 ns, no sequence gap,
-       348,838 cycles in 283 s (1,232 cycles/s)
+     - passes, LOCKED at cycle 86,483, PPS error 12.2 ps mean and
+       31.3 ps RMS over 65 edges, 348,838 cycles in 422 s (827 cycles/s)
    * - whole target
-     - 48 minutes
+     - 57 minutes
 
 The same two tests on the RTL, in the ``top_oc_slave`` and
 ``top_oc_master`` groups of the ``make test`` of the final CI run (revision

@@ -227,7 +227,7 @@ top-level tests of `make test`, from one run of each test on fixed seeds.
 | clock | 62.5 MHz at the stated clocks, every domain | both tops meet 16 ns on a pre-placement netlist estimate at the slow corner: OC 182,853 cells and BC 302,331 cells and 6 SRAM macros, worst setup slack 0.950 ns in both (the 1.5 ns bound of a DDMTD sampler leg), on the RTL that lands; the transparent clock unit alone 22,184 cells and 3,597 flops (80,062 cells and 10,300 flops with its first metadata in flops), 3.433 ns | `make synth`, `syn/synth.sh tc` |
 | layout | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | met, so the release passes `make pnr`: each of its 14 units passes every check of `syn/pnr.sh` at both corners (worst setup slack 0.496 ns, worst hold slack 0.132 ns, both in regs), each run on its own, on a revision whose RTL of the unit differs from the release at most in shared definitions and RAM wrapper branches that the unit does not use (the synthesis description gives each revision). The tops are past 40,000 cells and are laid out only unit by unit | `syn/pnr.sh <unit>` (`make pnr`) |
 | gate-level reset from X | the netlist, started from X in Icarus, leaves reset with every control output known | passes on the OC netlist of the RTL that lands (synthesized by `make synth`): every control output known for 256 cycles after the power-up sequence, and the registers read back without PSLVERR | `make gate-reset` |
-| gate-level test | the netlist passes one top-level test | passes on the OC test-build netlist of the RTL that lands: `test_oc_master_l2`, and `test_oc_slave_lock` LOCKED at cycle 86,483 with PPS 12.2 ps mean and 31.3 ps RMS over 65 edges, the figures of the RTL run. About 2,600 cycles/s on the netlist; synthesis, Verilator and compile took 25 minutes beside other work | `make gate-sim` |
+| gate-level test | the netlist passes one top-level test | passes on the OC test-build netlist of the RTL that lands: `test_oc_master_l2`, and `test_oc_slave_lock` LOCKED at cycle 86,483 with PPS 12.2 ps mean and 31.3 ps RMS over 65 edges, the figures of the RTL run. About 830 cycles/s on the netlist beside four layout runs, 57 minutes for the whole target on two cores | `make gate-sim` |
 | coverage | 90 % of lines and branches, and the test plan's cover points | 98.8 % of lines, 97.3 % of branches, 224 of 225 cover point bins; the one not hit (a slot-full drop of the transparent clock) cannot be reached at the block's sizes and is listed, in the final CI run (revision 62d3b2a) | `make coverage` |
 | mutants | 30 mutants killed or proved equivalent, at most two waived | 49 rows (30 of the first draw, 4 of the UDP/IPv6 draw, 6 of the ESMC draw, 8 of the transparent clock draw of which 5 left with their lines, 6 of the draw over the transparent clock's metadata in the buffer): 46 killed, M11, M27 and M34 proved equivalent with eqy, none waived | `make mutants` |
 | proofs | ordering, nothing lost or duplicated, progress, each bounded proof with its depth | 29 tasks pass: 11 unbounded proofs, 3 bounded checks of the MAC RX timestamp binding (40 cycles, 64 half cycles, and 40 cycles for a late frame), 4 bounded checks of one transparent-clock direction (writer 53 cycles, reader 20 with two whole frames leaving in a row, its checks 24 and their order 24) and 11 covers | `make formal` |
