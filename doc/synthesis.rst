@@ -1434,10 +1434,9 @@ the seconds rollover (at 4.0 ms) and the master's sequenceId wrap (at 4.3 ms):
      - 57 minutes
 
 The same two tests on the RTL, in the ``top_oc_slave`` and
-``top_oc_master`` groups of the ``make test`` of the final CI run (revision
-b0a0b12, the same RTL), give the same lock cycle, PPS
-mean and RMS, edge count, delay and worst t4 error, to the last digit
-written. Both runs use the cocotb seed 20261 and the tests' own seeds, the
+``top_oc_master`` groups of ``make test`` on the same RTL, give the same
+lock cycle, PPS mean and RMS, edge count and worst t4 error, to the last
+digit written. Both runs use the cocotb seed 20261 and the tests' own seeds, the
 same testbench and parameters, and the plant's first half period from the
 DAC's power-up code, so they are expected to agree. The netlist simulates
 about eight times slower than the RTL.
