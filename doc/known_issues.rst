@@ -57,6 +57,12 @@ Targets not yet met or not yet measured
 
    * - target
      - status
+   * - layout of the repaired RTL
+     - ``servo``, ``regs``, ``ptp`` and ``dmtd`` were laid out again on the
+       repaired RTL and pass. The layouts of ``port_sel``, ``mac``,
+       ``fault_mgr`` and ``pcs`` on the repaired RTL did not finish in the
+       time given, so the release does not yet pass layout (synthesis
+       description, What was not run)
    * - hold after layout
      - the flow still does not repair hold after detailed routing. With the
        wire RC fitted to OpenRCX in ``syn/layer_rc.tcl``, every unit keeps

@@ -896,7 +896,7 @@ the flow use for this PDK.
 Results per unit
 ~~~~~~~~~~~~~~~~
 
-Every unit of the release has a layout that passes every check of
+Every unit in the table below has a layout that passes every check of
 ``syn/pnr.sh``: every net routed, no router or antenna violation, no untimed
 port or endpoint, and positive setup and hold slack at the slow and fast
 corners. Each row comes from ``NUM_CORES=2 syn/pnr.sh <unit>``, which is what
@@ -904,14 +904,17 @@ corners. Each row comes from ``NUM_CORES=2 syn/pnr.sh <unit>``, which is what
 with the settings above. The runs went up to four at a time beside other
 work, so the minutes vary with the load.
 
-``servo``, ``regs``, ``ptp``, ``port_sel``, ``dmtd``, ``mac``, ``fault_mgr``
-and ``pcs`` were laid out again on the repaired RTL. At each of their
-revisions the RTL of the unit is that of the release. ``servo``, ``regs``,
-``ptp`` and ``port_sel`` ran with the constraints and sign-off scripts from
-before the bounds of the RX timestamp and DDMTD sampler paths, which find no
-such paths in these units and so change none of their constraints. Their
-checks were run again on the finished layouts with ``syn/pnr.sh <unit>
---check`` and the final scripts. The ``dmtd`` row comes from a copy of the
+``servo``, ``regs``, ``ptp`` and ``dmtd`` were laid out again on the
+repaired RTL, and at each of their revisions the RTL of the unit is that of
+the release. The layouts of ``port_sel``, ``mac``, ``fault_mgr`` and ``pcs``
+on the repaired RTL did not finish in the time given, and their rows come
+from the layout of the release before the repairs, whose RTL of the unit
+differs from the release. ``servo``, ``regs`` and ``ptp`` ran with the
+constraints and sign-off scripts from before the bounds of the RX timestamp
+and DDMTD sampler paths, which find no such paths in these units and so
+change none of their constraints. Their checks were run again on the
+finished layouts with ``syn/pnr.sh <unit> --check`` and the final scripts.
+The ``dmtd`` row comes from a copy of the
 tree whose RTL, constraints and scripts are those of its revision. The
 other units keep their earlier layouts. ``tc``, ``host_tx`` and ``host_rx``
 were laid out on revisions at which their RTL and the shared files are those
@@ -1445,11 +1448,10 @@ What was not run
 ----------------
 
 Layout was run unit by unit, and neither whole top was laid out. On the
-RTL that lands every unit of ``make pnr`` but ``servo`` and ``host_rx`` was
-laid out and passes. Those two were not laid out again for lack of machine
-time, and their rows come from earlier runs of the same RTL with the earlier
-sign-off. ``make pnr`` itself, one pass over the whole list, was not run,
-and the release does not yet pass layout.
+repaired RTL ``servo``, ``regs``, ``ptp`` and ``dmtd`` were laid out again and pass. The layouts of
+``port_sel``, ``mac``, ``fault_mgr`` and ``pcs`` did not finish in the time given, so their rows come from
+the release before the repairs and the release does not yet pass layout.
+``make pnr`` itself, one pass over the whole list, was not run.
 
 The fitted wire RC was measured on ``dmtd`` and checked on ``host_rx`` and
 ``servo`` only. The sign-off has no LVS and no KLayout DRC, and its antenna
