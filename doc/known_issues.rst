@@ -58,8 +58,8 @@ Targets not yet met or not yet measured
    * - target
      - status
    * - layout of the repaired RTL
-     - ``servo``, ``regs``, ``ptp`` and ``dmtd`` were laid out again on the
-       repaired RTL and pass. The layouts of ``port_sel``, ``mac``,
+     - ``servo``, ``regs``, ``ptp``, ``port_sel`` and ``dmtd`` were laid out
+       again on the repaired RTL and pass. The layouts of ``mac``,
        ``fault_mgr`` and ``pcs`` on the repaired RTL did not finish in the
        time given, so the release does not yet pass layout (synthesis
        description, What was not run)

@@ -904,16 +904,17 @@ corners. Each row comes from ``NUM_CORES=2 syn/pnr.sh <unit>``, which is what
 with the settings above. The runs went up to four at a time beside other
 work, so the minutes vary with the load.
 
-``servo``, ``regs``, ``ptp`` and ``dmtd`` were laid out again on the
-repaired RTL, and at each of their revisions the RTL of the unit is that of
-the release. The layouts of ``port_sel``, ``mac``, ``fault_mgr`` and ``pcs``
-on the repaired RTL did not finish in the time given, and their rows come
-from the layout of the release before the repairs, whose RTL of the unit
-differs from the release. ``servo``, ``regs`` and ``ptp`` ran with the
+``servo``, ``regs``, ``ptp``, ``port_sel`` and ``dmtd`` were laid out again
+on the repaired RTL, and at each of their revisions the RTL of the unit is
+that of the release. The layouts of ``mac``, ``fault_mgr`` and ``pcs`` on
+the repaired RTL did not finish in the time given, and their rows come from
+the layout of the release before the repairs, whose RTL of the unit differs
+from the release. ``servo``, ``regs``, ``ptp`` and ``port_sel`` ran with the
 constraints and sign-off scripts from before the bounds of the RX timestamp
 and DDMTD sampler paths, which find no such paths in these units and so
-change none of their constraints. Their checks were run again on the
-finished layouts with ``syn/pnr.sh <unit> --check`` and the final scripts.
+change none of their constraints. The checks of ``servo``, ``regs`` and
+``ptp`` were run again on the finished layouts with ``syn/pnr.sh <unit>
+--check`` and the final scripts, and those of ``port_sel`` were not.
 The ``dmtd`` row comes from a copy of the
 tree whose RTL, constraints and scripts are those of its revision. The
 other units keep their earlier layouts. ``tc``, ``host_tx`` and ``host_rx``
@@ -1036,15 +1037,15 @@ the nets with an antenna violation and the untimed ports or endpoints.
      - 0.223 / 0.192
      - 50
    * - ``port_sel``
-     - 1d3c1df
-     - 34,810
-     - 1,389 x 1,389
-     - 37,184
-     - 10,349 / 0 (7)
+     - 8400d63
+     - 32,092
+     - 1,387 x 1,387
+     - 34,456
+     - 5,453 / 0 (9)
      - 0 / 0
-     - 1.753 / 7.404
-     - 0.146 / 0.194
-     - 72
+     - 1.930 / 5.006
+     - 0.168 / 0.193
+     - 178
    * - ``mac``
      - 79855c2
      - 13,609
@@ -1448,10 +1449,11 @@ What was not run
 ----------------
 
 Layout was run unit by unit, and neither whole top was laid out. On the
-repaired RTL ``servo``, ``regs``, ``ptp`` and ``dmtd`` were laid out again and pass. The layouts of
-``port_sel``, ``mac``, ``fault_mgr`` and ``pcs`` did not finish in the time given, so their rows come from
-the release before the repairs and the release does not yet pass layout.
-``make pnr`` itself, one pass over the whole list, was not run.
+repaired RTL ``servo``, ``regs``, ``ptp``, ``port_sel`` and ``dmtd`` were laid
+out again and pass. The layouts of ``mac``, ``fault_mgr`` and ``pcs`` did not
+finish in the time given, so their rows come from the release before the
+repairs and the release does not yet pass layout. ``make pnr`` itself, one
+pass over the whole list, was not run.
 
 The fitted wire RC was measured on ``dmtd`` and checked on ``host_rx`` and
 ``servo`` only. The sign-off has no LVS and no KLayout DRC, and its antenna
