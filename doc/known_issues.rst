@@ -57,6 +57,11 @@ Targets not yet met or not yet measured
 
    * - target
      - status
+   * - CI run time
+     - the figures of the CI run time (verification description) come from
+       the run before the repairs. The repairs added about 25 CPU minutes of
+       tests, and ``.ci/run`` has not been timed again on two or eight cores
+       of an otherwise idle machine
    * - layout of the repaired RTL
      - ``servo``, ``regs``, ``ptp``, ``port_sel`` and ``dmtd`` were laid out
        again on the repaired RTL and pass. The layouts of ``mac``,
