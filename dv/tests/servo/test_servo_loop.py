@@ -266,6 +266,15 @@ class Loop:
                 errors.append(self.error_ns)
         return sum(errors) / len(errors)
 
+    async def first_lock(self, settle_syncs):
+        # link up from 3 ns behind
+        self.error_ns = -3.0
+        for _ in range(4):
+            await self.beat()
+        self.link(True)
+        assert await self.run_until(LOCKED, 60), f"first lock: {self.history()}"
+        await self.settle(settle_syncs)
+
 
 async def start_clock(dut):
     dut.rst.value = 1
@@ -325,12 +334,7 @@ async def holdover_ahead_one_pass(dut):
     await start_clock(dut)
     loop = Loop(dut, seed=7)
     await loop.reset(True)
-    loop.error_ns = -3.0
-    for _ in range(4):
-        await loop.beat()
-    loop.link(True)
-    assert await loop.run_until(LOCKED, 60), f"first lock: {loop.history()}"
-    await loop.settle(8)
+    await loop.first_lock(8)
 
     loop.link(False)
     assert await loop.run_until(HOLDOVER, 1), f"no HOLDOVER: {loop.history()[-4:]}"

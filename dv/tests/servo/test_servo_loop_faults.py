@@ -54,12 +54,7 @@ async def holdover_trim_engages_on_grid(dut):
     await loop.reset(True)
     grid = Grid(dut)
     cocotb.start_soon(grid.run())
-    loop.error_ns = -3.0
-    for _ in range(4):
-        await loop.beat()
-    loop.link(True)
-    assert await loop.run_until(LOCKED, 60), f"first lock: {loop.history()}"
-    await loop.settle(8)
+    await loop.first_lock(8)
     for trim in (100, 2721, 5000):
         loop.link(False)
         assert await loop.run_until(HOLDOVER, 1), f"no HOLDOVER: {loop.history()[-4:]}"
@@ -88,12 +83,7 @@ async def phase_jump_leaves_locked(dut):
     await start_clock(dut)
     loop = Loop(dut, seed=12)
     await loop.reset(True)
-    loop.error_ns = -3.0
-    for _ in range(4):
-        await loop.beat()
-    loop.link(True)
-    assert await loop.run_until(LOCKED, 60), f"first lock: {loop.history()}"
-    await loop.settle(4)
+    await loop.first_lock(4)
     jump_cycle = loop.cycle
     loop.link_ns += 10.0
     for _ in range(8):
