@@ -77,7 +77,7 @@ goes back to the list of its unit, and the test that kills it there becomes
 its new test.
 
 Narrowing the rows nearly halved the cost of the run. Both runs below were made
-with ``make mutants JOBS=2`` over the 43 rows, each starting from an empty
+with ``make mutants JOBS=2`` over the 43 rows that the table then held, each starting from an empty
 compiler cache, on a machine that other jobs kept loaded to about 12 on
 eight cores.
 
@@ -94,8 +94,8 @@ eight cores.
      - 9.7 min
      - 4 min 26 s
 
-The survivors take 3.1 of the 9.7 minutes, most of it M11 with the 15 port
-selection and fault manager tests.
+The survivors take 3.1 of the 9.7 minutes, most of it M11, which runs every
+port selection and fault manager test.
 
 Results
 -------
