@@ -337,8 +337,8 @@ bound in every run. Run both with ``python3 dv/run_tests.py -k dmtd_``.
    * - ``dmtd_reset_one_cycle``
      - a dmtd reset of one helper cycle, with the testbench putting the
        first synchronizer flop back to 0 at the first ``clk_ref`` edge that
-       samples each bit high. Every channel lost once within six cycles,
-       phases unchanged afterwards, tags after it model exact
+       samples each bit high. Every channel lost once within five cycles
+       of the first ``clk_ref`` edge after the reset, phases unchanged afterwards, tags after it model exact
      - pass
    * - ``ref_reset_alone``
      - a new threshold written in the first cycle after the reset is used

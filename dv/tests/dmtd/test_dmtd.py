@@ -664,9 +664,10 @@ async def dmtd_reset_one_cycle(dut):
     assert any(t == edges_in_pulse[0] and rose & 1 for t, rose in forced), forced
     for ch in range(3):
         assert len(bench.lost_events[ch]) == 1, f"ch {ch}: lost events {bench.lost_events[ch]}"
-        latency = (bench.lost_events[ch][0] - t_rst) // REF_PERIOD_FS
-        dut._log.info("ch %d lost %d cycles after the reset", ch, latency)
-        assert latency <= 6, f"ch {ch}: lost {latency} cycles after the reset"
+        latency_fs = bench.lost_events[ch][0] - t_rst
+        dut._log.info("ch %d lost %.2f cycles after the reset", ch, latency_fs / REF_PERIOD_FS)
+        # five cycles from the first sampling edge, which is within a cycle of the reset
+        assert latency_fs <= 6 * REF_PERIOD_FS, f"ch {ch}: lost {latency_fs} fs after the reset"
     assert int(dut.lost.value) == 0 and int(dut.phase_ok.value) == 3
     for p in range(2):
         after = [ph for t, ph in bench.phases[p] if t > t_rst]
