@@ -11,10 +11,10 @@ BUILD_LIST = "rtl/sq_ptp_test.f"
 HERE = Path(__file__).resolve().parent
 
 
-def entry(name, module, testcase):
+def entry(name, module, testcase, seed=20262, test_dir=HERE):
     return dict(name=name, toplevel="sq_tb_top", sources=TB, test_module=module,
                 filelists=[BUILD_LIST] + checker_lists(BUILD_LIST), extra_args=ARGS,
-                parameters={"NUM_PORTS": 1}, testcase=testcase, seed=20262, test_dir=str(HERE),
+                parameters={"NUM_PORTS": 1}, testcase=testcase, seed=seed, test_dir=str(test_dir),
                 extra_env={"SQ_BUILD_DIR": str(ROOT / "build" / name),
                            "SQ_BUILD_LIST": BUILD_LIST})
 
