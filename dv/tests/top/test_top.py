@@ -256,12 +256,7 @@ async def test_oc_slave_lock(dut):
         env.fail(f"port never reported UNCALIBRATED on the way to SLAVE: {states}")
 
     start_fs, end_fs = await accuracy_run(env, link, results, "Layer 2", offset=True)
-    period_fs = env.parameters["PPS_PERIOD_NS"] * FS_PER_NS
-    edges = [t for t in env.pps_times if start_fs <= t <= end_fs]
-    for a, b in zip(edges, edges[1:]):
-        if abs((b - a) - period_fs) > period_fs // 10000:
-            env.fail(f"PPS edges {(b - a) / FS_PER_NS:.3f} ns apart while locked")
-            break
+    check_pps_spacing(env, start_fs, end_fs)
     results.update(cycles_per_second=env.cycles_per_second(),
                    simulated_cycles=env.cycles() - env.sim_start)
     await check_run_faults(env, results)
@@ -291,12 +286,7 @@ async def test_oc_slave_lock_negative(dut):
     # accuracy over 64 Sync intervals
     start_fs, end_fs = await accuracy_run(env, link, results, "Layer 2, VCXO -2 ppm",
                                           offset=True)
-    period_fs = env.parameters["PPS_PERIOD_NS"] * FS_PER_NS
-    edges = [t for t in env.pps_times if start_fs <= t <= end_fs]
-    for a, b in zip(edges, edges[1:]):
-        if abs((b - a) - period_fs) > period_fs // 10000:
-            env.fail(f"PPS edges {(b - a) / FS_PER_NS:.3f} ns apart while locked")
-            break
+    check_pps_spacing(env, start_fs, end_fs)
     await check_run_faults(env, results)
     results["seq_gaps"] = await env.regs.read("CNT_SEQ_GAP", 0)
     if results["seq_gaps"]:
@@ -369,6 +359,16 @@ async def check_run_faults(env, results):
     results["run_events"] = [hex(r["code"]) for r in window]
     if results["fault_flag"] or fault_records(window):
         env.fail(f"fault events logged while locked: {[hex(r['code']) for r in fault_records(window)]}")
+
+
+def check_pps_spacing(env, start_fs, end_fs):
+    """Consecutive PPS edges of the accuracy run one period apart, within 100 ppm."""
+    period_fs = env.parameters["PPS_PERIOD_NS"] * FS_PER_NS
+    edges = [t for t in env.pps_times if start_fs <= t <= end_fs]
+    for a, b in zip(edges, edges[1:]):
+        if abs((b - a) - period_fs) > period_fs // 10000:
+            env.fail(f"PPS edges {(b - a) / FS_PER_NS:.3f} ns apart while locked")
+            return
 
 
 def check_sync_wrap(env, master, start_fs, end_fs):
