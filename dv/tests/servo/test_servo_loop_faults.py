@@ -1,14 +1,16 @@
 """Closed-loop runs of the grid alignment at engagement and of the phase-jump detector."""
 
 import cocotb
-from cocotb.triggers import FallingEdge, ReadOnly
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
-from test_servo_loop import (BEATS_PER_SYNC, EVT_LOCK_LOST, HOLDOVER, LOCKED, UNITS_PER_NS, Loop,
-                             start_clock)
+from test_servo import DacMonitor
+from test_servo_loop import (BEATS_PER_SYNC, DAC_CENTRE, DAC_RANGE, EVT_LOCK_LOST, HOLDOVER, LOCKED,
+                             UNITS_PER_NS, Loop, start_clock)
 
 CAUSE_PHASE_JUMP = 1 << 3
 CYCLE_UNITS = 1 << 20
 ALIGN_STEP = 4096
+FRAME_MAX_CYCLES = 104
 
 
 class Grid:
@@ -97,23 +99,63 @@ async def phase_jump_leaves_locked(dut):
     assert lost and lost[0] & CAUSE_PHASE_JUMP, f"lock-lost records {[hex(d) for d in lost]}"
 
 
+class DacBench:
+    """The clock, cycle count and DAC range that DacMonitor takes from its bench."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.cycle = 0
+        self.cfg = dict(main_dac_min=DAC_RANGE[0], main_dac_max=DAC_RANGE[1])
+
+    async def count(self):
+        while True:
+            await RisingEdge(self.dut.clk)
+            self.cycle += 1
+
+
 @cocotb.test()
 async def reset_in_dac_frame(dut):
     """One-cycle resets swept across the main DAC frames that follow a reset.
-    At least one must meet sclk high inside a frame, and the bound checkers
-    must stay silent."""
+    At least one must meet sclk high inside a frame. Every frame must go out
+    whole with the reset code, every frame a reset met must be among them, and
+    a frame must follow the last reset."""
     await start_clock(dut)
+    bench = DacBench(dut)
+    # the harness leaves mosi open, so the monitor reads the pins of the servo itself
+    dac = DacMonitor(dut.u_servo, "main", bench)
+    cocotb.start_soon(bench.count())
+    cocotb.start_soon(dac.run())
     loop = Loop(dut, seed=13)
     await loop.reset(False)
     hits = 0
+    met = []
     for offset in range(160):
         for _ in range(offset):
             await FallingEdge(dut.clk)
         dut.rst.value = 1
         await ReadOnly()
         hits += int(dut.main_dac_cs_n.value) == 0 and int(dut.main_dac_sclk.value) == 1
+        if int(dut.main_dac_cs_n.value) == 0:
+            met.append(bench.cycle)
+        last_reset = bench.cycle
         await FallingEdge(dut.clk)
         dut.rst.value = 0
     await FallingEdge(dut.clk)
     assert hits, "no reset landed with sclk high in a frame"
     dut._log.info(f"{hits} of 160 one-cycle resets landed with sclk high in a frame")
+
+    # the frame in progress, then the reset code in a frame of its own
+    for _ in range(2 * FRAME_MAX_CYCLES):
+        await FallingEdge(dut.clk)
+    code = min(max(DAC_CENTRE, DAC_RANGE[0]), DAC_RANGE[1])
+    assert not dac.errors, f"frame rules broken: {dac.errors[:5]}"
+    assert not dac.aborted, f"frames cut short (start, end, sclk rises): {dac.aborted[:5]}"
+    wrong = [frame for frame in dac.frames if frame[2] != code]
+    assert dac.frames and not wrong, \
+        f"{len(dac.frames)} frames, code {code:#06x} expected, (start, end, code) {wrong[:5]}"
+    cut = [cycle for cycle in met if not any(start <= cycle < end for start, end, _ in dac.frames)]
+    assert not cut, f"resets in cycles {cut[:5]} met a frame that did not go out whole"
+    assert dac.frames[-1][0] > last_reset, \
+        f"no frame after the last reset in cycle {last_reset}, last frame {dac.frames[-1]}"
+    dut._log.info(f"{len(dac.frames)} whole frames with code {code:#06x}, {len(met)} resets "
+                  f"met a frame")
