@@ -297,6 +297,18 @@ async def control_lost(env, failures, beat, what):
     await env.wait_cycles(3 * beat)
 
 
+async def log_at_reset(env, edge):
+    """The event log as the rst_ref edge `edge` of ref_reset finds it."""
+    log = env.dut.u_dut.u_fault.u_event_log
+    await in_cycle(env, edge - 1)
+    await ReadOnly()
+    state = dict(rst_ref=int(env.dut.rst_ref.value), pending=int(log.pending_reg.value),
+                 push=int(log.push.value), lost=int(env.dut.u_dut.evt_dmtd_lost.value),
+                 level=int(log.level_reg.value))
+    state["met"] = bool(state["pending"] or state["lost"])
+    return state
+
+
 @cocotb.test(timeout_time=40, timeout_unit="ms")
 async def test_event_log_ref_reset_pulse(dut):
     """rst_ref for one cycle 2 to 8 cycles after rst_dmtd rose, while the lost records go in."""
@@ -313,22 +325,36 @@ async def test_event_log_ref_reset_pulse(dut):
     for delay in range(2, 9):
         rose = await raise_dmtd_reset(env)
         lower = cocotb.start_soon(lower_dmtd_reset(env, 16))
+        seen = cocotb.start_soon(log_at_reset(env, rose + delay))
         await ref_reset(env, rose + delay, 1)
+        at_reset = await seen
         await lower
         # the ref reset clears the log, and the lost level stays high from it to the next tag
         await env.wait_cycles(3 * beat)
         status = await env.regs.read("EVT_STATUS")
         level = env.regs.map.extract("EVT_STATUS", "LEVEL", status)
         empty = env.regs.map.extract("EVT_STATUS", "EMPTY", status)
-        trials.append(dict(delay=delay, level=level, empty=empty))
+        trials.append(dict(delay=delay, level=level, empty=empty, at_reset=at_reset))
+        if not at_reset["rst_ref"]:
+            failures.append(f"rst_ref {delay} cycles after rst_dmtd: the log was read in a "
+                            f"cycle without the reset, {at_reset}")
         if level or not empty:
             records = await drain_events(env)
             failures.append(f"rst_ref {delay} cycles after rst_dmtd: log LEVEL {level} EMPTY "
                             f"{empty} after the reset, records "
                             f"{[(hex(r['code']), r['port']) for r in records]}")
 
+    # a reset before or after the records says nothing about the race
+    met = [t["delay"] for t in trials if t["at_reset"]["met"]]
+    dut._log.info(f"rst_ref met a lost record pending or arriving in {len(met)} of {len(trials)} "
+                  f"trials, delays {met}")
+    if not met:
+        failures.append(f"rst_ref met no lost record pending or arriving in any of the "
+                        f"{len(trials)} trials, log at each reset "
+                        f"{[(t['delay'], t['at_reset']) for t in trials]}")
+
     await control_lost(env, failures, beat, "after the trials")
-    finish(env, "event_log_ref_reset_pulse", dict(trials=trials), failures)
+    finish(env, "event_log_ref_reset_pulse", dict(trials=trials, met=met), failures)
 
 
 # Forward step of one PPS period landing beside a free-running tick
