@@ -167,6 +167,10 @@ Every crossing is made by a wrapper in ``rtl/common``:
      - ref
      - one tag and glitch flag per channel per beat
      - ``sq_sync_handshake``
+   * - dmtd
+     - ref
+     - ``rst_dmtd``, raw and as a copy held for four ``clk_dmtd`` cycles
+     - ``sq_sync_level``, one bit each
    * - ref
      - dmtd
      - deglitch threshold
@@ -459,8 +463,10 @@ sequence of both is given in Interface, Resets.
      - the tags stop, every channel reads as lost and the sequencer treats
        it as a lost reference
    * - ``rst_ref``
-     - everything on ``clk_ref`` resets, and the rx sides drop frames until
-       the handshake completes
+     - everything on ``clk_ref`` resets except a DAC frame in progress,
+       which runs to its end and is followed by the reset code. Only
+       ``rst_por`` stops a frame at once. The rx sides drop frames until the
+       handshake completes
 
 No port accepts a transfer while the logic behind it is in reset:
 ``s_axis_tready`` and ``s_apb_pready`` stay low and the rx side drops frames.

@@ -190,10 +190,15 @@ named ``group::test`` (the group is the name given to ``dv/run_tests.py
      - high
      - before the main loop engages the sequencer asks the time of day to walk
        forward to the next grid point, with the host trim locked out, and the
-       grid is asserted while engaged
+       grid is asserted while engaged. ``align_req`` stays high through the
+       cycle of the ``main_engage`` pulse, because the servo's
+       ``main_engaged`` rises one cycle after it
      - ``tod_test_build::test_grid_alignment``, ``fault_mgr_oc::acquire_stages``
        (the sequencer waits for the grid), the grid assertion in
-       ``sq_tod_checker``. No top-level test
+       ``sq_tod_checker``, the ``align_req`` assertion in
+       ``sq_sequencer_checker``. Top level:
+       ``top_oc_recovery::test_oc_holdover_trim_engage_on_grid`` (holdover
+       with trims of 100, 2721 and 4999, then re-lock on the grid)
    * - R2-6
      - Port 0 loses its link while the host keeps sending to both ports. If
        host frames wait for the link, the shared TX stream stalls and port 1
@@ -316,13 +321,19 @@ named ``group::test`` (the group is the name given to ``dv/run_tests.py
      - medium
      - the builder copies every message, configuration and dataset field into
        a snapshot in the cycle it accepts a request, and the word table and
-       both checksums read only the snapshot, on every transport
+       both checksums read only the snapshot, on every transport. Port
+       selection drives ``ds_*`` from the configuration of the same cycle
+       while our own dataset is in force, and loads a foreign dataset whole
+       in the last cycle of a run, so the snapshot of an Announce never holds
+       a dataset older or newer than its header
      - ``ptp_engine_snapshot::snapshot_l2``, ``::snapshot_ipv4``,
-       ``::snapshot_ipv6``. Top level:
+       ``::snapshot_ipv6``, ``portsel_dataset_bc::dataset_follows_commit``,
+       ``portsel_dataset_oc::dataset_follows_commit``. Top level:
        ``top_ipv6_master::test_ipv6_address_commits``,
        ``top_ipv6_master::test_ipv6_transport_change``,
        ``top_ipv6_bc::test_ipv6_bc_failover`` (UTC offset change inside an
-       Announce)
+       Announce), ``top_snapshot::test_announce_commit_snapshot`` (Announce
+       contents across commits)
 
 UDP/IPv6
 --------

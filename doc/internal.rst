@@ -243,9 +243,11 @@ Time of day
 -----------
 
 ``sq_tod`` outputs ``tod[93:0]`` (the time of the ``clk_ref`` edge that starts
-the current cycle), ``tod_epoch[3:0]``, ``time_valid``, ``pps_tick`` (pulse in
-the cycle whose time is the first at or after a multiple of the PPS period) and
-``pps_out``.
+the current cycle), ``tod_epoch[3:0]``, ``time_valid``, ``pps_tick`` and ``pps_out``.
+``pps_tick`` is high in every cycle whose interval (previous time, current
+time] holds a multiple of ``PPS_PERIOD_NS``. In normal running that is the
+first cycle at or after each multiple, and next to a landing jump it can be
+high in two cycles in a row.
 
 Requests, all whole cycles with zero fraction:
 

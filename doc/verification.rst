@@ -645,7 +645,11 @@ frames of each transport leaving with no cycle lost (one every 42 cycles for
 Layer 2), frames in both directions at the shortest gap MAC RX delivers (4
 idle cycles), the age limit at its edge, invalid and stale timestamps, steps
 while waiting and in the selection cycle, flushes and the buffer and slot
-limits. In ``seconds_corner`` the time of day runs at its largest trim
+limits. In ``ipv4_fragments_keep_host_decision`` UDP/IPv4 Syncs to the PTP
+group that are fragments (more-fragments flag set or a nonzero offset) must
+not be forwarded and must move no counter, and the whole datagrams
+between them, with DF set and clear, must be forwarded and corrected. In
+``seconds_corner`` the time of day runs at its largest trim
 (24 ns a cycle) with ``TC_MAX_RESIDENCE`` above its clamp, so a Sync that
 waits the longest allowed 62,499,999 cycles leaves 1.5 s after its RX
 timestamp, with seconds 2 apart, and must carry the exact residence, while
@@ -1982,8 +1986,7 @@ Design review rows without a top-level test
 
 These rows of the design review rest on the unit tests or proofs named
 there: DR-12 (the beat period), R2-2 (a master that announces but sends no
-Sync), R2-4 (a master that jumps far ahead while time is valid), R2-5 (a
-trim in holdover that leaves the edges off the grid), R2-6 (host frames for
-a port whose link is down), F-5 (a frame that reaches the RX timestamp
+Sync), R2-4 (a master that jumps far ahead while time is valid), R2-6
+(host frames for a port whose link is down), F-5 (a frame that reaches the RX timestamp
 lookup late) and V6-1 (a UDP/IPv6 frame whose UDP length is shorter than
 its message).

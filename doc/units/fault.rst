@@ -113,9 +113,9 @@ The phase-jump check compares the main loop error with ``cfg_phase_jump_thr``
 and fires when ``|main_err|`` is strictly above it. The main error is a DDMTD
 phase wrapped to signed 20 bits, so it lies between -8 ns and just under
 +8 ns and its magnitude never exceeds 2^19 (0x80000). A threshold of 0x80000
-or more therefore switches the check off. The reset value is 0x40000
-(4 ns), 16 times the main lock threshold and far above the error of a
-locked loop.
+or more therefore switches the check off, and the main loop then pulls in
+any jump without logging it. The reset value is 0x40000 (4 ns), 16 times
+the main lock threshold and far above the error of a locked loop.
 
 Because the detector sees the phase modulo 16 ns, a jump ``J`` shows up as
 ``J`` wrapped into -8 ns to +8 ns. At the reset threshold, jumps whose
@@ -123,9 +123,7 @@ wrapped value lies more than 4 ns from zero are caught. Jumps that are
 within 4 ns of a whole number of cycles are not: a jump of 16 ns is not
 seen at all, and jumps of 3 ns, 12 ns or 19 ns look like small errors of
 3 ns, -4 ns and 3 ns that the main loop pulls in. For example, a link path
-that grows by 10 ns gives -6 ns and leaves LOCKED at once with cause bit
-3. At a threshold of 0x80000 the same jump would leave the stage LOCKED
-while the main loop pulls ``clk_ref`` by 6 ns.
+that grows by 10 ns gives -6 ns and leaves LOCKED at once with cause bit 3.
 
 A port that becomes a recovery port also reports a master change for its
 new parent, one cycle later than ``recovery_valid`` rises. That is the first
@@ -819,25 +817,6 @@ pass. The servo, time of day, port selection and DDMTD inputs are driven by
 the testbench, so these runs say nothing about the loop dynamics. Re-lock time with the real loops is measured by the
 top-level tests.
 
-With the real servo, three closed-loop tests run as ``servo_loop_faults`` on
-the harness of ``servo_loop`` (the servo and the fault manager, see the
-servo description), with a model of the time-of-day fraction that drives
-``on_grid``.
-
-.. list-table::
-   :header-rows: 1
-
-   * - test
-     - checks
-   * - ``holdover_trim_engages_on_grid``
-     - after a lock, the link drops and a trim of 100, 2721 and 5000 per
-       cycle takes the time off the grid in holdover. On the re-link the
-       main loop must engage with the fraction at zero and keep it there in
-       every engaged cycle up to 8 Sync intervals into LOCKED
-   * - ``phase_jump_leaves_locked``
-     - with the reset ``PHASE_JUMP_THR``, a 10 ns growth of the link path
-       leaves LOCKED within 8 beats and logs lock lost with cause bit 3
-   * - ``reset_in_dac_frame``
-     - 160 one-cycle resets swept across the DAC frames after a reset, at
-       least one of them with ``sclk`` high inside a frame, and every bound
-       checker silent
+The closed-loop tests of the sequencer with the real servo run as
+``servo_loop_faults`` and are described in the servo description,
+Verification.

@@ -418,8 +418,9 @@ which holds its source, sequenceId, t2 with its step epoch and ``ts_valid``,
 and its correctionField. Every other Sync goes to the second record, which
 holds only the source and sequenceId of the last such Sync. A Follow_Up
 with the source and sequenceId of either record and a nanoseconds field
-below 10^9 completes the pair, unless the record has timed out as given in
-Events. Every good Sync pulses ``sync_seen_valid`` and every pair pulses
+below 10^9 completes the pair if it arrives within ``cfg_sync_interval`` + 1
+cycles of its Sync. After that the record is closed, both records alike, and
+only the parent record reports the loss (Events). Every good Sync pulses ``sync_seen_valid`` and every pair pulses
 ``sync_pair_valid``, in any port state, for port selection. Every good
 Announce pulses ``ann_valid`` with its record.
 

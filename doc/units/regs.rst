@@ -292,6 +292,10 @@ registers), the csv files that also generate the C header. Both builds,
      - the five ESMC counters right after ``CNT_RX_IP6_ERR`` and last in the
        port block, each reading its own input, and one ``cnt_clear`` pulse
        for ``CTRL.CNT_CLEAR``
+   * - ``phase_jump_thr_reset_detects``
+     - ``PHASE_JUMP_THR`` reads the same reset value as ``cfg_phase_jump_thr``,
+       below 2^19 (the largest magnitude of the main loop error) and above
+       ``MAIN_LOCK_THR``, so the phase-jump check is on at reset
 
 ``sq_regs_checker`` and ``sq_regs_file_checker`` are bound in every run. They
 assert that an access phase never waits and is the only phase that can raise

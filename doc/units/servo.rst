@@ -636,8 +636,9 @@ A requested step lands on the time error and advances the epoch, and offsets
 resume two intervals later. The registers hold the test-build reset values,
 with ``cfg_step_threshold`` at 64 ns and the DAC range 0x2000 to 0xE000,
 except that the time timeout is kept at 16 Sync intervals, so every slew
-longer than that relies on the progress restart. Run all three with
-``python3 dv/run_tests.py -k servo_``.
+longer than that relies on the progress restart. ``python3 dv/run_tests.py -k
+servo_`` runs the four servo entries, ``servo_unit``, ``servo_sat_single``,
+``servo_loop`` and ``servo_loop_faults``.
 
 .. list-table::
    :header-rows: 1
@@ -752,7 +753,8 @@ longer than that relies on the progress restart. Run all three with
      - after a first lock, three holdovers with a rate trim of 100, 2,721
        and 5,000 per cycle set while the link is down. A model of the time
        of day's fraction, driven by ``align_req`` and ``main_engaged``, must
-       be on the 16 ns grid in every cycle in which the main loop is engaged
+       be on the 16 ns grid in every cycle in which the main loop is engaged,
+       up to 8 Sync intervals into LOCKED
      - pass
    * - ``phase_jump_leaves_locked``
      - at the reset ``PHASE_JUMP_THR``, a 10 ns growth of the link path
