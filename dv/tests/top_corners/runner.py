@@ -31,7 +31,7 @@ PRODUCT_CASES = CASES[:3]
 def entry(name, num_ports, seed, product=False):
     build_list = PRODUCT_LISTS[num_ports] if product else TEST_LIST
     parameters = dict(PRODUCT if product else {}, NUM_PORTS=num_ports)
-    return dict(name=name, toplevel="sq_tb_top", sources=TB, test_module="test_repairs",
+    return dict(name=name, toplevel="sq_tb_top", sources=TB, test_module="test_corners",
                 filelists=[build_list] + checker_lists(build_list), extra_args=ARGS,
                 parameters=parameters, test_dir=str(HERE),
                 extra_env={"SQ_BUILD_DIR": str(ROOT / "build" / name),
@@ -41,8 +41,8 @@ def entry(name, num_ports, seed, product=False):
 
 
 TESTS = [
-    entry("top_repairs_oc", 1, 20271),
-    entry("top_repairs_bc", 2, 20272),
-    entry("top_repairs_product_oc", 1, 20273, product=True),
-    entry("top_repairs_product_bc", 2, 20274, product=True),
+    entry("top_corners_oc", 1, 20271),
+    entry("top_corners_bc", 2, 20272),
+    entry("top_corners_product_oc", 1, 20273, product=True),
+    entry("top_corners_product_bc", 2, 20274, product=True),
 ]
