@@ -309,10 +309,10 @@ service checks catch each of these faults.
      - measured
    * - ``test_bc_failover`` (``top_bc_failover``)
      - the block recovers from master A on port 0 and port 1 must be MASTER, serving neighbour B, which also announces with priority2 129 (B loses to A and beats the block's own dataset). When A stops, port 1 must become the recovery port and the sequencer LOCKED on it within 36 Sync intervals (master loss and the re-lock budget). From 16 intervals before the loss to 16 intervals after the lock, every edge must meet the time error bound above, and the mean ``clk_ref`` phase and mean PPS error before and after must not differ by more than 62.5 ps. Port 0 must then serve A's link as MASTER with B's dataset and port 1 must send Delay_Req to B and no Sync. When A returns, port 0 must be LOCKED again within one announce interval plus 32 Sync intervals under the same time error bound, and port 1 must serve with A's dataset. Every message either port sent as master over the whole run, through both changes, must pass the service checks, split where each port left MASTER, and the Sync sequenceIds of each port must run on across the changes. Covers DR-1
-     - mean phase step -15.3 ps (21.0 ps before, 5.6 ps after), PPS step -14.4 ps, largest change 0.027 ps between ``clk_ref`` edges (164,200 edges) and 27.8 ps between PPS edges, no snapshot off the count, return to port 0 in 10.0 intervals, in the final CI run of revision b0a0b12. The failover in 8 intervals, the return's largest changes of 0.023 ps and 21.1 ps and the figures below come from an earlier run of the test, before its scenarios shared one lock. Port 1 left MASTER about 2,000 cycles after its last Sync, and port 0 at the return 138 to 191 cycles after the Follow_Up of its last Sync began. Worst t4 70.1 ps, 111 and 230 frames decoded by tshark
+     - mean phase step -15.3 ps (21.0 ps before, 5.6 ps after), PPS step -14.4 ps, largest change 0.027 ps between ``clk_ref`` edges (164,200 edges) and 27.8 ps between PPS edges, no snapshot off the count, return to port 0 in 10.0 intervals, in the CI run of revision b0a0b12
    * - ``test_bc_failover_window`` (``top_bc_failover``)
      - the failover of ``test_bc_failover``, made by a link drop of port 0 and timed so that port 1 leaves MASTER while one of its Syncs is on the line. The Syncs of a MASTER port are exactly one interval apart, so the target is the last Sync seen plus whole intervals, and the drop comes 46 cycles before the middle of the span from the first word of that Sync to the last cycle before its Follow_Up could start. The 46 cycles are the harness's word lead, the loss of sync, the crossing to ``clk_ref``, the move to FAULTY and a port selection run, as the unit descriptions give them. ``PORT_STATUS`` of port 1 is polled from the drop on, and the port must have left MASTER inside that span, or the case did not happen and the test fails. That Sync must never get a Follow_Up. Master loss by link down (0x70, cause 3) must be logged, and the master change record of port 1 must agree with the polls. The failover must meet the bounds of ``test_bc_failover``, and port 0 must be LOCKED on A again within one announce interval plus 34 Sync intervals of its link returning. Over the whole scenario every message is checked as above, no snapshot may leave the anchored count, the time error may change by at most 147.4 ps between two edges, and tshark must decode every frame of both ports
-     - port 1 left MASTER 45 cycles after the drop, 17 to 19 cycles after Sync seq 85 began on the line and at least 23 cycles before its Follow_Up could have started. No Follow_Up for that Sync, and tshark flags that Sync alone for it. Mean phase step 10.3 ps (-8.6 ps before, 1.7 ps after), PPS step 9.6 ps, largest change 0.025 ps between ``clk_ref`` edges and 25.7 ps between PPS edges (159,088 edges), return to port 0 in 14.0 intervals, in the final CI run of revision b0a0b12. The other figures of this row come from an earlier run: failover in 6 intervals, 38 and 128 frames decoded by tshark
+     - port 1 left MASTER 45 cycles after the drop, 17 to 19 cycles after Sync seq 85 began on the line and at least 23 cycles before its Follow_Up could have started. No Follow_Up for that Sync, and tshark flags that Sync alone for it. Mean phase step 10.3 ps (-8.6 ps before, 1.7 ps after), PPS step 9.6 ps, largest change 0.025 ps between ``clk_ref`` edges and 25.7 ps between PPS edges (159,088 edges), return to port 0 in 14.0 intervals, in the CI run of revision b0a0b12
    * - ``test_bc_failover_ahead`` (``top_bc_failover``)
      - B falls silent for five announce intervals, so that its entry ages out, and comes back on port 1 with its time 20 ns ahead of A. It must qualify while port 1 stays MASTER and the block stays LOCKED on A. ``STEP_THRESHOLD`` is set to 16 ns, so only the ban on steps after a change of recovery port keeps the 20 ns from being stepped. When A stops, the block must be LOCKED on port 1 within the slew time down to ``TIME_LOCK_THR`` plus ``TIME_LOCK_COUNT`` plus 35 intervals (135 intervals with 13,107 per update). Up to that lock no snapshot may leave the anchored count, and the time error may change between two PPS edges by at most ``SLEW_LIMIT`` plus one LSB and the noise allowance (347.3 ps). The PPS mean error against B over the next 8 intervals must be within +/-150 ps. Covers R2-3
      - LOCKED on port 1 after 104.3 intervals, no step over 427,208 edges, largest change 223.6 ps between PPS edges (106 edges), PPS mean 68.6 ps against B
@@ -514,10 +514,13 @@ The residence error is mostly the block's RX timestamp error, whose spread
 comes from the 20 ps of link noise and the 62.5 ps steps of the DDMTD phase.
 It measures 32 to 40 ps RMS per ingress port. A bound of 100 ps on each
 message lay only about 2.7 times that RMS out, so a window of 135 corrected
-frames could exceed it from the noise alone, and ``test_tc_lock_udp4`` did
-once (a Delay_Req 100.8 ps short). We therefore bound the mean and RMS, which
+frames can exceed it from the noise alone, as a Delay_Req 100.8 ps short
+in ``test_tc_lock_udp4`` shows. We therefore bound the mean and RMS, which
 measure the accuracy, and keep a per-message bound of 250 ps, about six times
 the RMS, that only a wrong timestamp or a wrong correction exceeds.
+
+The figures of the first four rows below come from ``make test`` on
+revision 08bd204 (``top_tc_l2`` and ``top_tc_udp``).
 
 .. list-table::
    :header-rows: 1
@@ -533,10 +536,10 @@ the RMS, that only a wrong timestamp or a wrong correction exceeds.
      - HOLDOVER, TIME_ACQUIRE and LOCKED on port 1 within 10 intervals, phase step -0.2 ps, PPS step -1.9 ps, largest change 0.023 ps per edge and -43.8 ps per PPS edge (bound 147.4 ps). 144 frames forwarded during the failover (27 and 117). Over 32 intervals 174 frames forwarded. Residence error of the 32 corrected frames from port 0 mean 10.6 ps, RMS 36.9 ps, largest 67.3 ps, and of the 35 from port 1 mean -5.7 ps, RMS 36.8 ps, largest 98.7 ps. Model slave mean 10.5 ps, RMS 24.9 ps. PPS mean 3.8 ps, RMS 25.9 ps
    * - ``test_tc_lock_udp4`` (``top_tc_udp``)
      - as ``test_tc_lock_l2`` over UDP/IPv4, with the block's priority1 at 64, so that its own dataset is better than the master's
-     - passes. Residence error of the 71 corrected frames from port 0 mean 6.6 ps, RMS 37.4 ps, largest 96.2 ps, and of the 64 from port 1 mean 10.2 ps, RMS 39.4 ps, largest 100.8 ps (a Delay_Req). Model slave mean 2.2 ps, RMS 22.1 ps, largest 61.0 ps. PPS mean 9.2 ps, RMS 35.8 ps. 168 forwarded frames with a UDP checksum validated by tshark and 183 with 0 kept
+     - passes. Residence error of the 71 corrected frames from port 0 mean 6.6 ps, RMS 37.4 ps, largest 96.2 ps, and of the 64 from port 1 mean 10.2 ps, RMS 39.5 ps, largest 100.8 ps (a Delay_Req). Model slave mean 2.2 ps, RMS 22.2 ps, largest 61.0 ps. PPS mean 9.2 ps, RMS 35.8 ps. 168 forwarded frames with a UDP checksum validated by tshark and 183 with 0 kept
    * - ``test_tc_lock_udp6`` (``top_tc_udp``)
      - the master, the slave and both ports change to UDP/IPv6 at one commit. The block must be LOCKED again within 40 intervals and forward UDP/IPv6, and then 64 intervals must pass the checks above
-     - residence error of the 71 corrected frames from port 0 mean 18.9 ps, RMS 38.5 ps, largest 98.6 ps, and of the 64 from port 1 mean 20.0 ps, RMS 35.9 ps, largest 84.2 ps. Model slave mean -0.6 ps, RMS 23.1 ps, largest 70.3 ps. PPS mean -10.5 ps, RMS 13.0 ps. 352 forwarded frames, every UDP checksum validated by tshark
+     - residence error of the 71 corrected frames from port 0 mean 18.9 ps, RMS 38.5 ps, largest 98.6 ps, and of the 64 from port 1 mean 21.0 ps, RMS 37.2 ps, largest 84.3 ps. Model slave mean -0.1 ps, RMS 23.0 ps, largest 70.3 ps. PPS mean -10.5 ps, RMS 13.0 ps. 351 frames, every UDP checksum validated by tshark
 
    * - ``test_tc_faults_group`` (``top_tc_f_faults``)
      - eleven scenarios on one lock, with test frames of all three transports
@@ -561,8 +564,8 @@ the RMS, that only a wrong timestamp or a wrong correction exceeds.
        because a frame still on the line at the read is already counted
      - passes. A host step lands 47 cycles after its request. The SFD leaves
        8 cycles after the frame's selection on every transport. Steps that
-       landed between the SFD and the first word of a Sync gave a residence
-       wrong by the step in the first RTL (design review F-12). The largest
+       land between the SFD and the first word of a Sync drop the Sync as a
+       timestamp drop (design review F-12). The largest
        residence error outside the steps was 115 ps, against the 250 ps of
        this test. In each link change the long frame was cut on the line and
        stayed counted in ``CNT_TC_FWD_0`` from its selection, the two frames
@@ -574,8 +577,7 @@ the RMS, that only a wrong timestamp or a wrong correction exceeds.
        the model gives. With the counters read at the quiet point itself, a
        Delay_Resp on the line at the read made ``test_tc_mode_to_transparent``
        count one frame more than had arrived whole, and the frame was whole
-       at the far end 800 cycles later. This explains the extra frame of the
-       early run in the known issues
+       at the far end 800 cycles later
    * - ``test_tc_frames_group`` (``top_tc_x_frames``)
      - equal datasets with the block's clockIdentity lower (locks, forwards,
        sends nothing of its own), frames that must not be forwarded from both
@@ -971,11 +973,11 @@ frames.
 Reset, link-up and step corner tests
 ------------------------------------
 
-The tests in ``dv/tests/top_repairs`` put a domain reset, a link-up or a time
+The tests in ``dv/tests/top_corners`` put a domain reset, a link-up or a time
 step on the cycles where the specification is easiest to miss. They run on the
-OC and BC test builds as ``top_repairs_oc`` and ``top_repairs_bc``. The first
-three tests also run with the product parameters as ``top_repairs_product_oc`` and
-``top_repairs_product_bc``. The product file lists set only ``NUM_PORTS`` and
+OC and BC test builds as ``top_corners_oc`` and ``top_corners_bc``. The first
+three tests also run with the product parameters as ``top_corners_product_oc`` and
+``top_corners_product_bc``. The product file lists set only ``NUM_PORTS`` and
 the testbench would hand the block its own defaults, so these entries give the
 testbench the product column of the interface specification, with the gains
 left at the testbench defaults, which none of these tests depends on. With a
@@ -983,7 +985,7 @@ PPS period of 1 s a commit would wait 62.5 million cycles, so there the
 link-up test sets the time 16 us short of a period boundary before it waits.
 Each test is a simulation of its own on the entry's build, so a bound checker
 that stops one test leaves the others to run
-(``python3 dv/run_tests.py -k top_repairs``). The pins are sampled after every
+(``python3 dv/run_tests.py -k top_corners``). The pins are sampled after every
 ``clk_ref`` edge, and every expected level comes from the interface
 specification and the unit descriptions.
 
@@ -1244,11 +1246,12 @@ any RTL. The pure-Python checks also run under pytest.
 Results
 -------
 
-These figures come from the last run of each top-level and model build with
-``make test`` (``python3 dv/run_tests.py``, run as ``-k top_o``, ``-k top_bc``,
-``-k top_ipv6`` and ``-k model_``), one run of each test on its fixed seed. Every top-level
-and model test passed, and the list of top-level failure cases has no open
-case. A run of a build writes its figures to ``build/<build>/results.json``.
+These figures come from ``make test``, that is ``python3 dv/run_tests.py``
+with the entries named in each row, one run of each test on its fixed seed.
+The run-time rows at the end give the ``dv/run_tests.py`` command they were
+timed with.
+Every top-level and model test passed, and the list of top-level failure
+cases has no open case. A run of a build writes its figures to ``build/<build>/results.json``.
 
 .. list-table::
    :header-rows: 1
@@ -1414,7 +1417,7 @@ case. A run of a build writes its figures to ``build/<build>/results.json``.
      - ``python3 dv/run_tests.py -k top_o``
    * - wall-clock and CPU time of the boundary clock entries, build already made
      - less CPU time per scenario than with a cold lock in each
-     - ``top_bc_failover`` 1,546 s and 743 s of CPU time, ``top_bc_service`` 943 s and 456 s, ``top_bc_behind`` 617 s and 299 s, 1,498 s of CPU time in all, two at a time on the shared 8-core machine at a load of 20 to 34. With a cold lock in each, the same run at a load of about 20 took 1,474 s of CPU time for the six scenarios without ``test_bc_failover_window`` (``top_bc_failover`` 240 s, ``top_bc_utc`` 156 s, ``top_bc_relink`` 160 s, ``top_bc_resets`` 253 s, ``top_bc_ahead`` 350 s, ``top_bc_behind`` 315 s). Sharing saves three locks of 188,000 cycles, and the new scenario and the silence before ``test_bc_failover_ahead`` add 365,000 cycles
+     - ``top_bc_failover`` 1,546 s and 743 s of CPU time, ``top_bc_service`` 943 s and 456 s, ``top_bc_behind`` 617 s and 299 s, 1,498 s of CPU time in all, two at a time on the shared 8-core machine at a load of 20 to 34. Run one scenario per simulation with a cold lock in each, at a load of about 20, the six scenarios other than ``test_bc_failover_window`` took 1,474 s of CPU time (``test_bc_failover`` 240 s, ``test_bc_utc_switch`` 156 s, ``test_bc_relink`` 160 s, ``test_bc_domain_resets`` 253 s, ``test_bc_failover_ahead`` 350 s, ``test_bc_failover_behind_before_lock`` 315 s). ``top_bc_failover`` runs the scenarios ``test_bc_failover``, ``test_bc_failover_window`` and ``test_bc_failover_ahead`` on one lock, and ``top_bc_service`` runs ``test_bc_utc_switch``, ``test_bc_relink`` and ``test_bc_domain_resets``. Sharing saves three locks of 188,000 cycles, and the new scenario and the silence before ``test_bc_failover_ahead`` add 365,000 cycles
      - ``python3 dv/run_tests.py -j 2 -k top_bc``
    * - simulated cycles and CPU time of ``top_oc_slave_negative``,
        ``top_snapshot`` and ``top_tc_fragment``, build already made
@@ -1429,26 +1432,26 @@ case. A run of a build writes its figures to ``build/<build>/results.json``.
        ``top_oc_events`` 124 s, ``top_oc_cold_start`` 371 s (of which the
        seven cold starts, 874,000 cycles, take 103 s) and ``top_oc_relink``
        266 s (9,300 cycles per second). The refused-jump test (270 s) and the
-       one-pass acquisition test (239 s) were measured as builds of their own
-       and now run inside ``top_oc_events`` and ``top_oc_cold_start``
+       one-pass acquisition test (239 s), which run inside ``top_oc_events``
+       and ``top_oc_cold_start``, were measured as builds of their own
      - ``python3 dv/run_tests.py -k top_oc_events`` and the others by name
    * - wall-clock and CPU time of ``top_oc_recovery``, build already made
      - under 6 minutes
-     - 150 s wall-clock and 149 s of CPU time for 730,000 simulated cycles (phase
-       jump 135,000, holdover trims 411,000, two masters 184,000, each with
-       its own cold lock). The build after the RTL changes took 77 s and
-       184 s of CPU time
+     - on revision 914c86d, 150 s wall-clock and 149 s of CPU time for
+       730,000 simulated cycles (phase jump 135,000, holdover trims 411,000,
+       two masters 184,000, each with its own cold lock). The build took
+       77 s and 184 s of CPU time
      - ``python3 dv/run_tests.py --name top_oc_recovery``
-   * - simulated cycles and CPU time of the ``dv/tests/top_repairs`` entries
+   * - simulated cycles and CPU time of the ``dv/tests/top_corners`` entries
      - a few CPU minutes each
      - simulations only, two at a time at a load of about 15:
-       ``top_repairs_oc`` 74,100 cycles and 21 s, ``top_repairs_bc``
-       76,600 cycles and 33 s, ``top_repairs_product_oc`` 538,000 cycles and
-       93 s and ``top_repairs_product_bc`` 540,400 cycles and 170 s. The
+       ``top_corners_oc`` 74,100 cycles and 21 s, ``top_corners_bc``
+       76,600 cycles and 33 s, ``top_corners_product_oc`` 538,000 cycles and
+       93 s and ``top_corners_product_bc`` 540,400 cycles and 170 s. The
        channel-lost test takes 492,000 of the product cycles. The two
        product builds took 210 s and 316 s of CPU time, and the test builds
        are shared with the other top-level entries
-     - ``python3 dv/run_tests.py -j 2 -k top_repairs``
+     - ``python3 dv/run_tests.py -j 2 -k top_corners``
 
 Builds and run order
 --------------------
@@ -1480,10 +1483,10 @@ nothing for it. Verilator writes the combinational logic of the top as a few
 functions of about 13,000 lines each, and GCC needs minutes for each of them
 (338 s, 213 s and 102 s of the 889 s of C++ compile of the two-port build), so
 the top-level builds split functions at 2,000 statements
-(``--output-split-cfuncs 2000``). The compile then took 333 s, and
-``top_bc_utc``, the UTC switch scenario when it was still an entry with a
-lock of its own, wrote the same ``coverage.dat``, byte for byte, on both
-builds. The construction code keeps Verilator's unoptimized default, because
+(``--output-split-cfuncs 2000``). The compile then took 333 s, and the UTC
+switch scenario run alone with a lock of its own (``test_bc_utc_switch``,
+which ``top_bc_service`` runs) wrote the same ``coverage.dat``, byte for
+byte, on both builds. The construction code keeps Verilator's unoptimized default, because
 its symbol table for the cocotb access is a single file of about 2 MB. The
 unit models compile at ``-O1``, which takes about 60 % of the ``-Os`` time
 (10 s against 17 s for the PCS model) and runs as fast. ``-O0`` took 6 s but
@@ -1493,9 +1496,9 @@ random start values. ``SQ_SIM_OPT=0`` turns the optimization off, for
 comparison.
 
 Every C++ compile goes through ccache, with its cache in ``build/ccache``.
-Each build used to compile Verilator's run-time library again, about 32 s of
-CPU time of a 41 s unit build, and the library is now compiled at ``-O2`` in
-every build, so one compile serves all builds with the same defines. The
+Verilator's run-time library takes about 32 s of CPU time of a 41 s unit
+build. It is compiled at ``-O2`` in every build, so one cached compile
+serves all builds with the same defines. The
 mutant rows share the main tree's cache (``SQ_CCACHE_DIR``), and their builds
 pass the sources to Verilator relative to the build folder. A mutant copy then
 writes the same C++ as every other copy for each build that does not contain
@@ -1509,22 +1512,23 @@ The figures below are CPU time (user plus system), which depends much less
 on the load than wall clock. They were measured on the shared 8-core machine
 at a load of 17 to 30, with ``python3 dv/run_tests.py -j 1`` and coverage on,
 as in CI. "Before" is the tree without shared builds, where every entry made
-its own build.
+its own build. ``test_bc_utc_switch`` is the UTC switch scenario of
+``top_bc_service``, run alone with a lock of its own.
 
 .. list-table::
    :header-rows: 1
 
    * - run
      - CPU time
-   * - ``top_bc_utc`` with its own build, before
+   * - ``test_bc_utc_switch`` with its own build, before
      - 816 s
    * - two-port build, Verilator defaults (``SQ_SIM_OPT=0``)
      - 597 s
    * - two-port build, optimized
      - 602 s
-   * - ``top_bc_utc`` on the build, Verilator defaults
+   * - ``test_bc_utc_switch`` on the build, Verilator defaults
      - 97 s
-   * - ``top_bc_utc`` on the build, optimized
+   * - ``test_bc_utc_switch`` on the build, optimized
      - 90 s
    * - the five boundary clock groups on one optimized build, build included
      - 1,364 s (runs of 90 s to 214 s)
@@ -1539,8 +1543,8 @@ its own build.
    * - mutant row M04, shared builds
      - 179 s
 
-The optimized code runs ``top_bc_utc`` about 8 % faster for the same build
-time. The gain is small, although a profile of ``top_bc_utc`` puts 76 % of
+The optimized code runs ``test_bc_utc_switch`` about 8 % faster for the same
+build time. The gain is small, although a profile of it puts 76 % of
 its time in the Verilator model and 21 % in Python. A third of the model's
 share goes to the input-combinational code, which Verilator evaluates again at
 every time step because cocotb's ``--public-flat-rw`` lets VPI write every
@@ -1564,7 +1568,7 @@ load of 10 to 30, with a cold cache at the start of each run:
    * - two-port build
      - 929 s
      - 350 s
-   * - ``top_bc_utc`` on that build
+   * - ``test_bc_utc_switch`` on that build
      - 152 s
      - 147 s
    * - first five unit builds (``common`` to ``delay_oc``)
@@ -1624,14 +1628,6 @@ cores they share the cores with the tests.
      - 67.0 min
      - 1,138 s
      - 10.9 min
-
-An earlier run of the transparent clock's first version (revision 64f279a,
-six cores, two of them shared with a layout and a synthesis) took 205 CPU
-minutes, of which the tests took 119.3 and the proofs 2,778 s. Since then
-the mutant rows run only the test that kills them, the transparent clock
-proofs went from 2,061 to about 670 CPU seconds, and the unit lost its
-descriptor queues. The test figures of the two runs are not comparable
-piece by piece, because the earlier run shared its cores.
 
 Coverage
 --------
@@ -1875,7 +1871,7 @@ Results
 ~~~~~~~
 
 The line and branch figures come from the ``make test`` and ``make coverage``
-of the final ``.ci/run`` on a clean clone of revision 62d3b2a, over all 77
+of the ``.ci/run`` on a clean clone of revision 62d3b2a, over all 77
 tests of the suite on their 42 builds, every one of which passed. No line
 or branch is excluded.
 

@@ -295,6 +295,8 @@ delay, that set requests are on the grid, that q stays below 0.75, one fault
 event per cycle, and a bound on the sequencer. A second checker on the
 divider asserts that every division starts with the upper dividend below the
 divisor and a bit count of 1 to 32.
+Every test below runs as ``delay_oc`` (one port) and ``delay_bc`` (two
+ports).
 
 .. list-table::
    :header-rows: 1

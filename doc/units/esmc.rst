@@ -694,3 +694,44 @@ Changes to the other units
      - ``is_recovery`` per port, and the forwarded extended TLV taken from the
        locked port's ``sts_rx_*`` through two registers while
        ``block_from_rx`` is high
+
+Verification
+------------
+
+The tests in ``dv/tests/esmc`` run ``sq_esmc`` against the port model of
+``sqmodel/esmc.py`` in lockstep, with ``sq_esmc_checker`` bound in every run.
+Each entry has its own test module and seed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - entry
+     - tests
+     - checks
+   * - ``esmc_rx``
+     - ``parser_cases_each``, ``extended_tlv_fields``, ``random_line_rate``,
+       ``reset_mid_pdu``
+     - every acceptance rule alone, the extended TLV fields, 400 random
+       frames at line rate, and a reset in the middle of a PDU
+   * - ``esmc_state``
+     - ``failed_at_reset_then_valid``, ``receive_timeout``,
+       ``link_and_sync_fail_at_once``, ``eligibility_and_wait_to_restore``,
+       ``fault_events``, ``counter_clear_with_accept``, ``random_lockstep``,
+       ``rx_enable_clear_timing``, ``recovery_judged_before_the_fall``
+     - the received QL with its timeout, link and ``RX_ENABLE`` failures,
+       eligibility and the wait-to-restore time, the three fault events and
+       the counters, cycle by cycle against the model
+   * - ``esmc_tx``
+     - ``pdu_bytes_against_model``, ``first_pdu_timers_and_events``,
+       ``rate_limit``, ``link_drops``, ``link_drop_after_acceptance``,
+       ``reset_mid_pdu``, ``snapshot_at_acceptance``, ``commit_at_tick``,
+       ``random_lockstep``
+     - every PDU byte, tshark's reading of the PDUs it knows, the
+       information and event PDUs, the rate limit of ten PDUs per period
+       with the tenth kept for QL-DNU, link drops and resets, and PDUs built
+       wholly from the old or wholly from the new configuration
+   * - ``esmc_jump``
+     - ``early_tick_information_pdu``, ``early_tick_rate_limit``
+     - with ``PPS_PERIOD_NS`` 32,000, a tick brought early by a jump of the
+       time of day starts no second information PDU and no new period of
+       the rate limit

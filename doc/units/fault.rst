@@ -811,11 +811,13 @@ the bound assertion. ``sq_lock_detect_checker`` is bound to every lock
 detector and asserts that lock is gained only on an in-window sample and lost
 only on an out-of-window sample, a restart or a reset.
 ``sq_sequencer_checker`` asserts that ``align_req`` is high in every
-``main_engage`` cycle. The last row runs as ``fault_mgr_rx_enable_bc`` and
-``fault_mgr_rx_enable_oc``. All the tests
-pass. The servo, time of day, port selection and DDMTD inputs are driven by
-the testbench, so these runs say nothing about the loop dynamics. Re-lock time with the real loops is measured by the
-top-level tests.
+``main_engage`` cycle. The rows from ``acquire_stages`` to
+``rx_enable_clear_without_loss`` run as ``fault_mgr_bc`` (two ports) and
+``fault_mgr_oc`` (one port), and the last row as ``fault_mgr_rx_enable_bc``
+and ``fault_mgr_rx_enable_oc``. All the tests pass. The servo, time of day,
+port selection and DDMTD inputs are driven by the testbench, so these runs
+say nothing about the loop dynamics. Re-lock time with the real loops is
+measured by the top-level tests.
 
 The closed-loop tests of the sequencer with the real servo run as
 ``servo_loop_faults`` and are described in the servo description,

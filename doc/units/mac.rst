@@ -483,7 +483,10 @@ model written from the specification (``zlib.crc32`` for the FCS). Expected
 timestamps are computed from the true edge times of the simulated clocks and
 the ``tod`` values the testbench drove, and are checked bit for bit and
 against the true SFD time. Bound checkers in ``rtl/sva`` run in every test.
-``python3 dv/run_tests.py -k mac`` runs both builds.
+``python3 dv/run_tests.py -k mac`` runs both builds. ``mac`` runs every
+test below at ``DMTD_LOG2N`` = 8, and ``mac_product`` runs
+``rx_timestamp_phases``, ``rx_phase_dither`` and ``rx_timestamp_drift`` again
+at the product's ``DMTD_LOG2N`` = 14.
 
 .. list-table::
    :header-rows: 1

@@ -229,6 +229,10 @@ time never decreases while valid, that the grid holds while engaged, that the
 epoch moves exactly when a jump lands, that ticks come in two consecutive
 cycles only around a landing jump and never three in a row, and a bound on
 ``sts_busy``.
+``tod_test_build`` runs every test below with the 64,000 ns period, and
+``tod_product`` runs ``test_set_near_second``, ``test_steps_across_second``,
+``test_random``, ``test_same_cycle_requests`` and ``test_host_refusals``
+again with the 1 s period.
 
 .. list-table::
    :header-rows: 1
