@@ -431,17 +431,17 @@ timing step.
      - ``tod_epoch[2]`` to ``count_reg[2][44]`` (38), a step into the
        drop counter of a timestamp drop
 
-The ``tc`` row is the transparent-clock unit with both directions, on the
-RTL that lands (``syn/synth.sh tc``). The two buffers are one 1024 x 16
-macro each, and every frame's metadata is stored in its buffer with the
-frame. The unit has 3,597 flops. The first version kept the metadata of 32
-frames per direction in descriptor queues of 98-bit records in flops (each
-under the 4,096 bits that go to a macro): 80,062 cells, about 40,000 of
-them buffers of Yosys's fanout repair, and 10,300 flops, 6,300 of them in
-the two queues (revision 82d7ecd, same script). Storing the metadata in the
-buffer removed 6,703 flops and 57,878 cells. The worst path between
-registers now runs from the buffer's read data into the reader's next-frame
-pointer (3.45 ns of slack).
+The ``tc`` row is the transparent-clock unit with both directions
+(``syn/synth.sh tc``), whose RTL is unchanged from revision a6cb989 to
+47ba21d. The two buffers are one 1024 x 16 macro each, and every frame's
+metadata is stored in its buffer with the frame. The unit has 3,597 flops.
+We keep the metadata in the buffer because descriptor queues of 98-bit
+records for 32 frames per direction, in flops (each under the 4,096 bits
+that go to a macro), cost 6,703 flops and 57,878 cells more. With such
+queues the unit had 80,062 cells, about 40,000 of them buffers of Yosys's
+fanout repair, and 10,300 flops (revision 82d7ecd, same script). The worst
+path between registers runs from the buffer's read data into the reader's
+next-frame pointer (3.45 ns of slack).
 
 Port selection runs every dataset comparison of a decision on one
 time-shared comparator instead of a tree of comparators. A decision then
@@ -481,8 +481,8 @@ Whole tops
 Both tops were synthesized and timed with ``make synth`` (``syn/synth.sh
 oc`` and ``syn/synth.sh bc``) with the product parameters, on the RTL with
 the ESMC (revision d334ea8). The RTL of the fault manager, port selection,
-registers, time of day and top level has changed since, and the run on the
-RTL that lands is given after the table. Cells are counted per kept unit, as listed in
+registers, time of day and top level has changed since, and the runs on
+later revisions are given after the table. Cells are counted per kept unit, as listed in
 ``units.txt``. The port wrapper
 ``sq_ptp_port`` and the top level itself are flattened and hold only the few
 cells outside any unit (the power-on reset synchronizers and the registers of
@@ -597,7 +597,7 @@ falling-edge sampler of the MAC RX timestamp, which has half a cycle, and the
 worst path between registers of ``clk_ref`` runs from the sequencer stage to
 the time of day (3.278 ns OC, 3.063 ns BC).
 
-``make synth`` on the RTL that lands (revision bf6aad8) gave 173,216 cells
+``make synth`` on revision bf6aad8 gave 173,216 cells
 and 2 macros for the OC top and 263,975 cells and 4 macros for the BC top,
 with a worst setup slack of 1.529 ns and 1.386 ns on the same half-cycle
 path. Between registers of ``clk_ref`` the worst OC path runs from the host
@@ -627,8 +627,8 @@ and the forwarded egress time registered in MAC TX (revision 6fc1ecb) gave
 the BC top, with a worst setup slack of 1.313 ns and 1.482 ns on the
 half-cycle path of the reset to the falling-edge sampler.
 
-``make synth`` on the RTL that lands (revision 47ba21d, whose RTL is that of
-the release) gave 182,853 cells and 2 macros for the OC top and 302,331
+``make synth`` on revision 47ba21d, whose RTL later commits change only in
+a bound checker, gave 182,853 cells and 2 macros for the OC top and 302,331
 cells and 6 macros for the BC top. The worst setup slack is 0.950 ns in both,
 on the new 1.5 ns bound from the ``clk_ref`` port to a DDMTD sampler flop,
 which is timed here with ideal clocks. The half-cycle path of the reset to
@@ -904,28 +904,32 @@ corners. Each row comes from ``NUM_CORES=2 syn/pnr.sh <unit>``, which is what
 with the settings above. The runs went up to four at a time beside other
 work, so the minutes vary with the load.
 
-``servo``, ``regs``, ``ptp``, ``port_sel`` and ``dmtd`` were laid out again
-on the repaired RTL, and at each of their revisions the RTL of the unit is
-that of the release. The layouts of ``mac``, ``fault_mgr`` and ``pcs`` on
-the repaired RTL did not finish in the time given, and their rows come from
-the layout of the release before the repairs, whose RTL of the unit differs
-from the release. ``servo``, ``regs``, ``ptp`` and ``port_sel`` ran with the
-constraints and sign-off scripts from before the bounds of the RX timestamp
-and DDMTD sampler paths, which find no such paths in these units and so
+``servo``, ``regs``, ``ptp``, ``port_sel`` and ``dmtd`` were laid out on
+revisions at which the RTL of the unit is that of revision 47ba21d. The
+layouts of ``mac``, ``fault_mgr`` and ``pcs`` on revision 47ba21d did not
+finish in the time given, and their rows come from earlier layouts. The RTL
+of ``pcs`` and ``fault_mgr`` at those revisions differs from that of
+47ba21d. The RTL of ``mac`` at 79855c2 is that of 47ba21d apart from the
+shared include files, and ``mac`` is laid out again because the constraints
+and sign-off of revision 0cd3369 bound its SFD toggle path (2.5 ns), which
+the 79855c2 layout was not checked against. ``servo``, ``regs``, ``ptp`` and
+``port_sel`` ran with the constraints and sign-off scripts from before
+0cd3369, which add bounds for paths that these units do not have and so
 change none of their constraints. The checks of ``servo``, ``regs`` and
 ``ptp`` were run again on the finished layouts with ``syn/pnr.sh <unit>
---check`` and the final scripts, and those of ``port_sel`` were not.
-The ``dmtd`` row comes from a copy of the
-tree whose RTL, constraints and scripts are those of its revision. The
-other units keep their earlier layouts. ``tc``, ``host_tx`` and ``host_rx``
-were laid out on revisions at which their RTL and the shared files are those
-of the release. For
-``delay``, ``tod`` and ``esmc`` the RTL of the release differs from their
-revision only in shared files: the include files gained the transparent
-clock's definitions, which they do not use, and the RAM wrapper gained a
-branch for the 1024 x 16 macro, which they do not take (their arrays are
-under 4,096 bits and stay in flops). ``delay`` needed five rounds of
-antenna repair before its last antenna violation was gone.
+--check`` and the scripts of 0cd3369, and those of ``port_sel`` were not.
+The ``dmtd`` row comes from a copy of the tree whose RTL, constraints and
+scripts are those of its revision.
+
+``tc``, ``host_tx`` and ``host_rx`` were laid out on revisions at which
+their RTL and the shared files are those of 47ba21d. For ``delay``, ``tod``
+and ``esmc`` the RTL of the unit at bf6aad8 is that of 47ba21d, and only
+shared files differ (``sq_defs.vh``, ``sq_widths.vh`` and ``sq_ram_2p.v``).
+The include files gained the transparent clock's definitions, which these
+units do not use, and the RAM wrapper gained a branch for the 1024 x 16
+macro, which they do not take (their arrays are under 4,096 bits and stay
+in flops). ``delay`` needed five rounds of antenna repair before its last
+antenna violation was gone.
 
 Cells are the instances of the netlist that the run synthesized, and slack
 is in ns. The router column gives the violations after the first pass of
@@ -1092,10 +1096,33 @@ The transparent clock unit passed on its first layout, with its two
 setup path at the slow corner (0.705 ns) runs from the ``tod_epoch`` input
 through the step check of the selection cycle to the ``m_fwd_valid`` output,
 a path from port to port with the SDC's input and output delays at its
-ends. ``mac`` passes on the RTL that registers the forwarded
-frame's egress time at selection. Its layout on revision 15e61e8, where that
-time was combinational from the ``tod`` input to the ``fwd_egress_ts``
-output, missed setup at the slow corner by 0.127 ns.
+ends. MAC TX registers the forwarded frame's egress time at selection,
+because a combinational path from the ``tod`` input to the
+``fwd_egress_ts`` output misses setup at the slow corner (by 0.127 ns in
+the ``mac`` layout of revision 15e61e8).
+
+The SFD toggle and DDMTD sampler figures are worked out by sign-off from
+the routed paths of the layouts in the table above, for ``dmtd`` from
+``syn/pnr.sh dmtd`` on revision 0cd3369. All figures are in ns.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - figure
+     - slow
+     - fast
+     - limit
+   * - ``dmtd``
+     - ``dmtd_leg``
+     - 0.206
+     - 0.099
+     - 0.4
+   * - ``dmtd``
+     - ``dmtd_skew``
+     - 0.015
+     - 0.010
+     - 0.1
 
 Congestion
 ~~~~~~~~~~
@@ -1362,14 +1389,12 @@ word count only while ``s_apb_pready`` or ``m_axis_tvalid`` is high.
      - OC, test parameters
      - both tests pass, 57 minutes with synthesis and two build jobs
 
-Both rows come from the RTL that lands (revision 47ba21d, whose RTL later
-commits do not change), run on two cores beside the unit layouts. The first
-``make gate-reset`` on that netlist failed, because its testbench read
-``s_apb_pslverr`` at the falling edge after the access phase had completed.
-With the rule that an access phase without a setup phase of its own is
-refused, the register block answers that half cycle with PSLVERR. The
-testbench now takes PSLVERR with the read data at the edge that completes the
-transfer, as APB samples it, and checks the write as well.
+Both rows come from revision 47ba21d, whose RTL later commits change only
+in a bound checker, run on two cores beside the unit layouts. The testbench
+takes PSLVERR with the read data at the edge that completes the transfer,
+as APB samples it, for the reads and for the write. At the falling edge
+after that edge the register block already answers with PSLVERR, because an
+access phase without a setup phase of its own is refused.
 
 Gate-level test
 ~~~~~~~~~~~~~~~
@@ -1412,8 +1437,8 @@ error, on a failed or skipped test, and when the build and the tests take
 longer than an hour (``SQ_GATE_TIME_LIMIT``, in seconds). It writes its
 times to ``build/gate_oc_test/gate_figures.json``.
 
-One run of ``make gate-sim`` on the OC test build, from the RTL that lands
-(revision 47ba21d), with two build jobs (``SQ_GATE_JOBS=2``) on two cores
+One run of ``make gate-sim`` on the OC test build, from revision 47ba21d,
+with two build jobs (``SQ_GATE_JOBS=2``) on two cores
 while four layout runs and a CI run held the other six. Its slave test holds
 the seconds rollover (at 4.0 ms) and the master's sequenceId wrap (at 4.3 ms):
 
@@ -1449,11 +1474,11 @@ What was not run
 ----------------
 
 Layout was run unit by unit, and neither whole top was laid out. On the
-repaired RTL ``servo``, ``regs``, ``ptp``, ``port_sel`` and ``dmtd`` were laid
-out again and pass. The layouts of ``mac``, ``fault_mgr`` and ``pcs`` did not
-finish in the time given, so their rows come from the release before the
-repairs and the release does not yet pass layout. ``make pnr`` itself, one
-pass over the whole list, was not run.
+RTL of revision 47ba21d ``servo``, ``regs``, ``ptp``, ``port_sel`` and
+``dmtd`` were laid out and pass. The layouts of ``mac``, ``fault_mgr`` and
+``pcs`` did not finish in the time given, so their rows come from earlier
+revisions and revision 47ba21d does not yet pass layout. ``make pnr``
+itself, one pass over the whole list, was not run.
 
 The fitted wire RC was measured on ``dmtd`` and checked on ``host_rx`` and
 ``servo`` only. The sign-off has no LVS and no KLayout DRC, and its antenna
