@@ -59,41 +59,44 @@ Targets not yet met or not yet measured
      - status
    * - CI run time
      - the figures of the CI run time (verification description) come from
-       the run before the repairs. The repairs added about 25 CPU minutes of
-       tests, and ``.ci/run`` has not been timed again on two or eight cores
-       of an otherwise idle machine
-   * - layout of the repaired RTL
+       revision 62d3b2a. The tests added since take about 25 CPU minutes more
+       in ``make test``, and ``.ci/run`` has not been timed again on two or
+       eight cores of an otherwise idle machine
+   * - layout of revision 47ba21d
      - ``servo``, ``regs``, ``ptp``, ``port_sel`` and ``dmtd`` were laid out
-       again on the repaired RTL and pass. The layouts of ``mac``,
-       ``fault_mgr`` and ``pcs`` on the repaired RTL did not finish in the
-       time given, so the release does not yet pass layout (synthesis
+       on the RTL of revision 47ba21d and pass. The layouts of ``mac``,
+       ``fault_mgr`` and ``pcs`` on that RTL did not finish in the time
+       given, so revision 47ba21d does not yet pass layout (synthesis
        description, What was not run)
    * - hold after layout
      - the flow still does not repair hold after detailed routing. With the
        wire RC fitted to OpenRCX in ``syn/layer_rc.tcl``, every unit keeps
-       at least 0.132 ns of hold at both corners in its layout (``regs`` at
-       the fast corner), but the fitted capacitance comes from ``dmtd``, and
-       ``host_rx`` lost 50 ps of hold at its SRAM inputs between estimate and
-       extraction (0.189 ns against 0.139 ns)
+       at least 0.139 ns of hold at both corners in its layout (``host_rx``
+       at the slow corner, ``syn/pnr.sh <unit>`` under ``make pnr``), but the
+       fitted capacitance comes from ``dmtd``, and ``host_rx`` lost 50 ps of
+       hold at its SRAM inputs between estimate and extraction (0.189 ns
+       against 0.139 ns)
    * - layout run time
-     - with ``NUM_CORES=2`` and up to four runs at once on eight cores beside
-       other work, 15 to 32 minutes for the units of 3,500 to 8,600 cells, 35
-       to 92 minutes for ``mac``, ``tc``, ``fault_mgr``, ``port_sel`` and
-       ``regs`` (13,600 to 34,800 cells) and 68 to 170 minutes in the older
-       runs of the other units, most of it in detailed routing (layout
-       results per unit)
+     - ``syn/pnr.sh <unit>`` under ``make pnr``, with ``NUM_CORES=2`` and up
+       to four runs at once on eight cores beside other work, takes 15 to
+       32 minutes for ``esmc``, ``host_tx``, ``dmtd``, ``pcs`` and
+       ``host_rx`` (3,500 to 8,600 cells), 35 to 68 minutes for ``tc``,
+       ``mac``, ``fault_mgr`` and ``tod`` (9,900 to 28,500 cells) and 96 to
+       178 minutes for ``servo``, ``ptp``, ``regs``, ``delay`` and
+       ``port_sel`` (17,600 to 38,800 cells), most of it in detailed routing
+       (synthesis description, Results per unit)
    * - 62.5 MHz on the whole tops
      - both tops meet 16 ns on a pre-placement netlist estimate at the slow
        corner (worst setup slack 0.950 ns in both, ``make synth``
-       on the RTL that lands). The tops are laid out only unit by unit, so no
+       on revision 47ba21d). The tops are laid out only unit by unit, so no
        figure includes the wires between units
    * - gate-level test
      - ``make gate-sim`` runs ``test_oc_slave_lock`` and ``test_oc_master_l2``
-       on the netlist of the OC test build of the RTL that lands, and both
+       on the netlist of the OC test build of revision 47ba21d, and both
        pass with the figures of the RTL run. The BC top, and with it the
        transparent clock, the other top-level tests and timing are not
        covered at gate level. Reset from X is ``make gate-reset``, which
-       passes on the OC netlist of the RTL that lands
+       passes on the OC netlist of revision 47ba21d
    * - re-lock from a -2 ppm VCXO offset on the boundary clock
      - the lock accuracy and the re-lock are measured at both ends of the
        +/-2 ppm range on the ordinary clock (``top_oc_slave`` and
@@ -173,7 +176,8 @@ Limitations of the units
        ``clk_dmtd`` skew at the sampler flops, so a measured phase can carry
        a static error of up to 0.5 ns at each corner (DDMTD description,
        Sampler timing). The ``dmtd`` layout has 0.206 ns and 0.099 ns of leg
-       difference at the slow and fast corners. The whole tops are not laid
+       difference at the slow and fast corners (``syn/pnr.sh dmtd`` under
+       ``make pnr``, revision 0cd3369). The whole tops are not laid
        out, and their larger ``clk_ref`` tree may not meet the 0.4 ns limit.
        The skew check was not seen failing, because no layout could be given
        a skewed sampler flop
@@ -196,8 +200,7 @@ Limitations of the units
        because steps are forbidden after a change of recovery port while time
        is valid. With the time set 24 ns ahead of the new master the block
        was LOCKED after 488,497 cycles (119.3 Sync intervals), within the
-       sequencer bound for that slew and above the 400,000 cycles of an
-       earlier run (``make test``, ``top_bc_behind``)
+       sequencer bound for that slew (``make test``, ``top_bc_behind``)
    * - port selection
      - a full foreign-master table drops a new master's Announce until an
        entry ages out. The flags sent as grandmaster come from the

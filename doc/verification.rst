@@ -606,7 +606,7 @@ revision 08bd204 (``top_tc_l2`` and ``top_tc_udp``).
        forwarded whole and in order, up to 9 held at once, with no drop.
        Residence error over the run of the 1,205 corrected frames from port 0
        mean -9.6 ps, RMS 31.5 ps, largest 103.6 ps, and of the 815 from
-       port 1 mean -6.8 ps, RMS 31.8 ps, largest 97.4 ps (final CI run)
+       port 1 mean -6.8 ps, RMS 31.8 ps, largest 97.4 ps (CI run of revision 62d3b2a)
    * - ``test_tc_ip_fragment`` (``top_tc_fragment``)
      - transparent mode with both links up, no lock and the model master
        silent. The partner of each port sends UDP/IPv4 Syncs to 224.0.1.129

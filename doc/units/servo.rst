@@ -438,7 +438,7 @@ With the VCXO 2 ppm fast, the run that starts 6.3 ns ahead therefore sees
 its first offsets near 48 ns ahead, which is below the step threshold and
 may not be stepped back. They are slewed at 8 ns per update for three
 updates and then decay by 30 % per update, and LOCKED comes 17 intervals
-after link-up. Before the progress rule that run timed out once and locked
+after link-up. Without the progress rule that run times out once and locks
 in its second pass, 20 intervals after link-up. With the VCXO 2 ppm slow the
 same pull-in leaves us behind, the offset is stepped, and the run locks
 after 10 intervals.

@@ -111,10 +111,12 @@ Each item is done by the RTL and checked by a test of `make test`.
   Announce over Ethernet, UDP/IPv4 and UDP/IPv6, two-step, master and slave
   sides. Over IPv6 every frame carries a UDP checksum, received frames are
   checked against the checksum and the length rules of the interface
-  specification, and failures are counted. Every frame is built from one
-  snapshot of its message, configuration and dataset fields, so a register
-  commit or a failover in the middle of a frame never mixes old and new
-  values.
+  specification, and failures are counted. Every frame is built from the
+  values of one cycle. The builder takes a snapshot of its message,
+  configuration and dataset fields, and while the block's own dataset is in
+  force, port selection drives that dataset from the configuration of the
+  same cycle. A register commit or a failover in the middle of a frame
+  therefore never mixes old and new values.
 - ESMC on every port: information PDUs once per interval and event PDUs on
   each change of the transmit QL (QL-DNU while the port is the recovery
   port, the block QL of the sequencer stage otherwise), at most 10 PDUs per
@@ -218,20 +220,20 @@ top-level tests of `make test`, from one run of each test on fixed seeds.
 | ESMC: BC failover on a QL below the minimum, and return | no step larger than one detector LSB, return only after the wait-to-restore | `clk_ref` phase step -24.9 ps, PPS step -22.9 ps; eligible again 3 PPS ticks (2.874 periods) after the QL returned, with `WAIT_TO_RESTORE` 3 | `make test` (`top_esmc_bc_failover`, `test_esmc_bc_failover`) |
 | ESMC: rate limit | at most 10 PDUs per PPS period, the tenth kept for QL-DNU | 9 PDUs per period under a QL that changes every 250 cycles, the final QL at the next tick; after a failover behind the ninth PDU, QL-DNU 49 cycles after the link drop as the tenth | `make test` (`top_esmc_bc_failover`, `test_esmc_bc_failover`) |
 | change of recovery port before the first lock, to a master 24 ns behind the time already set | lock or holdover within the sequencer bound, time never backwards | LOCKED after 488,497 cycles (119.3 Sync intervals, slewing) against the bound of 798,915 for that slew, no backward step | `make test` (`top_bc_behind`, `test_bc_failover_behind_before_lock`) |
-| transparent clock: residence added to each forwarded Sync and Delay_Req, in the master's time scale | while LOCKED, per ingress port and window, the error against the model's exact residence has a mean within +/-50 ps and an RMS of at most 60 ps, and no message is off by more than +/-250 ps | mean, RMS and largest error per ingress port (port 0; port 1): Layer 2 6.5, 32.4, 89.0 ps; -2.1, 40.0, 68.8 ps. After the master moved to port 1 10.6, 36.9, 67.3 ps; -5.7, 36.8, 98.7 ps. UDP/IPv4 6.6, 37.4, 96.2 ps; 10.2, 39.5, 100.8 ps. UDP/IPv6 18.9, 38.5, 98.6 ps; 21.0, 37.2, 84.3 ps. The spread is the RX timestamp error of the test build (62.5 ps detector steps, 20 ps of link noise) | `make test` (`top_tc_l2`, `top_tc_udp`) |
-| transparent clock: a model slave behind the block, from forwarded messages only | within +/-150 ps mean and 100 ps RMS over 64 Sync intervals | Layer 2 -6.2 ps mean, 26.6 ps RMS; UDP/IPv4 2.2 and 22.2 ps; UDP/IPv6 -0.1 and 23.0 ps | `make test` (`top_tc_l2`, `top_tc_udp`) |
+| transparent clock: residence added to each forwarded Sync and Delay_Req, in the master's time scale | while LOCKED, per ingress port and window, the error against the model's exact residence has a mean within +/-50 ps and an RMS of at most 60 ps, and no message is off by more than +/-250 ps | mean, RMS and largest error per ingress port (port 0; port 1): Layer 2 6.5, 32.4, 89.0 ps; -2.1, 40.0, 68.8 ps. After the master moved to port 1 10.6, 36.9, 67.3 ps; -5.7, 36.8, 98.7 ps. UDP/IPv4 6.6, 37.4, 96.2 ps; 10.2, 39.5, 100.8 ps. UDP/IPv6 18.9, 38.5, 98.6 ps; 21.0, 37.2, 84.3 ps, on revision 08bd204. The spread is the RX timestamp error of the test build (62.5 ps detector steps, 20 ps of link noise) | `make test` (`top_tc_l2`, `top_tc_udp`) |
+| transparent clock: a model slave behind the block, from forwarded messages only | within +/-150 ps mean and 100 ps RMS over 64 Sync intervals | Layer 2 -6.2 ps mean, 26.6 ps RMS; UDP/IPv4 2.2 and 22.2 ps; UDP/IPv6 -0.1 and 23.0 ps, on revision 08bd204 | `make test` (`top_tc_l2`, `top_tc_udp`) |
 | transparent clock: the block's own lock, failover and fault targets in transparent mode | as in boundary mode | PPS 11.1 ps mean and 30.0 ps RMS over Layer 2, 9.2/35.8 ps over UDP/IPv4, -10.5/13.0 ps over UDP/IPv6, locked with the block's own dataset better than the master's; a master moved to the other port failed over with a -0.2 ps phase step and a -1.9 ps PPS step; steps, link losses, mode commits and resets of each domain in mid-frame dropped whole frames only, each counted | `make test` (`top_tc_l2`, `top_tc_udp`, `top_tc_f_faults`) |
 | transparent clock: both directions at line rate | the 19-frame burst during a maximum-length host frame forwarded whole and in order | five of six bursts held all 19 frames at once, every frame forwarded whole and in order; under 24 Sync intervals of line-rate overload 14 of 2,181 frames toward port 0 were dropped whole and counted, none in part; a burst of 48 frames at the shortest spacing that the PCS accepts was forwarded whole and in order | `make test` (`top_tc_x_frames`) |
 | re-lock sequencer bound | lock or holdover within a bound | cold start to LOCKED in one pass for seven offsets and word-divider phases, 30,399 to 144,534 cycles after HELPER_ACQUIRE, against the sum of the stage timeouts (303,296 cycles) | `make test` (`top_oc_cold_start`) |
 | power-up and power-on reset | every control output known and every register at its reset value, no phantom frame, event or host transfer, then lock | three power-ups from random contents and six release orders pass, LOCKED 84,160 to 92,610 cycles after power-up and 60,908 after a `rst_por` of a locked slave | `make test` (`top_power`) |
-| clock | 62.5 MHz at the stated clocks, every domain | both tops meet 16 ns on a pre-placement netlist estimate at the slow corner: OC 182,853 cells and BC 302,331 cells and 6 SRAM macros, worst setup slack 0.950 ns in both (the 1.5 ns bound of a DDMTD sampler leg), on the RTL that lands; the transparent clock unit alone 22,184 cells and 3,597 flops (80,062 cells and 10,300 flops with its first metadata in flops), 3.433 ns | `make synth`, `syn/synth.sh tc` |
-| layout | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | not yet met on the repaired RTL: `servo`, `regs`, `ptp`, `port_sel` and `dmtd` were laid out again and pass every check of `syn/pnr.sh` at both corners (worst setup slack 0.784 ns in regs and worst hold slack 0.168 ns in ptp; DDMTD sampler legs 0.206 ns apart at the slow corner), and `tc`, `host_tx`, `host_rx`, `delay`, `tod` and `esmc` keep their passing layouts, whose RTL is that of the release. The layouts of `mac`, `fault_mgr` and `pcs` on the repaired RTL did not finish in the time given. The tops are past 40,000 cells and are laid out only unit by unit | `syn/pnr.sh <unit>` (`make pnr`) |
-| gate-level reset from X | the netlist, started from X in Icarus, leaves reset with every control output known | passes on the OC netlist of the RTL that lands (synthesized by `make synth`): every control output known for 256 cycles after the power-up sequence, and the registers read back without PSLVERR | `make gate-reset` |
-| gate-level test | the netlist passes one top-level test | passes on the OC test-build netlist of the RTL that lands: `test_oc_master_l2`, and `test_oc_slave_lock` LOCKED at cycle 86,483 with PPS 12.2 ps mean and 31.3 ps RMS over 65 edges, the figures of the RTL run. About 830 cycles/s on the netlist beside four layout runs, 57 minutes for the whole target on two cores | `make gate-sim` |
-| coverage | 90 % of lines and branches, and the test plan's cover points | 98.8 % of lines, 97.3 % of branches, 224 of 225 cover point bins; the one not hit (a slot-full drop of the transparent clock) cannot be reached at the block's sizes and is listed, in the final CI run (revision 62d3b2a) | `make coverage` |
+| clock | 62.5 MHz at the stated clocks, every domain | both tops meet 16 ns on a pre-placement netlist estimate at the slow corner: OC 182,853 cells and BC 302,331 cells and 6 SRAM macros, worst setup slack 0.950 ns in both (the 1.5 ns bound of a DDMTD sampler leg), on revision 47ba21d; the transparent clock unit alone 22,184 cells and 3,597 flops (80,062 cells and 10,300 flops with its first metadata in flops), 3.433 ns | `make synth`, `syn/synth.sh tc` |
+| layout | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | not yet met on revision 47ba21d: `servo`, `regs`, `ptp`, `port_sel` and `dmtd` were laid out on its RTL and pass every check of `syn/pnr.sh` at both corners (worst setup slack 0.784 ns in regs, worst hold slack 0.168 ns in ptp at the fast corner and in port_sel at the slow corner; DDMTD sampler legs 0.206 ns apart at the slow corner). `tc`, `host_tx` and `host_rx` keep passing layouts of the same RTL, and `delay`, `tod` and `esmc` passing layouts of revision bf6aad8, at which their own RTL is the same and only shared files differ (include files and the RAM wrapper, in parts these units do not use). The layouts of `mac`, `fault_mgr` and `pcs` on revision 47ba21d did not finish in the time given. The tops are past 40,000 cells and are laid out only unit by unit | `syn/pnr.sh <unit>` (`make pnr`) |
+| gate-level reset from X | the netlist, started from X in Icarus, leaves reset with every control output known | passes on the OC netlist of revision 47ba21d (synthesized by `make synth`): every control output known for 256 cycles after the power-up sequence, and the registers read back without PSLVERR | `make gate-reset` |
+| gate-level test | the netlist passes one top-level test | passes on the OC test-build netlist of revision 47ba21d: `test_oc_master_l2`, and `test_oc_slave_lock` LOCKED at cycle 86,483 with PPS 12.2 ps mean and 31.3 ps RMS over 65 edges, the figures of the RTL run. About 830 cycles/s on the netlist beside four layout runs, 57 minutes for the whole target on two cores | `make gate-sim` |
+| coverage | 90 % of lines and branches, and the test plan's cover points | 98.8 % of lines, 97.3 % of branches, 224 of 225 cover point bins; the one not hit (a slot-full drop of the transparent clock) cannot be reached at the block's sizes and is listed, from the `make test` and `make coverage` of the CI run on revision 62d3b2a | `make coverage` |
 | mutants | 30 mutants killed or proved equivalent, at most two waived | 49 rows (30 of the first draw, 4 of the UDP/IPv6 draw, 6 of the ESMC draw, 8 of the transparent clock draw of which 5 left with their lines, 6 of the draw over the transparent clock's metadata in the buffer): 46 killed, M11, M27 and M34 proved equivalent with eqy, none waived | `make mutants` |
 | proofs | ordering, nothing lost or duplicated, progress, each bounded proof with its depth | 29 tasks pass: 11 unbounded proofs, 3 bounded checks of the MAC RX timestamp binding (40 cycles, 64 half cycles, and 40 cycles for a late frame), 4 bounded checks of one transparent-clock direction (writer 53 cycles, reader 20 with two whole frames leaving in a row, its checks 24 and their order 24) and 11 covers | `make formal` |
-| CI run (`.ci/run` on a clean clone, empty HOME) | at most 90 minutes on two cores, under 150 CPU minutes | two cores (`taskset -c 0,1`): 49 min 23 s and 94.5 CPU minutes; eight cores on an otherwise idle machine: 16 min 16 s and 97.3 CPU minutes; every target passed | `.ci/run`, timed with `/usr/bin/time -v` |
+| CI run (`.ci/run` on a clean clone, empty HOME) | at most 90 minutes on two cores, under 150 CPU minutes | two cores (`taskset -c 0,1`): 49 min 23 s and 94.5 CPU minutes; eight cores on an otherwise idle machine: 16 min 16 s and 97.3 CPU minutes; every target passed (revision 62d3b2a, the eight-core run on 788c156, which differs from it only in documents) | `.ci/run`, timed with `/usr/bin/time -v` |
 | simulation speed | several thousand cycles per second | 2,200 to 11,800 cycles/s with one port, 5,000 to 5,400 with two | `make test` (top-level tests) |
 
 The clock row is a synthesis estimate with wire-load models and ideal clocks,
