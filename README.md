@@ -220,8 +220,8 @@ top-level tests of `make test`, from one run of each test on fixed seeds.
 | ESMC: BC failover on a QL below the minimum, and return | no step larger than one detector LSB, return only after the wait-to-restore | `clk_ref` phase step -24.9 ps, PPS step -22.9 ps; eligible again 3 PPS ticks (2.874 periods) after the QL returned, with `WAIT_TO_RESTORE` 3 | `make test` (`top_esmc_bc_failover`, `test_esmc_bc_failover`) |
 | ESMC: rate limit | at most 10 PDUs per PPS period, the tenth kept for QL-DNU | 9 PDUs per period under a QL that changes every 250 cycles, the final QL at the next tick; after a failover behind the ninth PDU, QL-DNU 49 cycles after the link drop as the tenth | `make test` (`top_esmc_bc_failover`, `test_esmc_bc_failover`) |
 | change of recovery port before the first lock, to a master 24 ns behind the time already set | lock or holdover within the sequencer bound, time never backwards | LOCKED after 488,497 cycles (119.3 Sync intervals, slewing) against the bound of 798,915 for that slew, no backward step | `make test` (`top_bc_behind`, `test_bc_failover_behind_before_lock`) |
-| transparent clock: residence added to each forwarded Sync and Delay_Req, in the master's time scale | while LOCKED, per ingress port and window, the error against the model's exact residence has a mean within +/-50 ps and an RMS of at most 60 ps, and no message is off by more than +/-250 ps | mean, RMS and largest error per ingress port (port 0; port 1): Layer 2 6.5, 32.4, 89.0 ps; -2.1, 40.0, 68.8 ps. After the master moved to port 1 10.6, 36.9, 67.3 ps; -5.7, 36.8, 98.7 ps. UDP/IPv4 6.6, 37.4, 96.2 ps; 10.2, 39.5, 100.8 ps. UDP/IPv6 18.9, 38.5, 98.6 ps; 21.0, 37.2, 84.3 ps, on revision 08bd204. The spread is the RX timestamp error of the test build (62.5 ps detector steps, 20 ps of link noise) | `make test` (`top_tc_l2`, `top_tc_udp`) |
-| transparent clock: a model slave behind the block, from forwarded messages only | within +/-150 ps mean and 100 ps RMS over 64 Sync intervals | Layer 2 -6.2 ps mean, 26.6 ps RMS; UDP/IPv4 2.2 and 22.2 ps; UDP/IPv6 -0.1 and 23.0 ps, on revision 08bd204 | `make test` (`top_tc_l2`, `top_tc_udp`) |
+| transparent clock: residence added to each forwarded Sync and Delay_Req, in the master's time scale | while LOCKED, per ingress port and window, the error against the model's exact residence has a mean within +/-50 ps and an RMS of at most 60 ps, and no message is off by more than +/-250 ps | on revision 08bd204, mean, RMS and largest error per ingress port (port 0; port 1): Layer 2 6.5, 32.4, 89.0 ps; -2.1, 40.0, 68.8 ps. After the master moved to port 1 10.6, 36.9, 67.3 ps; -5.7, 36.8, 98.7 ps. UDP/IPv4 6.6, 37.4, 96.2 ps; 10.2, 39.5, 100.8 ps. UDP/IPv6 18.9, 38.5, 98.6 ps; 21.0, 37.2, 84.3 ps. The spread is the RX timestamp error of the test build (62.5 ps detector steps, 20 ps of link noise) | `make test` (`top_tc_l2`, `top_tc_udp`) |
+| transparent clock: a model slave behind the block, from forwarded messages only | within +/-150 ps mean and 100 ps RMS over 64 Sync intervals | on revision 08bd204, Layer 2 -6.2 ps mean, 26.6 ps RMS; UDP/IPv4 2.2 and 22.2 ps; UDP/IPv6 -0.1 and 23.0 ps | `make test` (`top_tc_l2`, `top_tc_udp`) |
 | transparent clock: the block's own lock, failover and fault targets in transparent mode | as in boundary mode | PPS 11.1 ps mean and 30.0 ps RMS over Layer 2, 9.2/35.8 ps over UDP/IPv4, -10.5/13.0 ps over UDP/IPv6, locked with the block's own dataset better than the master's; a master moved to the other port failed over with a -0.2 ps phase step and a -1.9 ps PPS step; steps, link losses, mode commits and resets of each domain in mid-frame dropped whole frames only, each counted | `make test` (`top_tc_l2`, `top_tc_udp`, `top_tc_f_faults`) |
 | transparent clock: both directions at line rate | the 19-frame burst during a maximum-length host frame forwarded whole and in order | five of six bursts held all 19 frames at once, every frame forwarded whole and in order; under 24 Sync intervals of line-rate overload 14 of 2,181 frames toward port 0 were dropped whole and counted, none in part; a burst of 48 frames at the shortest spacing that the PCS accepts was forwarded whole and in order | `make test` (`top_tc_x_frames`) |
 | re-lock sequencer bound | lock or holdover within a bound | cold start to LOCKED in one pass for seven offsets and word-divider phases, 30,399 to 144,534 cycles after HELPER_ACQUIRE, against the sum of the stage timeouts (303,296 cycles) | `make test` (`top_oc_cold_start`) |
