@@ -7,6 +7,13 @@ read_slang -Wno-error=index-oob -Wno-error=range-oob -I rtl/common -G NUM_PORTS=
 prep -flatten -top sq_port_sel
 setundef -zero
 
+# At one port the Ebest nets of the gold are aliases of the Erbest nets, so
+# matching them by name would cut the gate at a net that the gold computes.
+[match *]
+gold-nomatch *ebest*
+gate-nomatch *ebest*
+gold-match *
+
 [strategy sat]
 use sat
 depth 8
