@@ -1001,15 +1001,15 @@ the nets with an antenna violation and the untimed ports or endpoints.
      - 0.277 / 0.189
      - 24
    * - ``pcs``
-     - bf6aad8
-     - 5,102
-     - 499 x 499
-     - 6,377
-     - 1,901 / 0 (5)
+     - d9b839a
+     - 5,078
+     - 497 x 497
+     - 6,391
+     - 1,411 / 0 (7)
      - 0 / 0
-     - 2.741 / 3.024
-     - 0.299 / 0.191
-     - 25
+     - 2.832 / 3.056
+     - 0.302 / 0.193
+     - 34
    * - ``servo``
      - 03b2cff
      - 17,601
@@ -1051,15 +1051,15 @@ the nets with an antenna violation and the untimed ports or endpoints.
      - 0.168 / 0.193
      - 178
    * - ``mac``
-     - 79855c2
+     - d9b839a
      - 13,609
      - 890 x 890
-     - 19,224
-     - 4,933 / 0 (7)
+     - 19,226
+     - 3,322 / 0 (12)
      - 0 / 0
-     - 2.420 / 3.047
-     - 0.202 / 0.176
-     - 46
+     - 1.763 / 2.106
+     - 0.231 / 0.182
+     - 66
    * - ``tc``
      - a6cb989
      - 22,184
