@@ -1031,15 +1031,15 @@ the nets with an antenna violation and the untimed ports or endpoints.
      - 0.227 / 0.185
      - 150
    * - ``fault_mgr``
-     - 1d3c1df
-     - 28,481
-     - 1,386 x 1,386
-     - 33,406
-     - 5,626 / 0 (7)
+     - d9b839a
+     - 27,778
+     - 1,385 x 1,385
+     - 32,366
+     - 2,985 / 0 (11)
      - 0 / 0
-     - 1.818 / 4.668
-     - 0.223 / 0.192
-     - 50
+     - 1.409 / 4.733
+     - 0.200 / 0.177
+     - 76
    * - ``port_sel``
      - 8400d63
      - 32,092
