@@ -62,12 +62,6 @@ Targets not yet met or not yet measured
        revision 62d3b2a. The tests added since take about 25 CPU minutes more
        in ``make test``, and ``.ci/run`` has not been timed again on two or
        eight cores of an otherwise idle machine
-   * - layout of revision 47ba21d
-     - ``servo``, ``regs``, ``ptp``, ``port_sel`` and ``dmtd`` were laid out
-       on the RTL of revision 47ba21d and pass. The layouts of ``mac``,
-       ``fault_mgr`` and ``pcs`` on that RTL did not finish in the time
-       given, so revision 47ba21d does not yet pass layout (synthesis
-       description, What was not run)
    * - hold after layout
      - the flow still does not repair hold after detailed routing. With the
        wire RC fitted to OpenRCX in ``syn/layer_rc.tcl``, every unit keeps
@@ -78,13 +72,13 @@ Targets not yet met or not yet measured
        against 0.139 ns)
    * - layout run time
      - ``syn/pnr.sh <unit>`` under ``make pnr``, with ``NUM_CORES=2`` and up
-       to four runs at once on eight cores beside other work, takes 15 to
-       32 minutes for ``esmc``, ``host_tx``, ``dmtd``, ``pcs`` and
-       ``host_rx`` (3,500 to 8,600 cells), 35 to 68 minutes for ``tc``,
-       ``mac``, ``fault_mgr`` and ``tod`` (9,900 to 28,500 cells) and 96 to
-       178 minutes for ``servo``, ``ptp``, ``regs``, ``delay`` and
-       ``port_sel`` (17,600 to 38,800 cells), most of it in detailed routing
-       (synthesis description, Results per unit)
+       to four runs at once beside other work, takes 15 to 34 minutes for
+       ``esmc``, ``dmtd``, ``pcs``, ``host_tx`` and ``host_rx`` (3,500 to
+       8,600 cells), 35 to 96 minutes for ``tod``, ``mac``, ``servo``,
+       ``tc`` and ``fault_mgr`` (9,900 to 27,800 cells) and 123 to 178
+       minutes for ``regs``, ``ptp``, ``port_sel`` and ``delay`` (23,700 to
+       38,800 cells), most of it in detailed routing (synthesis description,
+       Results per unit)
    * - 62.5 MHz on the whole tops
      - both tops meet 16 ns on a pre-placement netlist estimate at the slow
        corner (worst setup slack 0.950 ns in both, ``make synth``
@@ -178,9 +172,7 @@ Limitations of the units
        Sampler timing). The ``dmtd`` layout has 0.206 ns and 0.099 ns of leg
        difference at the slow and fast corners (``syn/pnr.sh dmtd`` under
        ``make pnr``, revision 0cd3369). The whole tops are not laid
-       out, and their larger ``clk_ref`` tree may not meet the 0.4 ns limit.
-       The skew check was not seen failing, because no layout could be given
-       a skewed sampler flop
+       out, and their larger ``clk_ref`` tree may not meet the 0.4 ns limit
    * - DDMTD
      - the deglitch threshold must be at least 8 times the RMS jitter in
        detector LSBs, or clean beats can be flagged. Lowering the threshold

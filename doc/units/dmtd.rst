@@ -98,8 +98,8 @@ of a phase is therefore at most 0.5 ns at each corner, and it can move by up
 to 1 ns between the corners. Nothing calibrates it out. For example, in a
 unit layout the ``clk_ref`` leg runs through two buffers of the clock tree
 while the recovered clocks go straight to their flops, and the legs differ
-by 0.206 ns at the slow corner (``syn/pnr.sh dmtd`` under ``make pnr``, on
-revision 0cd3369).
+by 0.206 ns at the slow corner, with 0.015 ns of ``clk_dmtd`` skew
+(``syn/pnr.sh dmtd`` under ``make pnr``, on revision 0cd3369).
 
 Loss and reset
 --------------

@@ -234,8 +234,9 @@ of the recovered edge, as seen by the ``clk_ref`` tree at the samplers. A
 toggle that arrives later is first caught one edge late, and every RX
 timestamp at that port phase is then 16 ns late. The constraints bound the
 path from the toggle flop to the sampler flops to 2.5 ns with both clock
-latencies counted, and sign-off checks the same figure on the routed design.
-That leaves 1.5 ns for the setup time, the DDMTD phase error of up to 0.5 ns
+latencies counted, and sign-off checks the same figure on the routed design
+(0.294 ns at the slow corner in the unit layout, ``syn/pnr.sh mac`` under
+``make pnr`` on revision d9b839a). That leaves 1.5 ns for the setup time, the DDMTD phase error of up to 0.5 ns
 and clock jitter. The word-divider phase changes at every link-up, so a
 violation would come and go with re-links rather than show as a fixed offset.
 
