@@ -28,7 +28,7 @@ seconds, mode and engine) and a closing summary line with the total CPU
 time, and exits non-zero unless every task
 passed: a failed, undecided (``UNKNOWN``), errored or timed-out task fails
 the run. Each task keeps its timeout from its ``.sby`` file (600 s to
-2,400 s), and ``FORMAL_TIMEOUT`` (default 3,000 s) stops a task that overruns
+2,700 s), and ``FORMAL_TIMEOUT`` (default 3,000 s) stops a task that overruns
 it anyway.
 Logs and work directories go to ``build/formal``.
 
@@ -1056,7 +1056,11 @@ on the reader covers.
      - every cover reached
      - 21 (21)
 
-The six tasks took 667 s of CPU time together. In ``writer_cover`` the
+The six tasks took 667 s of CPU time together. They have a timeout of
+2,700 s because ``writer`` needs up to about 950 s of CPU time on a loaded
+machine, and in ``.ci/run`` on two cores it shares its core with a test, so
+it gets about half of that core. The timeout also makes these tasks the
+first that ``run_formal.sh`` starts on a clean tree. In ``writer_cover`` the
 first frame finds the buffer full and is counted as a space drop, a flush
 in the cycle after a last word counts that frame, both at step 26, a flush
 in a header cycle counts the frame waiting for its push at step 27, a

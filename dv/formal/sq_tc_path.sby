@@ -7,7 +7,7 @@ writer_cover
 reader_cover
 
 [options]
-timeout 1800
+timeout 2700
 vcd_sim on
 writer: mode bmc
 writer: depth 53
