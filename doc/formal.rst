@@ -1057,10 +1057,10 @@ on the reader covers.
      - 21 (21)
 
 The six tasks took 667 s of CPU time together. They have a timeout of
-2,700 s because ``writer`` needs up to about 950 s of CPU time on a loaded
-machine, and in ``.ci/run`` on two cores it shares its core with a test, so
-it gets about half of that core. The timeout also makes these tasks the
-first that ``run_formal.sh`` starts on a clean tree. In ``writer_cover`` the
+2,700 s, because ``writer`` takes up to about 1,000 s of CPU time on a
+loaded machine and, beside the tests of ``.ci/run`` on four cores, about
+1,400 s of wall time. The timeout also makes these tasks the first that
+``run_formal.sh`` starts on a clean tree. In ``writer_cover`` the
 first frame finds the buffer full and is counted as a space drop, a flush
 in the cycle after a last word counts that frame, both at step 26, a flush
 in a header cycle counts the frame waiting for its push at step 27, a

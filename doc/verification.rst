@@ -1598,8 +1598,9 @@ CI run time
 CPU minutes. It passed on clean clones with an empty HOME in the runs
 below, timed with ``/usr/bin/time -v``. The CPU figures of the tests, proofs
 and mutants are those that ``run_tests.py``, ``run_formal.sh`` and
-``run_mutants.py`` print. The proofs run beside the other targets, so on two
-cores they share the cores with the tests.
+``run_mutants.py`` print. On four cores or more the proofs run beside the
+other targets and share the cores with the tests, and on fewer cores they
+run after them.
 
 .. list-table::
    :header-rows: 1

@@ -84,6 +84,7 @@ def build_one(entry):
 def run_one(entry, prebuilt):
     entry = dict(entry)
     entry.pop("group")
+    entry.pop("run_secs", None)
     start, cpu = time.time(), cpu_seconds()
     ok, why = captured(sim.BUILD / entry["name"] / "run.log",
                        lambda: sim.run(**entry, prebuilt=prebuilt))
@@ -98,7 +99,8 @@ def build_failed(name, build_log, why):
 
 
 # Seconds of the last run, so that the longest chains start first. A test or
-# build never timed before gets a default, long for the top-level benches.
+# build never timed before gets a default, long for the top-level benches, or
+# the first guess that its entry gives as run_secs.
 DURATIONS = sim.BUILD / "durations.json"
 DEFAULT_SECS = {"run": 60.0, "build": 60.0}
 DEFAULT_TOP_SECS = {"run": 900.0, "build": 300.0}
@@ -114,6 +116,8 @@ def read_durations():
 
 def expected(durations, kind, key, entry):
     default = DEFAULT_TOP_SECS if entry["group"].startswith("top") else DEFAULT_SECS
+    if kind == "run" and "run_secs" in entry:
+        default = dict(default, run=entry["run_secs"])
     return durations[kind].get(key, default[kind])
 
 

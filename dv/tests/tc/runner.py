@@ -10,12 +10,12 @@ QUICK = ["forwarding_both_directions", "burst_behind_host_frame", "age_limit",
          "ipv4_fragments_keep_host_decision"]
 
 
-def entry(name, testcase):
+def entry(name, testcase, **more):
     return dict(name=name, toplevel="sq_tc", sources=[], filelists=FILELISTS,
-                test_module="test_tc", testcase=testcase, seed=1588)
+                test_module="test_tc", testcase=testcase, seed=1588, **more)
 
 
 TESTS = [
     entry("tc_unit", QUICK),
-    entry("tc_seconds", ["seconds_corner"]),
+    entry("tc_seconds", ["seconds_corner"], run_secs=480),
 ]

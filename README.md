@@ -194,8 +194,9 @@ make lint test coverage elab formal mutants
 | `make mutants` | runs the 49 rows of `dv/mutants/mutants.csv`, each a one-line fault in a copy of the tree run against its unit test, and fails on a row that survives unless it is proved equivalent (`dv/mutants/known_survivors.txt`) |
 
 `.ci/run` installs what these need (tshark, ccache, cocotb) and runs the same
-targets, with `make formal` running beside the others because most of its
-proof tasks use one core each.
+targets. On four cores or more `make formal` runs beside the others, because
+most of its proof tasks use one core each, and on fewer cores it runs after
+them.
 `make synth` synthesizes and times both tops, `make pnr` lays the block out
 unit by unit (it is past 40,000 cells, so no whole-top layout is made) and
 checks each routed unit at the slow and fast corners, and
