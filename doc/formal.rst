@@ -740,8 +740,7 @@ Finding
    number, which means captures and frames no longer agree, empties the queue
    and renumbers it from the frame's number. The wrapper's ``must_bind``
    requires every frame no more than two events behind to bind, whatever
-   came before it, where it used to excuse every frame after a miss because
-   the renumbering could cost them their entries. ``late`` passes at depth 40, and
+   came before it, the frames after a miss included. ``late`` passes at depth 40, and
    so do ``bmc`` and ``edges`` with the stronger ``must_bind``. The bound
    checker follows the same rule (``a_queue_count``, and
    ``a_late_keeps_numbering`` for the numbering). The slipped numbering of
