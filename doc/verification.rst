@@ -1596,11 +1596,11 @@ CI run time
 
 ``.ci/run`` must finish in 90 minutes on two cores and take less than 150
 CPU minutes. It passed on clean clones with an empty HOME in the runs
-below, timed with ``/usr/bin/time -v``. The CPU figures of the tests, proofs
-and mutants are those that ``run_tests.py``, ``run_formal.sh`` and
-``run_mutants.py`` print. On four cores or more the proofs run beside the
-other targets and share the cores with the tests, and on fewer cores they
-run after them.
+below, timed with ``/usr/bin/time -v``, but none of them met that budget.
+The CPU figures of the tests, proofs and mutants are those that
+``run_tests.py``, ``run_formal.sh`` and ``run_mutants.py`` print. On four
+cores or more the proofs run beside the other targets and share the cores
+with the tests, and on fewer cores they run after them.
 
 .. list-table::
    :header-rows: 1
@@ -1611,24 +1611,44 @@ run after them.
      - ``make test`` CPU
      - proof CPU
      - mutant CPU
-   * - six (``taskset -c 2-7``), 62d3b2a, beside the two-core run
-     - 21 min 47 s
-     - 6,155 s and 252 s, 106.8 min
-     - 73.0 min
-     - 1,417 s
-     - 9.8 min
-   * - two (``taskset -c 0,1``), 62d3b2a, beside the six-core run
-     - 49 min 23 s
-     - 5,455 s and 215 s, 94.5 min
-     - 64.6 min
-     - 1,238 s
-     - 8.9 min
-   * - eight, 788c156 (documents after 62d3b2a), machine otherwise idle
-     - 16 min 16 s
-     - 5,596 s and 243 s, 97.3 min
-     - 67.0 min
-     - 1,138 s
-     - 10.9 min
+   * - two (``taskset -c 0,1``), bd02d97, machine otherwise idle
+     - 96 min 13 s
+     - 11,192 s and 287 s, 191.3 min
+     - 133.9 min
+     - 2,241 s
+     - 19.4 min
+   * - two (``taskset -c 0,1``), 2daf12b, beside the four-core run for its
+       first 20 minutes
+     - 94 min 6 s
+     - 10,564 s and 243 s, 180.1 min
+     - 129.0 min
+     - 2,093 s
+     - 15.7 min
+   * - four (``taskset -c 2-5``), 5b21816, beside the two-core run
+     - 54 min 58 s
+     - 11,349 s and 296 s, 194.1 min
+     - 138.3 min
+     - 2,202 s
+     - 18.5 min
+   * - six (``taskset -c 2-7``), ffa00b0, beside the two-core run for its
+       first 14 minutes
+     - 39 min 9 s
+     - 13,435 s and 354 s, 229.8 min
+     - 164.7 min
+     - 2,447 s
+     - 23.8 min
+
+The same suite at revision 62d3b2a took 49 min 23 s and 94.5 CPU minutes
+on two cores, 64.6 of them in ``make test``. Since then it has gained 12
+entries and two top-level builds, about 25 CPU minutes, and the machine of
+the runs above was slower. The proof ``writer`` took 1,021 s of CPU time
+alone in the run of bd02d97 against 426 s in its own documented run
+(formal description), and one fixed Python loop took between 5.3 s and
+10.3 s on the same cores within a few minutes. The six-core run runs six
+proofs beside six tests, and its CPU time grows with that sharing. The
+two-core run of 2daf12b ran the proofs beside the tests, and there the proof
+``writer`` took 2,154 s of wall time against its timeout of 2,700 s, which
+is why the proofs now run last on small machines.
 
 Coverage
 --------
@@ -1872,8 +1892,8 @@ Results
 ~~~~~~~
 
 The line and branch figures come from the ``make test`` and ``make coverage``
-of the ``.ci/run`` on a clean clone of revision 62d3b2a, over all 77
-tests of the suite on their 42 builds, every one of which passed. No line
+of the ``.ci/run`` on a clean clone of revision bd02d97, over all 89
+tests of the suite on their 44 builds, every one of which passed. No line
 or branch is excluded.
 
 Coverage costs build time rather than simulation time. Built from scratch
@@ -1896,19 +1916,19 @@ noise of the shared machine.
      - 56 of 56
      - 100.0 %
    * - ``rtl/ctrl``
-     - 687 of 689
+     - 698 of 700
      - 99.7 %
-     - 206 of 210
-     - 98.1 %
+     - 222 of 226
+     - 98.2 %
    * - ``rtl/delay``
      - 644 of 648
      - 99.4 %
      - 142 of 144
      - 98.6 %
    * - ``rtl/dmtd``
-     - 153 of 153
+     - 161 of 161
      - 100.0 %
-     - 48 of 48
+     - 52 of 52
      - 100.0 %
    * - ``rtl/esmc``
      - 301 of 301
@@ -1931,9 +1951,9 @@ noise of the shared machine.
      - 188 of 196
      - 95.9 %
    * - ``rtl/ptp``
-     - 560 of 560
+     - 572 of 572
      - 100.0 %
-     - 206 of 206
+     - 210 of 210
      - 100.0 %
    * - ``rtl/regs``
      - 342 of 342
@@ -1941,10 +1961,10 @@ noise of the shared machine.
      - 44 of 44
      - 100.0 %
    * - ``rtl/servo``
-     - 536 of 548
+     - 538 of 550
      - 97.8 %
-     - 169 of 184
-     - 91.8 %
+     - 171 of 186
+     - 91.9 %
    * - ``rtl/tc``
      - 524 of 527
      - 99.4 %
@@ -1961,10 +1981,10 @@ noise of the shared machine.
      - 8 of 8
      - 100.0 %
    * - **total**
-     - 5,555 of 5,621
+     - 5,588 of 5,654
      - 98.8 %
-     - 1,651 of 1,696
-     - 97.3 %
+     - 1,677 of 1,722
+     - 97.4 %
 
 224 of the 225 cover point bins are hit in that run. The one that is not,
 ``cg_tc_path.drop_queue_full``, cannot be reached at the block's sizes and
