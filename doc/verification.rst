@@ -1637,6 +1637,12 @@ with the tests, and on fewer cores they run after them.
      - 164.7 min
      - 2,447 s
      - 23.8 min
+   * - six (``taskset -c 2-7``), 81db76e, machine otherwise idle
+     - 34 min 12 s
+     - 11,775 s and 325 s, 201.7 min
+     - 143.5 min
+     - 2,489 s
+     - 16.2 min
 
 The same suite at revision 62d3b2a took 49 min 23 s and 94.5 CPU minutes
 on two cores, 64.6 of them in ``make test``. Since then it has gained 12

@@ -234,7 +234,7 @@ top-level tests of `make test`, from one run of each test on fixed seeds.
 | coverage | 90 % of lines and branches, and the test plan's cover points | 98.8 % of lines, 97.4 % of branches, 224 of 225 cover point bins; the one not hit (a slot-full drop of the transparent clock) cannot be reached at the block's sizes and is listed, from the `make test` and `make coverage` of the CI run on revision bd02d97 | `make coverage` |
 | mutants | 30 mutants killed or proved equivalent, at most two waived | 49 rows (30 of the first draw, 4 of the UDP/IPv6 draw, 6 of the ESMC draw, 8 of the transparent clock draw of which 5 left with their lines, 6 of the draw over the transparent clock's metadata in the buffer): 46 killed, M11, M27 and M34 proved equivalent with eqy, none waived | `make mutants` |
 | proofs | ordering, nothing lost or duplicated, progress, each bounded proof with its depth | 29 tasks pass: 11 unbounded proofs, 3 bounded checks of the MAC RX timestamp binding (40 cycles, 64 half cycles, and 40 cycles for a late frame), 4 bounded checks of one transparent-clock direction (writer 53 cycles, reader 20 with two whole frames leaving in a row, its checks 24 and their order 24) and 11 covers | `make formal` |
-| CI run (`.ci/run` on a clean clone, empty HOME) | at most 90 minutes on two cores, under 150 CPU minutes | not met on the machine of these runs: two cores (`taskset -c 0,1`) 96 min 13 s and 191.3 CPU minutes on revision bd02d97 with the machine otherwise idle, 94 min 6 s and 180.1 CPU minutes on 2daf12b; six cores 39 min 9 s on ffa00b0; every target passed in every run (known issues) | `.ci/run`, timed with `/usr/bin/time -v` |
+| CI run (`.ci/run` on a clean clone, empty HOME) | at most 90 minutes on two cores, under 150 CPU minutes | not met on the machine of these runs: two cores (`taskset -c 0,1`) 96 min 13 s and 191.3 CPU minutes on revision bd02d97 with the machine otherwise idle, 94 min 6 s and 180.1 CPU minutes on 2daf12b; six cores 34 min 12 s on 81db76e with the machine otherwise idle; every target passed in every run (known issues) | `.ci/run`, timed with `/usr/bin/time -v` |
 | simulation speed | several thousand cycles per second | 2,200 to 11,800 cycles/s with one port, 5,000 to 5,400 with two | `make test` (top-level tests) |
 
 The clock row is a synthesis estimate with wire-load models and ideal clocks,
