@@ -115,10 +115,10 @@ def read_durations():
 
 
 def expected(durations, kind, key, entry):
-    default = DEFAULT_TOP_SECS if entry["group"].startswith("top") else DEFAULT_SECS
-    if kind == "run" and "run_secs" in entry:
-        default = dict(default, run=entry["run_secs"])
-    return durations[kind].get(key, default[kind])
+    default = (DEFAULT_TOP_SECS if entry["group"].startswith("top") else DEFAULT_SECS)[kind]
+    if kind == "run":
+        default = entry.get("run_secs", default)
+    return durations[kind].get(key, default)
 
 
 def main():
