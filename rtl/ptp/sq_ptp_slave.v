@@ -1,6 +1,7 @@
 // Slave side of one port. The parent's Sync is kept in a record of its own
 // and paired with its Follow_Up whatever other masters send in between, while
-// a second record pairs the last Sync of any other source for port selection.
+// four more records, one per other source, pair the Syncs of other masters for
+// port selection.
 // While the port is UNCALIBRATED or SLAVE, a parent pair goes to the delay
 // engine and arms the Delay_Req timer, and the Delay_Resp that names our port
 // and sequenceId closes the exchange. Lost Follow_Ups and Sync sequence gaps
@@ -67,6 +68,9 @@ module sq_ptp_slave #(
   localparam [15:0] PORT_NUMBER = 16'd1 + PORT[15:0];
   localparam [31:0] NS_LIMIT = {2'b00, SQ_NS_PER_SEC};
 
+  // as many as the foreign-master table holds on one port
+  localparam integer OTHER_RECORDS = 4;
+
   // Delay_Req tags are 4 to 7, Sync tags of the master side 0 to 3
   localparam DREQ_TAG_MSB = 1'b1;
 
@@ -101,11 +105,11 @@ module sq_ptp_slave #(
   reg [SQ_TI_W-1:0] parent_correction_reg;
   reg [31:0] parent_timer_reg;
 
-  // last Sync of any other source
-  reg other_active_reg;
-  reg [SQ_PORT_ID_W-1:0] other_source_reg;
-  reg [15:0] other_seq_reg;
-  reg [31:0] other_timer_reg;
+  // Syncs of other sources, one record each
+  reg [OTHER_RECORDS-1:0] other_active_reg;
+  reg [OTHER_RECORDS*SQ_PORT_ID_W-1:0] other_source_reg;
+  reg [OTHER_RECORDS*16-1:0] other_seq_reg;
+  reg [OTHER_RECORDS*32-1:0] other_timer_reg;
 
   // Delay_Req in flight and its answer
   reg dreq_armed_reg;
@@ -128,15 +132,49 @@ module sq_ptp_slave #(
   wire other_sync = is_sync && !sync_from_parent;
   wire watched = parent_active_reg && slave_mode && parent_source_reg == parent_port_id;
   wire parent_timeout = parent_active_reg && parent_timer_reg == 32'd0;
-  wire other_timeout = other_active_reg && other_timer_reg == 32'd0;
   wire [15:0] seq_expected = parent_seq_reg + 16'd1;
   wire gap = parent_sync && parent_stored_reg && msg_source == parent_source_reg &&
       msg_seq != seq_expected;
 
   wire parent_pair = is_follow_up && parent_active_reg && msg_source == parent_source_reg &&
       msg_seq == parent_seq_reg && ts_ok;
-  wire other_pair = is_follow_up && other_active_reg && msg_source == other_source_reg &&
-      msg_seq == other_seq_reg && ts_ok;
+
+  // other records: the source's own record, else a free one, else the oldest
+  wire [OTHER_RECORDS-1:0] other_hit;
+  wire [OTHER_RECORDS-1:0] other_timeout;
+  wire [OTHER_RECORDS-1:0] other_pair_hit;
+  wire [31:0] other_timer[0:OTHER_RECORDS-1];
+
+  genvar record;
+  generate
+    for (record = 0; record < OTHER_RECORDS; record = record + 1) begin : g_other
+      assign other_timer[record] = other_timer_reg[record*32+:32];
+      assign other_hit[record] = other_active_reg[record] &&
+          other_source_reg[record*SQ_PORT_ID_W+:SQ_PORT_ID_W] == msg_source;
+      assign other_timeout[record] = other_active_reg[record] && other_timer[record] == 32'd0;
+      assign other_pair_hit[record] = is_follow_up && other_hit[record] &&
+          other_seq_reg[record*16+:16] == msg_seq && ts_ok;
+    end
+  endgenerate
+
+  wire older_01 = other_timer[1] < other_timer[0];
+  wire older_23 = other_timer[3] < other_timer[2];
+  wire [31:0] oldest_timer_01 = older_01 ? other_timer[1] : other_timer[0];
+  wire [31:0] oldest_timer_23 = older_23 ? other_timer[3] : other_timer[2];
+  wire older_high = oldest_timer_23 < oldest_timer_01;
+  wire [1:0] oldest = older_high ? {1'b1, older_23} : {1'b0, older_01};
+
+  wire [1:0] free = !other_active_reg[0] ? 2'd0 : !other_active_reg[1] ? 2'd1 :
+      !other_active_reg[2] ? 2'd2 : 2'd3;
+
+  // a source is in at most one record, so the hits are one-hot
+  wire [1:0] hit_index = {other_hit[3] || other_hit[2], other_hit[3] || other_hit[1]};
+
+  wire all_active = &other_active_reg;
+  wire [1:0] other_slot = |other_hit ? hit_index : all_active ? oldest : free;
+  wire [OTHER_RECORDS-1:0] other_load = {OTHER_RECORDS{other_sync}} & (4'b0001 << other_slot);
+
+  wire other_pair = |other_pair_hit;
   wire pair = parent_pair || other_pair;
   wire pair_parent = parent_pair && watched;
 
@@ -159,11 +197,32 @@ module sq_ptp_slave #(
       parent_epoch_reg      <= msg_rx_epoch;
       parent_correction_reg <= msg_correction;
     end
-    if (other_sync) begin
-      other_source_reg <= msg_source;
-      other_seq_reg    <= msg_seq;
-    end
   end
+
+  generate
+    for (record = 0; record < OTHER_RECORDS; record = record + 1) begin : g_other_record
+      always @(posedge clk) begin
+        if (other_load[record]) begin
+          other_source_reg[record*SQ_PORT_ID_W+:SQ_PORT_ID_W] <= msg_source;
+          other_seq_reg[record*16+:16] <= msg_seq;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (rst) begin
+          other_active_reg[record] <= 1'b0;
+          other_timer_reg[record*32+:32] <= 32'd0;
+        end else if (other_load[record]) begin
+          other_active_reg[record] <= 1'b1;
+          other_timer_reg[record*32+:32] <= cfg_sync_interval;
+        end else if (other_pair_hit[record] || other_timeout[record]) begin
+          other_active_reg[record] <= 1'b0;
+        end else if (other_active_reg[record]) begin
+          other_timer_reg[record*32+:32] <= other_timer[record] - 32'd1;
+        end
+      end
+    end
+  endgenerate
 
   always @(posedge clk) begin
     if (rst) begin
@@ -183,24 +242,12 @@ module sq_ptp_slave #(
         parent_timer_reg <= parent_timer_reg - 32'd1;
       end
 
-      // a gap is only judged between Syncs received as slave
-      if (!slave_mode) begin
+      // A gap is judged only between Syncs of one parent received as slave. The
+      // record is dropped as soon as the parent changes, because a parent that
+      // sends no Sync leaves the previous parent's record in place.
+      if (!slave_mode || (!parent_sync && parent_port_id != parent_source_reg)) begin
         parent_stored_reg <= 1'b0;
       end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rst) begin
-      other_active_reg <= 1'b0;
-      other_timer_reg  <= 32'd0;
-    end else if (other_sync) begin
-      other_active_reg <= 1'b1;
-      other_timer_reg  <= cfg_sync_interval;
-    end else if (other_pair || other_timeout) begin
-      other_active_reg <= 1'b0;
-    end else if (other_active_reg) begin
-      other_timer_reg <= other_timer_reg - 32'd1;
     end
   end
 
