@@ -16,4 +16,7 @@ TESTS = [
                  ["test_oc_phase_jump_reset_threshold", "test_oc_holdover_trim_engage_on_grid",
                   "test_oc_two_masters_one_port"],
                  seed=20263, test_dir=HERE),
+    _extra.entry("top_oc_masters", "test_masters",
+                 ["test_oc_excluded_master_readmitted", "test_oc_parent_change_no_gap"],
+                 seed=20264, test_dir=HERE),
 ]

@@ -1,4 +1,4 @@
-"""Two model masters on one time scale behind a switch on one port of the block."""
+"""Model masters on one time scale behind a switch on one port of the block."""
 
 from sqmodel import ptp
 from sqmodel.link import CYCLE_FS, FS_PER_NS, LANE_FS, MasterEnd
@@ -6,28 +6,60 @@ from sqmodel.link import CYCLE_FS, FS_PER_NS, LANE_FS, MasterEnd
 SYNC, FOLLOW_UP = "sync", "follow_up"
 
 
-class SwitchedMasters(MasterEnd):
-    """Master A (this end's own schedule and identity) and master B on the same line.
+class OtherMaster:
+    """One master behind the switch besides A, with its own identity and schedule.
 
-    Both take their time from the same epoch and sit at the same end of the fiber, so
-    they agree on every t1 and t4. Each sends its Follow_Up `follow_up_words` after
-    its own Sync. B's Sync is queued `other_lag_words` after A's and B's Announce half
-    an announce interval after A's. Both answer every Delay_Req, A first.
+    Its Sync is queued `sync_offset` words after each Sync slot of A and its Announce
+    `announce_offset` words after each Announce slot of A (half an announce interval
+    when None). The slots keep running while `syncing` or `announcing` is off, so a
+    master switched on again sends at its next slot. `priority1` is read for every
+    Announce, and a new `sync_offset` takes effect at the next slot it gives.
     """
 
-    def __init__(self, *args, other_identity, other_priority1=128, other_lag_words=20,
-                 follow_up_words=60, **kwargs):
+    def __init__(self, identity, mac, priority1=128, sync_offset=20, announce_offset=None,
+                 sync_seq=0x4000, syncing=True, announcing=True):
+        self.identity = identity
+        self.mac = mac
+        self.priority1 = priority1
+        self.announce_offset = announce_offset
+        self.syncing = syncing
+        self.announcing = announcing
+        self.sync_seq = sync_seq
+        self.announce_seq = 0
+        self.next_sync = None
+        self.next_announce = None
+        self._sync_offset = sync_offset
+        # sequenceId to (SFD time, t1) of every Sync, and to (SFD time, priority1)
+        # of every Announce
+        self.syncs = {}
+        self.announces = {}
+
+    @property
+    def sync_offset(self):
+        return self._sync_offset
+
+    @sync_offset.setter
+    def sync_offset(self, words):
+        self._sync_offset = words
+        self.next_sync = None
+
+
+class SwitchedMasters(MasterEnd):
+    """Master A (this end's own schedule and identity) and the masters of `others`.
+
+    All take their time from the same epoch and sit at the same end of the fiber, so
+    they agree on every t1 and t4. Each sends its Follow_Up `follow_up_words` after
+    its own Sync. Every master answers every Delay_Req, A first and the others one
+    cycle apart in list order. `own_syncs` switches A's Syncs off and on while its
+    Announces go on.
+    """
+
+    def __init__(self, *args, others=(), follow_up_words=60, **kwargs):
         super().__init__(*args, **kwargs)
-        self.other_identity = other_identity
-        self.other_priority1 = other_priority1
-        self.other_lag_words = other_lag_words
+        self.others = list(others)
         self.follow_up_words = follow_up_words
-        self.other_mac = bytes.fromhex("001122334466")
-        self.other_sync_seq = 0x4000
-        self.other_announce_seq = 0
-        self.other_next_sync = None
-        self.other_next_announce = None
-        self.other_syncs = {}
+        self.own_syncs = True
+        self._by_identity = {other.identity: other for other in self.others}
         # (SFD time, message kind, clockIdentity, sequenceId) of every Sync and Follow_Up
         self.line = []
         self._sfd_fs = 0
@@ -37,10 +69,11 @@ class SwitchedMasters(MasterEnd):
                            flags=ptp.FLAG_PTP_TIMESCALE | ptp.FLAG_UTC_OFFSET_VALID, **extra)
 
     def frame_of(self, msg):
-        if msg.clock_identity != self.other_identity:
+        other = self._by_identity.get(msg.clock_identity)
+        if other is None:
             return super().frame_of(msg)
         own = self.mac
-        self.mac = self.other_mac
+        self.mac = other.mac
         try:
             return super().frame_of(msg)
         finally:
@@ -53,48 +86,80 @@ class SwitchedMasters(MasterEnd):
         super().send(msg, tag, release_fs)
 
     # schedules
+    def _next_slot(self, m, own_next, interval, offset):
+        slot = own_next - interval + offset
+        while slot <= m:
+            slot += interval
+        return slot
+
     def on_word(self, m):
         restart = self.running and self.next_announce is None
+        # A's slot passes without a Sync, so its sequenceId does not move
+        if self.running and not self.own_syncs and self.next_sync is not None \
+                and m >= self.next_sync:
+            self.next_sync += self.sync_interval
         super().on_word(m)
-        if not self.running:
+        if not self.running or self.next_sync is None:
             return
-        if restart:
-            self.other_next_sync = self.next_sync + self.other_lag_words
-            self.other_next_announce = self.next_announce + self.announce_interval // 2
-        if self.other_next_sync is None:
-            return
-        if m >= self.other_next_announce:
-            self.other_next_announce += self.announce_interval
-            msg = self._header_of(self.other_identity, ptp.ANNOUNCE, self.other_announce_seq,
-                                  log_interval=self.log_announce, timestamp=self._rough(m),
-                                  announce=dict(utc_offset=self.utc_offset,
-                                                gm_identity=self.other_identity,
-                                                priority1=self.other_priority1))
-            self.send(msg)
-            self.other_announce_seq = (self.other_announce_seq + 1) & 0xFFFF
-        if m >= self.other_next_sync:
-            self.other_next_sync += self.sync_interval
-            seq = self.other_sync_seq
-            self.other_sync_seq = (self.other_sync_seq + 1) & 0xFFFF
-            msg = self._header_of(self.other_identity, ptp.SYNC, seq,
-                                  log_interval=self.log_sync, timestamp=self._rough(m))
-            msg.flags |= ptp.FLAG_TWO_STEP
-            self.send(msg, tag=("other_sync", seq))
+        for index, other in enumerate(self.others):
+            if restart:
+                other.next_sync = other.next_announce = None
+            if other.next_announce is None:
+                offset = other.announce_offset
+                if offset is None:
+                    offset = self.announce_interval // 2
+                other.next_announce = self._next_slot(m, self.next_announce,
+                                                      self.announce_interval, offset)
+            if other.next_sync is None:
+                other.next_sync = self._next_slot(m, self.next_sync, self.sync_interval,
+                                                  other.sync_offset)
+            if m >= other.next_announce:
+                other.next_announce += self.announce_interval
+                if other.announcing:
+                    self._announce(m, index, other)
+            if m >= other.next_sync:
+                other.next_sync += self.sync_interval
+                if other.syncing:
+                    self._sync(m, index, other)
+
+    def _announce(self, m, index, other):
+        seq = other.announce_seq
+        other.announce_seq = (seq + 1) & 0xFFFF
+        msg = self._header_of(other.identity, ptp.ANNOUNCE, seq, log_interval=self.log_announce,
+                              timestamp=self._rough(m),
+                              announce=dict(utc_offset=self.utc_offset,
+                                            gm_identity=other.identity,
+                                            priority1=other.priority1))
+        self.send(msg, tag=("other_announce", index, seq, other.priority1))
+
+    def _sync(self, m, index, other):
+        seq = other.sync_seq
+        other.sync_seq = (seq + 1) & 0xFFFF
+        msg = self._header_of(other.identity, ptp.SYNC, seq, log_interval=self.log_sync,
+                              timestamp=self._rough(m))
+        msg.flags |= ptp.FLAG_TWO_STEP
+        self.send(msg, tag=("other_sync", index, seq))
 
     def on_sfd(self, m, lane, tag):
         self._sfd_fs = self.word_time_fs(m) + lane * LANE_FS
-        if tag and tag[0] == "sync":
+        kind = tag[0] if tag else None
+        if kind == "sync":
             self.line.append((self._sfd_fs, SYNC, self.clock_identity, tag[1]))
-        elif tag and tag[0] == FOLLOW_UP:
+        elif kind == FOLLOW_UP:
             self.line.append((self._sfd_fs, FOLLOW_UP, tag[1], tag[2]))
-        if not tag or tag[0] != "other_sync":
+        if kind == "other_announce":
+            _, index, seq, priority1 = tag
+            self.others[index].announces[seq] = (self._sfd_fs, priority1)
+            return
+        if kind != "other_sync":
             super().on_sfd(m, lane, tag)
             return
-        seq = tag[1]
+        _, index, seq = tag
+        other = self.others[index]
         t1 = self.tod(self._sfd_fs)
-        self.other_syncs[seq] = (self._sfd_fs, t1)
-        self.line.append((self._sfd_fs, SYNC, self.other_identity, seq))
-        msg = self._header_of(self.other_identity, ptp.FOLLOW_UP, seq, log_interval=self.log_sync,
+        other.syncs[seq] = (self._sfd_fs, t1)
+        self.line.append((self._sfd_fs, SYNC, other.identity, seq))
+        msg = self._header_of(other.identity, ptp.FOLLOW_UP, seq, log_interval=self.log_sync,
                               timestamp=(t1.sec, t1.ns), correction=t1.frac)
         self.send(msg)
 
@@ -103,28 +168,44 @@ class SwitchedMasters(MasterEnd):
         if msg.msg_type != ptp.DELAY_REQ:
             return
         _, _, arrival_fs, t4 = self.delay_reqs[-1]
-        resp = self._header_of(self.other_identity, ptp.DELAY_RESP, msg.sequence_id,
-                               log_interval=self.log_sync, timestamp=(t4.sec, t4.ns),
-                               correction=msg.correction - t4.frac,
-                               requesting_identity=msg.clock_identity,
-                               requesting_port=msg.port_number)
-        self.send(resp, release_fs=arrival_fs + (len(frame) + 12) * 8 * FS_PER_NS + CYCLE_FS)
+        for index, other in enumerate(self.others):
+            resp = self._header_of(other.identity, ptp.DELAY_RESP, msg.sequence_id,
+                                   log_interval=self.log_sync, timestamp=(t4.sec, t4.ns),
+                                   correction=msg.correction - t4.frac,
+                                   requesting_identity=msg.clock_identity,
+                                   requesting_port=msg.port_number)
+            self.send(resp, release_fs=arrival_fs + (len(frame) + 12) * 8 * FS_PER_NS
+                      + (index + 1) * CYCLE_FS)
 
-    def interleaved(self):
-        """Sync intervals whose frames left as A.Sync, B.Sync, A.Follow_Up, B.Follow_Up,
-        and the number of A's Follow_Ups."""
+    # line order
+    def order_after(self, identity, seq, span_fs):
+        """(kind, clockIdentity) of the Syncs and Follow_Ups that left within span_fs
+        from the Sync `seq` of `identity` on, in line order, or None if it never left."""
+        start = next((t for t, kind, ident, s in self.line
+                      if kind == SYNC and ident == identity and s == seq), None)
+        if start is None:
+            return None
+        return [(kind, ident) for t, kind, ident, s in self.line if start <= t < start + span_fs]
+
+    def interleaved(self, first=None, second=None):
+        """Sync intervals whose frames left as first.Sync, second.Sync, first.Follow_Up,
+        second.Follow_Up, and the number of first's Follow_Ups. The masters are A and
+        the first of `others` unless given."""
+        first = self.clock_identity if first is None else first
+        second = self.others[0].identity if second is None else second
         times = {(kind, identity, seq): t for t, kind, identity, seq in self.line}
         own = [(seq, t) for (kind, identity, seq), t in times.items()
-               if kind == FOLLOW_UP and identity == self.clock_identity]
-        other_syncs = sorted((t, seq) for (kind, identity, seq), t in times.items()
-                             if kind == SYNC and identity == self.other_identity)
+               if kind == FOLLOW_UP and identity == first]
+        second_syncs = sorted((t, seq) for (kind, identity, seq), t in times.items()
+                              if kind == SYNC and identity == second)
         good = 0
-        for seq, a_follow in own:
-            a_sync = times.get((SYNC, self.clock_identity, seq))
-            between = [s for t, s in other_syncs if a_sync is not None and a_sync < t < a_follow]
+        for seq, first_follow in own:
+            first_sync = times.get((SYNC, first, seq))
+            between = [s for t, s in second_syncs
+                       if first_sync is not None and first_sync < t < first_follow]
             if len(between) != 1:
                 continue
-            b_follow = times.get((FOLLOW_UP, self.other_identity, between[0]))
-            if b_follow is not None and b_follow > a_follow:
+            second_follow = times.get((FOLLOW_UP, second, between[0]))
+            if second_follow is not None and second_follow > first_follow:
                 good += 1
         return good, len(own)

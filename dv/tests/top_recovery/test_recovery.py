@@ -13,7 +13,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "top"))
 from env import PS_SLAVE, STAGES, STAGE_HOLDOVER, STAGE_LOCKED, now_fs  # noqa: E402
 from sqmodel.link import BIT_FS, FS_PER_NS  # noqa: E402
 from sqmodel.timefmt import FRAC  # noqa: E402
-from switched import SwitchedMasters  # noqa: E402
+from switched import OtherMaster, SwitchedMasters  # noqa: E402
 from test_top import (SYNC_CYCLES, cold_lock, drain_events, fault_records,  # noqa: E402
                       master_time_ns, near_second, slave_setup, write_results)
 
@@ -294,8 +294,9 @@ def switched_masters(env):
                              clock_identity=MASTER_A,
                              sync_interval=env.parameters["SYNC_INTERVAL_RESET"],
                              announce_interval=env.parameters["ANNOUNCE_INTERVAL_RESET"],
-                             other_identity=MASTER_B, other_priority1=128,
-                             other_lag_words=20, follow_up_words=60)
+                             others=[OtherMaster(MASTER_B, bytes.fromhex("001122334466"),
+                                                 priority1=128, sync_offset=20)],
+                             follow_up_words=60)
     master.announce_fields = dict(priority1=64)
     master.an.enabled = old.an.enabled
     master.an.restart()
