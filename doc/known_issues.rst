@@ -151,11 +151,6 @@ Limitations of the units
        phantom transfer. A block whose ``rst_por`` is not applied by the
        power-up rule of the interface specification has undefined crossings
    * - PTP frame engine
-     - the parent's Sync has a record of its own, but every other source
-       shares one second record. Two masters that are not the parent and
-       interleave their Syncs and Follow_Ups break each other's pairs, which
-       port selection counts only to readmit an excluded master
-   * - PTP frame engine
      - one-step masters are not supported (their Sync reports a lost
        Follow_Up), 802.1Q tags and IPv4 options send the frame to the host,
        and a Delay_Req without a bound RX timestamp is not answered

@@ -235,9 +235,18 @@ of white phase noise.
    * - ``test_oc_two_masters_one_port`` (build ``top_oc_recovery``)
      - two model masters on one time scale behind a switch on the port, A with priority1 64 and B with priority1 128. Each sends its Follow_Up 60 words after its own Sync, B's Sync is queued 20 words after A's and its Announce half an announce interval after A's, and both answer every Delay_Req, A first. Every Sync interval therefore carries A.Sync, B.Sync, A.Follow_Up and B.Follow_Up, each frame whole, which the model checks. A's first Announce reaches the port before it listens, so B is qualified first and the block moves to A once A is qualified. The block must lock on A (``PARENT_ID``) under the checks of the cold lock in ``test_oc_slave_lock``, and over the next 16 Sync intervals stay LOCKED with the PPS error within +/-150 ps mean and 100 ps RMS, ``DELAY`` within 200 ps of the link, ``CNT_FOLLOWUP_LOST`` and ``CNT_SEQ_GAP`` at 0 and no fault record
      - none
+   * - ``test_oc_excluded_master_readmitted`` (build ``top_oc_masters``)
+     - three model masters on one time scale behind a switch on the port, A with priority1 64, B with 100 and C with 128, each sending its Follow_Up 60 cycles after its own Sync. A is the parent. It then stops its Syncs and keeps announcing, so it must be excluded by the sync receipt timeout (0x70, cause 2) and B must become the parent. A then sends Syncs again with C's Sync 20 cycles after A's, so every Sync interval carries A.Sync, C.Sync, A.Follow_Up and C.Follow_Up, with B's Sync and Follow_Up later in the interval. A must be readmitted after three of its pairs and be the parent again (``PARENT_ID``)
+     - R2-2
+   * - ``test_oc_parent_change_no_gap`` (build ``top_oc_masters``)
+     - A with priority1 64 is the parent of a port in UNCALIBRATED. A master B with priority1 32 starts announcing and sends no Sync, and once its Announces qualify it must become the parent (0xB0 and 0x79 with cause bit 2) with the port still UNCALIBRATED. One of A's Syncs arrives while B is the parent. B's next Announce carries priority1 200, so A must be the parent again, and A's next Sync follows in sequence. That Sync is the first after a change of parent, so no sequence gap record (0x21) may be logged and ``CNT_SEQ_GAP`` must read 0
+     - none
    * - ``test_announce_commit_snapshot`` (build ``top_snapshot``)
      - port 0 becomes MASTER over UDP/IPv4 with an announce interval of 55 to 75 cycles, so that an Announce is being built most of the time. Then 40 commits follow, each once the one before has landed and each with a new clock identity, MAC and IP address, domain, Announce log interval, ``DS_PRIORITY``, ``DS_VARIANCE``, ``TIME_PROPS`` and announce interval. Every Announce is decoded by tshark, and its source MAC and IP address, domain, sourcePortIdentity, logMessageInterval and whole body must equal one committed value set, never one older than that of the Announce before it. Every value set must be sent at least once, and the port must stay MASTER
      - none
+
+``top_oc_masters`` runs the tests of ``dv/tests/top_recovery/test_masters.py``
+in one simulation.
 
 Boundary clock tests
 --------------------
@@ -254,8 +263,11 @@ be LOCKED on port 0 with port 1 MASTER within 16 Sync intervals. Every failure
 is reported with the name of its scenario, and a scenario that stops on an
 exception or finds the block in another state fails the ones after it unrun.
 ``test_bc_failover_behind_before_lock`` (``top_bc_behind``) needs the block
-before its first lock and has a simulation of its own. The three entries share
-one build and run in parallel (``python3 dv/run_tests.py -k top_bc``). Port 0 has the lock link and
+before its first lock and has a simulation of its own.
+``test_bc_excluded_master_readmitted`` (``top_bc_masters``, in
+``test_bc_masters.py``) also has a simulation of its own. ``top_bc_failover``, ``top_bc_service`` and
+``top_bc_behind`` share one build, and all four entries run in parallel
+(``python3 dv/run_tests.py -k top_bc``). Port 0 has the lock link and
 port 1 a second link with own TX 18.25 ns, own RX 29.5 ns, far TX 14.5 ns, far
 RX 15.75 ns, fiber 301.9 ns slave to master, asymmetry coefficient -0.003 and
 20 ps RMS of noise.
@@ -328,6 +340,9 @@ service checks catch each of these faults.
    * - ``test_bc_failover_behind_before_lock`` (``top_bc_behind``)
      - a change of recovery port before the first lock. The block acquires from A on port 0 while B, 20 ns behind A, qualifies on port 1. Port 0 is dropped in TIME_ACQUIRE once time is valid and the block is within 4 ns of A, so the time already set is ahead of B. The time of day must never decrease, and the block must reach LOCKED or HOLDOVER within the sequencer bound of the fault manager (stage timeouts, three cycles and the slewing time, counted here at one slew pulse per Sync interval from the loss)
      - 3.98 ns ahead of A at the drop (23.98 ns ahead of B), no backward step, LOCKED on port 1 after 488,497 cycles (119.3 intervals) against a bound of 798,915 cycles. The bound of the fault manager description at its widest pulse spacing, 61,251,779 cycles, is in the results file. PPS mean -83.7 ps against B after the lock
+   * - ``test_bc_excluded_master_readmitted`` (``top_bc_masters``)
+     - the block recovers from master A on port 0 while neighbour B announces on port 1. A stops its Syncs and keeps announcing, so it must be excluded by the sync receipt timeout and the block must fail over to B on port 1, leaving port 0 in MASTER or PASSIVE. A then sends Syncs again, and another master on port 0 sends its Sync between A's Sync and Follow_Up. No master on that port is the parent, so A's pairs go through the frame engine's records for other sources. A must be readmitted after three of its pairs, and the recovery port must move back to port 0 with A as its parent. Covers R2-2
+     - not yet run
 
 A run writes the figures of each test to ``build/<build>/results.json``.
 
@@ -1159,6 +1174,18 @@ broken.
      - ``test_oc_two_masters_one_port`` (``top_oc_recovery``)
      - lock on the better master with the PPS mean error within +/-150 ps,
        ``CNT_FOLLOWUP_LOST`` at 0 and no fault record
+   * - corner case: an excluded master whose Sync and Follow_Up enclose the
+       Sync of another master that is not the parent
+     - ``test_oc_excluded_master_readmitted`` (``top_oc_masters``),
+       ``test_bc_excluded_master_readmitted`` (``top_bc_masters``)
+     - the excluded master is readmitted after three of its pairs and is the
+       parent again, on the OC while another master is the parent and on the
+       BC on a port in MASTER or PASSIVE
+   * - corner case: the parent changes and changes back while the interim
+       parent sends no Sync
+     - ``test_oc_parent_change_no_gap`` (``top_oc_masters``)
+     - no sequence gap record (0x21) and ``CNT_SEQ_GAP`` at 0 after the first
+       parent's next Sync
    * - invariant: the nanosecond field stays below 10^9
      - every top-level test
      - the monitor on every timestamp of every PTP message the block sends,

@@ -412,25 +412,37 @@ cancelled and the queue is drained without sending.
 Slave side
 ----------
 
-The slave side keeps two Sync records. A Sync from ``parent_port_id`` that
-arrives while the port is UNCALIBRATED or SLAVE goes to the parent record,
-which holds its source, sequenceId, t2 with its step epoch and ``ts_valid``,
-and its correctionField. Every other Sync goes to the second record, which
-holds only the source and sequenceId of the last such Sync. A Follow_Up
-with the source and sequenceId of either record and a nanoseconds field
-below 10^9 completes the pair if it arrives within ``cfg_sync_interval`` + 1
-cycles of its Sync. After that the record is closed, both records alike, and
-only the parent record reports the loss (Events). Every good Sync pulses ``sync_seen_valid`` and every pair pulses
-``sync_pair_valid``, in any port state, for port selection. Every good
-Announce pulses ``ann_valid`` with its record.
+The slave side keeps a parent record and four records for other sources. A
+Sync from ``parent_port_id`` that arrives while the port is UNCALIBRATED or
+SLAVE goes to the parent record, which holds its source, sequenceId, t2 with
+its step epoch and ``ts_valid``, and its correctionField. Every other Sync
+goes to one of the other records, which hold only a source and a sequenceId.
+Such a Sync takes the open record of its own source if there is one, else a
+free record, else the record with the oldest Sync. A Follow_Up with the source
+and sequenceId of an open record and a nanoseconds field below 10^9 completes
+the pair if it arrives within ``cfg_sync_interval`` + 1 cycles of its Sync.
+After that the record is closed, whichever record it is, and only the parent
+record reports the loss (Events). Every good Sync pulses ``sync_seen_valid``
+and every pair pulses ``sync_pair_valid``, each with its source, in any port
+state, for port selection. Every good Announce pulses ``ann_valid`` with its
+record.
 
-Because the parent has a record of its own, other masters on the port never
-break the parent's pairs. For example, with the parent A and another master
-B on one port behind a switch, the line can carry A's Sync, B's Sync, A's
-Follow_Up and B's Follow_Up. A's Sync waits in the parent record and B's in
-the second record, so both pairs complete and both are reported. Two
-masters that are not the parent still share the second record, so only the
-last one's Sync can pair when their frames interleave.
+There are four other records because a foreign-master table of port selection
+holds four masters per port. Every pair of every master is therefore reported
+whatever the other masters send in between, for up to four sources besides the
+parent. While the port is neither UNCALIBRATED nor SLAVE (in MASTER or
+PASSIVE, for example), no master is the parent and all of them use the four
+other records. With a fifth source besides the parent, a Sync can find every
+record open and replace the oldest one, whose pair is then not reported.
+
+For example, take the parent A and two other masters B and C behind a switch
+on one port, with every Sync interval carrying A.Sync, B.Sync, C.Sync,
+A.Follow_Up, B.Follow_Up and C.Follow_Up. A's Sync waits in the parent
+record, and B's and C's Syncs take a free record each. Every Follow_Up finds
+its own Sync, so all three pairs complete and are reported. The same holds
+when B is the parent and A and C interleave as A.Sync, C.Sync, A.Follow_Up and
+C.Follow_Up, which is the case where port selection must see A's pairs to
+readmit it after a sync receipt timeout.
 
 While ``port_state`` is UNCALIBRATED or SLAVE and the Sync came from
 ``parent_port_id``, the pair also does the following:
@@ -467,6 +479,14 @@ in between. Its data is
 ``{expected[15:0], received[15:0]}``. A wrap from 65535 to 0 is not a gap. The
 first Sync after the port enters UNCALIBRATED or SLAVE, and the first Sync
 after the parent changes, are never judged.
+
+For the gap check, the parent record's Sync is dropped in any cycle in which
+``parent_port_id`` differs from the record's source, also when the new parent
+sends no Sync. For example, when the parent changes from A to B and back to A
+before B has sent a Sync, A's first Sync after its return is not judged. A's
+Syncs that arrive while B is the parent go to the other records and are not
+judged either. The first Sync after the return is stored, and A's next Sync
+is judged against it.
 
 Ports
 -----
@@ -669,11 +689,11 @@ The tests live in the ``ptp`` group and run with
 ``python3 dv/run_tests.py -k ptp_``. Expected values come from the block's
 reference model (``dv/model/sqmodel``, modules ``ptp``, ``eth`` and
 ``tshark``), which builds, parses and classifies frames of all three
-transports independently of the RTL, and from tshark, which decodes every
-frame the engine builds from a pcap file with IP and UDP checksum validation
-on. A frame that tshark flags fails the test, and a missing tshark fails it
-too. The bound checkers for the parser, the builder and the engine run in
-every test.
+transports independently of the RTL, from its model of the slave side's Sync
+records (module ``ptp_records``), and from tshark, which decodes every frame
+the engine builds from a pcap file with IP and UDP checksum validation on. A
+frame that tshark flags fails the test, and a missing tshark fails it too. The
+bound checkers for the parser, the builder and the engine run in every test.
 
 .. list-table::
    :header-rows: 1
@@ -709,6 +729,16 @@ every test.
        Follow_Up is lost at the parent's next Sync and at the timeout, never
        at the other master's Sync, and a gap in the parent's sequence is
        found across the other master's Syncs
+   * - ``ptp_engine_records``
+     - the Sync records of the slave side. Four masters other than the parent
+       interleave their Syncs and Follow_Ups on a port in MASTER, PASSIVE and
+       SLAVE, and every pair must be reported with its source. The parent
+       changes from A to B and back to A while B sends no Sync, and A's first
+       Sync after the return must give no gap, while a real gap after it must
+       be found. With five and six sources besides the parent, a Sync that
+       finds every record open must replace the oldest. A randomized run is
+       compared with the model of the Sync records
+       (``dv/model/sqmodel/ptp_records.py``)
    * - ``ptp_engine::foreign_sync_and_states``
      - Sync from the parent in LISTENING, from another master in SLAVE, from
        the parent in UNCALIBRATED, and an Announce record
@@ -761,7 +791,8 @@ every test.
        Every frame equals the model frame built wholly from the old or wholly
        from the new values
 
-All of these pass. The engine also runs in every top-level test, where the
-master and slave sides are checked against the model master and peer and
-every frame is decoded by tshark (Verification, Top-level tests). Its
-synthesis, alone and in both tops, is given in Synthesis and timing.
+All of these pass but ``ptp_engine_records``, which has not been run yet. The
+engine also runs in every top-level test, where the master and slave sides are
+checked against the model master and peer and every frame is decoded by tshark
+(Verification, Top-level tests). Its synthesis, alone and in both tops, is
+given in Synthesis and timing.
