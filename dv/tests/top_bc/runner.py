@@ -12,8 +12,8 @@ _top = importlib.util.module_from_spec(_spec)
 _spec.loader.exec_module(_top)
 
 
-def entry(name, testcase):
-    return dict(name=name, toplevel="sq_tb_top", sources=_top.TB, test_module="test_bc",
+def entry(name, testcase, module="test_bc"):
+    return dict(name=name, toplevel="sq_tb_top", sources=_top.TB, test_module=module,
                 filelists=[BUILD_LIST] + _top.checker_lists(BUILD_LIST), extra_args=_top.ARGS,
                 parameters={"NUM_PORTS": 2}, testcase=testcase, seed=20261,
                 extra_env={"SQ_BUILD_DIR": str(ROOT / "build" / name),
@@ -24,4 +24,5 @@ TESTS = [
     entry("top_bc_failover", ["test_bc_failover_group"]),
     entry("top_bc_service", ["test_bc_service_group"]),
     entry("top_bc_behind", ["test_bc_failover_behind_before_lock"]),
+    entry("top_bc_masters", ["test_bc_excluded_master_readmitted"], module="test_bc_masters"),
 ]
