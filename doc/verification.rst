@@ -254,7 +254,9 @@ be LOCKED on port 0 with port 1 MASTER within 16 Sync intervals. Every failure
 is reported with the name of its scenario, and a scenario that stops on an
 exception or finds the block in another state fails the ones after it unrun.
 ``test_bc_failover_behind_before_lock`` (``top_bc_behind``) needs the block
-before its first lock and has a simulation of its own. The three entries share
+before its first lock and has a simulation of its own, and so has
+``test_bc_excluded_master_readmitted`` (``top_bc_masters``), which needs no
+lock at all. The four entries share
 one build and run in parallel (``python3 dv/run_tests.py -k top_bc``). Port 0 has the lock link and
 port 1 a second link with own TX 18.25 ns, own RX 29.5 ns, far TX 14.5 ns, far
 RX 15.75 ns, fiber 301.9 ns slave to master, asymmetry coefficient -0.003 and
@@ -328,6 +330,9 @@ service checks catch each of these faults.
    * - ``test_bc_failover_behind_before_lock`` (``top_bc_behind``)
      - a change of recovery port before the first lock. The block acquires from A on port 0 while B, 20 ns behind A, qualifies on port 1. Port 0 is dropped in TIME_ACQUIRE once time is valid and the block is within 4 ns of A, so the time already set is ahead of B. The time of day must never decrease, and the block must reach LOCKED or HOLDOVER within the sequencer bound of the fault manager (stage timeouts, three cycles and the slewing time, counted here at one slew pulse per Sync interval from the loss)
      - 3.98 ns ahead of A at the drop (23.98 ns ahead of B), no backward step, LOCKED on port 1 after 488,497 cycles (119.3 intervals) against a bound of 798,915 cycles. The bound of the fault manager description at its widest pulse spacing, 61,251,779 cycles, is in the results file. PPS mean -83.7 ps against B after the lock
+   * - ``test_bc_excluded_master_readmitted`` (``top_bc_masters``)
+     - masters A (priority1 64) and C (priority1 128) behind a switch on port 0 and B (priority1 100) on port 1. Each announces once per Sync interval, and the block's announce interval is set to the same 4,096 cycles. C's Sync is queued 20 cycles after A's and each Follow_Up 60 cycles after its own Sync. Once port 0 tracks A, A holds its Syncs and goes on announcing. Master loss by the Sync receipt timeout (0x70, cause 2) must be logged for port 0 alone, and port 1 must track B. Port 0 then decides M3, because B beats C on priority1 and not by topology, so it must be MASTER within the listening timeout, two announce intervals of PRE_MASTER, two runs and one poll. A then resumes on its own grid, and every Sync interval must carry A.Sync, C.Sync, A.Follow_Up and C.Follow_Up in that order. Port 0 must still be MASTER at A's third Sync, and it must track A again (``PARENT_ID``), with 0xB0 logged and port 1 no longer tracking, within 64 cycles of the last octet of A's third Follow_Up reaching the port (the receive path, the pair report and two runs). The time of day must never fall behind the edge count between two reads, from reset to the end
+     - port 0 MASTER 21,249 cycles after the failover was seen, UNCALIBRATED on A 35 cycles after the third Follow_Up arrived (bound 64), no backward step over 74 reads, 53,435 cycles simulated
 
 A run writes the figures of each test to ``build/<build>/results.json``.
 
