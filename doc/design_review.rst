@@ -162,7 +162,10 @@ named ``group::test`` (the group is the name given to ``dv/run_tests.py
      - after a sync receipt timeout that master is left out of the comparison
        on that port until three consecutive Sync and Follow_Up pairs arrive
        from it
-     - ``portsel_bc::failover_on_stopped_sync``. No top-level test
+     - ``portsel_bc::failover_on_stopped_sync``. Top level:
+       ``top_oc_masters::test_oc_excluded_master_readmitted`` and
+       ``top_bc_masters::test_bc_excluded_master_readmitted``, with another
+       master's Sync between the excluded master's Sync and Follow_Up
    * - R2-3
      - Failover to a master 100 ns ahead. The main loop engages without a
        bump, but the time loop then steps the time of day by 96 ns, far more
