@@ -7,3 +7,4 @@ rtl/sva/sq_port_sel_cover.sv
 rtl/sva/sq_ptp_top_cover.sv
 rtl/sva/sq_esmc_cover.sv
 rtl/sva/sq_tc_cover.sv
+rtl/sva/sq_ptp_slave_cover.sv
