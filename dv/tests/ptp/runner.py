@@ -45,4 +45,11 @@ TESTS = [
         "filelists": FILELISTS,
         "test_module": "test_ptp_masters",
     },
+    {
+        "name": "ptp_engine_records",
+        "toplevel": "sq_ptp_engine",
+        "sources": [],
+        "filelists": FILELISTS,
+        "test_module": "test_ptp_records",
+    },
 ]
