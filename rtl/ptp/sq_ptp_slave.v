@@ -68,7 +68,8 @@ module sq_ptp_slave #(
   localparam [15:0] PORT_NUMBER = 16'd1 + PORT[15:0];
   localparam [31:0] NS_LIMIT = {2'b00, SQ_NS_PER_SEC};
 
-  // as many as the foreign-master table holds on one port
+  // as many as a port's foreign-master table holds
+  // The record selection below (oldest, free, hit_index) is written for four.
   localparam integer OTHER_RECORDS = 4;
 
   // Delay_Req tags are 4 to 7, Sync tags of the master side 0 to 3
@@ -130,7 +131,8 @@ module sq_ptp_slave #(
   wire sync_from_parent = slave_mode && msg_source == parent_port_id;
   wire parent_sync = is_sync && sync_from_parent;
   wire other_sync = is_sync && !sync_from_parent;
-  wire watched = parent_active_reg && slave_mode && parent_source_reg == parent_port_id;
+  wire parent_moved = parent_port_id != parent_source_reg;
+  wire watched = parent_active_reg && slave_mode && !parent_moved;
   wire parent_timeout = parent_active_reg && parent_timer_reg == 32'd0;
   wire [15:0] seq_expected = parent_seq_reg + 16'd1;
   wire gap = parent_sync && parent_stored_reg && msg_source == parent_source_reg &&
@@ -245,7 +247,7 @@ module sq_ptp_slave #(
       // A gap is judged only between Syncs of one parent received as slave. The
       // record is dropped as soon as the parent changes, because a parent that
       // sends no Sync leaves the previous parent's record in place.
-      if (!slave_mode || (!parent_sync && parent_port_id != parent_source_reg)) begin
+      if (!slave_mode || (!parent_sync && parent_moved)) begin
         parent_stored_reg <= 1'b0;
       end
     end
@@ -292,7 +294,10 @@ module sq_ptp_slave #(
         dreq_tag_reg      <= dreq_tag_reg + 2'd1;
       end
 
-      if (!slave_mode || dreq_accept || resp_match) begin
+      // We end the wait for a Delay_Resp when the parent changes, as we end
+      // the gap check. The old parent's answer can no longer match, and the
+      // next Delay_Req would report it lost.
+      if (!slave_mode || dreq_accept || resp_match || parent_moved) begin
         resp_wait_reg <= 1'b0;
       end else if (dreq_cpl && !tx_cpl_abort) begin
         resp_wait_reg <= 1'b1;
