@@ -517,6 +517,60 @@ async def foreign_sync_and_states(dut):
 
 
 @cocotb.test()
+async def delay_resp_wait_parent_change(dut):
+    """A change of parent ends the wait for a Delay_Resp; with one parent a loss is reported."""
+    env = Env(dut, 17)
+    master_a = env.rng.randrange(1 << 80)
+    master_b = env.rng.randrange(1 << 80)
+    env.parent = master_a
+    await env.start("l2", PS_UNCALIBRATED, master_a)
+
+    async def pair_and_delay_req(seq):
+        """A Sync pair of the parent and the Delay_Req it starts, left unanswered."""
+        before = len(env.built(ptp.DELAY_REQ))
+        await slave_exchange(env, seq, (1, 2), 0, 0, 0)
+        await env.wait(DELAY_REQ_DELAY + 60)
+        dreqs = env.built(ptp.DELAY_REQ)
+        assert len(dreqs) == before + 1, f"{len(dreqs) - before} Delay_Req after Sync {seq}"
+        cycle, req, tag, _ = dreqs[-1]
+        await env.wait(40)
+        cpl = env.sink.completion_for(tag, cycle)
+        assert cpl is not None and not cpl[2]
+        return req
+
+    def lost():
+        return [e for e in env.out.events if e[0] == "delay_resp_lost"]
+
+    # A's Delay_Req waits for its answer when B becomes the parent
+    req_a = await pair_and_delay_req(10)
+    env.dut.parent_port_id.value = master_b
+    env.parent = master_b
+    await env.wait(20)
+    # A's answer after the change no longer matches the parent
+    await env.send(env.message(ptp.DELAY_RESP, sequence_id=req_a.sequence_id, source=master_a,
+                               requesting=env.own_id, timestamp=(3, 4)))
+    # B's first pair starts the next Delay_Req, which reports no loss for A's
+    await pair_and_delay_req(500)
+    assert not lost(), env.out.events
+
+    # with B as parent throughout, its unanswered Delay_Req is reported at the next one
+    await pair_and_delay_req(501)
+    assert len(lost()) == 1, env.out.events
+
+    # the parent flips to A for a few cycles and back while B's Delay_Req waits
+    env.dut.parent_port_id.value = master_a
+    await env.wait(6)
+    env.dut.parent_port_id.value = master_b
+    await env.wait(20)
+    await pair_and_delay_req(502)
+    await env.wait(50)
+    assert len(lost()) == 1, env.out.events
+    assert [e[0] for e in env.out.events] == ["delay_resp_lost"], env.out.events
+    assert [x["kind"] for x in env.out.xr] == [0] * 4, env.out.xr
+    assert env.counters()["seq_gap"] == 0
+
+
+@cocotb.test()
 async def built_frames_parse_back(dut):
     """Frames built as master are parsed as slave, and the reverse, on both transports."""
     env = Env(dut, 14)
