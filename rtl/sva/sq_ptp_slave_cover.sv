@@ -1,4 +1,4 @@
-// Cover points of the slave side: other-source records and the gap record across a parent change
+// Cover points of the slave side: other-source records, and the gap record and Delay_Resp wait across a parent change
 `include "sq_widths.vh"
 
 module sq_ptp_slave_cover #(
@@ -14,6 +14,7 @@ module sq_ptp_slave_cover #(
     input logic [        `SQ_PORT_ID_W-1:0] msg_source,
     input logic [                     31:0] msg_ts_ns,
     input logic                             parent_stored_reg,
+    input logic                             resp_wait_reg,
     input logic [        `SQ_PORT_ID_W-1:0] parent_source_reg,
     input logic [              RECORDS-1:0] other_active_reg,
     input logic [RECORDS*`SQ_PORT_ID_W-1:0] other_source_reg,
@@ -44,24 +45,27 @@ module sq_ptp_slave_cover #(
   wire interleaved_pair = completes != '0 && (other_active_reg & ~completes) != '0;
   wire parent_dropped = slave_mode && parent_stored_reg && !parent_sync &&
       parent_port_id != parent_source_reg;
+  wire wait_ended = slave_mode && resp_wait_reg && parent_port_id != parent_source_reg;
+  wire sampled = all_open || oldest_replaced || interleaved_pair || parent_dropped || wait_ended;
 
   // sampled from an always block, as in the fault manager cover
   /* verilator lint_off VARHIDDEN */
   covergroup cg_ptp_slave_records with function sample (
-      logic four_open, logic replaced, logic interleaved, logic dropped
+      logic four_open, logic replaced, logic interleaved, logic dropped, logic ended
   );
     all_records_open: coverpoint four_open {bins hit = {1'b1};}
     oldest_record_replaced: coverpoint replaced {bins hit = {1'b1};}
     pair_with_other_open: coverpoint interleaved {bins hit = {1'b1};}
     parent_sync_dropped: coverpoint dropped {bins hit = {1'b1};}
+    delay_resp_wait_ended: coverpoint ended {bins hit = {1'b1};}
   endgroup
   /* verilator lint_on VARHIDDEN */
 
   cg_ptp_slave_records records = new();
 
   always @(posedge clk) begin
-    if (!rst && (all_open || oldest_replaced || interleaved_pair || parent_dropped)) begin
-      records.sample(all_open, oldest_replaced, interleaved_pair, parent_dropped);
+    if (!rst && sampled) begin
+      records.sample(all_open, oldest_replaced, interleaved_pair, parent_dropped, wait_ended);
     end
   end
 
@@ -78,6 +82,7 @@ bind sq_ptp_slave sq_ptp_slave_cover cover_inst (
     .msg_source       (msg_source),
     .msg_ts_ns        (msg_ts_ns),
     .parent_stored_reg(parent_stored_reg),
+    .resp_wait_reg    (resp_wait_reg),
     .parent_source_reg(parent_source_reg),
     .other_active_reg (other_active_reg),
     .other_source_reg (other_source_reg),
