@@ -49,7 +49,10 @@ class SyncRecords:
     left open by the description, so a stimulus that lands on one of them is
     noted in `unclear` instead of being decided. `margin` is how close, in
     cycles, a message may come to the end of a window or to a change of the
-    inputs before it counts as such.
+    inputs before it counts as such. A change of cfg_sync_interval while a
+    record is open is noted as well, because the model replaces the oldest
+    Sync, which is the record whose window ends first only while the interval
+    stays the same. The slave-side test ptp_slave_ties checks that case.
     """
 
     def __init__(self, margin=3, others=OTHER_RECORDS):

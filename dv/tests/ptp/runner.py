@@ -52,4 +52,11 @@ TESTS = [
         "filelists": FILELISTS,
         "test_module": "test_ptp_records",
     },
+    {
+        "name": "ptp_slave_ties",
+        "toplevel": "sq_ptp_slave",
+        "sources": [],
+        "filelists": FILELISTS,
+        "test_module": "test_ptp_slave_ties",
+    },
 ]
