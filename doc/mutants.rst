@@ -21,7 +21,13 @@ lines that it added or changed, four of them in control logic. Moving the
 transparent clock's frame metadata into the buffer added M50 to M55
 (``draw.py --units tc mac --count 6 --changed-since 1d3c1df``), three of
 them in control logic, all six on lines of the new writer, path and reader,
-and each is killed by ``tc_unit``. Where a file
+and each is killed by ``tc_unit``. The per-source Sync records of the frame
+engine's slave side added M56 to M59 (``draw.py --units ptp --count 4
+--changed-since c947187``), two of them in control logic. M58 and M59 change
+the comparisons that find the record whose window ends first. They differ
+from the original only when two windows end in the same cycle, which needs a
+change of ``cfg_sync_interval`` while the records are open, so only
+``ptp_slave_ties`` kills them. Where a file
 holds several identical copies of a row's line, the first one is mutated.
 
 A row leaves the table only if its copy does not build or its line is gone,
@@ -37,7 +43,7 @@ descriptor count test, the fetch steps of the correction fields and the
 preload address of the reader) no longer exist, because the reader now reads
 the header and timestamps of each frame from the buffer instead of a
 descriptor queue. M47 was a proved survivor, and its eqy configuration went
-with it. With the rows drawn after that the table holds 49 rows.
+with it. With the rows drawn after that the table holds 53 rows.
 
 ``make mutants`` runs every row and is the CI target. A row fails the run
 when it is not killed, which includes a row whose copy did not build and a
@@ -106,7 +112,7 @@ Results
    * - rows
      - result
      - measured by
-   * - 46
+   * - 50
      - killed by their unit tests
      - ``make mutants``
    * - M11, M27, M34
