@@ -315,9 +315,12 @@ keeps a master that announces but no longer sends Sync from winning again at
 the next run. In a BC the other port's master then wins and the recovery
 port moves there and stays.
 
-The frame engine must report every Sync and every matched pair on a port
-with its sender, whatever the port state, or an excluded master on a port
-that is now MASTER can never be readmitted.
+Readmission relies on the frame engine, which reports every Sync and every
+matched pair on a port with its sender, whatever the port state. It keeps a
+record of its own for the Sync of each of up to four masters besides the
+parent, so a pair is reported whatever the other masters send between its
+Sync and Follow_Up (PTP frame engine, Slave side). An excluded master on a
+port that is now MASTER is readmitted in the same way.
 
 Datasets and events
 -------------------

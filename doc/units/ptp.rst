@@ -418,11 +418,18 @@ SLAVE goes to the parent record, which holds its source, sequenceId, t2 with
 its step epoch and ``ts_valid``, and its correctionField. Every other Sync
 goes to one of the other records, which hold only a source and a sequenceId.
 Such a Sync takes the open record of its own source if there is one, else a
-free record, else the record with the oldest Sync. A Follow_Up with the source
+free record, else the record whose window ends first. While
+``cfg_sync_interval`` stays the same, that is the record with the oldest
+Sync. A Follow_Up with the source
 and sequenceId of an open record and a nanoseconds field below 10^9 completes
-the pair if it arrives within ``cfg_sync_interval`` + 1 cycles of its Sync.
-After that the record is closed, whichever record it is, and only the parent
-record reports the loss (Events). Every good Sync pulses ``sync_seen_valid``
+the pair if it arrives within ``cfg_sync_interval`` + 1 cycles of its Sync,
+with the interval of the Sync's cycle. After that the record is closed,
+whichever record it is, and only the parent record reports the loss
+(Events). The other records are numbered 0 to 3. A Sync without a record of
+its own takes the lowest-numbered free one. When the windows of several open
+records end in the same cycle, which can only happen after
+``cfg_sync_interval`` changed while they were open, the lowest-numbered of
+them is replaced. Every good Sync pulses ``sync_seen_valid``
 and every pair pulses ``sync_pair_valid``, each with its source, in any port
 state, for port selection. Every good Announce pulses ``ann_valid`` with its
 record.
@@ -458,7 +465,11 @@ While ``port_state`` is UNCALIBRATED or SLAVE and the Sync came from
   (``xr_kind`` 1).
 
 A new Delay_Req replaces the one before it. When the earlier one was still
-waiting for its Delay_Resp, ``evt_delay_resp_lost`` pulses.
+waiting for its Delay_Resp, ``evt_delay_resp_lost`` pulses. A change of parent
+ends the wait, in any cycle in which ``parent_port_id`` differs from the
+parent record's source, as it ends the gap check (Events). The old parent's
+answer can no longer match, so the new parent's first Delay_Req reports no
+loss for it.
 
 The records are the ones described in Internal interfaces, section "Frame
 engine to delay engine". ``xr_valid`` comes one cycle after the message's
@@ -693,7 +704,8 @@ transports independently of the RTL, from its model of the slave side's Sync
 records (module ``ptp_records``), and from tshark, which decodes every frame
 the engine builds from a pcap file with IP and UDP checksum validation on. A
 frame that tshark flags fails the test, and a missing tshark fails it too. The
-bound checkers for the parser, the builder and the engine run in every test.
+bound checkers for the parser, the builder, the engine and the slave side's
+Sync records run in every test.
 
 .. list-table::
    :header-rows: 1
@@ -729,15 +741,35 @@ bound checkers for the parser, the builder and the engine run in every test.
        Follow_Up is lost at the parent's next Sync and at the timeout, never
        at the other master's Sync, and a gap in the parent's sequence is
        found across the other master's Syncs
-   * - ``ptp_engine_records``
-     - the Sync records of the slave side. Four masters other than the parent
-       interleave their Syncs and Follow_Ups on a port in MASTER, PASSIVE and
-       SLAVE, and every pair must be reported with its source. The parent
-       changes from A to B and back to A while B sends no Sync, and A's first
-       Sync after the return must give no gap, while a real gap after it must
-       be found. With five and six sources besides the parent, a Sync that
-       finds every record open must replace the oldest. A randomized run is
-       compared with the model of the Sync records
+   * - ``ptp_engine::delay_resp_wait_parent_change``
+     - a Delay_Req to parent A waits for its answer when B becomes the
+       parent. A's answer after the change is ignored, and B's first
+       Delay_Req reports no loss. With B as parent throughout, its unanswered
+       Delay_Req is reported at the next one, and a flip of the parent to A
+       and back for 6 cycles ends the wait again
+   * - ``ptp_engine_records::four_masters_interleaved``
+     - four masters other than the parent send every Sync before any
+       Follow_Up, on a port in MASTER, PASSIVE and SLAVE, and every pair is
+       reported with its source
+   * - ``ptp_engine_records::parent_change_gap``
+     - the parent changes from A to B and back to A while B sends no Sync.
+       A's first Sync after the return gives no gap, and a real gap after it
+       is found. The same holds for a flip of the parent to C for 6 cycles
+       in SLAVE
+   * - ``ptp_engine_records::oldest_record_replaced``
+     - with five and six sources besides the parent, a Sync that finds every
+       record open replaces the one whose window ends first, whose pair is
+       then not reported
+   * - ``ptp_slave_ties``
+     - the slave side alone on a port in MASTER. Four sources take records 0
+       to 3 with windows that end together in records 0 and 1, 2 and 3, or 1
+       and 3, and a fifth source's Sync must replace the lowest-numbered of
+       the two. Without a tie it replaces the record whose window ends first
+   * - ``ptp_engine_records::random_sources_l2``, ``random_sources_udp``
+     - 2,000 (Layer 2) and 1,500 (UDP/IPv4) random Syncs and Follow_Ups of
+       up to six masters, with lost Follow_Ups, gaps, nanoseconds out of
+       range and changes of port state and parent. Every report is compared
+       in cycle and value with the model of the Sync records
        (``dv/model/sqmodel/ptp_records.py``)
    * - ``ptp_engine::foreign_sync_and_states``
      - Sync from the parent in LISTENING, from another master in SLAVE, from
@@ -791,8 +823,7 @@ bound checkers for the parser, the builder and the engine run in every test.
        Every frame equals the model frame built wholly from the old or wholly
        from the new values
 
-All of these pass but ``ptp_engine_records``, which has not been run yet. The
-engine also runs in every top-level test, where the master and slave sides are
+All of these pass. The engine also runs in every top-level test, where the master and slave sides are
 checked against the model master and peer and every frame is decoded by tshark
 (Verification, Top-level tests). Its synthesis, alone and in both tops, is
 given in Synthesis and timing.
