@@ -241,6 +241,9 @@ of white phase noise.
    * - ``test_oc_parent_change_no_gap`` (build ``top_oc_masters``)
      - A with priority1 64 is the parent of a port in UNCALIBRATED. A master B with priority1 32 starts announcing and sends no Sync, and once its Announces qualify it must become the parent (0xB0 and 0x79 with cause bit 2) with the port still UNCALIBRATED. One of A's Syncs arrives while B is the parent. B's next Announce carries priority1 200, so A must be the parent again, and A's next Sync follows in sequence. That Sync is the first after a change of parent, so no sequence gap record (0x21) may be logged and ``CNT_SEQ_GAP`` must read 0
      - none
+   * - ``test_oc_parent_change_delay_resp_wait`` (build ``top_oc_masters``)
+     - A with priority1 64 is the parent and holds back its Delay_Resp to the block's Delay_Req k. A master B with priority1 32 starts announcing, and once it is the parent (0xB0 and 0x79 with cause bit 2) A's answer to k is sent, so it arrives from a master that is no longer the parent. B then sends Syncs and answers every Delay_Req. Delay_Reqs k + 1 and k + 2 must follow B's first two pairs, and no Delay_Resp lost record (0x23) may be logged, because the wait for k ended with the change of parent. As a control B leaves k + 3 unanswered, and k + 4 must log exactly one 0x23 on port 0
+     - none
    * - ``test_announce_commit_snapshot`` (build ``top_snapshot``)
      - port 0 becomes MASTER over UDP/IPv4 with an announce interval of 55 to 75 cycles, so that an Announce is being built most of the time. Then 40 commits follow, each once the one before has landed and each with a new clock identity, MAC and IP address, domain, Announce log interval, ``DS_PRIORITY``, ``DS_VARIANCE``, ``TIME_PROPS`` and announce interval. Every Announce is decoded by tshark, and its source MAC and IP address, domain, sourcePortIdentity, logMessageInterval and whole body must equal one committed value set, never one older than that of the Announce before it. Every value set must be sent at least once, and the port must stay MASTER
      - none
@@ -1184,6 +1187,10 @@ broken.
      - ``test_oc_parent_change_no_gap`` (``top_oc_masters``)
      - no sequence gap record (0x21) and ``CNT_SEQ_GAP`` at 0 after the first
        parent's next Sync
+   * - corner case: the parent changes while its Delay_Resp is outstanding
+     - ``test_oc_parent_change_delay_resp_wait`` (``top_oc_masters``)
+     - no Delay_Resp lost record (0x23) from the new parent's first Delay_Req,
+       while an unanswered Delay_Req of the new parent logs one
    * - invariant: the nanosecond field stays below 10^9
      - every top-level test
      - the monitor on every timestamp of every PTP message the block sends,

@@ -17,6 +17,7 @@ TESTS = [
                   "test_oc_two_masters_one_port"],
                  seed=20263, test_dir=HERE),
     _extra.entry("top_oc_masters", "test_masters",
-                 ["test_oc_excluded_master_readmitted", "test_oc_parent_change_no_gap"],
+                 ["test_oc_excluded_master_readmitted", "test_oc_parent_change_no_gap",
+                  "test_oc_parent_change_delay_resp_wait"],
                  seed=20264, test_dir=HERE),
 ]

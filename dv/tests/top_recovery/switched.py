@@ -51,7 +51,8 @@ class SwitchedMasters(MasterEnd):
     they agree on every t1 and t4. Each sends its Follow_Up `follow_up_words` after
     its own Sync. Every master answers every Delay_Req, A first and the others one
     cycle apart in list order. `own_syncs` switches A's Syncs off and on while its
-    Announces go on.
+    Announces go on. The Delay_Resps of the masters in `holding` are kept back until
+    `release_held` sends or drops them.
     """
 
     def __init__(self, *args, others=(), follow_up_words=60, **kwargs):
@@ -60,6 +61,10 @@ class SwitchedMasters(MasterEnd):
         self.follow_up_words = follow_up_words
         self.own_syncs = True
         self._by_identity = {other.identity: other for other in self.others}
+        self.holding = set()
+        self.held = []
+        # SFD time of every Delay_Resp sent late, by (clockIdentity, sequenceId)
+        self.late_answers = {}
         # (SFD time, message kind, clockIdentity, sequenceId) of every Sync and Follow_Up
         self.line = []
         self._sfd_fs = 0
@@ -80,10 +85,24 @@ class SwitchedMasters(MasterEnd):
             self.mac = own
 
     def send(self, msg, tag=None, release_fs=None):
+        if msg.msg_type == ptp.DELAY_RESP and msg.clock_identity in self.holding:
+            self.held.append(msg)
+            return
         if msg.msg_type == ptp.FOLLOW_UP and release_fs is None:
             release_fs = self._sfd_fs + self.follow_up_words * CYCLE_FS
             tag = (FOLLOW_UP, msg.clock_identity, msg.sequence_id)
         super().send(msg, tag, release_fs)
+
+    def release_held(self, identity, drop=False):
+        """Stop holding the Delay_Resps of `identity` and send the held ones now, or
+        drop them. Returns their sequenceIds."""
+        self.holding.discard(identity)
+        mine = [msg for msg in self.held if msg.clock_identity == identity]
+        self.held = [msg for msg in self.held if msg.clock_identity != identity]
+        if not drop:
+            for msg in mine:
+                self.send(msg, tag=("late_answer", identity, msg.sequence_id))
+        return [msg.sequence_id for msg in mine]
 
     # schedules
     def _next_slot(self, m, own_next, interval, offset):
@@ -147,6 +166,9 @@ class SwitchedMasters(MasterEnd):
             self.line.append((self._sfd_fs, SYNC, self.clock_identity, tag[1]))
         elif kind == FOLLOW_UP:
             self.line.append((self._sfd_fs, FOLLOW_UP, tag[1], tag[2]))
+        if kind == "late_answer":
+            self.late_answers[tag[1:]] = self._sfd_fs
+            return
         if kind == "other_announce":
             _, index, seq, priority1 = tag
             self.others[index].announces[seq] = (self._sfd_fs, priority1)

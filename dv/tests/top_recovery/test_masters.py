@@ -350,3 +350,132 @@ async def test_oc_parent_change_no_gap(dut):
     for error in master.errors[:5]:
         env.fail(f"link from the block: {error}")
     finish(env, "oc_parent_change_no_gap", results)
+
+
+# Delay_Resp wait across a change of parent
+
+DELAY_RESP_LOST = 0x23
+
+
+def delay_req_sfd(master, seq):
+    """SFD time of the block's Delay_Req `seq` at the master, or None while it has not come."""
+    return next((sfd for s, sfd, _, _ in master.delay_reqs if s == seq), None)
+
+
+def follow_up_sfd(master, identity, seq):
+    return next((t for t, kind, ident, s in master.line
+                 if kind == FOLLOW_UP and ident == identity and s == seq), None)
+
+
+async def wait_for(env, watch, ready, cycles):
+    """The first value of ready() that is not None, polling for at most `cycles`."""
+    deadline_fs = now_fs() + cycles * CYCLE_FS
+    value = ready()
+    while value is None and now_fs() < deadline_fs:
+        await env.wait_cycles(4 * POLL)
+        await watch.poll()
+        value = ready()
+    return value
+
+
+@cocotb.test(timeout_time=8, timeout_unit="ms")
+async def test_oc_parent_change_delay_resp_wait(dut):
+    # B announces half a Sync interval after A's Sync slot, its Syncs go 3000 words after A's
+    b = OtherMaster(MASTER_B, bytes.fromhex("0077EE8899AA"), priority1=32, sync_offset=3000,
+                    announce_offset=SYNC_CYCLES // 2 + ANNOUNCE_LEAD, syncing=False,
+                    announcing=False)
+    env, link, bound, divider = await slave_setup(dut, 93, prepare=masters_on_switch(93, [b]))
+    master = env.far[0]
+    watch = Watch(env)
+    results = {}
+    await first_parent(env, watch, results)
+
+    # A holds back its answer to the Delay_Req after its last Sync before B's second Announce
+    b.announcing = True
+    if await wait_for(env, watch, lambda: b.announces.get(0), 2 * SYNC_CYCLES) is None:
+        raise AssertionError("B sent no Announce within 2 Sync intervals")
+    master.holding.add(MASTER_A)
+    first_announce_fs = b.announces[0][0]
+    b_parent_fs = await watch.until_parent(
+        MASTER_B, first_announce_fs + (SYNC_CYCLES + LINE_CYCLES) * CYCLE_FS)
+    if b_parent_fs is None:
+        raise AssertionError(f"B not the parent one Announce interval and {LINE_CYCLES} cycles "
+                             f"after its first Announce, B's Announces {sorted(b.announces)}")
+
+    # A's answer goes out late, after B became the parent, and B starts its Syncs
+    release_fs = now_fs()
+    held = master.release_held(MASTER_A)
+    b.syncing = True
+    b_first = b.sync_seq
+    if len(held) != 1 or delay_req_sfd(master, held[0]) > b_parent_fs:
+        raise AssertionError(f"A held answers to Delay_Reqs {held}, not to one Delay_Req "
+                             f"before B became the parent at {b_parent_fs // 1_000_000} ns")
+    k = held[0]
+    results.update(b_parent_ns=b_parent_fs // 1_000_000, held_delay_req=k,
+                   held_delay_req_ns=delay_req_sfd(master, k) // 1_000_000)
+
+    # B's first two pairs as the parent start Delay_Reqs k + 1 and k + 2
+    follow_fs, request_fs = [], []
+    for pair in range(2):
+        seq = (k + 1 + pair) & 0xFFFF
+        follow = await wait_for(env, watch,
+                                lambda: follow_up_sfd(master, MASTER_B, (b_first + pair) & 0xFFFF),
+                                2 * SYNC_CYCLES)
+        request = await wait_for(env, watch, lambda: delay_req_sfd(master, seq), SYNC_CYCLES)
+        if follow is None or request is None or request < follow:
+            raise AssertionError(f"B's Follow_Up {b_first + pair} at {follow} fs and Delay_Req "
+                                 f"{seq} at {request} fs, not the Delay_Req after the Follow_Up")
+        follow_fs.append(follow)
+        request_fs.append(request)
+    await env.wait_cycles(RECEIVE_CYCLES)
+    late_fs = master.late_answers.get((MASTER_A, k))
+    results.update(late_answer_released_ns=release_fs // 1_000_000,
+                   late_answer_ns=late_fs and late_fs // 1_000_000,
+                   b_follow_up_ns=[t // 1_000_000 for t in follow_fs],
+                   delay_req_ns=[t // 1_000_000 for t in request_fs])
+    # the answer is released once PARENT_ID reads B, and its SFD time is on the master's side
+    if late_fs is None or not late_fs < request_fs[0]:
+        env.fail(f"A's late answer to Delay_Req {k}, released at {release_fs} fs, left at "
+                 f"{late_fs} fs, not before Delay_Req {k + 1} at {request_fs[0]} fs")
+    if watch.parents_between(b_parent_fs, now_fs()) != {MASTER_B}:
+        env.fail(f"parents {[hex(p) for p in watch.parents_between(b_parent_fs, now_fs())]} "
+                 f"after B became the parent, not B only")
+
+    records = await watch.drain()
+    results["change_events"] = listed(records)
+    changes = [r["data"] for r in records if r["code"] == MASTER_CHANGE]
+    losses = [r for r in records if r["code"] == LOCK_LOST]
+    if changes != [low32(MASTER_B)]:
+        env.fail(f"master change records {[hex(d) for d in changes]}, not one to B")
+    if len(losses) != 1 or not losses[0]["data"] & CAUSE_MASTER_CHANGE:
+        env.fail(f"lock-lost records {listed(losses)}, not one with cause bit 2")
+    lost = [r for r in records if r["code"] == DELAY_RESP_LOST]
+    if lost:
+        env.fail(f"B's first Delay_Req {k + 1} reported A's Delay_Req {k} lost after the parent "
+                 f"changed: Delay_Resp lost records {listed(lost)}")
+    others = [r for r in fault_records(records) if r["code"] not in (LOCK_LOST, DELAY_RESP_LOST)]
+    if others:
+        env.fail(f"fault records besides the lock loss of the change: {listed(others)}")
+
+    # the check is alive: B leaves k + 3 unanswered and k + 4 reports it lost
+    master.holding.add(MASTER_B)
+    unanswered, next_seq = (k + 3) & 0xFFFF, (k + 4) & 0xFFFF
+    await wait_for(env, watch, lambda: delay_req_sfd(master, unanswered), 2 * SYNC_CYCLES)
+    dropped = master.release_held(MASTER_B, drop=True)
+    if await wait_for(env, watch, lambda: delay_req_sfd(master, next_seq), 2 * SYNC_CYCLES) \
+            is None or dropped != [unanswered]:
+        raise AssertionError(f"B dropped its answers to {dropped}, not to {unanswered}, or "
+                             f"Delay_Req {next_seq} never came")
+    await env.wait_cycles(RECEIVE_CYCLES)
+    records = await watch.drain()
+    lost = [r for r in records if r["code"] == DELAY_RESP_LOST]
+    results.update(control_events=listed(records))
+    if [r["port"] for r in lost] != [0]:
+        env.fail(f"B left Delay_Req {unanswered} unanswered: Delay_Resp lost records "
+                 f"{listed(lost)}, not one on port 0 at Delay_Req {next_seq}")
+    others = [r for r in fault_records(records) if r["code"] != DELAY_RESP_LOST]
+    if others:
+        env.fail(f"fault records besides the Delay_Resp lost: {listed(others)}")
+    for error in master.errors[:5]:
+        env.fail(f"link from the block: {error}")
+    finish(env, "oc_parent_change_delay_resp_wait", results)
