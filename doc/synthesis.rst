@@ -641,6 +641,21 @@ cells of the BC top. The ``clk_rx`` domains keep more than 7.2 ns, and the
 worst crossing is the DDMTD reset synchronizer (2.375 ns OC, 2.241 ns BC).
 Both tops took 80 minutes together on two cores beside four layout runs.
 
+``make synth`` on revision 616a03e, whose RTL differs from that of 47ba21d
+only in the frame engine's slave side (per-source Sync records, the gap
+check and the Delay_Resp wait across a change of parent) and whose later
+commits change only bound files, tests and documents, gave 185,560 cells
+and 2 macros for the OC top and 308,576 cells and 6 macros for the BC top.
+Every slack and worst path named in the paragraph above is unchanged to the
+picosecond, except the BC half-cycle path of the reset, 1.454 ns instead of
+1.453 ns. The frame engine is 32,547 cells in the OC top and 32,336 and
+32,527 cells in the two ports of the BC top, most of the growth in the four
+records and their 32-bit windows. ``check_setup`` reports the three
+synchronizer flops of ``rst_por`` in the OC top, and four in the BC top, as
+unconstrained endpoints, which the SDC intends because it cuts that input
+(Sign-off). The OC top took 7 minutes and the BC top 12, with the other
+cores busy with one layout and simulations.
+
 Each ESMC unit is about 3,600 cells, most of them the snapshot and word table
 of the builder and the captured extended TLV of the parser. The fault
 manager of the BC top grew by 7,763 cells with the ESMC, far more than in the
@@ -899,17 +914,20 @@ Results per unit
 Every unit in the table below has a layout that passes every check of
 ``syn/pnr.sh``: every net routed, no router or antenna violation, no untimed
 port or endpoint, and positive setup and hold slack at the slow and fast
-corners. Each row comes from ``NUM_CORES=2 syn/pnr.sh <unit>``, which is what
+corners. Each row but that of ``ptp`` comes from ``NUM_CORES=2 syn/pnr.sh <unit>``, which is what
 ``make pnr PNR_UNITS=<unit>`` runs, on the revision in the second column and
 with the settings above. The runs went up to four at a time beside other
 work, so the minutes vary with the load.
 
-``servo``, ``regs``, ``ptp``, ``port_sel``, ``dmtd``, ``mac``, ``fault_mgr``
+``ptp`` was laid out on revision 616a03e, the RTL that the frame engine's
+per-source Sync records brought, with ``NUM_CORES=4`` beside
+``make synth`` and simulations. Its constraints and scripts are those of
+0cd3369. ``servo``, ``regs``, ``port_sel``, ``dmtd``, ``mac``, ``fault_mgr``
 and ``pcs`` were laid out on revisions at which the RTL of the unit and the
-shared files are those of revision 47ba21d, which later commits change only
-in tests and documents. ``mac`` is laid out again because the constraints
+shared files are those of revision 47ba21d, which later commits leave
+unchanged. ``mac`` is laid out again because the constraints
 and sign-off of revision 0cd3369 bound its SFD toggle path (2.5 ns), and its
-RTL is unchanged. ``servo``, ``regs``, ``ptp`` and ``port_sel`` ran with the
+RTL is unchanged. ``servo``, ``regs`` and ``port_sel`` ran with the
 constraints and sign-off scripts from before 0cd3369, which add bounds for
 paths that these units do not have and so change none of their constraints.
 Their checks were run again on the finished layouts with ``syn/pnr.sh <unit>
@@ -948,15 +966,15 @@ the nets with an antenna violation and the untimed ports or endpoints.
      - hold slow / fast
      - minutes
    * - ``ptp``
-     - 8400d63
-     - 30,854
-     - 1,340 x 1,340
-     - 35,130
-     - 3,593 / 0 (12)
+     - 616a03e
+     - 33,616
+     - 1,400 x 1,400
+     - 37,656
+     - 6,841 / 0 (11)
      - 0 / 0
-     - 3.770 / 8.289
-     - 0.185 / 0.168
-     - 123
+     - 3.860 / 8.301
+     - 0.164 / 0.177
+     - 24
    * - ``delay``
      - bf6aad8
      - 38,805
@@ -1434,13 +1452,13 @@ word count only while ``s_apb_pready`` or ``m_axis_tvalid`` is high.
      - result
    * - ``make gate-reset``
      - OC, product parameters
-     - passes, 56 s on the netlist of ``make synth``
+     - passes, 24 s on the netlist of ``make synth``
    * - ``make gate-sim``
      - OC, test parameters
-     - both tests pass, 57 minutes with synthesis and two build jobs
+     - both tests pass, 20 minutes with synthesis and two build jobs
 
-Both rows come from revision 47ba21d, whose RTL later commits change only
-in a bound checker, run on two cores beside the unit layouts. The testbench
+Both rows come from revision 616a03e, whose RTL later commits change only
+in bound files, run beside one unit layout and ``make synth``. The testbench
 takes PSLVERR with the read data at the edge that completes the transfer,
 as APB samples it, for the reads and for the write. At the falling edge
 after that edge the register block already answers with PSLVERR, because an
@@ -1487,9 +1505,9 @@ error, on a failed or skipped test, and when the build and the tests take
 longer than an hour (``SQ_GATE_TIME_LIMIT``, in seconds). It writes its
 times to ``build/gate_oc_test/gate_figures.json``.
 
-One run of ``make gate-sim`` on the OC test build, from revision 47ba21d,
-with two build jobs (``SQ_GATE_JOBS=2``) on two cores
-while four layout runs and a CI run held the other six. Its slave test holds
+One run of ``make gate-sim`` on the OC test build, from revision 616a03e,
+with two build jobs (``SQ_GATE_JOBS=2``) on a machine of eight cores at a
+load of about 7, beside ``make synth`` and one layout run. Its slave test holds
 the seconds rollover (at 4.0 ms) and the master's sequenceId wrap (at 4.3 ms):
 
 .. list-table::
@@ -1498,22 +1516,22 @@ the seconds rollover (at 4.0 ms) and the master's sequenceId wrap (at 4.3 ms):
    * - step
      - result
    * - synthesis of ``oc_test``
-     - 15.3 minutes
+     - 5.2 minutes
    * - Verilator, netlist to C++
-     - 18.6 minutes, 110 files
+     - 5.2 minutes, 111 files
    * - C++ compile, two jobs
-     - 12.1 minutes
+     - 7.3 minutes
    * - ``test_oc_master_l2``
-     - passes, 98,925 cycles in 134 s (740 cycles/s), 20 packets, worst
+     - passes, 98,925 cycles in 38 s (2,624 cycles/s), 20 packets, worst
        t4 error 29 ps
    * - ``test_oc_slave_lock``
      - passes, LOCKED at cycle 86,483, PPS error 12.2 ps mean and
-       31.3 ps RMS over 65 edges, 348,838 cycles in 422 s (827 cycles/s)
+       31.3 ps RMS over 65 edges, 348,838 cycles in 118 s (2,952 cycles/s)
    * - whole target
-     - 57 minutes
+     - 20 minutes
 
 The same two tests on the RTL, in the ``top_oc_slave`` and
-``top_oc_master`` groups of ``make test`` on the same RTL, give the same
+``top_oc_master`` groups of ``make test``, give the same
 lock cycle, PPS mean and RMS, edge count and worst t4 error, to the last
 digit written. Both runs use the cocotb seed 20261 and the tests' own seeds, the
 same testbench and parameters, and the plant's first half period from the
@@ -1524,9 +1542,9 @@ What was not run
 ----------------
 
 Layout was run unit by unit, and neither whole top was laid out. Every
-unit whose RTL, constraints or sign-off changed was laid out again on the
-RTL of revision 47ba21d and passes, and the other units keep their earlier
-layouts. ``make pnr`` itself, one pass over the whole list, was not run.
+unit whose RTL, constraints or sign-off changed was laid out again and
+passes, ``ptp`` on the RTL of revision 616a03e and the others on that of
+47ba21d, and the other units keep their earlier layouts. ``make pnr`` itself, one pass over the whole list, was not run.
 
 The fitted wire RC was measured on ``dmtd`` and checked on ``host_rx`` and
 ``servo`` only. The sign-off has no LVS and no KLayout DRC, and its antenna

@@ -227,10 +227,10 @@ top-level tests of `make test`, from one run of each test on fixed seeds.
 | transparent clock: both directions at line rate | the 19-frame burst during a maximum-length host frame forwarded whole and in order | five of six bursts held all 19 frames at once, every frame forwarded whole and in order; under 24 Sync intervals of line-rate overload 14 of 2,181 frames toward port 0 were dropped whole and counted, none in part; a burst of 48 frames at the shortest spacing that the PCS accepts was forwarded whole and in order | `make test` (`top_tc_x_frames`) |
 | re-lock sequencer bound | lock or holdover within a bound | cold start to LOCKED in one pass for seven offsets and word-divider phases, 30,399 to 144,534 cycles after HELPER_ACQUIRE, against the sum of the stage timeouts (303,296 cycles) | `make test` (`top_oc_cold_start`) |
 | power-up and power-on reset | every control output known and every register at its reset value, no phantom frame, event or host transfer, then lock | three power-ups from random contents and six release orders pass, LOCKED 84,160 to 92,610 cycles after power-up and 60,908 after a `rst_por` of a locked slave | `make test` (`top_power`) |
-| clock | 62.5 MHz at the stated clocks, every domain | both tops meet 16 ns on a pre-placement netlist estimate at the slow corner: OC 182,853 cells and BC 302,331 cells and 6 SRAM macros, worst setup slack 0.950 ns in both (the 1.5 ns bound of a DDMTD sampler leg), on revision 47ba21d; the transparent clock unit alone 22,184 cells and 3,597 flops (80,062 cells and 10,300 flops with its first metadata in flops), 3.433 ns | `make synth`, `syn/synth.sh tc` |
-| layout | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | met unit by unit on the RTL of revision 47ba21d: all 14 units pass every check of `syn/pnr.sh` at both corners, with worst setup slack 0.705 ns in `tc` and worst hold slack 0.139 ns in `host_rx`, both at the slow corner, the SFD toggle path at 0.294 ns in `mac` (bound 2.5 ns) and the DDMTD sampler legs 0.206 ns apart with 0.015 ns of `clk_dmtd` skew in `dmtd`. `servo`, `regs`, `ptp`, `port_sel`, `dmtd`, `mac`, `fault_mgr` and `pcs` were laid out on its RTL. `tc`, `host_tx` and `host_rx` keep passing layouts of the same RTL, and `delay`, `tod` and `esmc` passing layouts of revision bf6aad8, at which their own RTL is the same and only shared files differ (include files and the RAM wrapper, in parts these units do not use). The tops are past 40,000 cells and are laid out only unit by unit | `syn/pnr.sh <unit>` (`make pnr`) |
-| gate-level reset from X | the netlist, started from X in Icarus, leaves reset with every control output known | passes on the OC netlist of revision 47ba21d (synthesized by `make synth`): every control output known for 256 cycles after the power-up sequence, and the registers read back without PSLVERR | `make gate-reset` |
-| gate-level test | the netlist passes one top-level test | passes on the OC test-build netlist of revision 47ba21d: `test_oc_master_l2`, and `test_oc_slave_lock` LOCKED at cycle 86,483 with PPS 12.2 ps mean and 31.3 ps RMS over 65 edges, the figures of the RTL run. About 830 cycles/s on the netlist beside four layout runs, 57 minutes for the whole target on two cores | `make gate-sim` |
+| clock | 62.5 MHz at the stated clocks, every domain | both tops meet 16 ns on a pre-placement netlist estimate at the slow corner: OC 185,560 cells and BC 308,576 cells and 6 SRAM macros, worst setup slack 0.950 ns in both (the 1.5 ns bound of a DDMTD sampler leg), on revision 616a03e; the transparent clock unit alone 22,184 cells and 3,597 flops (80,062 cells and 10,300 flops with its first metadata in flops), 3.433 ns | `make synth`, `syn/synth.sh tc` |
+| layout | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | met unit by unit: all 14 units pass every check of `syn/pnr.sh` at both corners, with worst setup slack 0.705 ns in `tc` and worst hold slack 0.139 ns in `host_rx`, both at the slow corner, the SFD toggle path at 0.294 ns in `mac` (bound 2.5 ns) and the DDMTD sampler legs 0.206 ns apart with 0.015 ns of `clk_dmtd` skew in `dmtd`. `ptp` was laid out on the RTL of revision 616a03e, and `servo`, `regs`, `port_sel`, `dmtd`, `mac`, `fault_mgr` and `pcs` on that of revision 47ba21d, which later commits leave unchanged in these units. `tc`, `host_tx` and `host_rx` keep passing layouts of the RTL of 47ba21d, and `delay`, `tod` and `esmc` passing layouts of revision bf6aad8, at which their own RTL is the same and only shared files differ (include files and the RAM wrapper, in parts these units do not use). The tops are past 40,000 cells and are laid out only unit by unit | `syn/pnr.sh <unit>` (`make pnr`) |
+| gate-level reset from X | the netlist, started from X in Icarus, leaves reset with every control output known | passes on the OC netlist of revision 616a03e (synthesized by `make synth`): every control output known for 256 cycles after the power-up sequence, and the registers read back without PSLVERR | `make gate-reset` |
+| gate-level test | the netlist passes one top-level test | passes on the OC test-build netlist of revision 616a03e: `test_oc_master_l2`, and `test_oc_slave_lock` LOCKED at cycle 86,483 with PPS 12.2 ps mean and 31.3 ps RMS over 65 edges, the figures of the RTL run. About 2,600 to 3,000 cycles/s on the netlist, 20 minutes for the whole target with two build jobs beside `make synth` and one layout run | `make gate-sim` |
 | coverage | 90 % of lines and branches, and the test plan's cover points | 98.8 % of lines, 97.4 % of branches, 224 of 225 cover point bins; the one not hit (a slot-full drop of the transparent clock) cannot be reached at the block's sizes and is listed, from the `make test` and `make coverage` of the CI run on revision bd02d97 | `make coverage` |
 | mutants | 30 mutants killed or proved equivalent, at most two waived | 49 rows (30 of the first draw, 4 of the UDP/IPv6 draw, 6 of the ESMC draw, 8 of the transparent clock draw of which 5 left with their lines, 6 of the draw over the transparent clock's metadata in the buffer): 46 killed, M11, M27 and M34 proved equivalent with eqy, none waived | `make mutants` |
 | proofs | ordering, nothing lost or duplicated, progress, each bounded proof with its depth | 29 tasks pass: 11 unbounded proofs, 3 bounded checks of the MAC RX timestamp binding (40 cycles, 64 half cycles, and 40 cycles for a late frame), 4 bounded checks of one transparent-clock direction (writer 53 cycles, reader 20 with two whole frames leaving in a row, its checks 24 and their order 24) and 11 covers | `make formal` |
