@@ -57,15 +57,6 @@ Targets not yet met or not yet measured
 
    * - target
      - status
-   * - CI run time
-     - ``.ci/run`` took 94 min 6 s (revision 2daf12b) and 96 min 13 s
-       (revision bd02d97) on two cores, above the budget of 90 minutes, and
-       180.1 and 191.3 CPU minutes, above the budget of 150. Every target
-       passed in both. The suite has grown by about 25 CPU minutes since it
-       last met the budget, and the machine of these runs was slower
-       (verification description, CI run time). Running the proofs last on
-       two cores and scheduling ``tc_seconds`` ahead of the unit tests did
-       not shorten the run
    * - hold after layout
      - the flow still does not repair hold after detailed routing. With the
        wire RC fitted to OpenRCX in ``syn/layer_rc.tcl``, every unit keeps

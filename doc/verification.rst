@@ -1491,9 +1491,9 @@ Builds and run order
 ``dv/run_tests.py`` builds each Verilator model once and runs every test that
 needs it on that build. Two entries of the runners share a build when their
 toplevel, sources, file lists, parameters, build arguments and time scale are
-the same, so the 29 top-level entries need four builds (one port and
+the same, so the 31 top-level entries need four builds (one port and
 two ports, with the test parameters and with the product parameters) and
-the 89 entries of the suite 44. A build goes to
+the 93 entries of the suite 45. A build goes to
 ``build/sim/<toplevel>_<hash>`` and is made, with its own ``build.log``,
 before the first test that uses it starts. Each test keeps its results,
 ``coverage.dat``, ``results.json`` and ``run.log`` in ``build/<test>``, and
@@ -1628,7 +1628,8 @@ CI run time
 
 ``.ci/run`` must finish in 90 minutes on two cores and take less than 150
 CPU minutes. It passed on clean clones with an empty HOME in the runs
-below, timed with ``/usr/bin/time -v``, but none of them met that budget.
+below, timed with ``/usr/bin/time -v``. The run of 50ee608 met that budget
+with 42 minutes to spare. The earlier runs, on a slower machine, did not.
 The CPU figures of the tests, proofs and mutants are those that
 ``run_tests.py``, ``run_formal.sh`` and ``run_mutants.py`` print. On four
 cores or more the proofs run beside the other targets and share the cores
@@ -1643,6 +1644,12 @@ with the tests, and on fewer cores they run after them.
      - ``make test`` CPU
      - proof CPU
      - mutant CPU
+   * - two (``taskset -c 0,1``), 50ee608, machine otherwise idle
+     - 48 min 20 s
+     - 5,485 s and 254 s, 95.7 min
+     - 72.6 min
+     - 793 s
+     - 9.6 min
    * - two (``taskset -c 0,1``), bd02d97, machine otherwise idle
      - 96 min 13 s
      - 11,192 s and 287 s, 191.3 min
@@ -1742,8 +1749,9 @@ file binds only to the modules it names, so a unit test picks up the cover
 points of its own unit. Each file binds to the ports of a unit documented in
 the unit descriptions. The fault manager's file also reads the ``written``
 outputs of its event log and the eligibility and received QL state of the
-locked port, and the ESMC file reads internal registers of the received QL
-state, the transmit scheduler and the PDU builder. Hits are summed over all
+locked port, the ESMC file reads internal registers of the received QL
+state, the transmit scheduler and the PDU builder, and the frame engine's
+slave-side file reads its Sync records and its Delay_Resp wait. Hits are summed over all
 tests.
 
 A covergroup that compares a register of its own cover module with the
@@ -1925,13 +1933,19 @@ transition read as not hit in the fault manager unit tests.
        selection while a frame is written, a space drop on a full buffer and
        one on a full queue, 19 frames held
      - all hit
+   * - Sync records of the slave side
+     - ``sq_ptp_slave`` records and Delay_Resp wait
+     - a pair completed while another record is open, all four other
+       records open, a record replaced, the parent's Sync dropped at a change
+       of parent, and a Delay_Resp wait ended by a change of parent (5)
+     - all 5 hit
 
 Results
 ~~~~~~~
 
 The line and branch figures come from the ``make test`` and ``make coverage``
-of the ``.ci/run`` on a clean clone of revision bd02d97, over all 89
-tests of the suite on their 44 builds, every one of which passed. No line
+of the ``.ci/run`` on a clean clone of revision 50ee608, over all 93
+tests of the suite on their 45 builds, every one of which passed. No line
 or branch is excluded.
 
 Coverage costs build time rather than simulation time. Built from scratch
@@ -1989,9 +2003,9 @@ noise of the shared machine.
      - 188 of 196
      - 95.9 %
    * - ``rtl/ptp``
-     - 572 of 572
+     - 580 of 580
      - 100.0 %
-     - 210 of 210
+     - 226 of 226
      - 100.0 %
    * - ``rtl/regs``
      - 342 of 342
@@ -2019,12 +2033,12 @@ noise of the shared machine.
      - 8 of 8
      - 100.0 %
    * - **total**
-     - 5,588 of 5,654
+     - 5,596 of 5,662
      - 98.8 %
-     - 1,677 of 1,722
+     - 1,693 of 1,738
      - 97.4 %
 
-224 of the 225 cover point bins are hit in that run. The one that is not,
+229 of the 230 cover point bins are hit in that run. The one that is not,
 ``cg_tc_path.drop_queue_full``, cannot be reached at the block's sizes and
 is listed in ``dv/coverage_known_misses.txt`` with the reason (known
 issues).

@@ -231,10 +231,10 @@ top-level tests of `make test`, from one run of each test on fixed seeds.
 | layout | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | met unit by unit: all 14 units pass every check of `syn/pnr.sh` at both corners, with worst setup slack 0.705 ns in `tc` and worst hold slack 0.139 ns in `host_rx`, both at the slow corner, the SFD toggle path at 0.294 ns in `mac` (bound 2.5 ns) and the DDMTD sampler legs 0.206 ns apart with 0.015 ns of `clk_dmtd` skew in `dmtd`. `ptp` was laid out on the RTL of revision 616a03e, and `servo`, `regs`, `port_sel`, `dmtd`, `mac`, `fault_mgr` and `pcs` on that of revision 47ba21d, which later commits leave unchanged in these units. `tc`, `host_tx` and `host_rx` keep passing layouts of the RTL of 47ba21d, and `delay`, `tod` and `esmc` passing layouts of revision bf6aad8, at which their own RTL is the same and only shared files differ (include files and the RAM wrapper, in parts these units do not use). The tops are past 40,000 cells and are laid out only unit by unit | `syn/pnr.sh <unit>` (`make pnr`) |
 | gate-level reset from X | the netlist, started from X in Icarus, leaves reset with every control output known | passes on the OC netlist of revision 616a03e (synthesized by `make synth`): every control output known for 256 cycles after the power-up sequence, and the registers read back without PSLVERR | `make gate-reset` |
 | gate-level test | the netlist passes one top-level test | passes on the OC test-build netlist of revision 616a03e: `test_oc_master_l2`, and `test_oc_slave_lock` LOCKED at cycle 86,483 with PPS 12.2 ps mean and 31.3 ps RMS over 65 edges, the figures of the RTL run. About 2,600 to 3,000 cycles/s on the netlist, 20 minutes for the whole target with two build jobs beside `make synth` and one layout run | `make gate-sim` |
-| coverage | 90 % of lines and branches, and the test plan's cover points | 98.8 % of lines, 97.4 % of branches, 224 of 225 cover point bins; the one not hit (a slot-full drop of the transparent clock) cannot be reached at the block's sizes and is listed, from the `make test` and `make coverage` of the CI run on revision bd02d97 | `make coverage` |
+| coverage | 90 % of lines and branches, and the test plan's cover points | 98.8 % of lines, 97.4 % of branches, 229 of 230 cover point bins; the one not hit (a slot-full drop of the transparent clock) cannot be reached at the block's sizes and is listed, from the `make test` and `make coverage` of the CI run on revision 50ee608 | `make coverage` |
 | mutants | 30 mutants killed or proved equivalent, at most two waived | 49 rows (30 of the first draw, 4 of the UDP/IPv6 draw, 6 of the ESMC draw, 8 of the transparent clock draw of which 5 left with their lines, 6 of the draw over the transparent clock's metadata in the buffer): 46 killed, M11, M27 and M34 proved equivalent with eqy, none waived | `make mutants` |
 | proofs | ordering, nothing lost or duplicated, progress, each bounded proof with its depth | 29 tasks pass: 11 unbounded proofs, 3 bounded checks of the MAC RX timestamp binding (40 cycles, 64 half cycles, and 40 cycles for a late frame), 4 bounded checks of one transparent-clock direction (writer 53 cycles, reader 20 with two whole frames leaving in a row, its checks 24 and their order 24) and 11 covers | `make formal` |
-| CI run (`.ci/run` on a clean clone, empty HOME) | at most 90 minutes on two cores, under 150 CPU minutes | not met on the machine of these runs: two cores (`taskset -c 0,1`) 96 min 13 s and 191.3 CPU minutes on revision bd02d97 with the machine otherwise idle, 94 min 6 s and 180.1 CPU minutes on 2daf12b; six cores 34 min 12 s on 81db76e with the machine otherwise idle; every target passed in every run (known issues) | `.ci/run`, timed with `/usr/bin/time -v` |
+| CI run (`.ci/run` on a clean clone, empty HOME) | at most 90 minutes on two cores, under 150 CPU minutes | met on revision 50ee608: two cores (`taskset -c 0,1`) 48 min 20 s and 95.7 CPU minutes with the machine otherwise idle, every target passing. Earlier runs on a slower machine were over the budget (96 min 13 s and 191.3 CPU minutes on bd02d97) | `.ci/run`, timed with `/usr/bin/time -v` |
 | simulation speed | several thousand cycles per second | 2,200 to 11,800 cycles/s with one port, 5,000 to 5,400 with two | `make test` (top-level tests) |
 
 The clock row is a synthesis estimate with wire-load models and ideal clocks,
