@@ -156,12 +156,13 @@ Limitations of the units
        of the last two cycles before a change of parent reaches the delay
        engine one or two cycles after the ``clear_port`` pulse of that
        change, because the record arbiter adds three cycles, so the delay
-       engine keeps it as the port's Sync pair. The new parent's first Sync pair record replaces it,
-       and no offset is computed from it because the clear also dropped the
-       port's delay. Only a delay record of the new parent that comes before
-       the new parent's first Sync pair record would be combined with it, and
-       no test makes that case. This was found by reading the RTL and has not
-       been simulated
+       engine keeps it as the port's Sync pair. The new parent's first Sync
+       pair record replaces it, and no offset is computed from it because the
+       clear also dropped the port's delay. Only a delay record of the new
+       parent that comes before the new parent's first Sync pair record would
+       be combined with it, and no test makes that case
+   * - PTP frame engine
+     - over UDP/IPv6 the parser checks the UDP checksum and the length rules
        but not the destination address, as over UDP/IPv4, and an IPv6 frame
        with any extension header goes to the host. Neighbour discovery and
        multicast listener reports are left to the host
